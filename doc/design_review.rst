@@ -1,0 +1,137 @@
+=============
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work started, and again later against the
+requirements and the plan. Each row gives the failing case as it was shown, its severity, the fix that the design now
+contains, and the test or run that covers it. A row whose test has not landed says so.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A heartbeat lifts a lane floor to newest less H while an older single is still in the reorder buffer. The merge
+       emits another lane's later single first and the merged stream goes backwards.
+     - critical
+     - The lane floor is the earlier of newest less H and the oldest single held or in transit. Floor updates travel
+       through the lane FIFO in order with the singles, and no merge node passes a floor beyond an item it holds.
+     - ``dv/tests/merge`` test_r1_heartbeat_releases_held, merge ordering proof in ``formal/merge``
+   * - R2
+     - A histogram line of frame 1 stays valid in the cache, frame 2 with the same base hits it, and the line later
+       writes frame 1's counts into the zeroed memory.
+     - critical
+     - At frame close every dirty line is written back and every line invalidated before done is reported.
+     - ``dv/tests/top`` test_r2_two_frames_same_base, ``dv/tests/hist`` two-frame test
+   * - R3
+     - After an outage, a watchdog event or a reset with the time base above 2^47, stamps are extended against a stale
+       reference and land an epoch off, or every single compares as late.
+     - critical
+     - The lane reference and newest time are loaded from the time base at reset, link enable and stall. A time
+       further than the watchdog limit from the time base is dropped and counted. The watchdog injects a synthetic
+       heartbeat so held singles leave first.
+     - ``dv/tests/link_rx`` test_reset_timebase_above_2_47, test_silent_link_watchdog_resume,
+       test_epoch_rollover_in_window
+   * - R4
+     - Per-crystal singles counters taken before the frame gate count singles outside the frame and lose an increment
+       that meets the clear-on-read dump.
+     - major
+     - A lane counts a single only when its calibrated time is inside the armed frame. The dump starts after the
+       increment queues drain, and an arm is refused until the initialization sweep has finished.
+     - ``dv/tests/top`` test_r4_arm_after_reset (arm rule). The per-crystal check is not built yet, because the
+       statistics unit has not landed.
+   * - R5
+     - A 20-minute frame. A single 19 minutes after start compares as before start with modular compares, so the gate
+       drops minutes of data.
+     - major
+     - The gate uses elapsed time from start. An arm is refused unless the start is ahead of the time base and the
+       lead plus the length is below 2^48.
+     - ``dv/tests/merge`` long-frame gate test, ``dv/tests/top`` register rules test
+   * - R6
+     - With the histogram stalled, the delayed engine's original buffer fills and drops singles at rated load.
+     - major
+     - A full original buffer stalls the fork. Only a buffer whose entries all lie inside the oldest copy's window is
+       closed as an overflowed multiple.
+     - not built yet, because the delayed engine has not landed
+   * - R7
+     - A bank swap checked against the merged floor, which lags bx_calib, calibrates singles after the swap time with
+       the old bank.
+     - major
+     - An arm is accepted only with the start ahead of the time base, and each single's bank is chosen by its raw time
+       against the swap time.
+     - ``dv/tests/calib`` test_bank_swap_in_flight (unit level). The top-level test is not written yet.
+   * - R8
+     - A 10 us watchdog limit with one dead link needs more than the lane buffers hold, so every link's tready falls.
+     - major
+     - The limit defaults to 2 us and is at most 4 us.
+     - ``WATCHDOG_LIMIT`` range check in the top-level register test. The rated-load test with one dead link is not
+       written yet.
+   * - R9
+     - Under the discard policy the delayed rate at rated load is far below 2W S_a S_b.
+     - major
+     - The delayed engine has its own policy register, reset to take-all, and the randoms test uses the count's true
+       variance.
+     - not built yet, because the delayed engine has not landed
+   * - R10
+     - bx_lor waits for the delayed engine's floor, which waits on the fork, which waits on bx_coinc, which waits on
+       bx_lor.
+     - major
+     - Each engine forwards its output floor, computed from what it holds and its input floor, also while its input
+       is stalled.
+     - ``dv/tests/top`` test_r10_memory_stall_no_deadlock (prompt engine only until the delayed engine lands)
+   * - D1
+     - Recorded decision: the delayed engine opens a window for every delayed copy, so the delayed rate is exactly
+       2W S_a S_b per sector pair at any singles rate.
+     - decision
+     - Kept. The second review extended it to the prompt engine (case S2).
+     - randoms test, not built yet
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A completed bank swap keeps the rule that a raw time before the swap time is late. From 2^47 LSB (18.8 minutes)
+       after the swap every single compares as before it, so bx_calib drops every single for the rest of a long frame.
+     - critical
+     - The late check after a completed swap expires once the time base is twice the watchdog limit past the swap
+       time, and stays off until the next swap is armed.
+     - ``dv/tests/calib`` test_swap_expiry
+   * - S2
+     - With non-paralyzable prompt groups and a window per delayed copy, the two engines group differently, so the
+       delayed count overestimates the prompt randoms by about a quarter at rated load.
+     - major
+     - Both engines use one rule: every opener (a single, or a delayed copy) opens its own window over the later
+       singles, and each group is decided alone with the multiples policy.
+     - ``dv/tests/coinc`` grouping tests against the reference model
+   * - S3
+     - After the host ring fills, list mode resumes with no gate state, the host sorts events into the wrong gate until
+       the next edge, and a frame close during the loss loses the frame's end record.
+     - major
+     - The buffer that follows a loss starts with a loss record and a gate state record. The frame close record is
+       never dropped, and it carries the frame's loss totals. Events carry their full 48-bit time, so a lost time tag
+       does not make event times wrong.
+     - ``dv/tests/lmode`` test_ring_full_mid_frame. The gate state content is checked once gate tags land.
+   * - S4
+     - With one dead link, a healthy lane's floor lags the time base while the merge waits for the dead lane, so a
+       watchdog on the lane floor reports every healthy link as stalled.
+     - major
+     - The watchdog tests the newest time received on the link from singles and real heartbeats, never the floor.
+     - ``dv/tests/link_rx`` test_silent_link_watchdog_resume. The top-level test with one dead link is not written
+       yet.

@@ -1,0 +1,625 @@
+=====================================
+Borax-CP interface and behaviour
+=====================================
+
+Borax-CP takes the singles of up to 24 detector module links, checks and calibrates them, sorts them into one stream in
+time order, finds prompt and delayed coincidences, and delivers them as TOF sinograms and as list mode in DRAM. This
+document specifies what you see at the ports and registers. It is written so that a testbench and a reference model
+can be built from it alone, so every rule that decides an output is given here as an exact integer definition.
+
+All times are 48-bit counts of 8 ps (one LSB). All widths are in bits and all addresses are byte addresses unless a
+table says otherwise. Multi-byte values in memory are little-endian.
+
+Build configuration
+===================
+
+One configuration struct (``bx_pkg::bx_cfg_t``) sets the build sizes. Everything else is a register.
+
+==================== ============ ============================= ===========================================
+Field                Default      Range                         Meaning
+==================== ============ ============================= ===========================================
+``links``            24           4 to 24                       Number of module links (L)
+``crystals_per_link``8192         power of two, 256 to 8192     Crystals per module (C)
+``window_depth``     32           4 to 32                       Window buffer depth of each engine (M)
+``tof_bins_max``     41           1 to 41                       Largest programmable TOF bin count
+``delay_depth``      1024         power of two, 64 to 1024      Delay line entries
+==================== ============ ============================= ===========================================
+
+The global crystal index is 18 bits. Its top bits are the link number, so crystal ``c`` belongs to link
+``c >> log2(C)`` and has local index ``c & (C - 1)``. The link number of a crystal is also its sector.
+
+Ports
+=====
+
+The top module is ``bx_top``. Request and response structs are type parameters whose defaults are in ``bx_pkg``.
+
+============== ====== ============================ ==============================================================
+Port           Dir    Type                         Description
+============== ====== ============================ ==============================================================
+``clk_i``      in     logic                        Core clock, 384 MHz target
+``rst_ni``     in     logic                        Asynchronous reset, active low
+``link_req_i`` in     ``link_req_t [L-1:0]``       Link AXI4-Stream: ``tdata`` (64), ``tlast``, ``tvalid``
+``link_rsp_o`` out    ``link_rsp_t [L-1:0]``       Link ``tready``
+``lite_req_i`` in     ``lite_req_t``               AXI4-Lite host requests (32-bit address and data)
+``lite_rsp_o`` out    ``lite_rsp_t``               AXI4-Lite host responses
+``irq_o``      out    logic                        Level interrupt
+``hist_req_o`` out    ``axi_req_t``                Histogram AXI4 master requests (256-bit data, 40-bit address)
+``hist_rsp_i`` in     ``axi_rsp_t``                Histogram AXI4 master responses
+``lmode_req_o``out    ``axi_req_t``                List-mode AXI4 master requests
+``lmode_rsp_i``in     ``axi_rsp_t``                List-mode AXI4 master responses
+``gate_i``     in     logic [3:0]                  Gate inputs (ECG, respiratory), synchronous to ``clk_i``
+``timebase_i`` in     logic [47:0]                 Scanner time base, synchronous to ``clk_i``
+============== ====== ============================ ==============================================================
+
+The AXI4 structs carry every AW, W, B, AR and R field listed below and nothing else. Both masters use an ID width of 5,
+``AxSIZE`` of 5 (32 bytes), ``AxBURST`` INCR, ``AxCACHE`` 0 and ``AxPROT`` 0. No burst crosses a 4 KiB boundary.
+
+========== ===================================================================================================
+Channel    Fields
+========== ===================================================================================================
+AW, AR     ``id`` (5), ``addr`` (40), ``len`` (8), ``size`` (3), ``burst`` (2), ``cache`` (4), ``prot`` (3)
+W          ``data`` (256), ``strb`` (32), ``last``
+B          ``id`` (5), ``resp`` (2)
+R          ``id`` (5), ``data`` (256), ``resp`` (2), ``last``
+========== ===================================================================================================
+
+The scanner time base must never step backwards and must lead every raw time stamp that reaches the block. The gate
+inputs and the time base are sampled on every clock edge without synchronization.
+
+Reset
+=====
+
+The block has one clock domain and one reset. ``rst_ni`` is asserted asynchronously and released synchronously by the
+internal reset synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. While the block is in
+reset every ``tready``, every AXI4-Lite ready and valid, every AXI4 ``awvalid``, ``wvalid``, ``arvalid``, ``bready``
+and ``rready``, and ``irq_o`` are low. The memory and the link sources must be reset together with the block, as AXI
+requires, because a reset abandons every transfer in flight.
+
+A reset returns every register to its reset value, empties every buffer and clears every counter register. Table RAMs
+(calibration, crystal map, ring-difference) keep undefined contents until you load them. After reset the per-crystal
+statistics counters are cleared by an initialization sweep of C cycles, which ``STATUS.INIT_DONE`` and the
+``INIT_DONE`` interrupt source report. A frame arm before the sweep has finished is refused.
+
+In the first cycle after the block leaves reset, every link may assert ``tready``, and the AXI4-Lite slave accepts an
+access. Register reads return reset values, and a write to an unlocked register takes effect. Each lane's time reference
+and newest time are loaded from ``timebase_i`` in the last cycle of reset.
+
+Link format
+===========
+
+Each link carries packets of 64-bit words. A packet is a header word, between 0 and 30 payload words and a trailer word,
+and only the trailer has ``tlast`` set.
+
+Header word
+
+========= ============== ======================================================================================
+Bits      Field          Value
+========= ============== ======================================================================================
+63:48     sync           ``0xB0C5``
+47:40     type           1 singles, 2 epoch, 3 heartbeat
+39:24     sequence       packet sequence number, incremented by one per packet of any type, modulo 2^16
+23:8      reserved       ignored
+7:0       count          number of payload words
+========= ============== ======================================================================================
+
+Single payload word (type 1, count 0 to 30)
+
+========= ============== ======================================================================================
+Bits      Field          Meaning
+========= ============== ======================================================================================
+63:46     crystal        global crystal index
+45:36     energy         raw energy
+35:0      stamp          time stamp bits 35:0
+========= ============== ======================================================================================
+
+An epoch packet has one payload word whose bits 11:0 are time bits 47:36 of the module's clock. A heartbeat packet has
+one payload word whose bits 47:0 are a time ``h``. The heartbeat promises that the module has sent every single stamped
+before ``h - 8000`` (64 ns of module disorder). The trailer word holds the CRC-32 in bits 31:0, and bits 63:32 are
+ignored.
+
+The CRC-32 is the IEEE 802.3 CRC (polynomial ``0x04C11DB7``, reflected input and output, initial value
+``0xFFFFFFFF``, final XOR ``0xFFFFFFFF``) computed over the bytes of the header and payload words, each word sent as
+eight bytes in little-endian order (bits 7:0 first). It equals ``zlib.crc32`` of those bytes.
+
+The module must send a packet (singles, epoch or heartbeat) at least every 256 ns of scanner time and must keep every
+single within 64 ns of time order.
+
+Receive checks
+--------------
+
+A packet is held in the 64-word receive buffer until its trailer arrives. Its payload is used only when all checks pass.
+``tready`` is deasserted only when the receive buffer is full.
+
+============================================== ============================================ =========================
+Case                                           Action                                       Counter
+============================================== ============================================ =========================
+Good packet                                    payload used, sequence expected = seq + 1    ``PACKETS``
+Header sync wrong, type not 1 to 3, count      discard words up to and including the next   ``FRAMING_ERRORS``
+above 30, epoch or heartbeat count not 1,      ``tlast``
+``tlast`` before or after the counted trailer
+CRC mismatch                                   packet dropped, count added to lost singles  ``CRC_ERRORS``,
+                                                                                            ``LOST_SINGLES``
+Sequence not equal to expected                 packet used; missing = (seq - expected)      ``SEQUENCE_GAPS`` +1,
+                                               mod 2^16 packets counted lost                ``LOST_PACKETS`` + missing
+Single of another link                         single dropped                               ``RANGE_ERRORS``
+Extended time too far from the time base       single or heartbeat dropped                  ``TIME_ERRORS``
+============================================== ============================================ =========================
+
+A framing error that ends on a word with ``tlast`` discards through that word. A framing error seen on a header resyncs
+at the next word after ``tlast``. Bad CRC and framing errors do not change the expected sequence number. The first good
+packet after reset or link enable is accepted with any sequence number and sets the expected value. ``SINGLES`` counts
+the singles of good packets, and ``TREADY_LOW`` counts cycles in which ``tready`` is low while the link is enabled.
+
+Time extension
+--------------
+
+Each lane keeps a 48-bit reference ``R``. A stamp ``s`` extends to ``t = R + sext36((s - R) mod 2^36)``, the value
+congruent to ``s`` modulo 2^36 nearest to ``R`` (a distance of exactly 2^35 extends downwards). An accepted single or
+heartbeat sets ``R`` to its extended time, and an epoch packet with value ``E`` sets ``R`` to ``E << 36``. ``R`` is loaded
+from the time base at reset, at link enable and while the lane is stalled.
+
+An extended time is too far from the time base when its modular distance ``|sext48(t - timebase)|`` exceeds
+``WATCHDOG_LIMIT``. Such a single or heartbeat is dropped, counted as a time error, and does not move ``R``.
+
+Time order uses serial-number arithmetic: ``a`` precedes ``b`` when ``(b - a) mod 2^48`` is nonzero and below 2^47.
+
+Link watchdog
+-------------
+
+Each enabled link keeps its newest received time ``N``: the extended time of its last accepted single or heartbeat, or
+the time base at reset and link enable. The watchdog tests ``N`` and never the lane floor, because a healthy lane's
+floor also lags while the merge waits for another link. A lane is stalled while ``(timebase - N) mod 2^48`` exceeds
+``WATCHDOG_LIMIT`` and is below 2^47. On entering the stall the lane counts ``WATCHDOG`` and raises the ``LINK_WATCHDOG``
+interrupt source. While stalled, the lane sets ``R`` to the time base, and at least every 16 cycles it gives its reorder
+buffer a heartbeat at ``timebase - WATCHDOG_LIMIT + HORIZON``, so held singles leave first and the lane floor follows
+``timebase - WATCHDOG_LIMIT``. The stall ends when an accepted single or heartbeat brings ``N`` within the limit. A
+disabled link has an infinite floor and never holds up the merge.
+
+Calibration
+===========
+
+Each link has a calibration table of C entries in two banks. An entry is 64 bits:
+
+========= ================== ===========================================================================
+Bits      Field              Meaning
+========= ================== ===========================================================================
+10:0      time_offset        signed time offset in LSB
+22:11     energy_gain        unsigned gain, 1024 is unity
+33:23     energy_offset      signed energy offset
+43:34     window_low         lowest kept calibrated energy
+53:44     window_high        highest kept calibrated energy
+63:54     reserved           write zero
+========= ================== ===========================================================================
+
+For a single with extended time ``t``, raw energy ``e`` and local index ``k``, using entry ``k`` of the selected bank:
+
+.. code-block:: text
+
+   t_cal  = (t + sext(time_offset)) mod 2^48
+   e_sum  = ((e * energy_gain) >> 10) + sext(energy_offset)
+   e_cal  = min(max(e_sum, 0), 1023)
+   kept   = window_low <= e_cal <= window_high
+
+A single that is not kept is dropped and counted in ``ENERGY_REJECTS`` (not an error). Heartbeats pass unchanged.
+
+Bank selection
+--------------
+
+One bank is active and the other is the shadow bank, which is the only one the host can write. A swap is armed together
+with a frame (``CONTROL.SWAP`` with ``CONTROL.ARM``) at the frame's start time ``S``. While the swap is pending, a single
+uses the shadow bank when its extended raw time ``t`` does not precede ``S``, and the active bank otherwise. A lane has
+completed the swap once its lane floor no longer precedes ``S``, and from then on the new bank is that lane's active bank.
+The swap is complete when every enabled lane has completed it. ``STATUS.SWAP_PENDING`` then falls and the ``SWAP_DONE``
+interrupt source is raised.
+
+After a lane has completed a swap, a single whose raw time precedes ``S`` is dropped and counted in ``CALIB_LATE``. This
+check expires once ``(timebase - S) mod 2^48`` reaches twice ``WATCHDOG_LIMIT``, and stays off until the next swap is
+armed. Without the expiry every single would compare as before ``S`` from 2^47 LSB (18.8 minutes) after the swap on.
+
+Reorder
+=======
+
+Each lane keeps up to 32 singles sorted by calibrated time, stable for equal times (arrival order). The lane's newest
+time ``T`` is the latest of the calibrated times of its singles and the times of its heartbeats, loaded from the time
+base at reset and link enable. The oldest held single is released once it precedes ``T - HORIZON``. When the buffer is
+full and a single arrives, the oldest is released at once and ``OVERFLOWS`` counts it.
+
+The lane floor is the earlier of ``T - HORIZON`` and the oldest single still held or on its way to the merge. Floor
+updates travel through the 32-entry lane FIFO in order with the singles. A single whose calibrated time precedes the last
+floor sent is late. It is dropped and counted in ``LATE_SINGLES``, so a late single never passes an earlier one.
+``RELEASED`` counts singles sent to the lane FIFO.
+
+Merge and frame gate
+====================
+
+The merge emits the singles of every lane in the order of the key (time, link number, arrival order within the lane), at
+up to one single per cycle. Equal times on different links leave in link order. A lane's single can leave only when no
+other enabled lane can still deliver an earlier key, which the lane floors decide.
+
+Frames
+------
+
+A frame is the interval from ``FRAME_START`` (``S``) to ``FRAME_STOP``, with length ``F = (stop - start) mod 2^48``.
+A time ``t`` is inside the frame when ``(t - S) mod 2^48 < F``. The gate at the merge output passes the singles inside
+the armed frame. Before the first item inside the frame it emits a frame open item, and before the first item whose
+elapsed time ``(t - S) mod 2^48`` is at least ``F`` it emits a frame close item (after frame open). Items here are singles
+and the merge floor, so a silent frame still opens and closes. Between a frame close and the next open the gate emits
+nothing, and every single is dropped and counted by reason:
+
+===================== =======================================================================
+Counter               Singles dropped
+===================== =======================================================================
+``BEFORE_START``      while a frame is armed and not yet open
+``AFTER_STOP``        after frame close, until the next arm is accepted
+``BETWEEN_FRAMES``    while no frame has been armed since reset
+===================== =======================================================================
+
+``MERGED`` counts singles passed inside the frame. Inside the frame the merge emits a marker carrying its floor in a cycle
+in which it emits no single and the floor has moved.
+
+Coincidence engines
+===================
+
+Both engines use one grouping rule. Every opener starts its own window over the original stream. The opener's group is
+the opener plus its partners, and each group is decided alone. The prompt engine's openers are the singles of the stream,
+and a single's partners are the singles after it in stream order whose time ``u`` satisfies ``u - t <= W``, so the edge is
+inside. The delayed engine's openers are delayed copies, one per single, at time ``t' = t + DELAY``. A copy's partners are
+the original singles with ``0 <= u - t' <= W``. ``W`` is ``PROMPT_WINDOW`` for both engines.
+
+For a group with ``k`` partners:
+
+- ``k = 0`` gives nothing.
+- ``k = 1`` gives the pair (opener, partner) when its sectors are accepted.
+- ``k >= 2`` is a multiple. The policy decides: discard gives nothing, take-all gives every accepted pair in stream order
+  of the partners, and highest gives the accepted pair with the largest ``energy_opener + energy_partner``, the earliest
+  partner winning a tie. Under take-all and highest a multiple with no accepted pair gives nothing.
+- ``k >= M`` (the window depth) overflows. The group is discarded and counted, whatever the policy.
+
+Sectors ``a`` and ``b`` are accepted when bit ``max(a, b)`` of ``SECTOR_ACCEPT[min(a, b)]`` is set.
+
+A pair's event time is the opener's time, so each engine's pairs leave in non-decreasing event time, and pairs of one
+group leave in stream order of their partners. A delayed copy carries the crystal and energy of its single and the time
+``t'``. Only singles inside the frame are openers or partners, and at frame close every open window is decided with the
+singles it has.
+
+======================================== ======================================================================
+Counter (prompt and delayed each)        Counts
+======================================== ======================================================================
+``GROUPS``                               groups with ``k >= 1``
+``PAIRS``                                pairs emitted
+``MULTIPLES``                            groups with ``2 <= k < M``
+``REJECTS``                              candidate pairs not accepted, in groups with ``k = 1`` and in
+                                         multiples under take-all and highest
+``OVERFLOWS``                            groups with ``k >= M``
+``DELAY_LINE_DROPS`` (delayed only)      copies dropped because the delay line was full
+======================================== ======================================================================
+
+The delayed engine has its own policy (``POLICY.DELAYED``), reset to take-all, which keeps the delayed rate at
+``2 W S_a S_b`` per sector pair. A full delay line drops the copy (counted) and never stalls the original stream.
+
+Binning
+=======
+
+bx_lor merges the prompt and delayed pair streams by event time, the prompt pair going first at equal times. Both
+outputs (histogram increments and list mode) see the same pairs in this order.
+
+Canonical order
+---------------
+
+Of the two singles of a pair, ``a`` is the one with the lower global crystal index, and the first (opener or copy) when
+they are equal. The TOF difference is ``tof = t_b - t_a`` (a signed value, at most ``W`` in magnitude), so swapping
+the singles negates it.
+
+Geometry
+--------
+
+The crystal map holds, for each local index, a 16-bit entry with the ring in bits 15:9 and the local transaxial index
+in bits 8:0. For a crystal of link ``l``:
+
+.. code-block:: text
+
+   ring = map[local].ring
+   ta   = MODULE_BASE[l] + map[local].transaxial,  minus N if that is N or more
+
+``N`` is ``TRANSAXIAL_COUNT`` (even) and ``V = N / 2`` is the number of views. With ``r_a``, ``r_b``, ``ta``, ``tb`` of
+the canonical singles, ``R`` = ``RADIAL_BINS`` (odd) and ``h = (R - 1) / 2``:
+
+.. code-block:: text
+
+   delta  = r_b - r_a                       (signed)
+   entry  = RING_DIFF[delta + 256]
+   plane  = entry.plane_offset + r_a + r_b  (modulo 2^18)
+   s      = ta + tb
+   q      = V - |ta - tb|
+   if s >= N:  s = s - N,  q = -q
+   view   = s >> 1
+   radial = q + h
+
+A pair whose ring-difference entry has its valid bit clear is dropped and counted in ``RING_DROPS``. Otherwise a pair
+with ``|q| > h`` is dropped and counted in ``RADIAL_DROPS``. A dropped pair reaches neither output.
+
+The ring-difference entry is 32 bits: bit 31 valid and bits 17:0 the signed plane offset. You load it for the chosen
+span and maximum ring difference.
+
+TOF bin
+-------
+
+With ``w`` = ``TOF_WIDTH`` and ``T`` = ``TOF_BINS``:
+
+.. code-block:: text
+
+   n   = 2 * tof + T * w
+   bin = 0                               if n < 0
+   bin = min(floor(n / (2 * w)), T - 1)  otherwise
+
+With an odd ``T`` the centre bin ``(T - 1) / 2`` covers ``-w/2 <= tof < w/2``.
+
+Sinogram index
+--------------
+
+.. code-block:: text
+
+   index   = ((plane * V + view) * R + radial) * T + bin
+   address = (HIST_BASE[class] + 2 * index) mod 2^40
+
+Histogram
+=========
+
+Each class (prompt, delayed) has a histogram of 16-bit unsigned counters in DRAM at its base address, which must be
+32-byte aligned. Counter ``index`` is at ``address`` above, little-endian. Every pair adds one to its counter, and a
+counter stops at 65,535. Every increment that meets a saturated counter is counted in ``SATURATED_PROMPT`` or
+``SATURATED_DELAYED``. Two increments to one counter always both count, in any order. You must zero both histograms before
+arming a frame.
+
+The histogram master issues single-beat reads (``arlen`` 0) of 32-byte lines with the MSHR index (0 to 31) as ``arid``,
+and accepts read data in any order. Write-backs are single-beat writes with ``awid`` 0 and full strobes. A line is never
+read while a write of it is waiting for its response. At frame close every dirty line is written back and every line
+invalidated, and the histogram reports done once every read and write has its response. Between two frames nothing of
+the first frame remains in the cache, so a second frame with the same base starts from memory. A read or write error
+response is counted in ``HIST_ERRORS`` and raises ``HIST_ERROR``, and the data returned is used.
+
+For each frame and class: the sum of the histogram's counters plus the class's saturation count equals the class's
+list-mode events written plus events lost.
+
+The miss, merge and write-back protocol is defined in the histogram protocol section of the histogram document
+(doc/hist_protocol.rst).
+
+List mode
+=========
+
+Records
+-------
+
+A record is 16 bytes (128 bits, little-endian). Bits 127:124 give the type.
+
+============== ==== ====================================================================================================
+Record         Type Fields (bits)
+============== ==== ====================================================================================================
+Event          1    time 47:0, crystal_a 65:48, crystal_b 83:66, energy_a 93:84, energy_b 103:94, tof 115:104 (signed),
+                    tof_bin 121:116, class 122 (1 delayed)
+Time tag       2    time 47:0, frame number 63:48, tag index 95:64
+Gate tag       3    time 47:0, gate levels after the edge 51:48, gates that changed 55:52
+Loss           4    lost prompt events 31:0, lost delayed events 63:32, lost other records 95:64, frame number 111:96
+Frame open     5    start 47:0, frame number 63:48, stop 111:64
+Frame close    6    stop 47:0, frame number 63:48, lost prompt events in frame 87:64, lost delayed events 111:88
+                    (both saturating at 2^24 - 1)
+Gate state     7    time 47:0, gate levels 51:48
+============== ==== ====================================================================================================
+
+Unused bits are zero. Records appear in non-decreasing time order. A time tag is due at every ``T_k = S + k *
+125,000,000`` (k = 1, 2, ...) inside the frame. It is written before the first record, event time or stream floor at or
+after ``T_k`` (by elapsed time from ``S``), and every tag still due inside the frame is written before the frame close
+record. Gate edges are stamped with the time base into a 16-entry FIFO and written once the stream floor passes their
+stamp.
+
+Descriptor ring
+---------------
+
+Records go into host buffers described by a ring of ``RING_SIZE`` descriptors (a power of two, 2 to 4096) at
+``RING_BASE`` (32-byte aligned). Descriptor ``i`` is at ``RING_BASE + 16 * (i mod RING_SIZE)``:
+
+======== ========= ==============================================================================================
+Bytes    Written by Field
+======== ========= ==============================================================================================
+0 to 7   host       buffer address, bits 39:0 (32-byte aligned; bits 4:0 ignored)
+8 to 11  host       buffer length in bytes, bits 23:0 (a multiple of 32, at least 32)
+12 to 15 block      status: bytes written 23:0, frame end 24, idle 25, starts with loss record 26, done 31
+======== ========= ==============================================================================================
+
+Indices count from zero after reset and wrap modulo 2^32. The block owns descriptor ``i`` while
+``i - RING_CONSUMER < RING_SIZE`` (modulo 2^32), so after reset it owns every descriptor. You return a buffer by advancing
+``RING_CONSUMER`` past it. The block reads a descriptor as the 32-byte beat that contains it, only while it owns it, and
+may read it before it needs the buffer.
+
+A buffer is completed when it is full, at frame close (after the frame close record), or when ``IDLE_TIMEOUT`` cycles
+(0 disables) have passed since the last record went into a partly filled buffer. Data are written in INCR bursts of up
+to 16 beats with full strobes, a partly filled last beat padded with zero records. The status word is written only after
+every data write of the buffer has its response. The producer index is written as a 32-bit value at
+``PRODUCER_ADDRESS`` (4-byte aligned, one beat with four strobes) only after the status write has its response, and
+``RING_PRODUCER`` and the ``BUFFER_DONE`` interrupt source move at the same time. The list-mode master uses ID 0.
+
+Loss
+----
+
+The list-mode master never waits on the host. A record that finds no owned buffer with free space, or finds the
+64-record queue full, is dropped and counted per class (prompt events, delayed events, other records). When writing
+resumes, the new buffer starts with a loss record holding the counts since the loss began, followed by a gate state
+record with the current gate levels and the time of the first record written after it. Time tags and gate tags dropped
+during the loss are counted as other records. A frame close record is never dropped. When no buffer is free at frame
+close, it is held until you return one, and frame done waits for it. The per-frame loss totals are also in
+``LOST_PROMPT``, ``LOST_DELAYED`` and ``LOST_OTHER``, cleared at frame arm.
+
+Statistics
+==========
+
+bx_stats keeps a 32-bit singles counter per crystal. A lane counts a released single only when its calibrated time is
+inside the armed frame. After frame close, once its increment queues have drained, it dumps the frame's counters
+through the list-mode master to ``STATS_BASE`` (32-byte aligned) and clears each counter as it reads it:
+
+=================================== =====================================================================
+Address                              Contents
+=================================== =====================================================================
+``STATS_BASE + 4 * (l * C + k)``     singles counter of local crystal ``k`` of link ``l``
+``STATS_BASE + 4 * L * C + 64 * l``  the 16 per-link counters of link ``l``, in counter order
+``... + 64 * L``                     the 32 per-stage counters
+=================================== =====================================================================
+
+The dump uses INCR bursts of up to 16 beats with full strobes. Frame done is raised after the last dump write has its
+response.
+
+Registers
+=========
+
+The AXI4-Lite slave decodes a 24-bit window (address bits 31:24 are ignored). Every register is 32 bits. A write must
+have all four strobes set. A write is acknowledged only after its target holds it, so a read that follows returns the
+new value. When a read and a write are both pending in one cycle the write is served first.
+
+An access receives SLVERR and changes nothing when it is to an unmapped address, a write to a read-only register, a
+write with partial strobes, a write of a value outside the register's range, a write to a locked register, or a write
+to a calibration shadow bank while a swap is pending. A read that receives SLVERR returns zero.
+
+Configuration registers (marked L) are locked from an accepted frame arm until frame done.
+
+=========== ===================== ======= ============= ======================================================================
+Offset      Name                  Access  Reset         Description
+=========== ===================== ======= ============= ======================================================================
+0x0000      ``ID``                RO      0xB0AC0100    block identifier and version
+0x0004      ``BUILD``             RO      build         links 4:0, log2(C) 11:8, window depth 21:16, TOF bins max 29:24
+0x0008      ``STATUS``            RO      0             INIT_DONE 0, ARMED 1, OPEN 2, CLOSING 3, SWAP_PENDING 4
+0x000C      ``INT_STATUS``        W1C     0             interrupt sources (below)
+0x0010      ``INT_ENABLE``        RW      0             interrupt enables, same bits
+0x0014      ``CONTROL``           WO      0             ARM 0, SWAP 1 (with ARM); reads return zero
+0x0018      ``ARM_ERROR``         RO      0             reason of the last refused arm (below), cleared by an accepted arm
+0x0020      ``FRAME_START_LO``    RW L    0             frame start bits 31:0
+0x0024      ``FRAME_START_HI``    RW L    0             frame start bits 47:32
+0x0028      ``FRAME_STOP_LO``     RW L    0             frame stop bits 31:0
+0x002C      ``FRAME_STOP_HI``     RW L    0             frame stop bits 47:32
+0x0030      ``FRAME_NUMBER``      RW L    0             frame number 15:0, copied into frame records
+0x0038      ``TIMEBASE_LO``       RO      -             time base bits 31:0; reading it latches bits 47:32
+0x003C      ``TIMEBASE_HI``       RO      -             latched time base bits 47:32
+0x0040      ``LINK_ENABLE``       RW L    all links     one bit per link; bits at or above L read zero
+0x0044      ``HORIZON``           RW L    10240         reorder horizon, 1 to 2^20 - 1
+0x0048      ``WATCHDOG_LIMIT``    RW L    250000        link watchdog limit, 1 to 500000 (4 us)
+0x004C      ``PROMPT_WINDOW``     RW L    500           window W, 62 to 1000
+0x0050      ``DELAY``             RW L    12500         delay D, 2500 to 125000
+0x0054      ``POLICY``            RW L    0x101         prompt policy 1:0, delayed policy 9:8 (0 discard, 1 take-all,
+                                                        2 highest; 3 is out of range)
+0x0058      ``TRANSAXIAL_COUNT``  RW L    1024          N, even, 2 to 4096
+0x005C      ``RADIAL_BINS``       RW L    511           R, odd, 1 to N - 1
+0x0060      ``TOF_WIDTH``         RW L    40            w, 1 to 1023
+0x0064      ``TOF_BINS``          RW L    13            T, 1 to ``tof_bins_max``
+0x0068      ``HIST_BASE_P_LO``    RW L    0             prompt histogram base bits 31:0 (bits 4:0 read zero)
+0x006C      ``HIST_BASE_P_HI``    RW L    0             bits 39:32
+0x0070      ``HIST_BASE_D_LO``    RW L    0             delayed histogram base bits 31:0 (bits 4:0 read zero)
+0x0074      ``HIST_BASE_D_HI``    RW L    0             bits 39:32
+0x0078      ``RING_BASE_LO``      RW L    0             descriptor ring base bits 31:0 (bits 4:0 read zero)
+0x007C      ``RING_BASE_HI``      RW L    0             bits 39:32
+0x0080      ``RING_SIZE``         RW L    2             descriptors, a power of two, 2 to 4096
+0x0084      ``RING_CONSUMER``     RW      0             consumer index, never locked
+0x0088      ``RING_PRODUCER``     RO      0             producer index
+0x008C      ``PRODUCER_ADDR_LO``  RW L    0             producer index address bits 31:0 (bits 1:0 read zero)
+0x0090      ``PRODUCER_ADDR_HI``  RW L    0             bits 39:32
+0x0094      ``IDLE_TIMEOUT``      RW L    0             buffer idle timeout in cycles, 0 to 2^24 - 1
+0x0098      ``STATS_BASE_LO``     RW L    0             statistics dump base bits 31:0 (bits 4:0 read zero)
+0x009C      ``STATS_BASE_HI``     RW L    0             bits 39:32
+0x00A0      ``LOST_PROMPT``       RO      0             prompt events lost in the current or last frame
+0x00A4      ``LOST_DELAYED``      RO      0             delayed events lost
+0x00A8      ``LOST_OTHER``        RO      0             other records lost
+0x0100+4l   ``MODULE_BASE[l]``    RW L    0             transaxial base of module l, 0 to 4095
+0x0200+4a   ``SECTOR_ACCEPT[a]``  RW L    see below     bit b set accepts sectors a and b (b >= a; lower bits ignored)
+0x0400+4i   ``STAGE_COUNTER[i]``  RO      0             per-stage counter i, cleared by an accepted arm
+0x1000      ``LINK_COUNTER``      RO      0             counter j of link l at 0x1000 + 64 l + 4 j, free running
+0x4000+4d   ``RING_DIFF[d]``      RW L    undefined     512 ring-difference entries
+0x8000+4k   ``CRYSTAL_MAP[k]``    RW L    undefined     C crystal map entries, bits 15:0
+0x100000    ``CALIB[l]``          RW      undefined     shadow bank of link l at 0x100000 + 0x10000 l: entry k low word at
+                                                        8 k, high word at 8 k + 4
+=========== ===================== ======= ============= ======================================================================
+
+``SECTOR_ACCEPT[a]`` resets to every bit above ``a`` set and bit ``a`` clear, which accepts every pair of different
+sectors. Rows and bits at or above L read zero and ignore writes.
+
+A write to a calibration low word is held in a staging register. A write to a high word writes the 64-bit entry made of
+that word and the staged low word into the shadow bank, and is acknowledged once the table holds it. A read of either
+word reads the entry from the shadow bank. Table writes and reads by the host use cycles in which no single needs the
+RAM, and may wait for one. Host reads of the crystal map and ring-difference table wait for cycles in which bx_lor does
+not look them up.
+
+Counters
+--------
+
+Per-link counters (index ``j``): 0 ``PACKETS``, 1 ``SINGLES``, 2 ``CRC_ERRORS``, 3 ``FRAMING_ERRORS``, 4
+``SEQUENCE_GAPS``, 5 ``LOST_PACKETS``, 6 ``LOST_SINGLES``, 7 ``RANGE_ERRORS``, 8 ``TIME_ERRORS``, 9 ``WATCHDOG``, 10
+``TREADY_LOW``, 11 ``ENERGY_REJECTS``, 12 ``CALIB_LATE``, 13 ``LATE_SINGLES``, 14 ``OVERFLOWS``, 15 ``RELEASED``. They
+count modulo 2^32 from reset.
+
+Per-stage counters (index ``i``): 0 ``BEFORE_START``, 1 ``AFTER_STOP``, 2 ``BETWEEN_FRAMES``, 3 ``MERGED``, 4 to 8 prompt
+``GROUPS``, ``PAIRS``, ``MULTIPLES``, ``REJECTS``, ``OVERFLOWS``, 9 to 13 the same for delayed, 14 ``DELAY_LINE_DROPS``,
+15 ``RING_DROPS``, 16 ``RADIAL_DROPS``, 17 ``SATURATED_PROMPT``, 18 ``SATURATED_DELAYED``, 19 ``HIST_ERRORS``, 20
+``RECORDS_PROMPT``, 21 ``RECORDS_DELAYED`` (events written), 22 ``LOST_PROMPT``, 23 ``LOST_DELAYED``, 24
+``LOST_OTHER``, 25 ``LMODE_ERRORS``. Indices 26 to 31 read zero. They count modulo 2^32 and are cleared when a frame
+arm is accepted.
+
+Interrupts
+----------
+
+``irq_o`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set. A source sets its bit on the event, and writing
+one to the bit clears it. When an event and a clearing write meet in one cycle the bit stays set.
+
+==== =================== ======================================================================
+Bit  Source              Set when
+==== =================== ======================================================================
+0    ``FRAME_DONE``      every unit has finished the frame
+1    ``ARM_REFUSED``     a frame arm was refused
+2    ``SWAP_DONE``       a bank swap completed
+3    ``LINK_WATCHDOG``   a lane entered the stalled state
+4    ``LINK_ERROR``      a CRC, framing, sequence, range or time error on any link
+5    ``HIST_ERROR``      a histogram read or write error response
+6    ``LMODE_LOSS``      a list-mode record was lost
+7    ``LMODE_ERROR``     a list-mode read or write error response
+8    ``INIT_DONE``       the counter initialization sweep finished
+9    ``BUFFER_DONE``     a list-mode buffer was completed
+==== =================== ======================================================================
+
+Frame arm
+---------
+
+Writing ``CONTROL.ARM`` asks to arm a frame with the current frame registers. With ``lead = (FRAME_START - timebase) mod
+2^48`` and ``F = (FRAME_STOP - FRAME_START) mod 2^48`` the arm is refused, with a reason bit in ``ARM_ERROR`` and the
+``ARM_REFUSED`` source, when:
+
+=== ==========================================================================================
+Bit Reason
+=== ==========================================================================================
+0   a frame is armed, open or closing (frame done has not been raised since the last arm)
+1   the counter initialization sweep has not finished
+2   ``lead`` is zero, ``F`` is zero, or ``lead + F`` is 2^48 or more
+3   ``CONTROL.SWAP`` is set and a previous swap is still pending
+=== ==========================================================================================
+
+The arm itself is acknowledged without SLVERR either way. An accepted arm clears the per-stage counters and
+``LOST_*`` and locks the configuration. An arm written in the cycle in which frame done is raised is refused. A frame
+closes in-band: every unit finishes when the frame close item reaches it (the engines decide every open window, the
+histogram writes back and invalidates its cache, list mode writes the frame close record and completes its buffer, and
+statistics dump), and then ``FRAME_DONE`` is raised, ``STATUS.ARMED`` and ``STATUS.CLOSING`` fall and the configuration
+unlocks. Dead time between frames is accepted.
+
+Meeting requests
+================
+
+=============================================================== ====================================================================
+Requests                                                        Outcome
+=============================================================== ====================================================================
+Host calibration write and a single reading the same entry      cannot meet: writes go to the shadow bank and are refused while a
+                                                                swap is pending
+Host write of a crystal map, ring-difference or acceptance      cannot meet: those tables are locked while a frame is armed
+entry and a lookup
+Two increments to one histogram counter in flight               both count, saturating at 65,535
+Descriptor status and buffer data                               status is written after every data write has its response
+Producer index and status                                       producer index is written after the status write's response
+AXI4-Lite read after a write                                    the read returns the written value
+AXI4-Lite read and write in one cycle                           the write is served first
+Frame arm and frame close                                       an arm before or in the cycle of frame done is refused
+Interrupt event and W1C write in one cycle                      the bit stays set
+``RING_CONSUMER`` write and a descriptor fetch                  the block uses the value it sees in the cycle it decides
+Swap arm and a single on the swap time                          a single at exactly ``S`` uses the new bank
+=============================================================== ====================================================================

@@ -1,0 +1,70 @@
+"""Build and run one cocotb testbench on Verilator."""
+
+import os
+import shutil
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = Path(os.environ.get("BX_BUILD", ROOT / "build"))
+
+
+def read_filelist(name):
+    """Return the sources named by rtl/<name>.f, resolved against the repository."""
+    sources = []
+    for line in (ROOT / "rtl" / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            sources += read_filelist(Path(line[3:].strip()).name)
+        else:
+            sources.append(ROOT / line)
+    return sources
+
+
+def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
+        build_args=(), testcase=None, seed=1, extra_env=None):
+    """Compile sources with toplevel and run test_module from module_dir; fail on any failed test."""
+    build_dir = BUILD / build_name
+
+    # Cache the Verilator runtime objects, which take most of every build
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+    # The simulator gets sys.path as its PYTHONPATH, so put this test's own modules first
+    front = [str(module_dir), str(ROOT / "dv" / "common")]
+    sys.path[:] = front + [p for p in sys.path if p not in front]
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        build_dir=build_dir,
+        build_args=[
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-Wno-fatal",
+            "-Wno-WIDTHTRUNC", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDSIGNAL",
+            "-Wno-UNUSEDPARAM", "-Wno-PINCONNECTEMPTY", "-Wno-GENUNNAMED",
+            "-CFLAGS", "-O1",
+            *build_args,
+        ],
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=testcase,
+        seed=seed,
+        extra_env=extra_env or {},
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+    )
+    tests, failures = get_results(results)
+    assert tests > 0, f"{toplevel}: no test ran"
+    assert failures == 0, f"{toplevel}: {failures} of {tests} tests failed"
