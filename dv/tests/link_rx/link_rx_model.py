@@ -1,0 +1,207 @@
+"""Reference model of one link receiver, written from the link format and receive rules."""
+
+import zlib
+
+MASK16 = (1 << 16) - 1
+MASK36 = (1 << 36) - 1
+MASK48 = (1 << 48) - 1
+HALF48 = 1 << 47
+SYNC = 0xB0C5
+MAX_PAYLOAD = 30
+
+TYPE_SINGLES = 1
+TYPE_EPOCH = 2
+TYPE_HEARTBEAT = 3
+
+ITEM_SINGLE = 0
+ITEM_MARKER = 1
+
+COUNTER_NAMES = ["PACKETS", "SINGLES", "CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS",
+                 "LOST_PACKETS", "LOST_SINGLES", "RANGE_ERRORS", "TIME_ERRORS", "WATCHDOG",
+                 "TREADY_LOW"]
+(PACKETS, SINGLES, CRC_ERRORS, FRAMING_ERRORS, SEQUENCE_GAPS, LOST_PACKETS, LOST_SINGLES,
+ RANGE_ERRORS, TIME_ERRORS, WATCHDOG, TREADY_LOW) = range(len(COUNTER_NAMES))
+
+
+def sext(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def extend(stamp, reference):
+    """Value congruent to stamp modulo 2^36 nearest the reference, ties downwards."""
+    return (reference + sext(stamp - reference, 36)) & MASK48
+
+
+def too_far(time, timebase, limit):
+    return abs(sext(time - timebase, 48)) > limit
+
+
+def precedes(a, b):
+    difference = (b - a) & MASK48
+    return difference != 0 and difference < HALF48
+
+
+# Packet construction
+
+def header_word(packet_type, sequence, count, sync=SYNC, reserved=0):
+    return ((sync & 0xFFFF) << 48) | ((packet_type & 0xFF) << 40) | ((sequence & MASK16) << 24) | \
+        ((reserved & 0xFFFF) << 8) | (count & 0xFF)
+
+
+def single_word(crystal, energy, stamp):
+    return ((crystal & 0x3FFFF) << 46) | ((energy & 0x3FF) << 36) | (stamp & MASK36)
+
+
+def crc_of(words):
+    return zlib.crc32(b"".join(word.to_bytes(8, "little") for word in words))
+
+
+def build_packet(packet_type, sequence, payload, count=None, sync=SYNC, reserved=0,
+                 crc_error=False, trailer_high=0, last_early=False, last_missing=False):
+    """Return the packet as (data, last) words, with the given defects."""
+    count = len(payload) if count is None else count
+    words = [header_word(packet_type, sequence, count, sync, reserved)] + list(payload)
+    crc = crc_of(words) ^ (0x0100_0000 if crc_error else 0)
+    words.append(((trailer_high & 0xFFFF_FFFF) << 32) | crc)
+    lasts = [False] * len(words)
+    if last_early:
+        lasts[-2] = True
+    if not last_missing:
+        lasts[-1] = True
+    return list(zip(words, lasts))
+
+
+class Item:
+    """Output item: a single with extended raw time, or a heartbeat marker."""
+
+    __slots__ = ("kind", "time", "link", "crystal", "energy")
+
+    def __init__(self, kind, time, link, crystal=0, energy=0):
+        self.kind, self.time, self.link, self.crystal, self.energy = kind, time, link, crystal, energy
+
+    def key(self):
+        return (self.kind, self.time, self.link, self.crystal, self.energy)
+
+    def __eq__(self, other):
+        return self.key() == other.key()
+
+    def __repr__(self):
+        name = "S" if self.kind == ITEM_SINGLE else "M"
+        return f"{name}(t={self.time:#x}, link={self.link}, crystal={self.crystal:#x}, e={self.energy})"
+
+
+class LinkRxModel:
+    """Processes the words accepted on the link in order and keeps counters and output items."""
+
+    def __init__(self, link_index, local_bits, limit, timebase):
+        self.link_index = link_index
+        self.local_bits = local_bits
+        self.limit = limit
+        self.reset(timebase)
+
+    def reset(self, timebase):
+        self.counters = [0] * len(COUNTER_NAMES)
+        self.state = "header"
+        self.packet = None
+        self.reference = timebase & MASK48
+        self.newest = timebase & MASK48
+        self.expected = None
+        self.stalled = False
+        self.items = []
+        self.errors = 0
+
+    # Framing
+
+    def word(self, data, last, timebase):
+        if self.state == "header":
+            packet_type = (data >> 40) & 0xFF
+            count = data & 0xFF
+            good = ((data >> 48) == SYNC and packet_type in (TYPE_SINGLES, TYPE_EPOCH, TYPE_HEARTBEAT)
+                    and count <= MAX_PAYLOAD and (packet_type == TYPE_SINGLES or count == 1)
+                    and not last)
+            if good:
+                self.packet = {"type": packet_type, "sequence": (data >> 24) & MASK16,
+                               "count": count, "words": [data]}
+                self.state = "body"
+            else:
+                self.framing_error(last)
+        elif self.state == "body":
+            packet = self.packet
+            if len(packet["words"]) - 1 < packet["count"]:
+                if last:
+                    self.framing_error(True)
+                else:
+                    packet["words"].append(data)
+            elif not last:
+                self.framing_error(False)
+            else:
+                self.state = "header"
+                if crc_of(packet["words"]) == data & 0xFFFF_FFFF:
+                    self.good_packet(packet, timebase)
+                else:
+                    self.counters[CRC_ERRORS] += 1
+                    self.counters[LOST_SINGLES] += packet["count"]
+                    self.errors += 1
+        elif last:
+            self.state = "header"
+
+    def framing_error(self, last):
+        self.counters[FRAMING_ERRORS] += 1
+        self.errors += 1
+        self.state = "header" if last else "skip"
+
+    # Payload
+
+    def good_packet(self, packet, timebase):
+        self.counters[PACKETS] += 1
+        if packet["type"] == TYPE_SINGLES:
+            self.counters[SINGLES] += packet["count"]
+        if self.expected is not None and packet["sequence"] != self.expected:
+            self.counters[SEQUENCE_GAPS] += 1
+            self.counters[LOST_PACKETS] += (packet["sequence"] - self.expected) & MASK16
+            self.errors += 1
+        self.expected = (packet["sequence"] + 1) & MASK16
+        for data in packet["words"][1:]:
+            if self.stalled:
+                self.reference = timebase
+            if packet["type"] == TYPE_EPOCH:
+                self.reference = (data & 0xFFF) << 36
+            elif packet["type"] == TYPE_HEARTBEAT:
+                time = data & MASK48
+                if too_far(time, timebase, self.limit):
+                    self.time_error()
+                else:
+                    self.accept(Item(ITEM_MARKER, time, self.link_index))
+            else:
+                crystal = (data >> 46) & 0x3FFFF
+                if crystal >> self.local_bits != self.link_index:
+                    self.counters[RANGE_ERRORS] += 1
+                    self.errors += 1
+                    continue
+                time = extend(data & MASK36, self.reference)
+                if too_far(time, timebase, self.limit):
+                    self.time_error()
+                else:
+                    self.accept(Item(ITEM_SINGLE, time, self.link_index, crystal,
+                                     (data >> 36) & 0x3FF))
+
+    def time_error(self):
+        self.counters[TIME_ERRORS] += 1
+        self.errors += 1
+
+    def accept(self, item):
+        self.reference = item.time
+        self.newest = item.time
+        self.stalled = False
+        self.items.append(item)
+
+    # Watchdog
+
+    def watchdog(self, timebase):
+        age = (timebase - self.newest) & MASK48
+        if not self.stalled and self.limit < age < HALF48:
+            self.stalled = True
+            self.counters[WATCHDOG] += 1
+        if self.stalled:
+            self.reference = timebase

@@ -1,0 +1,355 @@
+"""cocotb tests of the link receiver against its reference model."""
+
+import cocotb
+
+from link_rx_bench import LINK_INDEX, LOCAL_BITS, LinkRxBench
+from link_rx_model import (CRC_ERRORS, FRAMING_ERRORS, ITEM_SINGLE, LOST_PACKETS, LOST_SINGLES,
+                           MASK36, MASK48, RANGE_ERRORS, SEQUENCE_GAPS, TIME_ERRORS, TYPE_EPOCH,
+                           TYPE_HEARTBEAT, TYPE_SINGLES, WATCHDOG, build_packet, single_word)
+
+TIMEOUT = {"timeout_time": 20, "timeout_unit": "ms"}
+
+
+def packet_source(bench, count, make):
+    """Feed count packets made just in time, so their stamps follow the time base."""
+    remaining = [count]
+
+    def source():
+        if remaining[0] == 0:
+            bench.source = None
+            return None
+        remaining[0] -= 1
+        return make()
+
+    return source
+
+
+def single_at(bench, time, link=LINK_INDEX):
+    crystal = (link << LOCAL_BITS) | bench.rng.randrange(1 << LOCAL_BITS)
+    return single_word(crystal, bench.rng.randrange(1024), time & MASK36)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_random_traffic(dut):
+    """Random good packets with idle gaps and output backpressure."""
+    bench = LinkRxBench(dut, seed=11, timebase=0x0123_4567_89AB)
+    await bench.start()
+    bench.idle_probability = 0.2
+    bench.ready_probability = 0.85
+    bench.send(bench.epoch_packet())
+    bench.source = packet_source(bench, 250, bench.random_packet)
+    await bench.drain()
+    dut._log.info("sent %d packets in %d cycles", bench.model.counters[0], bench.cycle)
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()
+    assert bench.model.counters[TIME_ERRORS] == 0 and bench.model.counters[WATCHDOG] == 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_error_cases(dut):
+    """Every receive check, each between good packets."""
+    bench = LinkRxBench(dut, seed=12, timebase=0x0777_0000_1234)
+    await bench.start()
+    bench.idle_probability = 0.1
+    bench.ready_probability = 0.9
+    limit = bench.limit
+    rng = bench.rng
+
+    def good():
+        return bench.singles_packet(rng.randrange(1, 12))
+
+    def wrap_sequence():
+        bench.sequence = 0xFFFE
+        return bench.singles_packet(3)
+
+    def after_gap():
+        bench.sequence = 0x0002
+        return bench.singles_packet(2)
+
+    def foreign_crystals():
+        payload = bench.singles_payload(6)
+        payload[1] = single_at(bench, bench.module_time(), link=7)
+        payload[4] = single_at(bench, bench.module_time(), link=LINK_INDEX + 1)
+        return build_packet(TYPE_SINGLES, bench.next_sequence(), payload)
+
+    def time_errors():
+        payload = bench.singles_payload(5)
+        payload[0] = single_at(bench, bench.timebase - 2 * limit)
+        payload[2] = single_at(bench, bench.timebase + limit + 200_000)
+        return build_packet(TYPE_SINGLES, bench.next_sequence(), payload)
+
+    def bogus_epoch():
+        return bench.epoch_packet(((bench.timebase >> 36) + 1) & 0xFFF)
+
+    cases = [
+        ("good", good),
+        ("bad CRC", lambda: bench.singles_packet(7, crc_error=True)),
+        ("good", good),
+        ("bad sync", lambda: build_packet(TYPE_SINGLES, bench.next_sequence(),
+                                          bench.singles_payload(4), sync=0xB0C4)),
+        ("type 0", lambda: build_packet(0, bench.next_sequence(), bench.singles_payload(2))),
+        ("type 4", lambda: build_packet(4, bench.next_sequence(), [bench.timebase])),
+        ("good", good),
+        ("count 31", lambda: bench.singles_packet(31)),
+        ("good", good),
+        ("tlast early", lambda: bench.singles_packet(5, last_early=True)),
+        ("good", good),
+        ("tlast missing", lambda: bench.singles_packet(4, last_missing=True)),
+        ("swallowed", good),
+        ("good", good),
+        ("count below words", lambda: build_packet(TYPE_SINGLES, bench.next_sequence(),
+                                                   bench.singles_payload(6), count=3)),
+        ("good", good),
+        ("epoch count 2", lambda: build_packet(TYPE_EPOCH, bench.next_sequence(), [1, 1])),
+        ("heartbeat count 0", lambda: build_packet(TYPE_HEARTBEAT, bench.next_sequence(), [])),
+        ("tlast on header", lambda: [(build_packet(TYPE_SINGLES, bench.next_sequence(), [])[0][0],
+                                      True)]),
+        ("good", good),
+        ("heartbeat", bench.heartbeat_packet),
+        ("heartbeat bad CRC", lambda: bench.heartbeat_packet(crc_error=True)),
+        ("wrap 0xfffe", wrap_sequence),
+        ("gap to 2", after_gap),
+        ("good", good),
+        ("foreign crystals", foreign_crystals),
+        ("time errors", time_errors),
+        ("heartbeat far ahead", lambda: bench.heartbeat_packet(bench.timebase + (1 << 40))),
+        ("heartbeat far behind", lambda: bench.heartbeat_packet(bench.timebase - 3 * limit)),
+        ("bogus epoch", bogus_epoch),
+        ("singles after bogus epoch", lambda: bench.singles_packet(3)),
+        ("heartbeat restores reference", bench.heartbeat_packet),
+        ("good", good),
+        ("empty singles packet", lambda: bench.singles_packet(0)),
+        ("good", good),
+    ]
+    queue = list(cases)
+
+    def source():
+        if not queue:
+            bench.source = None
+            return None
+        name, make = queue.pop(0)
+        dut._log.info("cycle %d: sending %s", bench.cycle, name)
+        return make()
+
+    bench.source = source
+    await bench.drain()
+    counters = bench.model.counters
+    dut._log.info("model counters: %s", counters)
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()
+    for index in (CRC_ERRORS, FRAMING_ERRORS, SEQUENCE_GAPS, LOST_PACKETS, LOST_SINGLES,
+                  RANGE_ERRORS, TIME_ERRORS):
+        assert counters[index] > 0, f"case for counter {index} not exercised"
+    assert counters[LOST_PACKETS] >= 3, "sequence wrap gap not counted"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_rollover_in_window(dut):
+    """Singles straddle an epoch boundary and some of the previous epoch follow the epoch packet."""
+    boundary_epoch = 0x4A5
+    boundary = boundary_epoch << 36
+    bench = LinkRxBench(dut, seed=13, timebase=boundary - 120_000)
+    await bench.start()
+    bench.ready_probability = 0.9
+    true_times = []
+
+    def singles(times):
+        payload = [single_at(bench, time) for time in times]
+        true_times.extend(time & MASK48 for time in times)
+        return build_packet(TYPE_SINGLES, bench.next_sequence(), payload)
+
+    phase = {"step": 0}
+
+    def source():
+        rng = bench.rng
+        if bench.timebase < boundary + 15_000:
+            times = sorted(bench.module_time(20_000) for _ in range(rng.randrange(1, 10)))
+            return singles(times)
+        if phase["step"] == 0:
+            phase["step"] = 1
+            dut._log.info("cycle %d: epoch packet %#x at time base %#x", bench.cycle,
+                          boundary_epoch, bench.timebase)
+            return bench.epoch_packet(boundary_epoch)
+        if phase["step"] == 1:
+            phase["step"] = 2
+            late = [boundary - rng.randrange(1, 20_000) for _ in range(8)]
+            late += [boundary, boundary - 1, boundary + 1]
+            return singles(late)
+        if phase["step"] < 12:
+            phase["step"] += 1
+            return singles([bench.module_time(20_000) for _ in range(rng.randrange(1, 10))])
+        bench.source = None
+        return None
+
+    bench.source = source
+    await bench.drain()
+    bench.check_outputs(bench.model.items)
+    observed = [item.time for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE]
+    assert observed == true_times, "extended times differ from the module times"
+    before = sum(1 for time in true_times if time < boundary)
+    dut._log.info("%d singles before and %d at or after the boundary", before,
+                  len(true_times) - before)
+    assert before > 0 and len(true_times) - before > 0
+    bench.check_counters()
+    bench.check_events()
+    assert bench.model.counters[TIME_ERRORS] == 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_reset_timebase_above_2_47(dut):
+    """Reset with the time base above 2^47, then again just below the 2^48 wrap."""
+    bench = LinkRxBench(dut, seed=14, timebase=(1 << 47) + 0x1234_5678)
+    await bench.start()
+    bench.ready_probability = 0.9
+    bench.source = packet_source(bench, 40, bench.random_packet)
+    await bench.drain()
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()
+    assert bench.model.counters[TIME_ERRORS] == 0 and bench.model.counters[WATCHDOG] == 0
+    singles = [item for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE]
+    assert singles and all(item.time >= 1 << 47 for item in singles)
+
+    dut._log.info("second reset with the time base 40,000 LSB below the wrap")
+    bench.timebase = MASK48 + 1 - 40_000
+    await bench.reset()
+    bench.clear_observations()
+    await bench.release_reset()
+    bench.source = packet_source(bench, 40, bench.random_packet)
+    await bench.drain()
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()
+    wrapped = [item for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE and item.time < 1 << 40]
+    dut._log.info("%d singles after the wrap", len(wrapped))
+    assert wrapped, "traffic did not cross the wrap"
+    assert bench.model.counters[TIME_ERRORS] == 0 and bench.model.counters[WATCHDOG] == 0
+
+
+def stall_runs(cycles):
+    runs = []
+    for cycle in cycles:
+        if runs and cycle == runs[-1][1] + 1:
+            runs[-1][1] = cycle
+        else:
+            runs.append([cycle, cycle])
+    return runs
+
+
+@cocotb.test(**TIMEOUT)
+async def test_silent_link_watchdog_resume(dut):
+    """A link goes silent past the watchdog limit, then for 0.3 s, and resumes each time."""
+    limit = 40_000
+    bench = LinkRxBench(dut, seed=15, timebase=0x0ABC_0000_0000, limit=limit)
+    await bench.start()
+
+    # Keep the module close behind the time base, because the limit is short
+    module_time = bench.module_time
+    bench.module_time = lambda spread=2_000: module_time(min(spread, 2_000))
+    bench.idle_probability = 0.5
+
+    def make():
+        if bench.rng.random() < 0.3:
+            return bench.heartbeat_packet()
+        return bench.singles_packet(bench.rng.randrange(1, 6))
+
+    async def traffic(count):
+        bench.source = packet_source(bench, count, make)
+        while bench.source is not None or bench.pending:
+            await bench.step()
+
+    await traffic(20)
+    dut._log.info("cycle %d: link silent", bench.cycle)
+    await bench.run(700)
+    assert bench.model.stalled, "model did not stall"
+    dut._log.info("cycle %d: link resumes", bench.cycle)
+    await traffic(20)
+    await bench.run(50)
+    assert not bench.model.stalled
+
+    dut._log.info("cycle %d: outage of 0.3 s", bench.cycle)
+    await bench.run(20)
+    bench.timebase = (bench.timebase + 37_500_000_000) & MASK48
+    await bench.run(300)
+    dut._log.info("cycle %d: link resumes after the outage", bench.cycle)
+    await traffic(20)
+    await bench.drain()
+
+    synthetic = bench.check_outputs(bench.model.items, allow_synthetic=True)
+    bench.check_counters()
+    bench.check_events()
+    counters = bench.model.counters
+    assert counters[WATCHDOG] == 2, f"model counted {counters[WATCHDOG]} stalls"
+    assert counters[TIME_ERRORS] == 0
+
+    runs = stall_runs(bench.stalled_cycles)
+    dut._log.info("stall runs %s, synthetic heartbeats at %s", runs, synthetic)
+    assert len(runs) == 2
+    for start, end in runs:
+        inside = [cycle for cycle in synthetic if start < cycle <= end + 2]
+        assert inside, f"no synthetic heartbeat in stall {start}..{end}"
+        assert inside[0] - start <= 3, "first synthetic heartbeat late"
+        gaps = [b - a for a, b in zip(inside, inside[1:])]
+        assert all(gap <= 16 for gap in gaps), f"synthetic heartbeat gaps {gaps}"
+        assert end - inside[-1] <= 16
+    outside = [cycle for cycle in synthetic
+               if not any(start < cycle <= end + 2 for start, end in runs)]
+    assert not outside, f"synthetic heartbeats outside a stall: {outside}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_tready_full_backpressure(dut):
+    """tready falls only with 64 words held, and everything drains once the output moves."""
+    # Items wait long in the buffer here, so a long limit keeps their stamps within it
+    bench = LinkRxBench(dut, seed=16, timebase=0x0222_0000_0000, limit=1_000_000)
+    await bench.start()
+    bench.hold_output = True
+    for _ in range(4):
+        bench.send(bench.singles_packet(30))
+    first_low = None
+    for _ in range(200):
+        await bench.step()
+        held = bench.payload_accepted - len(bench.outputs)
+        if not int(dut.link_tready.value):
+            assert held >= 64, f"cycle {bench.cycle}: tready low with {held} words held"
+            if first_low is None:
+                first_low = held
+    assert first_low is not None, "tready never fell with the output stalled"
+    dut._log.info("tready fell with %d payload words held", first_low)
+    assert first_low <= 64 + 8, f"tready fell late, {first_low} words held"
+    low_cycles = bench.tready_low
+    assert low_cycles > 0
+    bench.hold_output = False
+    bench.ready_probability = 0.5
+    await bench.drain()
+    bench.check_counters()
+    bench.check_outputs(bench.model.items)
+    bench.check_events()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_reset_mid_traffic(dut):
+    """Reset in the middle of a packet with items pending, then a packet in the first cycle after."""
+    bench = LinkRxBench(dut, seed=17, timebase=0x0333_0000_0000)
+    await bench.start()
+    bench.ready_probability = 0.7
+    bench.source = packet_source(bench, 1000, bench.random_packet)
+    await bench.run(300)
+    while not (bench.pending and len(bench.pending) < 10 and len(bench.pending) > 2):
+        await bench.step()
+    before = bench.model.items
+    outputs_before = list(bench.outputs)
+    dut._log.info("cycle %d: reset with %d words of the packet left", bench.cycle, len(bench.pending))
+    bench.source = None
+    await bench.reset(cycles=3)
+    bench.check_outputs(before, prefix_only=True, outputs=outputs_before)
+    bench.clear_observations()
+    accepted = await bench.release_reset(first_packet=bench.singles_packet(6))
+    assert accepted, "tready low in the first cycle after reset"
+    bench.source = packet_source(bench, 60, bench.random_packet)
+    await bench.drain()
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()

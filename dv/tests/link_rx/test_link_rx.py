@@ -1,0 +1,28 @@
+"""Link receiver testbench entry."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from runner import ROOT, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [ROOT / "rtl" / name for name in ("bx_pkg.sv", "common/bx_reg_slice.sv", "bx_crc32.sv",
+                                            "bx_link_rx.sv")] + [HERE / "tb_link_rx.sv"]
+
+TESTS = [
+    "test_random_traffic",
+    "test_error_cases",
+    "test_epoch_rollover_in_window",
+    "test_reset_timebase_above_2_47",
+    "test_silent_link_watchdog_resume",
+    "test_tready_full_backpressure",
+    "test_reset_mid_traffic",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_link_rx(testcase):
+    run("link_rx", "tb_link_rx", SOURCES, "link_rx_tests", HERE, testcase=testcase, seed=1)
