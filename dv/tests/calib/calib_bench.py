@@ -1,0 +1,285 @@
+"""Drivers, monitors and checks for the calibration testbench."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from calib_model import (COUNTER_NAMES, ITEM_MARKER, ITEM_SINGLE, MASK48, CalibModel, Item,
+                         pack_entry, precedes)
+
+LINK_INDEX = 3
+LOCAL_BITS = 13
+DEFAULT_LIMIT = 250_000
+TIMEBASE_STEP = 325
+RESPONSE_LATENCY = 2
+
+
+class CalibBench:
+    """One coroutine drives inputs, the table port and the time base, and samples every output."""
+
+    def __init__(self, dut, seed, timebase, limit=DEFAULT_LIMIT):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.timebase = timebase & MASK48
+        self.timebase_step = TIMEBASE_STEP
+        self.limit = limit
+        self.floor = 0
+        self.model = CalibModel(LOCAL_BITS)
+        self.inputs = deque()
+        self.requests = deque()
+        self.outstanding = deque()
+        self.in_probability = 1.0
+        self.ready_probability = 1.0
+        self.ready_burst = 0
+        self.in_reset = False
+        self.cycle = 0
+        self.arm_time = None
+        self.clear_observations()
+
+    def clear_observations(self):
+        self.outputs = []
+        self.responses = 0
+        self.read_checks = 0
+
+    # Setup and reset
+
+    async def start(self):
+        dut = self.dut
+        dut.clk_i.value = 0
+        dut.rst_ni.value = 0
+        dut.in_valid.value = 0
+        dut.out_ready.value = 0
+        dut.table_valid.value = 0
+        dut.swap_arm.value = 0
+        dut.swap_time.value = 0
+        dut.lane_floor.value = self.floor
+        dut.timebase.value = self.timebase
+        dut.watchdog_limit.value = self.limit
+        for name in ("in_kind", "in_timestamp", "in_link", "in_crystal", "in_energy",
+                     "table_write", "table_address", "table_data"):
+            getattr(dut, name).value = 0
+        # Hold reset before the first clock edge, so no assertion sees unreset state
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
+        self.in_reset = True
+        for _ in range(4):
+            await self.step()
+        await self.release_reset()
+
+    async def release_reset(self):
+        """Leave reset at a falling edge and run the first cycle after it."""
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+        await Timer(1, unit="ns")
+        self.in_reset = False
+        self.model.reset()
+        return await self.step(edge=False)
+
+    async def reset(self, cycles=3):
+        """Assert reset at a falling edge; requests and responses in flight are abandoned."""
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 0
+        await Timer(1, unit="ns")
+        self.in_reset = True
+        self.inputs.clear()
+        self.requests.clear()
+        self.outstanding.clear()
+        await self.step(edge=False)
+        for _ in range(cycles - 1):
+            await self.step()
+
+    # Per-cycle work
+
+    def choose(self, probability):
+        return self.rng.random() < probability
+
+    def choose_ready(self):
+        if self.ready_burst > 0:
+            self.ready_burst -= 1
+            return 0
+        if self.rng.random() >= self.ready_probability:
+            self.ready_burst = self.rng.randrange(0, 10)
+            return 0
+        return 1
+
+    async def step(self, edge=True):
+        """Run one cycle; returns which of (input, table request) transferred."""
+        dut = self.dut
+        if edge:
+            await FallingEdge(dut.clk_i)
+        self.cycle += 1
+        self.timebase = (self.timebase + self.timebase_step) & MASK48
+        dut.timebase.value = self.timebase
+        dut.lane_floor.value = self.floor
+        dut.swap_arm.value = 0
+        if self.in_reset:
+            dut.in_valid.value = 0
+            dut.table_valid.value = 0
+            dut.out_ready.value = 0
+            assert int(dut.in_ready.value) == 0 and int(dut.table_ready.value) == 0, \
+                "ready high in reset"
+            return (False, False)
+        self.model.timebase(self.timebase, self.limit)
+
+        # Swap arm pulse
+        if self.arm_time is not None:
+            dut.swap_arm.value = 1
+            dut.swap_time.value = self.arm_time
+            self.model.arm(self.arm_time)
+            self.arm_time = None
+
+        # Table responses
+        if int(dut.table_rsp_valid.value):
+            assert self.outstanding, f"cycle {self.cycle}: response without a request"
+            issued, write, expected = self.outstanding.popleft()
+            assert self.cycle - issued == RESPONSE_LATENCY, \
+                f"cycle {self.cycle}: response of cycle {issued} request arrived late"
+            if not write and expected is not None:
+                data = int(dut.table_rsp_data.value)
+                assert data == expected, f"cycle {self.cycle}: read {data:#x}, expected {expected:#x}"
+                self.read_checks += 1
+            self.responses += 1
+
+        # Output side
+        ready = self.choose_ready()
+        dut.out_ready.value = ready
+        self.out_valid = int(dut.out_valid.value)
+        if ready and self.out_valid:
+            self.outputs.append((self.cycle, Item(int(dut.out_kind.value),
+                                                  int(dut.out_timestamp.value),
+                                                  int(dut.out_link.value),
+                                                  int(dut.out_crystal.value),
+                                                  int(dut.out_energy.value))))
+
+        # Input side
+        in_taken = False
+        if self.inputs and self.choose(self.in_probability):
+            item = self.inputs[0]
+            dut.in_valid.value = 1
+            dut.in_kind.value = item.kind
+            dut.in_timestamp.value = item.time
+            dut.in_link.value = item.link
+            dut.in_crystal.value = item.crystal
+            dut.in_energy.value = item.energy
+            if int(dut.in_ready.value):
+                self.inputs.popleft()
+                self.model.item(item)
+                in_taken = True
+        else:
+            dut.in_valid.value = 0
+
+        # Table requests
+        table_taken = False
+        if self.requests:
+            write, index, data = self.requests[0]
+            dut.table_valid.value = 1
+            dut.table_write.value = int(write)
+            dut.table_address.value = index
+            dut.table_data.value = data
+            if int(dut.table_ready.value):
+                self.requests.popleft()
+                if write:
+                    self.model.write(index, data)
+                    expected = None
+                else:
+                    expected = self.model.read(index)
+                self.outstanding.append((self.cycle, write, expected))
+                table_taken = True
+        else:
+            dut.table_valid.value = 0
+        return (in_taken, table_taken)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def settle(self, max_cycles=5_000):
+        """Run until every input, request and expected output has gone through."""
+        start = self.cycle
+        while (self.inputs or self.requests or self.outstanding
+               or len(self.outputs) < len(self.model.items)):
+            await self.step()
+            assert self.cycle - start < max_cycles, \
+                f"cycle watchdog: not settled after {max_cycles} cycles"
+        await self.run(6)
+
+    # Stimulus
+
+    def random_entry(self, wide=False):
+        rng = self.rng
+        low = rng.randrange(0, 400)
+        high = rng.randrange(low, 1024)
+        if wide or rng.random() < 0.5:
+            low, high = 0, 1023
+        return pack_entry(rng.randrange(-1024, 1024), rng.randrange(512, 2048),
+                          rng.randrange(-200, 200), low, high)
+
+    def write_entry(self, index, entry):
+        self.requests.append((True, index, entry))
+
+    def read_entry(self, index):
+        self.requests.append((False, index, 0))
+
+    def single(self, time, index, energy=None, link=LINK_INDEX):
+        energy = self.rng.randrange(1024) if energy is None else energy
+        return Item(ITEM_SINGLE, time & MASK48, link, (link << LOCAL_BITS) | index, energy)
+
+    def marker(self, time):
+        return Item(ITEM_MARKER, time & MASK48, LINK_INDEX)
+
+    async def arm(self, swap_time):
+        self.arm_time = swap_time & MASK48
+        await self.step()
+
+    async def set_floor(self, lane_floor):
+        """Move the lane floor once the unit is idle, and let the swap state follow."""
+        await self.settle()
+        # The floor never leads the time base, so wait for the time base to reach it
+        start = self.cycle
+        while precedes(self.timebase, lane_floor & MASK48):
+            await self.step()
+            assert self.cycle - start < 20_000, "cycle watchdog: time base never reached the floor"
+        self.floor = lane_floor & MASK48
+        await self.run(4)
+        self.model.floor(self.floor)
+        assert int(self.dut.swap_pending.value) == int(self.model.pending), \
+            f"swap pending {int(self.dut.swap_pending.value)}, model {self.model.pending}"
+
+    async def load_banks(self, indices, swap_time):
+        """Give both banks defined entries: fill the shadow bank, swap, fill the new shadow."""
+        for index in indices:
+            self.write_entry(index, self.random_entry())
+        await self.settle()
+        await self.arm(swap_time)
+        await self.set_floor(swap_time)
+        for index in indices:
+            self.write_entry(index, self.random_entry())
+        await self.settle()
+
+    # Checks
+
+    def read_counters(self):
+        value = int(self.dut.counters.value)
+        return [(value >> (32 * index)) & 0xFFFF_FFFF for index in range(len(COUNTER_NAMES))]
+
+    def check_counters(self):
+        actual = self.read_counters()
+        for name, want, got in zip(COUNTER_NAMES, self.model.counters, actual):
+            self.log.info("counter %-15s model %8d  design %8d", name, want, got)
+        assert actual == self.model.counters, "counter mismatch"
+
+    def check_outputs(self):
+        expected = self.model.items
+        for position, (cycle, item) in enumerate(self.outputs):
+            assert position < len(expected), f"cycle {cycle}: extra output {item}"
+            assert item == expected[position], \
+                f"cycle {cycle}: output {item}, model expects {expected[position]} (item {position})"
+        assert len(self.outputs) == len(expected), \
+            f"{len(expected) - len(self.outputs)} model items never came out"
+        singles = sum(1 for _, item in self.outputs if item.kind == ITEM_SINGLE)
+        self.log.info("%d items matched (%d singles), %d responses, %d reads checked",
+                      len(expected), singles, self.responses, self.read_checks)

@@ -1,0 +1,234 @@
+"""cocotb tests of the calibration unit against its reference model."""
+
+import cocotb
+
+from calib_bench import LOCAL_BITS, CalibBench
+from calib_model import CALIB_LATE, ENERGY_REJECTS, MASK48, pack_entry
+
+TIMEOUT = {"timeout_time": 20, "timeout_unit": "ms"}
+CRYSTALS = 1 << LOCAL_BITS
+
+
+def random_indices(bench, count):
+    return sorted(bench.rng.sample(range(CRYSTALS), count))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_random_calibration(dut):
+    """Random entries and singles with markers, host reads and writes during traffic, backpressure."""
+    bench = CalibBench(dut, seed=21, timebase=0x0456_0000_0000)
+    await bench.start()
+    indices = random_indices(bench, 96)
+    await bench.load_banks(indices, bench.timebase + 1000)
+    dut._log.info("cycle %d: banks loaded, active bank %d", bench.cycle, bench.model.active)
+    bench.in_probability = 0.8
+    bench.ready_probability = 0.8
+    rng = bench.rng
+    for round_number in range(6):
+        for _ in range(300):
+            if rng.random() < 0.1:
+                bench.inputs.append(bench.marker(bench.timebase - rng.randrange(20_000)))
+            else:
+                bench.inputs.append(bench.single(bench.timebase - rng.randrange(20_000),
+                                                 rng.choice(indices)))
+        for _ in range(12):
+            if rng.random() < 0.5:
+                bench.read_entry(rng.choice(indices))
+            else:
+                bench.write_entry(rng.choice(indices), bench.random_entry())
+        while bench.inputs:
+            await bench.step()
+        dut._log.info("round %d: %d items out", round_number, len(bench.outputs))
+    await bench.settle()
+    bench.check_outputs()
+    bench.check_counters()
+    assert bench.read_checks > 10
+    assert bench.model.counters[ENERGY_REJECTS] > 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_energy_window_edges(dut):
+    """Energies on both window edges, clamping at 0 and 1023, and gains around unity."""
+    bench = CalibBench(dut, seed=22, timebase=0x0100_0000_0000)
+    await bench.start()
+    entries = {
+        1: pack_entry(0, 1024, 0, 100, 200),
+        2: pack_entry(-1024, 1024, -1024, 0, 0),
+        3: pack_entry(1023, 4095, 1023, 1023, 1023),
+        4: pack_entry(5, 1023, 0, 0, 1023),
+        5: pack_entry(-5, 1025, 0, 0, 1023),
+        6: pack_entry(0, 0, 7, 7, 7),
+        7: pack_entry(0, 2048, -1, 1, 1022),
+    }
+    for index, entry in entries.items():
+        bench.write_entry(index, entry)
+    await bench.settle()
+    await bench.arm(bench.timebase)
+    await bench.set_floor(bench.timebase)
+    time = bench.timebase
+    energies = {
+        1: [99, 100, 101, 199, 200, 201, 0, 1023],
+        2: [0, 1, 1023, 512],
+        3: [1023, 1, 0, 500],
+        4: [0, 1, 1023, 1022, 513],
+        5: [0, 1023, 1, 1022],
+        6: [0, 1023],
+        7: [0, 1, 2, 511, 512, 1023],
+    }
+    for index, values in energies.items():
+        for energy in values:
+            bench.inputs.append(bench.single(time, index, energy))
+    bench.ready_probability = 0.6
+    await bench.settle()
+    bench.check_outputs()
+    bench.check_counters()
+    kept = [item.energy for _, item in bench.outputs]
+    dut._log.info("kept energies %s", kept)
+    assert 100 in kept and 200 in kept and 99 not in kept and 201 not in kept
+    assert 1023 in kept and 0 in kept
+
+
+@cocotb.test(**TIMEOUT)
+async def test_bank_swap_in_flight(dut):
+    """Singles on both sides of the swap time pass while the swap is pending, each in its own bank."""
+    bench = CalibBench(dut, seed=23, timebase=0x0789_0000_0000)
+    await bench.start()
+    indices = random_indices(bench, 32)
+    await bench.load_banks(indices, bench.timebase + 1000)
+    bench.in_probability = 0.9
+    bench.ready_probability = 0.7
+    rng = bench.rng
+
+    # Write a shadow entry during traffic, then swap to it
+    for _ in range(200):
+        bench.inputs.append(bench.single(bench.timebase - rng.randrange(20_000), rng.choice(indices)))
+    await bench.run(40)
+    changed = indices[0]
+    bench.write_entry(changed, pack_entry(77, 1024, 0, 0, 1023))
+    await bench.settle()
+
+    swap_time = bench.timebase + 300_000
+    dut._log.info("cycle %d: swap armed at %#x", bench.cycle, swap_time)
+    await bench.arm(swap_time)
+    await bench.step()
+    assert int(dut.swap_pending.value) == 1
+    sides = [0, 0]
+    for _ in range(400):
+        offset = rng.choice([0, -1, 1, rng.randrange(-50_000, 50_000)])
+        sides[offset >= 0] += 1
+        bench.inputs.append(bench.single(swap_time + offset, rng.choice(indices)))
+    bench.inputs.append(bench.single(swap_time, changed, 300))
+    bench.inputs.append(bench.single(swap_time - 1, changed, 300))
+    await bench.settle()
+    dut._log.info("%d singles before and %d at or after the swap time went through while pending",
+                  sides[0], sides[1])
+    assert sides[0] > 0 and sides[1] > 0
+
+    # The single at exactly the swap time uses the entry written during traffic
+    times = [item.time for _, item in bench.outputs if item.crystal & (CRYSTALS - 1) == changed]
+    assert (swap_time + 77) & MASK48 in times, "single at the swap time missed the new entry"
+    assert (swap_time - 1 + 77) & MASK48 not in times, "single before the swap time used the new entry"
+
+    dut._log.info("cycle %d: floor one below the swap time", bench.cycle)
+    await bench.set_floor(swap_time - 1)
+    assert int(dut.swap_pending.value) == 1
+    dut._log.info("cycle %d: floor at the swap time", bench.cycle)
+    await bench.set_floor(swap_time)
+    assert int(dut.swap_pending.value) == 0
+
+    # After completion a single before the swap time is late
+    for _ in range(100):
+        offset = rng.choice([0, 1, rng.randrange(1, 50_000), -1, -rng.randrange(1, 50_000)])
+        bench.inputs.append(bench.single(swap_time + offset, rng.choice(indices)))
+    await bench.settle()
+    bench.check_outputs()
+    bench.check_counters()
+    assert bench.model.counters[CALIB_LATE] > 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_swap_expiry(dut):
+    """The late drop ends once the time base is twice the limit past the swap time."""
+    limit = 100_000
+    bench = CalibBench(dut, seed=24, timebase=0x0ABC_0000_0000, limit=limit)
+    await bench.start()
+    indices = random_indices(bench, 16)
+    await bench.load_banks(indices, bench.timebase + 1000)
+    rng = bench.rng
+    swap_time = bench.timebase + 5_000
+    await bench.arm(swap_time)
+    await bench.set_floor(swap_time)
+    assert bench.model.late_check
+
+    async def send_early(count):
+        for _ in range(count):
+            bench.inputs.append(bench.single(swap_time - rng.randrange(1, 30_000), rng.choice(indices)))
+            bench.inputs.append(bench.single(swap_time + rng.randrange(0, 30_000), rng.choice(indices)))
+        await bench.settle()
+
+    await send_early(20)
+    late_before = bench.model.counters[CALIB_LATE]
+    assert late_before == 20
+
+    dut._log.info("time base one LSB short of twice the limit past the swap time")
+    bench.timebase_step = 0
+    bench.timebase = (swap_time + 2 * limit - 1) & MASK48
+    await bench.run(6)
+    await send_early(20)
+    assert bench.model.counters[CALIB_LATE] == 40
+
+    dut._log.info("time base at twice the limit past the swap time")
+    bench.timebase = (swap_time + 2 * limit) & MASK48
+    await bench.run(6)
+    assert not bench.model.late_check
+    await send_early(20)
+    assert bench.model.counters[CALIB_LATE] == 40
+
+    dut._log.info("time base 2^47 past the swap time: singles near it must not be dropped")
+    bench.timebase_step = 325
+    bench.timebase = (swap_time + (1 << 47) + 1000) & MASK48
+    await bench.run(6)
+    for _ in range(40):
+        bench.inputs.append(bench.single(bench.timebase - rng.randrange(20_000), rng.choice(indices)))
+    await bench.settle()
+    bench.check_outputs()
+    bench.check_counters()
+    assert bench.model.counters[CALIB_LATE] == 40
+    assert len(bench.model.items) + bench.model.counters[ENERGY_REJECTS] == 120
+
+
+@cocotb.test(**TIMEOUT)
+async def test_reset_mid_traffic(dut):
+    """Reset with singles and a table request in flight, then both in the first cycle after reset."""
+    bench = CalibBench(dut, seed=25, timebase=0x0333_0000_0000)
+    await bench.start()
+    indices = random_indices(bench, 16)
+    await bench.load_banks(indices, bench.timebase + 1000)
+    bench.ready_probability = 0.6
+    rng = bench.rng
+    for _ in range(200):
+        bench.inputs.append(bench.single(bench.timebase - rng.randrange(20_000), rng.choice(indices)))
+    for index in indices[:4]:
+        bench.read_entry(index)
+    await bench.run(60)
+    dut._log.info("cycle %d: reset with %d items queued", bench.cycle, len(bench.inputs))
+    await bench.reset()
+
+    # Banks are undefined after reset: write the shadow bank in the first cycle after reset
+    index = indices[0]
+    bench.clear_observations()
+    bench.write_entry(index, pack_entry(3, 1024, 0, 0, 1023))
+    bench.inputs.append(bench.marker(bench.timebase))
+    in_taken, table_taken = await bench.release_reset()
+    assert in_taken and table_taken, "input or table request refused in the first cycle after reset"
+    await bench.settle()
+    await bench.arm(bench.timebase)
+    await bench.set_floor(bench.timebase)
+    for _ in range(50):
+        bench.inputs.append(bench.single(bench.timebase - rng.randrange(20_000), index))
+    bench.write_entry(indices[1], pack_entry(-3, 1000, 2, 0, 1023))
+    bench.read_entry(indices[1])
+    await bench.settle()
+    bench.check_outputs()
+    bench.check_counters()
+    assert bench.responses == 3 and bench.read_checks == 1

@@ -1,0 +1,27 @@
+"""Calibration testbench entry."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from runner import ROOT, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [ROOT / "rtl" / name for name in ("bx_pkg.sv", "common/bx_reg_slice.sv",
+                                            "common/bx_ram_sp.sv", "bx_calib.sv")]
+SOURCES.append(HERE / "tb_calib.sv")
+
+TESTS = [
+    "test_random_calibration",
+    "test_energy_window_edges",
+    "test_bank_swap_in_flight",
+    "test_swap_expiry",
+    "test_reset_mid_traffic",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_calib(testcase):
+    run("calib", "tb_calib", SOURCES, "calib_tests", HERE, testcase=testcase, seed=1)

@@ -1,0 +1,340 @@
+// Per-crystal calibration
+
+module bx_calib
+  import bx_pkg::*;
+#(
+    parameter bx_cfg_t CFG = BX_CFG_DEFAULT,
+    parameter int unsigned LINK_INDEX = 0
+) (
+    input logic clk_i,
+    // The output slice gates its ready with the reset, so the reset also reaches flop inputs that
+    // are held in reset whenever it is low
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input  logic            in_valid_i,
+    output logic            in_ready_o,
+    input  bx_single_item_t in_item_i,
+
+    output logic            out_valid_o,
+    input  logic            out_ready_i,
+    output bx_single_item_t out_item_o,
+
+    input  logic          table_valid_i,
+    output logic          table_ready_o,
+    input  bx_table_req_t table_req_i,
+    output logic          table_rsp_valid_o,
+    output bx_table_rsp_t table_rsp_o,
+
+    input logic            swap_arm_i,
+    input bx_time_t        swap_time_i,
+    input bx_time_t        lane_floor_i,
+    input bx_time_t        timebase_i,
+    input logic     [19:0] watchdog_limit_i,
+
+    output logic                             swap_pending_o,
+    output bx_counter_t [CALIB_COUNTERS-1:0] counters_o
+);
+
+  localparam int unsigned LOCAL_W = local_crystal_bits(CFG);
+  localparam int unsigned TABLE_DEPTH = 2 * CFG.crystals_per_link;
+  localparam int unsigned TABLE_ADDRESS_W = LOCAL_W + 1;
+  localparam int unsigned LIMIT_W = 20;
+  localparam int unsigned PRODUCT_W = ENERGY_W + 12;
+  localparam int unsigned SCALED_W = PRODUCT_W - GAIN_FRACTION_BITS;
+  localparam int unsigned SUM_W = SCALED_W + 2;
+  localparam int unsigned ENERGY_REJECTS = 0;
+  localparam int unsigned CALIB_LATE = 1;
+  localparam logic signed [SUM_W-1:0] ENERGY_MAX = SUM_W'((1 << ENERGY_W) - 1);
+
+  // Settings and time base
+  bx_time_t             timebase_q;
+  logic     [LIMIT_W:0] double_limit_q;
+  bx_time_t             floor_q;
+
+  always_ff @(posedge clk_i) begin
+    timebase_q <= timebase_i;
+    double_limit_q <= {watchdog_limit_i, 1'b0};
+    floor_q <= lane_floor_i;
+  end
+
+  // Bank swap state
+  bx_time_t swap_time_q;
+  logic     active_bank_q;
+  logic     pending_q;
+  logic     late_check_q;
+  bx_time_t elapsed_q;
+  logic     elapsed_valid_q;
+  logic     swap_complete;
+  logic     late_expired;
+
+  assign swap_complete = pending_q && !time_before(floor_q, swap_time_q);
+  assign late_expired = elapsed_valid_q &&
+      ((elapsed_q[TIME_W-1:LIMIT_W+1] != '0) || (elapsed_q[LIMIT_W:0] >= double_limit_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_time_q <= '0;
+      active_bank_q <= 1'b0;
+      pending_q <= 1'b0;
+      late_check_q <= 1'b0;
+      elapsed_q <= '0;
+      elapsed_valid_q <= 1'b0;
+    end else begin
+      elapsed_q <= timebase_q - swap_time_q;
+      elapsed_valid_q <= !swap_arm_i;
+      if (swap_arm_i) begin
+        swap_time_q <= swap_time_i;
+        pending_q <= 1'b1;
+        late_check_q <= 1'b0;
+      end else if (swap_complete) begin
+        pending_q <= 1'b0;
+        active_bank_q <= !active_bank_q;
+        late_check_q <= 1'b1;
+      end else if (late_check_q && late_expired) begin
+        late_check_q <= 1'b0;
+      end
+    end
+  end
+
+  assign swap_pending_o = pending_q;
+
+  // Output slot
+  logic                                  push_valid;
+  logic                                  advance;
+  bx_single_item_t                       push_item;
+
+  // Stage 1: bank choice and table read
+  logic                                  stage1_valid_q;
+  bx_single_item_t                       stage1_q;
+  logic                                  stage1_single;
+  logic                                  before_swap;
+  logic                                  late;
+  logic                                  bank;
+  logic                                  single_read;
+  logic                                  late_drop;
+  logic                                  host_grant;
+  logic                                  ram_request;
+  logic            [TABLE_ADDRESS_W-1:0] ram_address;
+  logic            [               63:0] ram_rdata;
+
+  assign advance = in_ready_o;
+  assign stage1_single = (stage1_q.kind == ITEM_SINGLE);
+  assign before_swap = time_before(stage1_q.single.timestamp, swap_time_q);
+  assign late = late_check_q && before_swap;
+  assign bank = active_bank_q ^ (pending_q && !before_swap);
+  assign single_read = advance && stage1_valid_q && stage1_single && !late;
+  assign late_drop = advance && stage1_valid_q && stage1_single && late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+    end else if (advance) begin
+      stage1_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && in_valid_i) begin
+      stage1_q <= in_item_i;
+    end
+  end
+
+  // Host requests take the cycles in which no single reads
+  assign table_ready_o = rst_ni && !single_read;
+  assign host_grant = table_valid_i && table_ready_o;
+  assign ram_request = single_read || host_grant;
+
+  always_comb begin
+    if (single_read) begin
+      ram_address = {bank, stage1_q.single.crystal[LOCAL_W-1:0]};
+    end else begin
+      ram_address = {!active_bank_q, table_req_i.address[LOCAL_W-1:0]};
+    end
+  end
+
+  bx_ram_sp #(
+      .WIDTH(64),
+      .DEPTH(TABLE_DEPTH)
+  ) u_table (
+      .clk_i    (clk_i),
+      .req_i    (ram_request),
+      .write_i  (host_grant && table_req_i.write),
+      .address_i(ram_address),
+      .wdata_i  (table_req_i.data),
+      .rdata_o  (ram_rdata)
+  );
+
+  // Host response two cycles after the request
+  logic        host_read_q;
+  logic        host_write_q;
+  logic        response_valid_q;
+  logic [63:0] response_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_read_q <= 1'b0;
+      host_write_q <= 1'b0;
+      response_valid_q <= 1'b0;
+    end else begin
+      host_read_q <= host_grant && !table_req_i.write;
+      host_write_q <= host_grant && table_req_i.write;
+      response_valid_q <= host_read_q || host_write_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (host_read_q || host_write_q) begin
+      response_data_q <= host_read_q ? ram_rdata : '0;
+    end
+  end
+
+  assign table_rsp_valid_o = response_valid_q;
+  assign table_rsp_o = '{data: response_data_q};
+
+  // Stage 2: scale energy and offset time
+  logic                           stage2_valid_q;
+  bx_single_item_t                stage2_q;
+  logic                           stage2_held_q;
+  logic            [        63:0] stage2_entry_q;
+  // The reserved entry bits are written zero and never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  bx_calib_entry_t                entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [SCALED_W-1:0] scaled;
+  bx_time_t                       time_calibrated;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_valid_q <= 1'b0;
+      stage2_held_q  <= 1'b0;
+    end else if (advance) begin
+      stage2_valid_q <= stage1_valid_q && !late_drop;
+      stage2_held_q  <= 1'b0;
+    end else if (stage2_valid_q) begin
+      stage2_held_q <= 1'b1;
+    end
+  end
+
+  // Keep the read data of a stalled single, because a host request may reuse the RAM
+  always_ff @(posedge clk_i) begin
+    if (advance && stage1_valid_q) begin
+      stage2_q <= stage1_q;
+    end
+    if (!advance && stage2_valid_q && !stage2_held_q) begin
+      stage2_entry_q <= ram_rdata;
+    end
+  end
+
+  assign entry = bx_calib_entry_t'(stage2_held_q ? stage2_entry_q : ram_rdata);
+  assign scaled = SCALED_W'((PRODUCT_W'(stage2_q.single.energy) * PRODUCT_W'(entry.energy_gain)) >>
+                            GAIN_FRACTION_BITS);
+  assign time_calibrated = stage2_q.single.timestamp + TIME_W'(signed'(entry.time_offset));
+
+  // Stage 3: energy sum, clamp and window
+  logic                           stage3_valid_q;
+  bx_single_item_t                stage3_q;
+  logic            [SCALED_W-1:0] stage3_scaled_q;
+  logic signed     [        10:0] stage3_offset_q;
+  bx_energy_t                     stage3_low_q;
+  bx_energy_t                     stage3_high_q;
+  logic signed     [   SUM_W-1:0] energy_sum;
+  bx_energy_t                     energy_clamped;
+  logic                           stage3_single;
+  logic                           kept;
+  logic                           energy_reject;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage3_valid_q <= 1'b0;
+    end else if (advance) begin
+      stage3_valid_q <= stage2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && stage2_valid_q) begin
+      stage3_q <= stage2_q;
+      if (stage2_q.kind == ITEM_SINGLE) begin
+        stage3_q.single.timestamp <= time_calibrated;
+      end
+      stage3_scaled_q <= scaled;
+      stage3_offset_q <= entry.energy_offset;
+      stage3_low_q <= entry.window_low;
+      stage3_high_q <= entry.window_high;
+    end
+  end
+
+  assign energy_sum = signed'({2'b00, stage3_scaled_q}) + SUM_W'(stage3_offset_q);
+
+  always_comb begin
+    if (energy_sum < 0) begin
+      energy_clamped = '0;
+    end else if (energy_sum > ENERGY_MAX) begin
+      energy_clamped = '1;
+    end else begin
+      energy_clamped = energy_sum[ENERGY_W-1:0];
+    end
+  end
+
+  assign stage3_single = (stage3_q.kind == ITEM_SINGLE);
+  assign kept = (energy_clamped >= stage3_low_q) && (energy_clamped <= stage3_high_q);
+  assign energy_reject = advance && stage3_valid_q && stage3_single && !kept;
+  assign push_valid = stage3_valid_q && (!stage3_single || kept);
+
+  always_comb begin
+    push_item = stage3_q;
+    if (stage3_single) begin
+      push_item.single.energy = energy_clamped;
+    end
+  end
+
+  bx_reg_slice #(
+      .item_t(bx_single_item_t)
+  ) u_output_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (push_valid),
+      .in_ready_o (in_ready_o),
+      .in_item_i  (push_item),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_item_o (out_item_o)
+  );
+
+  // Counters
+  logic                             reject_q;
+  logic                             late_q;
+  bx_counter_t [CALIB_COUNTERS-1:0] counters_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reject_q <= 1'b0;
+      late_q <= 1'b0;
+      counters_q <= '0;
+    end else begin
+      reject_q <= energy_reject;
+      late_q <= late_drop;
+      counters_q[ENERGY_REJECTS] <= counters_q[ENERGY_REJECTS] + COUNTER_W'(reject_q);
+      counters_q[CALIB_LATE] <= counters_q[CALIB_LATE] + COUNTER_W'(late_q);
+    end
+  end
+
+  assign counters_o = counters_q;
+
+`ifndef SYNTHESIS
+  OwnLinkOnly :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_ready_o && (in_item_i.kind == ITEM_SINGLE) |->
+      in_item_i.single.link == LINK_W'(LINK_INDEX));
+  OneResponsePerRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_grant |-> ##2 table_rsp_valid_o);
+  SingleOwnsRam :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) single_read |-> !host_grant);
+  PendingHeldUntilComplete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_q && !swap_complete |=> pending_q);
+`endif
+
+endmodule
