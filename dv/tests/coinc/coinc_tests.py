@@ -1,0 +1,383 @@
+"""Prompt coincidence engine tests."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from coinc_bench import (Bench, frame_item, make_single, marker_item, poisson_frame,
+                         single_item)
+from coinc_model import (ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
+                         POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, Single,
+                         default_acceptance)
+
+
+def random_table(rng, density=0.75):
+    """Random acceptance rows, with bits below the diagonal set as well (they are ignored)."""
+    return [sum(1 << b for b in range(MAX_LINKS) if rng.random() < density)
+            for _ in range(MAX_LINKS)]
+
+
+def burst(rng, time, size, spread, energies=None, links=None):
+    """size singles within spread of time, in time order."""
+    offsets = sorted(rng.randrange(spread + 1) for _ in range(size))
+    singles = []
+    for position, offset in enumerate(offsets):
+        energy = energies[position] if energies else None
+        link = links[position] if links else None
+        singles.append(single_item(make_single(rng, time + offset, link=link, energy=energy)))
+    return singles
+
+
+async def random_traffic(dut, seed, policy, energies=None, frames=3, count=400):
+    bench = Bench(dut, seed)
+    await bench.start()
+    rng = random.Random(seed + 1)
+    bench.configure(window=500, policy=policy, table=random_table(rng))
+    items = []
+    time = 1_000_000
+    for frame in range(frames):
+        frame_items, time = poisson_frame(rng, time, count, 280, energies=energies)
+        items += frame_items
+        dut._log.info("frame %d: %d items", frame, len(frame_items))
+    await bench.run(items, ready_prob=0.7, idle_prob=0.2)
+    counts = bench.check(items)
+    assert counts["PAIRS"] > 100 and counts["MULTIPLES"] > 20, f"weak stimulus: {counts}"
+
+
+@cocotb.test()
+async def test_random_take_all(dut):
+    """Poisson singles with markers under take-all, random acceptance and backpressure."""
+    await random_traffic(dut, 11, POLICY_TAKE_ALL)
+
+
+@cocotb.test()
+async def test_random_discard(dut):
+    """Poisson singles under discard."""
+    await random_traffic(dut, 21, POLICY_DISCARD)
+
+
+@cocotb.test()
+async def test_random_highest(dut):
+    """Poisson singles under highest, with few energy values so that sums tie."""
+    await random_traffic(dut, 31, POLICY_HIGHEST, energies=[100, 200, 300, 400])
+
+
+@cocotb.test()
+async def test_time_wrap(dut):
+    """A frame whose singles cross time 2^48."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    rng = random.Random(42)
+    bench.configure(window=700, policy=POLICY_TAKE_ALL)
+    items, _ = poisson_frame(rng, (1 << 48) - 40_000, 300, 260)
+    await bench.run(items, ready_prob=0.8, idle_prob=0.1)
+    counts = bench.check(items)
+    assert counts["PAIRS"] > 50
+
+
+@cocotb.test()
+async def test_window_edge(dut):
+    """A partner exactly at opener + W is inside, one LSB later is outside."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    rng = random.Random(52)
+    for window in (62, 500, 1000):
+        bench.configure(window=window, policy=POLICY_TAKE_ALL)
+        bench.outputs = []
+        start = 5_000_000 * window
+        a = make_single(rng, start + 10, link=1)
+        b = make_single(rng, start + 10 + window, link=2)
+        c = make_single(rng, start + 10 + window + 1, link=3)
+        d = make_single(rng, start + 10 + 3 * window + 2, link=4)
+        items = [frame_item(ITEM_OPEN, start), single_item(a), single_item(b), single_item(c),
+                 single_item(d), frame_item(ITEM_CLOSE, start + 10 * window)]
+        dut._log.info("window %d", window)
+        await bench.run(items, ready_prob=0.9)
+        bench.check(items)
+        pairs = [(o["first"], o["second"]) for o in bench.outputs if o["kind"] == ITEM_SINGLE]
+        assert (a, b) in pairs, "partner on the window edge was not paired"
+        assert (a, c) not in pairs, "partner one LSB beyond the edge was paired"
+        assert (b, c) in pairs
+        bench.dut.counter_clear_i.value = 1
+        await RisingEdge(dut.clk_i)
+        bench.dut.counter_clear_i.value = 0
+
+
+@cocotb.test()
+async def test_identical_times(dut):
+    """Groups of singles with one time stamp on different links."""
+    bench = Bench(dut, 61)
+    await bench.start()
+    rng = random.Random(62)
+    bench.configure(window=300, policy=POLICY_TAKE_ALL)
+    items = [frame_item(ITEM_OPEN, 1000)]
+    time = 2000
+    for size in [2, 3, 4, 6, 2, 5]:
+        links = rng.sample(range(24), size)
+        items += [single_item(make_single(rng, time, link=link)) for link in links]
+        time += 5000
+    items.append(frame_item(ITEM_CLOSE, time))
+    await bench.run(items, ready_prob=0.6)
+    counts = bench.check(items)
+    assert counts["MULTIPLES"] > 0
+
+
+@cocotb.test()
+async def test_group_sizes(dut):
+    """Bursts of 2 up to beyond the buffer depth under every policy, with overflow."""
+    bench = Bench(dut, 71)
+    await bench.start()
+    rng = random.Random(72)
+    depth = bench.depth
+    time = 10_000
+    for policy in (POLICY_DISCARD, POLICY_TAKE_ALL, POLICY_HIGHEST):
+        bench.configure(window=400, policy=policy, table=random_table(rng, 0.8))
+        bench.outputs = []
+        items = [frame_item(ITEM_OPEN, time)]
+        time += 10_000
+        for size in list(range(2, depth + 4)) + [depth, depth + 1, 2 * depth + 1]:
+            items += burst(rng, time, size, 300)
+            time += 3000
+            if rng.random() < 0.5:
+                items.append(marker_item(time - 100))
+        items.append(frame_item(ITEM_CLOSE, time))
+        time += 10_000
+        dut._log.info("policy %d, %d items", policy, len(items))
+        await bench.run(items, ready_prob=0.8, idle_prob=0.1)
+        counts = bench.check(items)
+        assert counts["OVERFLOWS"] > 0, "no overflow reached"
+        bench.dut.counter_clear_i.value = 1
+        await RisingEdge(dut.clk_i)
+        bench.dut.counter_clear_i.value = 0
+
+
+@cocotb.test()
+async def test_highest_ties(dut):
+    """Highest summed energy with ties going to the earliest partner."""
+    bench = Bench(dut, 81)
+    await bench.start()
+    rng = random.Random(82)
+    table = default_acceptance()
+    table[2] &= ~(1 << 5)
+    bench.configure(window=500, policy=POLICY_HIGHEST, table=table)
+    items = [frame_item(ITEM_OPEN, 0)]
+    time = 1000
+    # Equal sums, the earlier partner must win
+    items += burst(rng, time, 4, 0, energies=[100, 70, 70, 20], links=[1, 4, 6, 8])
+    time += 5000
+    # The best sum is on a rejected sector pair
+    items += burst(rng, time, 3, 0, energies=[100, 900, 50], links=[2, 5, 9])
+    time += 5000
+    # Ties everywhere
+    items += burst(rng, time, 5, 200, energies=[300] * 5, links=[0, 1, 2, 3, 4])
+    time += 5000
+    items.append(frame_item(ITEM_CLOSE, time))
+    await bench.run(items, ready_prob=0.7)
+    bench.check(items)
+    pairs = [(o["first"].link, o["second"].link) for o in bench.outputs
+             if o["kind"] == ITEM_SINGLE]
+    assert (1, 4) in pairs and (1, 6) not in pairs, "tie did not go to the earliest partner"
+    assert (2, 9) in pairs and (2, 5) not in pairs, "rejected sector pair chosen"
+
+
+@cocotb.test()
+async def test_acceptance_table(dut):
+    """Bit max(a, b) of row min(a, b) decides, and bits below the diagonal are ignored."""
+    bench = Bench(dut, 91)
+    await bench.start()
+    rng = random.Random(92)
+    table = [0] * MAX_LINKS
+    table[3] = (1 << 7) | (1 << 3)
+    table[7] = 1 << 3
+    table[10] = (1 << 23) | 0x3FF
+    bench.configure(window=500, policy=POLICY_TAKE_ALL, table=table)
+    items = [frame_item(ITEM_OPEN, 0)]
+    time = 1000
+    for links in ([3, 7], [7, 3], [3, 3], [7, 7], [10, 23], [23, 10], [10, 2], [2, 10],
+                  [5, 6], [3, 7, 10, 23]):
+        items += burst(rng, time, len(links), 100, links=links)
+        time += 5000
+    items.append(frame_item(ITEM_CLOSE, time))
+    await bench.run(items, ready_prob=0.8)
+    counts = bench.check(items)
+    pairs = sorted({tuple(sorted((o["first"].link, o["second"].link))) for o in bench.outputs
+                    if o["kind"] == ITEM_SINGLE})
+    assert pairs == [(3, 3), (3, 7), (10, 23)], f"accepted sector pairs {pairs}"
+    assert counts["REJECTS"] > 0
+
+
+@cocotb.test()
+async def test_markers_close_groups(dut):
+    """A marker beyond opener + W decides the group, without one it stays open."""
+    bench = Bench(dut, 101)
+    await bench.start()
+    rng = random.Random(102)
+    window = 500
+    bench.configure(window=window, policy=POLICY_TAKE_ALL)
+    a = make_single(rng, 10_000, link=1)
+    b = make_single(rng, 10_200, link=2)
+
+    # Without a later item the group of a stays open
+    first = [frame_item(ITEM_OPEN, 9000), single_item(a), single_item(b)]
+    await bench.run(first)
+    assert not any(o["kind"] == ITEM_SINGLE for o in bench.outputs), "group decided too early"
+    markers = [o["event_time"] for o in bench.outputs if o["kind"] == ITEM_MARKER]
+    assert markers and markers[-1] == a.time, f"floor {markers} is not the oldest opener"
+
+    # A marker at a + W keeps it open, one LSB later closes it
+    await bench.run([marker_item(a.time + window)])
+    assert not any(o["kind"] == ITEM_SINGLE for o in bench.outputs), "edge marker closed group"
+    await bench.run([marker_item(a.time + window + 1)])
+    pairs = [(o["first"], o["second"]) for o in bench.outputs if o["kind"] == ITEM_SINGLE]
+    assert pairs == [(a, b)], f"pairs after the closing marker: {pairs}"
+
+    # b is still open, and the floor must have reached it
+    markers = [o["event_time"] for o in bench.outputs if o["kind"] == ITEM_MARKER]
+    assert markers[-1] == b.time, f"floor {markers[-1]} after a was decided"
+
+    # Deciding b leaves the input floor as the output floor
+    await bench.run([marker_item(b.time + window + 7)])
+    markers = [o["event_time"] for o in bench.outputs if o["kind"] == ITEM_MARKER]
+    assert markers[-1] == b.time + window + 7, "output floor is not the input floor"
+
+    rest = [single_item(make_single(rng, b.time + 2000)), frame_item(ITEM_CLOSE, 20_000)]
+    await bench.run(rest)
+    items = first + [marker_item(a.time + window), marker_item(a.time + window + 1),
+                     marker_item(b.time + window + 7)] + rest
+    bench.check(items)
+
+
+@cocotb.test()
+async def test_frame_open_close(dut):
+    """Empty frames, marker-only frames, open windows at close, and counter clear."""
+    bench = Bench(dut, 111)
+    await bench.start()
+    rng = random.Random(112)
+    bench.configure(window=600, policy=POLICY_TAKE_ALL)
+    time = 100_000
+    history = []
+    for frame in range(5):
+        items = [frame_item(ITEM_OPEN, time)]
+        if frame == 1:
+            pass
+        elif frame == 2:
+            items += [marker_item(time + 10 * step) for step in range(1, 6)]
+        else:
+            items += burst(rng, time + 100, 12, 4000)
+            # Singles still inside open windows when the frame closes
+            items += burst(rng, time + 4200, 4, 300)
+        items.append(frame_item(ITEM_CLOSE, time + 4600))
+        bench.outputs = []
+        dut._log.info("frame %d with %d items", frame, len(items))
+        await bench.run(items, ready_prob=0.75, idle_prob=0.3)
+        bench.check(items)
+        kinds = [o["kind"] for o in bench.outputs if o["kind"] != ITEM_MARKER]
+        assert kinds[0] == ITEM_OPEN and kinds[-1] == ITEM_CLOSE
+        history.append(bench.counters())
+        # Clear between frames and check that the counters read zero
+        bench.dut.counter_clear_i.value = 1
+        await RisingEdge(dut.clk_i)
+        bench.dut.counter_clear_i.value = 0
+        await ReadOnly()
+        assert all(value == 0 for value in bench.counters().values()), "counters not cleared"
+        await RisingEdge(dut.clk_i)
+        time += 10_000
+    assert history[0]["PAIRS"] > 0 and history[1]["PAIRS"] == 0
+
+
+@cocotb.test()
+async def test_backpressure_stall(dut):
+    """The input stalls only with a full buffer, and the floor moves while it is stalled."""
+    bench = Bench(dut, 121)
+    await bench.start()
+    rng = random.Random(122)
+    bench.configure(window=500, policy=POLICY_TAKE_ALL)
+    depth = bench.depth
+    items = [frame_item(ITEM_OPEN, 0)]
+    time = 1000
+    for _ in range(3 * depth):
+        items += burst(rng, time, 2, 100, links=[1, 2])
+        time += 2000
+    items.append(frame_item(ITEM_CLOSE, time))
+
+    # Output held: count the singles taken before the input stalls
+    taken = await bench.run(items, stop_after=40 * depth, ready_pattern=lambda cycle: False)
+    singles_taken = sum(1 for item in items[:taken] if item.kind == ITEM_SINGLE)
+    dut._log.info("%d singles taken with the output held", singles_taken)
+    assert singles_taken >= depth, f"input stalled after {singles_taken} singles, depth {depth}"
+    assert singles_taken < len(items), "input never stalled"
+
+    # Release the output slowly
+    await bench.run(items[taken:], ready_pattern=lambda cycle: cycle % 5 == 0)
+    bench.check(items)
+    dut._log.info("%d markers sent while the input was stalled", bench.marker_in_stall)
+    assert bench.marker_in_stall > 0, "no floor marker while the input was stalled"
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset during traffic, then a fresh stream from the first cycle after reset."""
+    bench = Bench(dut, 131)
+    await bench.start()
+    rng = random.Random(132)
+    bench.configure(window=500, policy=POLICY_TAKE_ALL, table=random_table(rng))
+    first, time = poisson_frame(rng, 50_000, 300, 250)
+    taken = await bench.run(first, ready_prob=0.6, stop_after=300)
+    dut._log.info("reset after %d of %d items", taken, len(first))
+    assert 0 < taken < len(first)
+    bench.check(first[:taken], expect_counts=False, prefix_only=True)
+
+    dut.rst_ni.value = 0
+    dut.in_valid_i.value = 1
+    dut.out_ready_i.value = 1
+    for _ in range(4):
+        await ReadOnly()
+        assert not dut.in_ready_o.value, "input ready during reset"
+        assert not dut.out_valid_o.value, "output valid during reset"
+        assert all(v == 0 for v in bench.counters().values()), "counters not reset"
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    bench.outputs = []
+    second, _ = poisson_frame(rng, time + 100_000, 300, 250)
+    await bench.run(second, ready_prob=0.7, idle_prob=0.1, first_cycle=True)
+    bench.check(second)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """One single per cycle with small groups, and rated load, without an input stall."""
+    bench = Bench(dut, 141)
+    await bench.start()
+    rng = random.Random(142)
+    bench.configure(window=500, policy=POLICY_TAKE_ALL)
+
+    # Pairs and lone singles back to back at one item per cycle
+    items = [frame_item(ITEM_OPEN, 0)]
+    time = 1000
+    for index in range(1500):
+        time += 100 if index % 3 == 1 else 900
+        items.append(single_item(make_single(rng, time)))
+    items.append(frame_item(ITEM_CLOSE, time + 1000))
+    start = bench.cycle
+    bench.stall_cycles = 0
+    await bench.run(items)
+    bench.check(items)
+    dut._log.info("full rate: %d stall cycles over %d items", bench.stall_cycles, len(items))
+    assert bench.stall_cycles <= 4, f"{bench.stall_cycles} stall cycles at one single per cycle"
+
+    # Rated load: 0.75 singles per cycle, about 0.1 pairs per cycle
+    bench.configure(window=62)
+    bench.outputs = []
+    bench.dut.counter_clear_i.value = 1
+    await RisingEdge(dut.clk_i)
+    bench.dut.counter_clear_i.value = 0
+    items, _ = poisson_frame(rng, time + 10_000, 3000, 434, marker_prob=0.0, same_prob=0.0)
+    bench.stall_cycles = 0
+    start = bench.cycle
+    await bench.run(items, idle_prob=0.25)
+    counts = bench.check(items)
+    cycles = bench.cycle - start
+    dut._log.info("rated load: %d pairs in %d cycles, %d stall cycles", counts["PAIRS"], cycles,
+                  bench.stall_cycles)
+    assert bench.stall_cycles <= 4, f"{bench.stall_cycles} stall cycles at rated load"

@@ -1,0 +1,384 @@
+// Prompt coincidence engine
+
+module bx_coinc #(
+    parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                    in_valid_i,
+    output logic                    in_ready_o,
+    input  bx_pkg::bx_single_item_t in_item_i,
+
+    input logic               [                  9:0]                        window_i,
+    input bx_pkg::bx_policy_e                                                policy_i,
+    input logic               [bx_pkg::MAX_LINKS-1:0][bx_pkg::MAX_LINKS-1:0] sector_accept_i,
+
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output bx_pkg::bx_pair_item_t out_item_o,
+
+    output bx_pkg::bx_counter_t [4:0] counters_o,
+    input  logic                      counter_clear_i
+);
+
+  import bx_pkg::*;
+
+  localparam int unsigned Depth = CFG.window_depth;
+  localparam int unsigned IndexWidth = window_bits(CFG);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned WindowWidth = 10;
+  localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Depth - 1);
+
+  // Counter order
+  localparam int unsigned CounterGroups = 0;
+  localparam int unsigned CounterPairs = 1;
+  localparam int unsigned CounterMultiples = 2;
+  localparam int unsigned CounterRejects = 3;
+  localparam int unsigned CounterOverflows = 4;
+  localparam int unsigned Counters = 5;
+
+  // Later time beyond the window of an earlier one
+  function automatic logic beyond_window(bx_time_t opener, bx_time_t later, logic [9:0] window);
+    bx_time_t difference;
+    difference = later - opener;
+    return !difference[TIME_W-1] &&
+        ((difference[TIME_W-2:WindowWidth] != '0) || (difference[WindowWidth-1:0] > window));
+  endfunction
+
+  function automatic logic [IndexWidth-1:0] next_index(logic [IndexWidth-1:0] index);
+    return (index == LastIndex) ? '0 : index + 1'b1;
+  endfunction
+
+  // Input stage
+  logic staged_valid;
+  logic staged_take;
+  bx_single_item_t staged_item;
+  logic staged_single;
+  logic staged_marker;
+  logic staged_frame;
+
+  // Window buffer
+  logic push;
+  logic pop;
+  bx_single_t [Depth-1:0] entries;
+  logic [IndexWidth-1:0] head;
+  logic [IndexWidth-1:0] tail;
+  logic [CountWidth-1:0] used;
+  logic full;
+  logic empty;
+
+  // Opener decision
+  logic [IndexWidth-1:0] decide_q;
+  logic [CountWidth-1:0] pending_q;
+  bx_time_t floor_q;
+  logic floor_known_q;
+  bx_time_t floor_effective;
+  logic floor_effective_valid;
+  logic head_beyond;
+  logic next_beyond;
+  logic close_head_q;
+  logic close_next_q;
+  logic overflow_q;
+  logic [IndexWidth-1:0] close_tag_q;
+  logic head_fresh;
+  logic head_closed;
+  logic head_overflow;
+  logic all_pending_full;
+  logic flush;
+  logic issue;
+  logic issue_ready;
+
+  // Group pipeline and expander
+  logic group_valid;
+  logic group_ready;
+  bx_single_t group_opener;
+  logic [IndexWidth-1:0] group_base;
+  logic [CountWidth-1:0] group_partners;
+  logic [CountWidth-1:0] group_accepted;
+  logic group_overflow;
+  logic [Depth-1:0] group_accept_mask;
+  logic [IndexWidth-1:0] group_winner;
+  logic pair_valid;
+  logic pair_ready;
+  bx_pair_item_t pair_item;
+  logic retire;
+  logic group_event;
+  logic multiple_event;
+  logic overflow_event;
+  logic [CountWidth-1:0] reject_count;
+
+  // Output queue and floor
+  logic queue_valid;
+  logic queue_ready;
+  bx_pair_item_t queue_item;
+  logic [1:0] queue_count;
+  bx_time_t floor_out;
+  logic floor_out_valid;
+  logic marker_due;
+  logic marker_write;
+  logic frame_write;
+  logic marker_sent_q;
+  bx_time_t marker_floor_q;
+  logic pair_out;
+  bx_counter_t [Counters-1:0] counters_q;
+
+  // Register the input
+  bx_reg_slice #(
+      .item_t(bx_single_item_t)
+  ) u_input_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready_o),
+      .in_item_i  (in_item_i),
+      .out_valid_o(staged_valid),
+      .out_ready_i(staged_take),
+      .out_item_o (staged_item)
+  );
+
+  assign staged_single = staged_valid && (staged_item.kind == ITEM_SINGLE);
+  assign staged_marker = staged_valid && (staged_item.kind == ITEM_MARKER);
+  assign staged_frame = staged_valid && ((staged_item.kind == ITEM_OPEN) ||
+      (staged_item.kind == ITEM_CLOSE));
+
+  // Take singles while a slot is free, markers at once, frame items once drained
+  assign full = (used == CountWidth'(Depth));
+  assign empty = (used == '0);
+  assign push = staged_single && !full;
+  assign staged_take = push || staged_marker || frame_write;
+
+  bx_window #(
+      .CFG(CFG)
+  ) u_window (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (push),
+      .push_single_i(staged_item.single),
+      .pop_i        (pop),
+      .entries_o    (entries),
+      .head_o       (head),
+      .tail_o       (tail),
+      .count_o      (used)
+  );
+
+  // Track the input floor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_q <= '0;
+      floor_known_q <= 1'b0;
+    end else if (push || staged_marker) begin
+      floor_q <= staged_item.single.timestamp;
+      floor_known_q <= 1'b1;
+    end
+  end
+
+  // Test the two oldest undecided openers against the floor
+  // The flags are a cycle old, which is safe because a closed window stays closed.
+  assign floor_effective = (staged_single || staged_marker) ? staged_item.single.timestamp : floor_q;
+  assign floor_effective_valid = staged_single || staged_marker || floor_known_q;
+  assign head_beyond = beyond_window(entries[decide_q].timestamp, floor_effective, window_i);
+  assign next_beyond = beyond_window(
+      entries[next_index(decide_q)].timestamp, floor_effective, window_i
+  );
+  assign all_pending_full = full && (pending_q == CountWidth'(Depth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_head_q <= 1'b0;
+      close_next_q <= 1'b0;
+      overflow_q   <= 1'b0;
+      close_tag_q  <= '0;
+    end else begin
+      close_head_q <= floor_effective_valid && (pending_q >= CountWidth'(1)) && head_beyond;
+      close_next_q <= floor_effective_valid && (pending_q >= CountWidth'(2)) && next_beyond;
+      overflow_q   <= all_pending_full && staged_single && !head_beyond;
+      close_tag_q  <= decide_q;
+    end
+  end
+
+  // Decide the oldest opener when its window is closed, at a frame item, or on overflow
+  // An overflow needs a full buffer of pending openers and the next single inside the
+  // oldest window, so the oldest opener has at least Depth partners.
+  assign head_fresh = (close_tag_q == decide_q);
+  assign head_closed = head_fresh ? close_head_q : close_next_q;
+  assign head_overflow = head_fresh && overflow_q && all_pending_full && staged_single;
+  assign flush = staged_frame;
+  assign issue = (pending_q != '0) && (head_closed || head_overflow || flush) && issue_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_q  <= '0;
+      pending_q <= '0;
+    end else begin
+      if (issue) begin
+        decide_q <= next_index(decide_q);
+      end
+      pending_q <= pending_q + CountWidth'(push) - CountWidth'(issue);
+    end
+  end
+
+  // Compare the opener against the later singles
+  bx_row_compare #(
+      .CFG(CFG)
+  ) u_row_compare (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        (issue),
+      .req_ready_o        (issue_ready),
+      .req_opener_i       (entries[decide_q]),
+      .req_base_i         (decide_q),
+      .req_first_i        (CountWidth'(1)),
+      .req_limit_i        (pending_q),
+      .req_overflow_i     (head_overflow && !head_closed),
+      .entries_i          (entries),
+      .window_i           (window_i),
+      .sector_accept_i    (sector_accept_i),
+      .group_valid_o      (group_valid),
+      .group_ready_i      (group_ready),
+      .group_opener_o     (group_opener),
+      .group_base_o       (group_base),
+      .group_partners_o   (group_partners),
+      .group_accepted_o   (group_accepted),
+      .group_overflow_o   (group_overflow),
+      .group_accept_mask_o(group_accept_mask),
+      .group_winner_o     (group_winner)
+  );
+
+  // Expand the group into pairs
+  bx_expander #(
+      .CFG       (CFG),
+      .PAIR_CLASS(CLASS_PROMPT)
+  ) u_expander (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .policy_i           (policy_i),
+      .group_valid_i      (group_valid),
+      .group_ready_o      (group_ready),
+      .group_opener_i     (group_opener),
+      .group_base_i       (group_base),
+      .group_partners_i   (group_partners),
+      .group_accepted_i   (group_accepted),
+      .group_overflow_i   (group_overflow),
+      .group_accept_mask_i(group_accept_mask),
+      .group_winner_i     (group_winner),
+      .entries_i          (entries),
+      .pair_valid_o       (pair_valid),
+      .pair_ready_i       (pair_ready),
+      .pair_item_o        (pair_item),
+      .retire_o           (retire),
+      .group_event_o      (group_event),
+      .multiple_event_o   (multiple_event),
+      .overflow_event_o   (overflow_event),
+      .reject_count_o     (reject_count)
+  );
+
+  // Free the opener slot once its last pair has left
+  assign pop = retire;
+
+  // Output floor is the oldest opener still held, else the input floor
+  assign floor_out = empty ? floor_q : entries[head].timestamp;
+  assign floor_out_valid = !empty || floor_known_q;
+  assign marker_due = floor_out_valid && (!marker_sent_q || (floor_out != marker_floor_q));
+
+  // Merge pairs, markers and frame items into the output queue
+  assign pair_ready = queue_ready;
+  assign marker_write = queue_ready && !pair_valid && marker_due;
+  assign frame_write = queue_ready && staged_frame && empty && !marker_due;
+
+  always_comb begin
+    queue_item = '0;
+    queue_item.pair_class = CLASS_PROMPT;
+    if (pair_valid) begin
+      queue_item = pair_item;
+    end else if (marker_due) begin
+      queue_item.kind = ITEM_MARKER;
+      queue_item.event_time = floor_out;
+    end else begin
+      queue_item.kind = staged_item.kind;
+      queue_item.event_time = staged_item.single.timestamp;
+      queue_item.first = staged_item.single;
+    end
+  end
+
+  assign queue_valid = pair_valid || marker_write || frame_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_sent_q  <= 1'b0;
+      marker_floor_q <= '0;
+    end else if (marker_write) begin
+      marker_sent_q  <= 1'b1;
+      marker_floor_q <= floor_out;
+    end
+  end
+
+  bx_fifo #(
+      .item_t(bx_pair_item_t),
+      .DEPTH (2)
+  ) u_output_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queue_valid),
+      .in_ready_o (queue_ready),
+      .in_item_i  (queue_item),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_item_o (out_item_o),
+      .count_o    (queue_count)
+  );
+
+  // Count group outcomes and pairs sent
+  assign pair_out = out_valid_o && out_ready_i && (out_item_o.kind == ITEM_SINGLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counters_q <= '0;
+    end else if (counter_clear_i) begin
+      counters_q <= '0;
+    end else begin
+      counters_q[CounterGroups] <= counters_q[CounterGroups] + COUNTER_W'(group_event);
+      counters_q[CounterPairs] <= counters_q[CounterPairs] + COUNTER_W'(pair_out);
+      counters_q[CounterMultiples] <= counters_q[CounterMultiples] + COUNTER_W'(multiple_event);
+      counters_q[CounterRejects] <= counters_q[CounterRejects] + COUNTER_W'(reject_count);
+      counters_q[CounterOverflows] <= counters_q[CounterOverflows] + COUNTER_W'(overflow_event);
+    end
+  end
+
+  assign counters_o = counters_q;
+
+`ifndef SYNTHESIS
+  OutputHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_item_o
+  ));
+  InputHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_item_i
+  ));
+  PendingWithinUsed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q <= used);
+  IssueNeedsPending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> pending_q != '0);
+  RetireNeedsDecided :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> used != pending_q);
+  SingleOnlyWhenFull :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staged_single && !push |-> full);
+  QueueBounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= 2'd2);
+  FrameItemsDrained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_write |-> empty && !pair_valid);
+  MarkerFloorRises :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      marker_write && marker_sent_q |-> !time_before(
+      floor_out, marker_floor_q
+  ));
+  DecidePointerInside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == used |-> decide_q == head);
+  TailFollowsDecide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == '0 |-> decide_q == tail);
+`endif
+
+endmodule
