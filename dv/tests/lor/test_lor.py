@@ -1,0 +1,48 @@
+"""pytest entry for the bx_lor unit tests."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from runner import ROOT, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [
+    ROOT / "rtl" / "bx_pkg.sv",
+    ROOT / "rtl" / "common" / "bx_fifo.sv",
+    ROOT / "rtl" / "common" / "bx_reg_slice.sv",
+    ROOT / "rtl" / "common" / "bx_ram_sp.sv",
+    ROOT / "rtl" / "bx_lor_merge.sv",
+    ROOT / "rtl" / "bx_lor_recip.sv",
+    ROOT / "rtl" / "bx_lor_tables.sv",
+    ROOT / "rtl" / "bx_lor_geometry.sv",
+    ROOT / "rtl" / "bx_lor_index.sv",
+    ROOT / "rtl" / "bx_lor.sv",
+    HERE / "tb_lor.sv",
+]
+
+TESTS = ["test_tables", "test_random_geometry", "test_tof_edges", "test_interleave", "test_backpressure",
+         "test_reset_mid_traffic", "test_throughput"]
+
+# Builds: 24 links of 256 crystals, and the smallest link count with the largest crystal map
+BUILDS = {"l24_c256": (24, 256), "l4_c8192": (4, 8192)}
+LARGE_TESTS = ["test_random_geometry", "test_tof_edges", "test_backpressure"]
+
+
+def run_case(build, testcase):
+    links, crystals = BUILDS[build]
+    run(build_name=f"lor/{build}", toplevel="tb_lor", sources=SOURCES, test_module="lor_tests", module_dir=HERE,
+        parameters={"LINKS": links, "CRYSTALS": crystals}, testcase=testcase,
+        extra_env={"LOR_LINKS": str(links), "LOR_CRYSTALS": str(crystals)})
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_lor(testcase):
+    run_case("l24_c256", testcase)
+
+
+@pytest.mark.parametrize("testcase", LARGE_TESTS)
+def test_lor_large_map(testcase):
+    run_case("l4_c8192", testcase)
