@@ -1,0 +1,236 @@
+"""Reference model of the list-mode record stream, written from the specification."""
+
+from dataclasses import dataclass, field
+
+TIME_MASK = (1 << 48) - 1
+TAG_PERIOD = 125_000_000
+
+ITEM_SINGLE, ITEM_MARKER, ITEM_OPEN, ITEM_CLOSE = range(4)
+
+REC_EVENT = 1
+REC_TIME_TAG = 2
+REC_GATE_TAG = 3
+REC_LOSS = 4
+REC_OPEN = 5
+REC_CLOSE = 6
+REC_GATE_STATE = 7
+
+CLASS_PROMPT, CLASS_DELAYED, CLASS_OTHER = range(3)
+
+
+@dataclass
+class Item:
+    """One record-stream item as bx_lor sends it."""
+    kind: int
+    time: int = 0
+    pair_class: int = 0
+    crystal_a: int = 0
+    crystal_b: int = 0
+    energy_a: int = 0
+    energy_b: int = 0
+    tof: int = 0
+    tof_bin: int = 0
+
+    def pack(self):
+        """Return the packed bx_record_item_t value."""
+        value = self.kind
+        for width, part in ((1, self.pair_class), (48, self.time), (18, self.crystal_a),
+                            (18, self.crystal_b), (10, self.energy_a), (10, self.energy_b),
+                            (16, self.tof & 0xFFFF), (6, self.tof_bin)):
+            value = (value << width) | (part & ((1 << width) - 1))
+        return value
+
+
+@dataclass
+class Frame:
+    start: int
+    stop: int
+    number: int
+
+
+@dataclass
+class Expected:
+    """One expected record with the gate levels in force at its position."""
+    value: int
+    levels: int
+    record_class: int
+
+
+def field_of(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def record_type(value):
+    return value >> 124
+
+
+def record_time(value):
+    return value & TIME_MASK
+
+
+def event_record(item):
+    value = item.time & TIME_MASK
+    value |= item.crystal_a << 48
+    value |= item.crystal_b << 66
+    value |= item.energy_a << 84
+    value |= item.energy_b << 94
+    value |= (item.tof & 0xFFF) << 104
+    value |= item.tof_bin << 116
+    value |= item.pair_class << 122
+    return value | (REC_EVENT << 124)
+
+
+def time_tag_record(time, number, index):
+    return (time & TIME_MASK) | (number << 48) | (index << 64) | (REC_TIME_TAG << 124)
+
+
+def gate_tag_record(stamp, levels, changed):
+    return (stamp & TIME_MASK) | (levels << 48) | (changed << 52) | (REC_GATE_TAG << 124)
+
+
+def loss_record(prompt, delayed, other, number):
+    return prompt | (delayed << 32) | (other << 64) | (number << 96) | (REC_LOSS << 124)
+
+
+def open_record(frame):
+    return frame.start | (frame.number << 48) | (frame.stop << 64) | (REC_OPEN << 124)
+
+
+def close_record(frame, lost_prompt=0, lost_delayed=0):
+    lost_prompt = min(lost_prompt, (1 << 24) - 1)
+    lost_delayed = min(lost_delayed, (1 << 24) - 1)
+    return (frame.stop | (frame.number << 48) | (lost_prompt << 64) | (lost_delayed << 88)
+            | (REC_CLOSE << 124))
+
+
+def gate_state_record(time, levels):
+    return (time & TIME_MASK) | (levels << 48) | (REC_GATE_STATE << 124)
+
+
+def elapsed(time, start):
+    return (time - start) & TIME_MASK
+
+
+def precedes(a, b):
+    diff = (b - a) & TIME_MASK
+    return diff != 0 and diff < (1 << 47)
+
+
+@dataclass
+class Model:
+    """Expected records of a lossless run for one frame at a time."""
+    initial_levels: int = 0
+    records: list = field(default_factory=list)
+
+    def run(self, items, frame, edges):
+        """items: Item list; edges: (stamp, levels, changed) in stamp order, all stamped after the arm."""
+        levels = self.initial_levels
+        pending = []
+        for stamp, edge_levels, changed in edges:
+            if precedes(stamp, frame.start):
+                levels = edge_levels
+            else:
+                pending.append((stamp, edge_levels, changed))
+        length = elapsed(frame.stop, frame.start)
+        is_open = False
+        tag = 1
+
+        def emit(value, record_class=CLASS_OTHER):
+            self.records.append(Expected(value, levels, record_class))
+
+        def flush(limit):
+            # Write gate and time tags due at or before the elapsed time limit, earliest first
+            nonlocal tag, levels
+            while True:
+                tag_elapsed = tag * TAG_PERIOD
+                tag_ok = tag_elapsed < length and (limit is None or tag_elapsed <= limit)
+                gate_ok = False
+                if pending:
+                    gate_elapsed = elapsed(pending[0][0], frame.start)
+                    gate_ok = gate_elapsed < length and (limit is None or gate_elapsed <= limit)
+                if gate_ok and (not tag_ok or gate_elapsed < tag_elapsed):
+                    stamp, edge_levels, changed = pending.pop(0)
+                    levels = edge_levels
+                    emit(gate_tag_record(stamp, edge_levels, changed))
+                elif tag_ok:
+                    emit(time_tag_record((frame.start + tag_elapsed) & TIME_MASK, frame.number, tag))
+                    tag += 1
+                else:
+                    return
+
+        for item in items:
+            if item.kind == ITEM_OPEN:
+                is_open = True
+                tag = 1
+                emit(open_record(frame))
+            elif item.kind == ITEM_CLOSE:
+                flush(None)
+                emit(close_record(frame), CLASS_OTHER)
+                is_open = False
+            else:
+                if is_open:
+                    item_elapsed = elapsed(item.time, frame.start)
+                    if item_elapsed < length:
+                        flush(item_elapsed)
+                if item.kind == ITEM_SINGLE:
+                    emit(event_record(item), item.pair_class)
+        return self.records
+
+
+def check_stream(actual, expected, frame_number_of=None):
+    """Match written records against the lossless expectation.
+
+    A loss record must account for the run of expected records missing just before the next written
+    one, by class, and be followed by a gate state record with that record's time and gate levels.
+    Returns (written events by class, lost by class, loss records seen)."""
+    position = 0
+    lost = [0, 0, 0]
+    frame_lost = [0, 0]
+    losses = 0
+    written = [0, 0]
+    index = 0
+    while index < len(actual):
+        value = actual[index]
+        kind = record_type(value)
+        if kind == REC_LOSS:
+            counts = [field_of(value, 0, 32), field_of(value, 32, 32), field_of(value, 64, 32)]
+            run = expected[position:position + sum(counts)]
+            assert len(run) == sum(counts), f"loss record {counts} runs past the expected stream"
+            seen = [0, 0, 0]
+            for entry in run:
+                seen[entry.record_class] += 1
+            assert seen == counts, f"loss record counts {counts}, dropped run holds {seen}"
+            if frame_number_of is not None:
+                assert field_of(value, 96, 16) == frame_number_of, "loss record frame number"
+            position += sum(counts)
+            for k in range(3):
+                lost[k] += counts[k]
+            frame_lost[0] += counts[0]
+            frame_lost[1] += counts[1]
+            losses += 1
+            index += 1
+            assert index < len(actual), "loss record is the last record"
+            state = actual[index]
+            assert record_type(state) == REC_GATE_STATE, f"record after loss is type {record_type(state)}"
+            assert position < len(expected), "gate state record after the end of the stream"
+            following = expected[position]
+            assert state == gate_state_record(record_time(following.value), following.levels), \
+                f"gate state {state:032x}, expected time {record_time(following.value):x} levels {following.levels}"
+            index += 1
+            continue
+        assert position < len(expected), f"record {value:032x} beyond the expected stream"
+        want = expected[position].value
+        if kind == REC_CLOSE and record_type(want) == REC_CLOSE:
+            want |= (min(frame_lost[0], (1 << 24) - 1) << 64) | (min(frame_lost[1], (1 << 24) - 1) << 88)
+            frame_lost = [0, 0]
+        if value != want:
+            context = "\n".join(f"  {k}: got {actual[k]:032x} expected {expected[k - index + position].value:032x}"
+                                for k in range(max(0, index - 4), min(len(actual), index + 4))
+                                if 0 <= k - index + position < len(expected))
+            raise AssertionError(f"record {index}: got {value:032x}, expected {want:032x}\n{context}")
+        if kind == REC_EVENT:
+            written[field_of(value, 122, 1)] += 1
+        position += 1
+        index += 1
+    assert position == len(expected), f"{len(expected) - position} expected records never written"
+    return written, lost, losses

@@ -1,0 +1,573 @@
+"""cocotb tests of bx_lmode against the list-mode reference model."""
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiBus, AxiRam
+
+from lmode_model import (CLASS_DELAYED, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE,
+                         REC_CLOSE, REC_LOSS, TAG_PERIOD, TIME_MASK, Frame, Item, Model, check_stream,
+                         precedes, record_type)
+
+RING_BASE = 0x10000
+PRODUCER_ADDRESS = 0x20014
+BUFFER_REGION = 0x100000
+LATENCY = 120
+LEAD = 8
+STATUS_DONE = 1 << 31
+STATUS_FRAME_END = 1 << 24
+STATUS_IDLE = 1 << 25
+STATUS_LOSS_FIRST = 1 << 26
+
+
+def pause_pattern(seed, ready_fraction):
+    """Endless pause pattern with the given fraction of ready cycles."""
+    rng = random.Random(seed)
+    while True:
+        yield rng.random() >= ready_fraction
+
+
+class Env:
+    """Clock, memory, host ring and monitors around the harness."""
+
+    def __init__(self, dut, seed, ring_size=8, buffer_bytes=1024, ready_fraction=0.6,
+                 idle_timeout=0, cycle_limit=200_000):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.ring_size = ring_size
+        self.buffer_bytes = buffer_bytes
+        self.ready_fraction = ready_fraction
+        self.idle_timeout = idle_timeout
+        self.cycle_limit = cycle_limit
+        self.cycle = 0
+        self.records = []
+        self.statuses = []
+        self.auto_return = True
+        self.consumer = 0
+        self.produced = 0
+        self.edges = []
+        self.levels = 0
+        self.timebase = None
+        self.done_pulses = 0
+        self.loss_pulses = 0
+        self.error_pulses = 0
+        self.buffer_done_pulses = 0
+        self.stall_cycles = 0
+        self.close_pending = False
+        self.bad_responses = 0
+        self.buffers = {}
+        self.ring_base = RING_BASE
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                          reset_active_level=False, size=1 << 24)
+        for interface in (self.ram.write_if, self.ram.read_if):
+            interface.log.setLevel(logging.WARNING)
+        self.ram.write_if.aw_channel.set_pause_generator(pause_pattern(self.seed + 1, self.ready_fraction))
+        self.ram.write_if.w_channel.set_pause_generator(pause_pattern(self.seed + 2, self.ready_fraction))
+        self.ram.read_if.ar_channel.set_pause_generator(pause_pattern(self.seed + 3, self.ready_fraction))
+        dut.in_valid.value = 0
+        dut.in_item.value = 0
+        dut.ring_base.value = self.ring_base
+        dut.ring_size.value = self.ring_size
+        dut.producer_address.value = PRODUCER_ADDRESS
+        dut.idle_timeout.value = self.idle_timeout
+        dut.frame_start.value = 0
+        dut.frame_stop.value = 0
+        dut.frame_number.value = 0
+        dut.consumer.value = 0
+        dut.gate.value = 0
+        dut.timebase.value = 0
+        dut.counter_clear.value = 0
+        dut.response_latency.value = LATENCY
+        dut.b_error.value = 0
+        dut.r_error.value = 0
+        self.write_ring()
+        await self.reset()
+        cocotb.start_soon(self.monitor())
+
+    def write_ring(self):
+        """Give each descriptor slot its own buffer, some placed to straddle a 4 KiB page."""
+        self.buffers = {}
+        for slot in range(self.ring_size):
+            address = BUFFER_REGION + slot * 0x4000 + (0x0 if slot % 2 == 0 else 0xE60)
+            self.buffers[slot] = (address, self.buffer_bytes)
+            descriptor = address.to_bytes(8, "little") + self.buffer_bytes.to_bytes(4, "little") + bytes(4)
+            self.ram.write(self.ring_base + 16 * slot, descriptor)
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        self.consumer = 0
+        self.produced = 0
+        dut.consumer.value = 0
+
+    async def monitor(self):
+        """Per-cycle checks of write ordering, strobes, producer and event pulses."""
+        dut = self.dut
+        writes = []
+        w_queue = []
+        w_beats = []
+        acked = 0
+        status_writes = []
+        producer_writes = 0
+        last_producer = 0
+        done_before = False
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            assert self.cycle < self.cycle_limit, f"cycle watchdog expired at {self.cycle} cycles"
+            if not dut.rst_n.value:
+                writes, w_queue, w_beats, acked, status_writes, producer_writes = [], [], [], 0, [], 0
+                last_producer = 0
+                continue
+            if dut.in_valid.value and not dut.in_ready.value:
+                self.stall_cycles += 1
+            if dut.done.value:
+                self.done_pulses += 1
+            if dut.loss_event.value:
+                self.loss_pulses += 1
+            if dut.error_event.value:
+                self.error_pulses += 1
+            if dut.buffer_done_event.value:
+                self.buffer_done_pulses += 1
+            # The producer register follows the buffer done pulse by one cycle, as an interrupt bit does
+            producer = int(dut.producer.value)
+            if producer != last_producer:
+                assert producer == (last_producer + 1) & 0xFFFFFFFF, "producer moved by more than one"
+                assert done_before, "producer moved without a buffer done pulse"
+                last_producer = producer
+            else:
+                assert not done_before, "buffer done pulse without a producer move"
+            done_before = bool(dut.buffer_done_event.value)
+            if dut.lm_rvalid.value and dut.lm_rready.value and int(dut.lm_rresp.value) & 2:
+                self.bad_responses += 1
+            if dut.lm_bvalid.value and dut.lm_bready.value:
+                assert acked < len(writes), "write response without a write"
+                if int(dut.lm_bresp.value) & 2:
+                    self.bad_responses += 1
+                writes[acked]["acked"] = True
+                acked += 1
+            if dut.m_axi_awvalid.value and dut.m_axi_awready.value:
+                address = int(dut.m_axi_awaddr.value)
+                length = int(dut.m_axi_awlen.value)
+                assert int(dut.m_axi_awid.value) == 0 and int(dut.m_axi_awsize.value) == 5
+                assert int(dut.m_axi_awburst.value) == 1 and int(dut.m_axi_awcache.value) == 0
+                assert address % 32 == 0, f"unaligned write address {address:x}"
+                ring_end = self.ring_base + 16 * self.ring_size
+                if self.ring_base <= address < ring_end:
+                    kind = "status"
+                    assert length == 0
+                elif address == PRODUCER_ADDRESS & ~31:
+                    kind = "producer"
+                    assert length == 0
+                    index = producer_writes
+                    assert index < len(status_writes), "producer write before any status write"
+                    assert status_writes[index]["acked"], "producer write before its status response"
+                    producer_writes += 1
+                else:
+                    kind = "data"
+                    assert length < 16, f"burst of {length + 1} beats"
+                    assert (address & 0xFFF) + 32 * (length + 1) <= 0x1000, "burst crosses 4 KiB"
+                    assert any(start <= address and address + 32 * (length + 1) <= start + size
+                               for start, size in self.buffers.values()), f"data write at {address:x} outside buffers"
+                entry = {"kind": kind, "address": address, "beats": length + 1, "acked": False}
+                if kind == "status":
+                    # Keep the writes still unanswered when the status address was issued
+                    entry["unacked"] = [w for w in writes if w["kind"] == "data" and not w["acked"]]
+                    status_writes.append(entry)
+                writes.append(entry)
+                w_queue.append(entry)
+            if dut.m_axi_wvalid.value and dut.m_axi_wready.value:
+                w_beats.append((int(dut.m_axi_wstrb.value), bool(dut.m_axi_wlast.value)))
+            # Match data beats to addresses in order; AXI lets a beat arrive ahead of its address
+            while w_beats and w_queue:
+                strobe, last = w_beats.pop(0)
+                entry = w_queue[0]
+                entry["beats"] -= 1
+                if entry["kind"] == "data":
+                    assert strobe == (1 << 32) - 1, "data beat without full strobes"
+                elif entry["kind"] == "producer":
+                    lane = (PRODUCER_ADDRESS & 31) // 4
+                    assert strobe == 0xF << (4 * lane), f"producer strobes {strobe:x}"
+                else:
+                    assert strobe in (0xF << 12, 0xF << 28), f"status strobes {strobe:x}"
+                    slot = ((entry["address"] - self.ring_base) >> 4) + (1 if strobe == 0xF << 28 else 0)
+                    start, size = self.buffers[slot]
+                    pending = [w for w in entry["unacked"] if start <= w["address"] < start + size]
+                    assert not pending, f"status of slot {slot} issued before its data responses"
+                assert last == (entry["beats"] == 0), "wlast misplaced"
+                if entry["beats"] == 0:
+                    w_queue.pop(0)
+
+    async def host(self):
+        """Collect completed buffers when the producer moves and return them while allowed."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not dut.rst_n.value:
+                continue
+            producer = int(dut.producer.value)
+            while self.produced != producer:
+                slot = self.produced % self.ring_size
+                address, size = self.buffers[slot]
+                status = int.from_bytes(self.ram.read(self.ring_base + 16 * slot + 12, 4), "little")
+                assert status & STATUS_DONE, f"buffer {self.produced} produced without done status"
+                written = status & 0xFFFFFF
+                assert written % 16 == 0 and 0 < written <= size
+                data = self.ram.read(address, written)
+                records = [int.from_bytes(data[k:k + 16], "little") for k in range(0, written, 16)]
+                if written % 32:
+                    pad = self.ram.read(address + written, 16)
+                    assert pad == bytes(16), "padding record is not zero"
+                self.statuses.append(status)
+                self.records.extend(records)
+                self.ram.write(self.ring_base + 16 * slot + 12, bytes(4))
+                self.produced += 1
+            if self.auto_return and self.consumer != self.produced:
+                self.consumer = self.produced
+                dut.consumer.value = self.consumer
+
+    def return_buffers(self):
+        self.consumer = self.produced
+        self.dut.consumer.value = self.consumer
+
+    async def arm(self, frame):
+        dut = self.dut
+        dut.frame_start.value = frame.start
+        dut.frame_stop.value = frame.stop
+        dut.frame_number.value = frame.number
+        dut.counter_clear.value = 1
+        await RisingEdge(dut.clk)
+        dut.counter_clear.value = 0
+        # The frame start lies ahead of the time base, so the first record reaches the unit long after the arm
+        await ClockCycles(dut.clk, 300)
+
+    async def drive(self, items, gap=(0, 3), edge_every=0, stop_at=None):
+        """Send items with random gaps, leading the time base and toggling gates as scheduled."""
+        dut = self.dut
+        for index, item in enumerate(items):
+            if stop_at is not None and index == stop_at:
+                return index
+            ahead = items[min(index + LEAD, len(items) - 1)]
+            candidate = (ahead.time + 1) & TIME_MASK
+            if self.timebase is None or precedes(self.timebase, candidate):
+                self.timebase = candidate
+            dut.timebase.value = self.timebase
+            if edge_every and index % edge_every == edge_every // 2:
+                new_levels = self.rng.randrange(16)
+                if new_levels != self.levels:
+                    self.edges.append((self.timebase, new_levels, new_levels ^ self.levels))
+                    self.levels = new_levels
+                    dut.gate.value = new_levels
+            dut.in_item.value = item.pack()
+            dut.in_valid.value = 1
+            while True:
+                await RisingEdge(dut.clk)
+                if dut.in_ready.value:
+                    break
+            dut.in_valid.value = 0
+            for _ in range(self.rng.randint(*gap)):
+                await RisingEdge(dut.clk)
+        return len(items)
+
+    async def wait_for(self, condition, limit, what):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if condition():
+                return
+        raise AssertionError(f"timed out waiting for {what}")
+
+    def counters(self):
+        value = int(self.dut.counters.value)
+        return [(value >> (32 * k)) & 0xFFFFFFFF for k in range(6)]
+
+
+def make_items(rng, frame, events, markers=True, before=2):
+    """Open, events spread over the frame with floor markers between, close."""
+    length = (frame.stop - frame.start) & TIME_MASK
+    items = []
+    for k in range(before):
+        items.append(Item(ITEM_MARKER, (frame.start - 1000 * (before - k)) & TIME_MASK))
+    items.append(Item(ITEM_OPEN, frame.start))
+    offsets = sorted(rng.randrange(length) for _ in range(events))
+    for offset in offsets:
+        time = (frame.start + offset) & TIME_MASK
+        if markers and rng.random() < 0.15:
+            items.append(Item(ITEM_MARKER, time))
+        items.append(Item(ITEM_SINGLE, time, pair_class=rng.randrange(2),
+                          crystal_a=rng.randrange(1 << 18), crystal_b=rng.randrange(1 << 18),
+                          energy_a=rng.randrange(1024), energy_b=rng.randrange(1024),
+                          tof=rng.randint(-1000, 1000), tof_bin=rng.randrange(41)))
+    if markers:
+        items.append(Item(ITEM_MARKER, (frame.start + length + 10) & TIME_MASK))
+    items.append(Item(ITEM_CLOSE, frame.stop))
+    return items
+
+
+def expected_events(items):
+    counts = [0, 0]
+    for item in items:
+        if item.kind == ITEM_SINGLE:
+            counts[item.pair_class] += 1
+    return counts
+
+
+async def finish_frame(env, limit=60_000):
+    await env.wait_for(lambda: env.done_pulses > 0, limit, "frame done")
+    await ClockCycles(env.dut.clk, 20)
+
+
+@cocotb.test()
+async def test_records_and_tags(dut):
+    """Events, markers, gate edges and time tags over a frame that wraps the 48-bit time."""
+    env = Env(dut, seed=11, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=(1 << 48) - 300_000_000, stop=((1 << 48) - 300_000_000 + 687_500_000) & TIME_MASK,
+                  number=0x1234)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=400)
+    env.log.info("sending %d items over %d time tags", len(items), 5)
+    await env.drive(items, edge_every=37)
+    await finish_frame(env)
+    expected = Model().run(items, frame, env.edges)
+    env.log.info("checking %d records against %d expected, %d gate edges", len(env.records),
+                 len(expected), len(env.edges))
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    assert losses == 0 and lost == [0, 0, 0]
+    tags = sum(1 for r in env.records if record_type(r) == 2)
+    gates = sum(1 for r in env.records if record_type(r) == 3)
+    assert tags == 5, f"{tags} time tags"
+    assert gates > 0, "no gate tag written"
+    counts = env.counters()
+    assert counts[0:2] == expected_events(items), f"record counters {counts}"
+    assert counts[2:6] == [0, 0, 0, 0]
+    assert env.statuses[-1] & STATUS_FRAME_END and env.done_pulses == 1
+    assert all(not (s & STATUS_FRAME_END) for s in env.statuses[:-1])
+    assert env.buffer_done_pulses == env.produced
+    producer_memory = int.from_bytes(env.ram.read(PRODUCER_ADDRESS, 4), "little")
+    assert producer_memory == env.produced, f"producer in memory {producer_memory}, {env.produced} buffers"
+    env.log.info("%d buffers, %d records, %d gate tags checked", env.produced, len(env.records), gates)
+
+
+@cocotb.test()
+async def test_sustained_rate(dut):
+    """One record every 4 cycles with 120-cycle responses and random backpressure, no loss and no stall."""
+    env = Env(dut, seed=23, ring_size=8, buffer_bytes=4096, ready_fraction=0.5)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=5_000_000, stop=5_000_000 + 200_000_000, number=7)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=3000, markers=False, before=0)
+    start = env.cycle
+    await env.drive(items, gap=(3, 3))
+    cycles = env.cycle - start
+    env.log.info("sent %d items in %d cycles, input stalled %d cycles", len(items), cycles, env.stall_cycles)
+    await finish_frame(env)
+    assert env.stall_cycles == 0, f"input stalled for {env.stall_cycles} cycles"
+    assert env.loss_pulses == 0, "records lost at the rated rate"
+    expected = Model().run(items, frame, env.edges)
+    check_stream(env.records, expected, frame.number)
+    assert env.counters()[2:5] == [0, 0, 0]
+
+
+@cocotb.test()
+async def test_idle_completion(dut):
+    """A partly filled buffer is completed after IDLE_TIMEOUT quiet cycles and the next records start a new one."""
+    env = Env(dut, seed=31, ring_size=4, buffer_bytes=4096, idle_timeout=300)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=1_000_000, stop=1_000_000 + 100_000_000, number=3)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=20, markers=False, before=0)
+    await env.drive(items[:8])
+    env.log.info("waiting for the idle completion")
+    await env.wait_for(lambda: env.produced == 1, 2000, "idle completion")
+    assert env.statuses[0] & STATUS_IDLE and not env.statuses[0] & STATUS_FRAME_END
+    assert env.statuses[0] & 0xFFFFFF == 16 * 8, f"status {env.statuses[0]:x}"
+    await env.drive(items[8:])
+    await finish_frame(env)
+    expected = Model().run(items, frame, env.edges)
+    check_stream(env.records, expected, frame.number)
+    assert env.statuses[-1] & STATUS_FRAME_END and not env.statuses[-1] & STATUS_IDLE
+    assert env.produced == 2
+
+
+@cocotb.test()
+async def test_ring_full_mid_frame(dut):
+    """The host stops returning buffers mid-frame, records are lost and counted, then writing resumes."""
+    env = Env(dut, seed=47, ring_size=4, buffer_bytes=256)
+    await env.start()
+    env.auto_return = False
+    cocotb.start_soon(env.host())
+    frame = Frame(start=2_000_000, stop=2_000_000 + 400_000_000, number=9)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=300)
+    sent = await env.drive(items, edge_every=23, stop_at=150)
+    await env.wait_for(lambda: env.produced == 4, 5000, "four buffers")
+    await ClockCycles(dut.clk, 500)
+    env.log.info("ring full after %d buffers, %d losses so far", env.produced, env.loss_pulses)
+    assert env.produced == 4 and env.loss_pulses > 0
+    env.return_buffers()
+    env.auto_return = True
+    await env.drive(items[sent:], edge_every=23)
+    await finish_frame(env)
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    env.log.info("written %s, lost %s in %d loss records", written, lost, losses)
+    assert losses >= 1 and sum(lost) > 0
+    counts = env.counters()
+    assert counts[0:2] == written, f"record counters {counts[0:2]}, written {written}"
+    assert counts[2:5] == lost, f"loss counters {counts[2:5]}, loss records {lost}"
+    assert env.loss_pulses == sum(lost)
+    assert any(s & STATUS_LOSS_FIRST for s in env.statuses), "no buffer starts with a loss record"
+    for status, first in zip(env.statuses, buffer_first_records(env)):
+        assert bool(status & STATUS_LOSS_FIRST) == (record_type(first) == REC_LOSS)
+
+
+def buffer_first_records(env):
+    firsts = []
+    position = 0
+    for status in env.statuses:
+        firsts.append(env.records[position])
+        position += (status & 0xFFFFFF) // 16
+    return firsts
+
+
+@cocotb.test()
+async def test_close_with_full_ring(dut):
+    """Frame close meets a full ring: the close record waits, done waits, and a loss record leads."""
+    env = Env(dut, seed=53, ring_size=2, buffer_bytes=128)
+    await env.start()
+    env.auto_return = False
+    cocotb.start_soon(env.host())
+    frame = Frame(start=3_000_000, stop=3_000_000 + 50_000_000, number=2)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=30, markers=False, before=0)
+    cocotb.start_soon(env.drive(items))
+    await env.wait_for(lambda: env.produced == 2, 20_000, "ring full")
+    await ClockCycles(dut.clk, 2000)
+    assert env.done_pulses == 0, "frame done before the close record was written"
+    assert env.produced == 2 and record_type(env.records[-1]) != REC_CLOSE
+    env.log.info("close held with %d losses, returning buffers", env.loss_pulses)
+    env.return_buffers()
+    env.auto_return = True
+    await finish_frame(env)
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    assert losses == 1 and lost[0] + lost[1] > 0
+    assert record_type(env.records[-1]) == REC_CLOSE
+    assert env.statuses[-1] & STATUS_LOSS_FIRST and env.statuses[-1] & STATUS_FRAME_END
+
+
+@cocotb.test()
+async def test_error_responses(dut):
+    """Write and read error responses are counted and raised, and the data path carries on."""
+    env = Env(dut, seed=61, ring_size=4, buffer_bytes=512)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=4_000_000, stop=4_000_000 + 90_000_000, number=4)
+    await ClockCycles(dut.clk, 50)
+    # The arm drops prefetched descriptors, so their second reads answer with errors after the counter clear
+    dut.r_error.value = 1
+    await env.arm(frame)
+    dut.r_error.value = 0
+    assert env.bad_responses > 0, "no read error response"
+    reads = env.bad_responses
+    items = make_items(env.rng, frame, events=120, markers=False, before=0)
+    drive = cocotb.start_soon(env.drive(items))
+    dut.b_error.value = 1
+    await env.wait_for(lambda: env.bad_responses > reads, 5000, "a write error response")
+    dut.b_error.value = 0
+    await drive
+    await finish_frame(env)
+    errors = env.counters()[5]
+    env.log.info("%d error responses seen, counter %d, pulses %d", env.bad_responses, errors, env.error_pulses)
+    assert env.bad_responses > reads
+    assert errors == env.bad_responses, f"{errors} errors counted, {env.bad_responses} error responses"
+    assert env.error_pulses == env.bad_responses
+    expected = Model().run(items, frame, env.edges)
+    check_stream(env.records, expected, frame.number)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in the middle of a frame, then a new frame whose open item is offered in the first cycle."""
+    env = Env(dut, seed=71, ring_size=4, buffer_bytes=512)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=6_000_000, stop=6_000_000 + 300_000_000, number=5)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=200, markers=False, before=0)
+    drive = cocotb.start_soon(env.drive(items))
+    await ClockCycles(dut.clk, 500)
+    drive.cancel()
+    env.log.info("resetting after %d buffers", env.produced)
+    dut.in_valid.value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    assert not dut.in_ready.value and not dut.m_axi_awvalid.value and not dut.m_axi_arvalid.value
+    assert not dut.m_axi_wvalid.value and not dut.m_axi_bready.value
+    env.records, env.statuses, env.edges = [], [], []
+    env.produced, env.consumer, env.done_pulses = 0, 0, 0
+    env.write_ring()
+    dut.consumer.value = 0
+    frame2 = Frame(start=9_000_000_000, stop=9_000_000_000 + 260_000_000, number=6)
+    dut.frame_start.value = frame2.start
+    dut.frame_stop.value = frame2.stop
+    dut.frame_number.value = frame2.number
+    dut.counter_clear.value = 1
+    items2 = make_items(env.rng, frame2, events=80, markers=False, before=0)
+    dut.in_item.value = items2[0].pack()
+    dut.in_valid.value = 1
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    dut.counter_clear.value = 0
+    assert dut.in_ready.value, "input not ready in the first cycle after reset"
+    dut.in_valid.value = 0
+    await env.drive(items2[1:])
+    await finish_frame(env)
+    expected = Model().run(items2, frame2, env.edges)
+    check_stream(env.records, expected, frame2.number)
+    assert env.counters()[0:2] == expected_events(items2)
+
+
+@cocotb.test()
+async def test_two_frames_new_ring(dut):
+    """Two frames, the second with a smaller ring at a new base, so prefetched descriptors are dropped."""
+    env = Env(dut, seed=83, ring_size=8, buffer_bytes=512)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=7_000_000, stop=7_000_000 + 130_000_000, number=10)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=60, markers=False, before=0)
+    await env.drive(items)
+    await finish_frame(env)
+    first = list(env.records)
+    check_stream(first, Model().run(items, frame, env.edges), frame.number)
+    produced = env.produced
+    env.log.info("first frame used %d buffers; moving the ring", produced)
+    env.ring_base = 0x30000
+    env.ring_size = 4
+    env.write_ring()
+    dut.ring_base.value = env.ring_base
+    dut.ring_size.value = 4
+    env.records, env.statuses, env.done_pulses = [], [], 0
+    frame2 = Frame(start=frame.stop + 1000, stop=frame.stop + 1000 + 140_000_000, number=11)
+    await env.arm(frame2)
+    items2 = make_items(env.rng, frame2, events=70, markers=False, before=0)
+    await env.drive(items2)
+    await finish_frame(env)
+    check_stream(env.records, Model().run(items2, frame2, []), frame2.number)

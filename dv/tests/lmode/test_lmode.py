@@ -1,0 +1,38 @@
+"""pytest entry for the bx_lmode tests."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from runner import ROOT, run  # noqa: E402
+
+TESTS = [
+    "test_records_and_tags",
+    "test_sustained_rate",
+    "test_idle_completion",
+    "test_ring_full_mid_frame",
+    "test_close_with_full_ring",
+    "test_error_responses",
+    "test_reset_mid_traffic",
+    "test_two_frames_new_ring",
+]
+
+SOURCES = [
+    ROOT / "rtl" / "bx_pkg.sv",
+    ROOT / "rtl" / "bx_lmode_pkg.sv",
+    ROOT / "rtl" / "common" / "bx_fifo.sv",
+    ROOT / "rtl" / "common" / "bx_reg_slice.sv",
+    ROOT / "rtl" / "bx_lmode_format.sv",
+    ROOT / "rtl" / "bx_lmode_place.sv",
+    ROOT / "rtl" / "bx_lmode_fetch.sv",
+    ROOT / "rtl" / "bx_lmode_write.sv",
+    ROOT / "rtl" / "bx_lmode.sv",
+    Path(__file__).parent / "tb_lmode.sv",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_lmode(testcase):
+    run("lmode", "tb_lmode", SOURCES, "lmode_tests", Path(__file__).parent, testcase=testcase)

@@ -1,0 +1,366 @@
+// List-mode record formatter
+
+module bx_lmode_format
+  import bx_pkg::*;
+  import bx_lmode_pkg::*;
+(
+    input logic clk_i,
+    // Readies are gated with the reset to stay low in reset, so the reset also reaches flop inputs
+    // that are held in reset whenever it is low
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input  logic            in_valid_i,
+    output logic            in_ready_o,
+    input  bx_record_item_t in_item_i,
+
+    // Only the frame times and number are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bx_frame_ctl_t frame_ctl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          arm_i,
+
+    input logic     [3:0] gate_i,
+    input bx_time_t       timebase_i,
+
+    output logic                   out_valid_o,
+    input  logic                   out_ready_i,
+    output bx_record_t             out_record_o,
+    output bx_record_class_e       out_class_o,
+    output logic             [3:0] out_levels_o,
+
+    output logic gate_drop_o
+);
+
+  localparam int unsigned GATE_DEPTH = 16;
+  localparam int unsigned GATE_COUNT_W = $clog2(GATE_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    FRAME_IDLE,
+    FRAME_ARMED,
+    FRAME_OPEN
+  } frame_state_e;
+
+  typedef struct packed {
+    bx_record_item_t item;
+    bx_time_t elapsed;
+  } staged_item_t;
+
+  frame_state_e frame_state_q;
+  bx_time_t     frame_length_q;
+
+  // Input stage
+  staged_item_t staged_in;
+  staged_item_t staged;
+  logic         staged_valid;
+  logic         staged_ready;
+
+  assign staged_in.item = in_item_i;
+  assign staged_in.elapsed = in_item_i.event_time - frame_ctl_i.frame_start;
+
+  bx_reg_slice #(
+      .item_t(staged_item_t)
+  ) u_input_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready_o),
+      .in_item_i  (staged_in),
+      .out_valid_o(staged_valid),
+      .out_ready_i(staged_ready),
+      .out_item_o (staged)
+  );
+
+  // Gate edge detection
+  logic                             gate_primed_q;
+  logic          [             3:0] gate_previous_q;
+  logic                             gate_edge;
+  logic                             gate_push_ready;
+  bx_gate_edge_t                    gate_edge_in;
+  logic                             gate_head_valid;
+  logic                             gate_pop;
+  bx_gate_edge_t                    gate_head;
+  logic          [GATE_COUNT_W-1:0] gate_count;
+
+  assign gate_edge = gate_primed_q && (gate_i != gate_previous_q);
+  assign gate_edge_in.stamp = timebase_i;
+  assign gate_edge_in.levels = gate_i;
+  assign gate_edge_in.changed = gate_i ^ gate_previous_q;
+  assign gate_drop_o = gate_edge && !gate_push_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_primed_q   <= 1'b0;
+      gate_previous_q <= '0;
+    end else begin
+      gate_primed_q   <= 1'b1;
+      gate_previous_q <= gate_i;
+    end
+  end
+
+  bx_fifo #(
+      .item_t(bx_gate_edge_t),
+      .DEPTH (GATE_DEPTH)
+  ) u_gate_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (gate_edge),
+      .in_ready_o (gate_push_ready),
+      .in_item_i  (gate_edge_in),
+      .out_valid_o(gate_head_valid),
+      .out_ready_i(gate_pop),
+      .out_item_o (gate_head),
+      .count_o    (gate_count)
+  );
+
+  // Gate head elapsed time, valid one cycle after the head settles
+  bx_time_t gate_elapsed_q;
+  logic     gate_settled_q;
+  logic     gate_ready;
+  logic     gate_before_start;
+  logic     gate_in_frame;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_settled_q <= 1'b0;
+    end else begin
+      gate_settled_q <= gate_head_valid && !gate_pop && !arm_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gate_elapsed_q <= gate_head.stamp - frame_ctl_i.frame_start;
+  end
+
+  assign gate_ready = gate_head_valid && gate_settled_q;
+  assign gate_before_start = gate_elapsed_q[TIME_W-1] && (gate_elapsed_q[TIME_W-2:0] != '0);
+  assign gate_in_frame = gate_elapsed_q < frame_length_q;
+
+  // Time tag state
+  bx_time_t        tag_elapsed_q;
+  bx_time_t        tag_time_q;
+  logic     [31:0] tag_index_q;
+  logic            tag_in_frame_q;
+  logic            tag_settled_q;
+
+  // Frame length
+  always_ff @(posedge clk_i) begin
+    frame_length_q <= frame_ctl_i.frame_stop - frame_ctl_i.frame_start;
+  end
+
+  // Select the next record
+  logic          advance;
+  bx_item_kind_e kind;
+  logic          timed_kind;
+  logic          item_in_frame;
+  logic          frame_open;
+  logic          tag_due;
+  logic          gate_due;
+  logic          gate_discard;
+  logic          emit_tag;
+  logic          emit_gate;
+  logic          take_item;
+  logic          gate_unsettled;
+  logic          open_item;
+  logic          close_item;
+
+  assign advance = !out_valid_o || out_ready_i;
+  assign kind = staged.item.kind;
+  assign timed_kind = (kind == ITEM_SINGLE) || (kind == ITEM_MARKER);
+  assign item_in_frame = staged.elapsed < frame_length_q;
+  assign frame_open = (frame_state_q == FRAME_OPEN);
+
+  assign tag_due = frame_open && staged_valid && tag_settled_q && tag_in_frame_q &&
+      ((kind == ITEM_CLOSE) || (timed_kind && item_in_frame && (staged.elapsed >= tag_elapsed_q)));
+  assign gate_due = frame_open && staged_valid && gate_ready && gate_in_frame &&
+      ((kind == ITEM_CLOSE) || (timed_kind && item_in_frame && (staged.elapsed >= gate_elapsed_q)));
+  assign gate_discard = gate_ready &&
+      ((frame_state_q == FRAME_IDLE) || ((frame_state_q == FRAME_ARMED) && gate_before_start));
+
+  // A gate edge goes ahead of a tag only when it is strictly earlier.
+  assign emit_gate = advance && gate_due && (!tag_due || (gate_elapsed_q < tag_elapsed_q));
+  assign emit_tag = advance && tag_due && !emit_gate;
+  // Hold the item while a new gate head is still being compared, so an edge never falls behind it.
+  assign gate_unsettled = gate_head_valid && !gate_settled_q;
+  assign take_item = advance && staged_valid && !tag_due && !gate_due && !gate_unsettled;
+  assign open_item = take_item && (kind == ITEM_OPEN);
+  assign close_item = take_item && (kind == ITEM_CLOSE);
+
+  assign staged_ready = take_item;
+  assign gate_pop = emit_gate || gate_discard;
+
+  // Frame state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_state_q <= FRAME_IDLE;
+    end else if (open_item) begin
+      frame_state_q <= FRAME_OPEN;
+    end else if (close_item) begin
+      frame_state_q <= FRAME_IDLE;
+    end else if (arm_i && !frame_open) begin
+      frame_state_q <= FRAME_ARMED;
+    end
+  end
+
+  // Advance time tags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_elapsed_q <= '0;
+      tag_time_q <= '0;
+      tag_index_q <= '0;
+      tag_in_frame_q <= 1'b0;
+      tag_settled_q <= 1'b0;
+    end else begin
+      tag_in_frame_q <= tag_elapsed_q < frame_length_q;
+      tag_settled_q  <= !open_item && !emit_tag;
+      if (open_item) begin
+        tag_elapsed_q <= TAG_PERIOD;
+        tag_time_q <= frame_ctl_i.frame_start + TAG_PERIOD;
+        tag_index_q <= 32'd1;
+      end else if (emit_tag) begin
+        tag_elapsed_q <= tag_elapsed_q + TAG_PERIOD;
+        tag_time_q <= tag_time_q + TAG_PERIOD;
+        tag_index_q <= tag_index_q + 32'd1;
+      end
+    end
+  end
+
+  // Track gate levels at the stream position
+  logic [3:0] levels_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      levels_q <= '0;
+    end else if (!gate_primed_q) begin
+      levels_q <= gate_i;
+    end else if (gate_pop) begin
+      levels_q <= gate_head.levels;
+    end
+  end
+
+  // Build records
+  bx_event_record_t    event_record;
+  bx_time_tag_record_t tag_record;
+  bx_gate_tag_record_t gate_record;
+  bx_open_record_t     open_record;
+  bx_close_record_t    close_record;
+  bx_record_t          item_record;
+  bx_record_class_e    item_class;
+
+  always_comb begin
+    event_record = '0;
+    event_record.record_type = RECORD_EVENT;
+    event_record.pair_class = staged.item.pair_class;
+    event_record.tof_bin = staged.item.tof_bin;
+    event_record.tof = staged.item.tof[11:0];
+    event_record.energy_b = staged.item.energy_b;
+    event_record.energy_a = staged.item.energy_a;
+    event_record.crystal_b = staged.item.crystal_b;
+    event_record.crystal_a = staged.item.crystal_a;
+    event_record.event_time = staged.item.event_time;
+
+    tag_record = '0;
+    tag_record.record_type = RECORD_TIME_TAG;
+    tag_record.tag_index = tag_index_q;
+    tag_record.frame_number = frame_ctl_i.frame_number;
+    tag_record.tag_time = tag_time_q;
+
+    gate_record = '0;
+    gate_record.record_type = RECORD_GATE_TAG;
+    gate_record.changed = gate_head.changed;
+    gate_record.levels = gate_head.levels;
+    gate_record.stamp = gate_head.stamp;
+
+    open_record = '0;
+    open_record.record_type = RECORD_FRAME_OPEN;
+    open_record.frame_stop = frame_ctl_i.frame_stop;
+    open_record.frame_number = frame_ctl_i.frame_number;
+    open_record.frame_start = frame_ctl_i.frame_start;
+
+    // Loss fields are filled in at placement
+    close_record = '0;
+    close_record.record_type = RECORD_FRAME_CLOSE;
+    close_record.frame_number = frame_ctl_i.frame_number;
+    close_record.frame_stop = frame_ctl_i.frame_stop;
+
+    unique case (kind)
+      ITEM_OPEN: begin
+        item_record = open_record;
+        item_class  = RECORD_CLASS_OTHER;
+      end
+      ITEM_CLOSE: begin
+        item_record = close_record;
+        item_class  = RECORD_CLASS_CLOSE;
+      end
+      default: begin
+        item_record = event_record;
+        item_class = (staged.item.pair_class == CLASS_DELAYED) ? RECORD_CLASS_DELAYED :
+            RECORD_CLASS_PROMPT;
+      end
+    endcase
+  end
+
+  // Output register
+  logic                   out_valid_q;
+  bx_record_t             out_record_q;
+  bx_record_class_e       out_class_q;
+  logic             [3:0] out_levels_q;
+  logic                   load_record;
+
+  assign load_record = emit_tag || emit_gate || (take_item && (kind != ITEM_MARKER));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (advance) begin
+      out_valid_q <= load_record;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && load_record) begin
+      if (emit_gate) begin
+        out_record_q <= gate_record;
+        out_class_q  <= RECORD_CLASS_OTHER;
+        out_levels_q <= gate_head.levels;
+      end else if (emit_tag) begin
+        out_record_q <= tag_record;
+        out_class_q  <= RECORD_CLASS_OTHER;
+        out_levels_q <= levels_q;
+      end else begin
+        out_record_q <= item_record;
+        out_class_q  <= item_class;
+        out_levels_q <= levels_q;
+      end
+    end
+  end
+
+  assign out_valid_o  = out_valid_q;
+  assign out_record_o = out_record_q;
+  assign out_class_o  = out_class_q;
+  assign out_levels_o = out_levels_q;
+
+`ifndef SYNTHESIS
+  OutputHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_record_o
+  ) && $stable(
+      out_class_o
+  ));
+  OneSource :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(emit_tag && emit_gate) && !(take_item && (emit_tag || emit_gate)));
+  GateCountRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_count <= GATE_COUNT_W'(GATE_DEPTH));
+  DropOnlyWhenFull :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gate_drop_o |-> gate_count == GATE_COUNT_W'(GATE_DEPTH));
+  TagInsideFrame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_tag |-> tag_elapsed_q < frame_length_q);
+  GateDiscardNotEmitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(gate_discard && gate_due));
+`endif
+
+endmodule
