@@ -1,0 +1,8 @@
+`verilator_config
+
+// A package serves several modules, and each module uses only part of its parameters and function arguments.
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*_pkg.sv"
+
+// The disable iff of every concurrent assertion is taken as a synchronous use of the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'"
