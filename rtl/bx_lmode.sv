@@ -42,7 +42,17 @@ module bx_lmode
     output logic        done_o,
 
     output bx_counter_t [5:0] counters_o,
-    input  logic              counter_clear_i
+    input  logic              counter_clear_i,
+
+    input  logic                      dump_cmd_valid_i,
+    output logic                      dump_cmd_ready_o,
+    input  bx_addr_t                  dump_cmd_address_i,
+    input  logic     [           3:0] dump_cmd_len_i,
+    input  logic                      dump_cmd_final_i,
+    input  logic                      dump_beat_valid_i,
+    output logic                      dump_beat_ready_o,
+    input  logic     [AXI_DATA_W-1:0] dump_beat_data_i,
+    output logic                      dump_done_o
 );
 
   localparam int unsigned DESCRIPTOR_DEPTH = 4;
@@ -228,6 +238,15 @@ module bx_lmode
       .beat_valid_i      (beat_valid),
       .beat_ready_o      (beat_ready),
       .beat_i            (beat),
+      .dump_cmd_valid_i  (dump_cmd_valid_i),
+      .dump_cmd_ready_o  (dump_cmd_ready_o),
+      .dump_cmd_address_i(dump_cmd_address_i),
+      .dump_cmd_len_i    (dump_cmd_len_i),
+      .dump_cmd_final_i  (dump_cmd_final_i),
+      .dump_beat_valid_i (dump_beat_valid_i),
+      .dump_beat_ready_o (dump_beat_ready_o),
+      .dump_beat_data_i  (dump_beat_data_i),
+      .dump_done_o       (dump_done_o),
       .aw_valid_o        (axi_req_o.aw_valid),
       .aw_ready_i        (axi_rsp_i.aw_ready),
       .aw_o              (axi_req_o.aw),

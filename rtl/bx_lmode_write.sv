@@ -30,6 +30,19 @@ module bx_lmode_write
     output logic                           beat_ready_o,
     input  logic          [AXI_DATA_W-1:0] beat_i,
 
+    input  logic                      dump_cmd_valid_i,
+    output logic                      dump_cmd_ready_o,
+    // Bits 4:0 of the dump address are zero by construction
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bx_addr_t                  dump_cmd_address_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [           3:0] dump_cmd_len_i,
+    input  logic                      dump_cmd_final_i,
+    input  logic                      dump_beat_valid_i,
+    output logic                      dump_beat_ready_o,
+    input  logic     [AXI_DATA_W-1:0] dump_beat_data_i,
+    output logic                      dump_done_o,
+
     output logic       aw_valid_o,
     input  logic       aw_ready_i,
     output bx_axi_ax_t aw_o,
@@ -68,6 +81,7 @@ module bx_lmode_write
 
   typedef struct packed {
     logic single;
+    logic dump;
     logic [3:0] len;
     logic [LANE_W-1:0] lane;
     logic [31:0] value;
@@ -167,6 +181,7 @@ module bx_lmode_write
   logic              issue_status;
   logic              take_cmd;
   logic              issue_data;
+  logic              issue_dump;
   sequence_t         aw_count_next;
   logic       [15:0] status_slot;
   // The status beat address drops the byte offset inside the beat
@@ -189,6 +204,10 @@ module bx_lmode_write
       (room && !issue_producer && !issue_status));
   assign issue_data = take_cmd && cmd_i.has_data;
 
+  // Give the statistics dump the lowest priority, so list mode never waits for it
+  assign issue_dump = dump_cmd_valid_i && room && !issue_producer && !issue_status && !take_cmd;
+  assign dump_cmd_ready_o = issue_dump;
+
   assign status_slot = data_wait_head.index[15:0] & (ring_size_i - 16'd1);
   assign status_address = ring_base_i + {20'b0, status_slot, 4'b0};
 
@@ -208,7 +227,7 @@ module bx_lmode_write
   assign status_wait_in.target = aw_count_next;
 
   always_comb begin
-    job_push = issue_producer || issue_status || issue_data;
+    job_push = issue_producer || issue_status || issue_data || issue_dump;
     job_in   = '0;
     if (issue_producer) begin
       job_in.single = 1'b1;
@@ -218,6 +237,9 @@ module bx_lmode_write
       job_in.single = 1'b1;
       job_in.lane   = {data_wait_head.index[0], 2'b11};
       job_in.value  = data_wait_head.status;
+    end else if (issue_dump) begin
+      job_in.dump = 1'b1;
+      job_in.len  = dump_cmd_len_i;
     end else begin
       job_in.len = cmd_i.len;
     end
@@ -250,6 +272,9 @@ module bx_lmode_write
         aw_q.addr <= {producer_address_i[AXI_ADDR_W-1:5], 5'b0};
       end else if (issue_status) begin
         aw_q.addr <= {status_address[AXI_ADDR_W-1:5], 5'b0};
+      end else if (issue_dump) begin
+        aw_q.addr <= {dump_cmd_address_i[AXI_ADDR_W-1:5], 5'b0};
+        aw_q.len  <= 8'(dump_cmd_len_i);
       end else begin
         aw_q.addr <= {cmd_i.address, 5'b0};
         aw_q.len  <= 8'(cmd_i.len);
@@ -284,6 +309,26 @@ module bx_lmode_write
   end
 
   assign producer_o = producer_q;
+
+  // Dump done once the final dump burst has its response
+  logic      dump_pending_q;
+  sequence_t dump_target_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dump_pending_q <= 1'b0;
+      dump_target_q  <= '0;
+    end else begin
+      if (issue_dump && dump_cmd_final_i) begin
+        dump_pending_q <= 1'b1;
+        dump_target_q  <= aw_count_next;
+      end else if (dump_done_o) begin
+        dump_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  assign dump_done_o = dump_pending_q && acknowledged(b_count_q, dump_target_q);
   assign buffer_done_o = issue_producer;
   assign done_o = done_pending_q && acknowledged(b_count_q, done_target_q);
 
@@ -295,13 +340,16 @@ module bx_lmode_write
   logic            send_single;
   logic            send_beat;
   logic            last_beat;
+  logic            source_valid;
 
   assign w_load = !w_valid_q || w_ready_i;
   assign send_single = w_load && job_valid && job_head.single;
-  assign send_beat = w_load && job_valid && !job_head.single && beat_valid_i;
+  assign source_valid = job_head.dump ? dump_beat_valid_i : beat_valid_i;
+  assign send_beat = w_load && job_valid && !job_head.single && source_valid;
   assign last_beat = (beat_q == job_head.len);
   assign job_pop = send_single || (send_beat && last_beat);
-  assign beat_ready_o = send_beat;
+  assign beat_ready_o = send_beat && !job_head.dump;
+  assign dump_beat_ready_o = send_beat && job_head.dump;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -323,7 +371,7 @@ module bx_lmode_write
       w_q.strb <= AXI_STRB_W'(4'hF) << (4 * job_head.lane);
       w_q.last <= 1'b1;
     end else if (send_beat) begin
-      w_q.data <= beat_i;
+      w_q.data <= job_head.dump ? dump_beat_data_i : beat_i;
       w_q.strb <= '1;
       w_q.last <= last_beat;
     end
@@ -351,9 +399,30 @@ module bx_lmode_write
   NoPageCrossing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_data |-> 32'(cmd_i.address[6:0]) + 32'(cmd_i.len) < 128);
+  DumpNoPageCrossing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_dump |-> 32'(dump_cmd_address_i[11:5]) + 32'(dump_cmd_len_i) < 128);
+  DumpOneFinal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_dump && dump_cmd_final_i |-> !dump_pending_q);
+  DumpCommandHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dump_cmd_valid_i && !dump_cmd_ready_o |=> dump_cmd_valid_i && $stable(
+      dump_cmd_address_i
+  ) && $stable(
+      dump_cmd_len_i
+  ) && $stable(
+      dump_cmd_final_i
+  ));
+  DumpBeatHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dump_beat_valid_i && !dump_beat_ready_o |=> dump_beat_valid_i && $stable(
+      dump_beat_data_i
+  ));
   OneIssue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(issue_producer && issue_status) && !(issue_data && (issue_producer || issue_status)));
+      !(issue_producer && issue_status) && !(issue_data && (issue_producer || issue_status)) &&
+      !(issue_dump && (issue_producer || issue_status || issue_data)));
   DataWaitAccepts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_wait_push |-> data_wait_ready);
   CompletionCounts :

@@ -62,6 +62,8 @@ class Env:
         self.bad_responses = 0
         self.buffers = {}
         self.ring_base = RING_BASE
+        self.dump_region = None
+        self.dump_done_pulses = 0
 
     async def start(self):
         dut = self.dut
@@ -89,6 +91,12 @@ class Env:
         dut.response_latency.value = LATENCY
         dut.b_error.value = 0
         dut.r_error.value = 0
+        dut.dump_cmd_valid.value = 0
+        dut.dump_cmd_address.value = 0
+        dut.dump_cmd_len.value = 0
+        dut.dump_cmd_final.value = 0
+        dut.dump_beat_valid.value = 0
+        dut.dump_beat_data.value = 0
         self.write_ring()
         await self.reset()
         cocotb.start_soon(self.monitor())
@@ -141,6 +149,10 @@ class Env:
                 self.error_pulses += 1
             if dut.buffer_done_event.value:
                 self.buffer_done_pulses += 1
+            if dut.dump_done.value:
+                self.dump_done_pulses += 1
+                pending = [w for w in writes if w["kind"] == "dump" and not w["acked"]]
+                assert not pending, f"dump done with {len(pending)} dump writes unanswered"
             # The producer register follows the buffer done pulse by one cycle, as an interrupt bit does
             producer = int(dut.producer.value)
             if producer != last_producer:
@@ -175,6 +187,11 @@ class Env:
                     assert index < len(status_writes), "producer write before any status write"
                     assert status_writes[index]["acked"], "producer write before its status response"
                     producer_writes += 1
+                elif self.dump_region and self.dump_region[0] <= address < self.dump_region[1]:
+                    kind = "dump"
+                    assert length < 16, f"dump burst of {length + 1} beats"
+                    assert (address & 0xFFF) + 32 * (length + 1) <= 0x1000, "dump burst crosses 4 KiB"
+                    assert address + 32 * (length + 1) <= self.dump_region[1], "dump write past its region"
                 else:
                     kind = "data"
                     assert length < 16, f"burst of {length + 1} beats"
@@ -195,7 +212,7 @@ class Env:
                 strobe, last = w_beats.pop(0)
                 entry = w_queue[0]
                 entry["beats"] -= 1
-                if entry["kind"] == "data":
+                if entry["kind"] in ("data", "dump"):
                     assert strobe == (1 << 32) - 1, "data beat without full strobes"
                 elif entry["kind"] == "producer":
                     lane = (PRODUCER_ADDRESS & 31) // 4
@@ -571,3 +588,91 @@ async def test_two_frames_new_ring(dut):
     await env.drive(items2)
     await finish_frame(env)
     check_stream(env.records, Model().run(items2, frame2, []), frame2.number)
+
+
+def dump_bursts(address, beats):
+    """Split a dump into bursts of up to 16 beats that never cross 4 KiB."""
+    bursts = []
+    while beats:
+        length = min(16, beats, (0x1000 - (address & 0xFFF)) // 32)
+        bursts.append((address, length))
+        address += 32 * length
+        beats -= length
+    return bursts
+
+
+async def drive_dump(env, address, data, valid_fraction=0.7):
+    """Offer the dump commands and beats on their own streams with random gaps."""
+    dut = env.dut
+    rng = random.Random(env.seed + 5)
+    bursts = dump_bursts(address, len(data))
+
+    async def commands():
+        for index, (start, length) in enumerate(bursts):
+            while rng.random() > valid_fraction:
+                dut.dump_cmd_valid.value = 0
+                await RisingEdge(dut.clk)
+            dut.dump_cmd_valid.value = 1
+            dut.dump_cmd_address.value = start
+            dut.dump_cmd_len.value = length - 1
+            dut.dump_cmd_final.value = int(index == len(bursts) - 1)
+            while True:
+                await RisingEdge(dut.clk)
+                if dut.dump_cmd_ready.value:
+                    break
+        dut.dump_cmd_valid.value = 0
+
+    async def beats():
+        for word in data:
+            while rng.random() > valid_fraction:
+                dut.dump_beat_valid.value = 0
+                await RisingEdge(dut.clk)
+            dut.dump_beat_valid.value = 1
+            dut.dump_beat_data.value = word
+            while True:
+                await RisingEdge(dut.clk)
+                if dut.dump_beat_ready.value:
+                    break
+        dut.dump_beat_valid.value = 0
+
+    command_task = cocotb.start_soon(commands())
+    await beats()
+    await command_task
+    return bursts
+
+
+@cocotb.test()
+async def test_dump_beside_records(dut):
+    """A statistics dump shares the write channels with a frame's records and signals done after its responses."""
+    env = Env(dut, seed=97, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    dump_base = 0x400000 + 0xE40
+    beats = 300
+    env.dump_region = (dump_base, dump_base + 32 * beats)
+    data = [env.rng.getrandbits(256) for _ in range(beats)]
+    frame = Frame(start=8_000_000, stop=8_000_000 + 150_000_000, number=12)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=400)
+    env.log.info("dumping %d beats from %x while %d items flow", beats, dump_base, len(items))
+    dump_task = cocotb.start_soon(drive_dump(env, dump_base, data))
+    await env.drive(items, edge_every=41)
+    bursts = await dump_task
+    await finish_frame(env)
+    await env.wait_for(lambda: env.dump_done_pulses > 0, 5000, "dump done")
+    await ClockCycles(dut.clk, 50)
+    assert env.dump_done_pulses == 1, f"{env.dump_done_pulses} dump done pulses"
+    for index, word in enumerate(data):
+        got = int.from_bytes(env.ram.read(dump_base + 32 * index, 32), "little")
+        assert got == word, f"dump beat {index} wrong"
+    check_stream(env.records, Model().run(items, frame, env.edges), frame.number)
+    env.log.info("dump of %d bursts and %d records checked", len(bursts), len(env.records))
+
+    # Run a second dump alone, right after the first, to see done again
+    env.dump_done_pulses = 0
+    second = [env.rng.getrandbits(256) for _ in range(40)]
+    await drive_dump(env, dump_base, second, valid_fraction=1.0)
+    await env.wait_for(lambda: env.dump_done_pulses > 0, 5000, "second dump done")
+    for index, word in enumerate(second):
+        assert int.from_bytes(env.ram.read(dump_base + 32 * index, 32), "little") == word
+    env.log.info("second dump checked")

@@ -29,6 +29,16 @@ module tb_lmode
     output logic         done,
     output logic [191:0] counters,
 
+    input  logic                  dump_cmd_valid,
+    output logic                  dump_cmd_ready,
+    input  logic [AXI_ADDR_W-1:0] dump_cmd_address,
+    input  logic [           3:0] dump_cmd_len,
+    input  logic                  dump_cmd_final,
+    input  logic                  dump_beat_valid,
+    output logic                  dump_beat_ready,
+    input  logic [AXI_DATA_W-1:0] dump_beat_data,
+    output logic                  dump_done,
+
     // Memory side of the response delay lines
     input logic [7:0] response_latency,
     input logic       b_error,
@@ -115,7 +125,16 @@ module tb_lmode
       .error_event_o      (error_event),
       .done_o             (done),
       .counters_o         (counters),
-      .counter_clear_i    (counter_clear)
+      .counter_clear_i    (counter_clear),
+      .dump_cmd_valid_i   (dump_cmd_valid),
+      .dump_cmd_ready_o   (dump_cmd_ready),
+      .dump_cmd_address_i (dump_cmd_address),
+      .dump_cmd_len_i     (dump_cmd_len),
+      .dump_cmd_final_i   (dump_cmd_final),
+      .dump_beat_valid_i  (dump_beat_valid),
+      .dump_beat_ready_o  (dump_beat_ready),
+      .dump_beat_data_i   (dump_beat_data),
+      .dump_done_o        (dump_done)
   );
 
   // Request channels pass straight through

@@ -17,6 +17,7 @@ TESTS = [
     "test_error_responses",
     "test_reset_mid_traffic",
     "test_two_frames_new_ring",
+    "test_dump_beside_records",
 ]
 
 SOURCES = [

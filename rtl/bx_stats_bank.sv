@@ -1,0 +1,181 @@
+// Statistics counter bank of one lane
+
+module bx_stats_bank
+  import bx_pkg::*;
+#(
+    parameter bx_cfg_t CFG = BX_CFG_DEFAULT,
+    parameter int unsigned QUEUE_DEPTH = 16,
+    localparam int unsigned LOCAL_W = local_crystal_bits(CFG),
+    localparam int unsigned WORD_COUNTERS = 8,
+    localparam int unsigned LANE_W = $clog2(WORD_COUNTERS),
+    localparam int unsigned WORDS = CFG.crystals_per_link / WORD_COUNTERS,
+    localparam int unsigned WORD_ADDRESS_W = LOCAL_W - LANE_W,
+    localparam int unsigned WORD_W = WORD_COUNTERS * COUNTER_W
+) (
+    input logic clk_i,
+    // The assertions sample the reset in their disable condition, which lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic                   in_valid_i,
+    input bx_time_t               in_time_i,
+    input logic     [LOCAL_W-1:0] in_local_i,
+
+    input bx_time_t frame_start_i,
+    input bx_time_t frame_length_i,
+
+    input  logic                      hold_i,
+    input  logic                      clear_i,
+    input  logic [WORD_ADDRESS_W-1:0] clear_word_i,
+    output logic [        WORD_W-1:0] rdata_o,
+    output logic                      idle_o
+);
+
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Take the elapsed time from the frame start
+  logic                   elapsed_valid_q;
+  bx_time_t               elapsed_q;
+  logic     [LOCAL_W-1:0] elapsed_local_q;
+  logic                   in_frame;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elapsed_valid_q <= 1'b0;
+    end else begin
+      elapsed_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      elapsed_q <= in_time_i - frame_start_i;
+      elapsed_local_q <= in_local_i;
+    end
+  end
+
+  assign in_frame = elapsed_valid_q && (elapsed_q < frame_length_i);
+
+  // Queue the increments inside the frame
+  logic                     queue_ready;
+  logic                     head_valid;
+  logic [      LOCAL_W-1:0] head_local;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic                     read_issue;
+
+  bx_fifo #(
+      .item_t(logic [LOCAL_W-1:0]),
+      .DEPTH (QUEUE_DEPTH)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_frame),
+      .in_ready_o (queue_ready),
+      .in_item_i  (elapsed_local_q),
+      .out_valid_o(head_valid),
+      .out_ready_i(read_issue),
+      .out_item_o (head_local),
+      .count_o    (queue_count)
+  );
+
+  // Read, add and write back, one increment every two cycles
+  logic                             data_valid_q;
+  logic        [       LOCAL_W-1:0] data_local_q;
+  logic                             write_valid_q;
+  logic        [WORD_ADDRESS_W-1:0] write_word_q;
+  logic        [        WORD_W-1:0] write_data_q;
+  logic        [WORD_ADDRESS_W-1:0] data_word;
+  logic        [        LANE_W-1:0] data_lane;
+  logic                             forward;
+  logic        [        WORD_W-1:0] base;
+  bx_counter_t                      incremented;
+  logic        [        WORD_W-1:0] updated;
+  logic        [        WORD_W-1:0] ram_rdata;
+
+  // Give the write-back the port, so only the word in the write register can be newer than the RAM
+  assign read_issue = head_valid && !write_valid_q && !hold_i;
+
+  assign data_word = data_local_q[LOCAL_W-1:LANE_W];
+  assign data_lane = data_local_q[LANE_W-1:0];
+  assign forward = write_valid_q && (write_word_q == data_word);
+  assign base = forward ? write_data_q : ram_rdata;
+  assign incremented = base[COUNTER_W*data_lane+:COUNTER_W] + 1'b1;
+
+  always_comb begin
+    updated = base;
+    updated[COUNTER_W*data_lane+:COUNTER_W] = incremented;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_valid_q  <= 1'b0;
+      write_valid_q <= 1'b0;
+    end else begin
+      data_valid_q  <= read_issue;
+      write_valid_q <= data_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_issue) begin
+      data_local_q <= head_local;
+    end
+    if (data_valid_q) begin
+      write_word_q <= data_word;
+      write_data_q <= updated;
+    end
+  end
+
+  // Keep eight counters in each 256-bit RAM word
+  logic                      ram_request;
+  logic                      ram_write;
+  logic [WORD_ADDRESS_W-1:0] ram_address;
+  logic [        WORD_W-1:0] ram_wdata;
+
+  assign ram_request = clear_i || write_valid_q || read_issue;
+  assign ram_write   = clear_i || write_valid_q;
+
+  always_comb begin
+    if (clear_i) begin
+      ram_address = clear_word_i;
+    end else if (write_valid_q) begin
+      ram_address = write_word_q;
+    end else begin
+      ram_address = head_local[LOCAL_W-1:LANE_W];
+    end
+  end
+
+  // A clear writes zero and returns the old word, so one request reads and clears
+  assign ram_wdata = clear_i ? '0 : write_data_q;
+
+  bx_ram_sp #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORDS)
+  ) u_ram (
+      .clk_i    (clk_i),
+      .req_i    (ram_request),
+      .write_i  (ram_write),
+      .address_i(ram_address),
+      .wdata_i  (ram_wdata),
+      .rdata_o  (ram_rdata)
+  );
+
+  assign rdata_o = ram_rdata;
+  assign idle_o  = !elapsed_valid_q && !head_valid && !data_valid_q && !write_valid_q;
+
+`ifndef SYNTHESIS
+  QueueNeverFull :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_frame |-> queue_ready);
+  ClearOnlyWhenIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |-> hold_i && !write_valid_q && !data_valid_q);
+  WriteFollowsRead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_q |=> write_valid_q);
+  NoReadBesideWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_q |-> !read_issue);
+  QueueCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(queue_count) <= QUEUE_DEPTH);
+`endif
+
+endmodule
