@@ -110,6 +110,17 @@ module bx_lmode
   // Drop prefetched descriptors at an arm, so ring settings changed between frames take effect.
   assign flush = counter_clear_i && !place_open;
 
+  // Read no descriptor before the first frame arm, because the ring is not programmed until then
+  logic fetch_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_enable_q <= 1'b0;
+    end else if (counter_clear_i) begin
+      fetch_enable_q <= 1'b1;
+    end
+  end
+
   bx_lmode_fetch #(
       .DEPTH(DESCRIPTOR_DEPTH)
   ) u_fetch (
@@ -118,6 +129,7 @@ module bx_lmode
       .ring_base_i          (settings_i.ring_base),
       .ring_size_i          (settings_i.ring_size),
       .consumer_i           (consumer_i),
+      .enable_i             (fetch_enable_q),
       .flush_i              (flush),
       .flush_index_i        (next_index),
       .ar_valid_o           (axi_req_o.ar_valid),

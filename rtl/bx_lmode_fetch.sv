@@ -18,6 +18,7 @@ module bx_lmode_fetch
     input logic     [15:0] ring_size_i,
     input logic     [31:0] consumer_i,
 
+    input logic        enable_i,
     input logic        flush_i,
     input logic [31:0] flush_index_i,
 
@@ -72,7 +73,7 @@ module bx_lmode_fetch
   assign owned = ahead < {16'b0, ring_size_i};
   assign credit = (32'(fifo_count) + 32'(outstanding_q)) < DEPTH;
   assign ar_load = !ar_valid_q || ar_ready_i;
-  assign issue = ar_load && owned && credit && !busy && !flush_i;
+  assign issue = ar_load && enable_i && owned && credit && !busy && !flush_i;
   assign slot = fetch_index_q[15:0] & (ring_size_i - 16'd1);
   assign descriptor_address = ring_base_i + {20'b0, slot, 4'b0};
 
