@@ -77,7 +77,7 @@ requires, because a reset abandons every transfer in flight.
 
 A reset returns every register to its reset value, empties every buffer and clears every counter register. Table RAMs
 (calibration, crystal map, ring-difference) keep undefined contents until you load them. After reset the per-crystal
-statistics counters are cleared by an initialization sweep of C cycles, which ``STATUS.INIT_DONE`` and the
+statistics counters are cleared by an initialization sweep of C/8 cycles, which ``STATUS.INIT_DONE`` and the
 ``INIT_DONE`` interrupt source report. A frame arm before the sweep has finished is refused.
 
 In the first cycle after the block leaves reset, every link may assert ``tready``, and the AXI4-Lite slave accepts an
@@ -113,7 +113,7 @@ Bits      Field          Meaning
 ========= ============== ======================================================================================
 
 An epoch packet has one payload word whose bits 11:0 are time bits 47:36 of the module's clock. A heartbeat packet has
-one payload word whose bits 47:0 are a time ``h``. The heartbeat promises that the module has sent every single stamped
+one payload word whose bits 47:0 are a time ``h``, used as it is without extension. The heartbeat promises that the module has sent every single stamped
 before ``h - 8000`` (64 ns of module disorder). The trailer word holds the CRC-32 in bits 31:0, and bits 63:32 are
 ignored.
 
@@ -145,6 +145,10 @@ Single of another link                         single dropped                   
 Extended time too far from the time base       single or heartbeat dropped                  ``TIME_ERRORS``
 ============================================== ============================================ =========================
 
+A bad CRC adds the header's count to ``LOST_SINGLES`` whatever the packet type, because the type itself cannot be
+trusted. A single of another link is neither time-checked nor allowed to move ``R``. A disabled link keeps ``tready``
+high and drops every word without counting, and once enabled it starts at the first header after a ``tlast``.
+
 A framing error that ends on a word with ``tlast`` discards through that word. A framing error seen on a header resyncs
 at the next word after ``tlast``. Bad CRC and framing errors do not change the expected sequence number. The first good
 packet after reset or link enable is accepted with any sequence number and sets the expected value. ``SINGLES`` counts
@@ -168,8 +172,9 @@ Link watchdog
 
 Each enabled link keeps its newest received time ``N``: the extended time of its last accepted single or heartbeat, or
 the time base at reset and link enable. The watchdog tests ``N`` and never the lane floor, because a healthy lane's
-floor also lags while the merge waits for another link. A lane is stalled while ``(timebase - N) mod 2^48`` exceeds
-``WATCHDOG_LIMIT`` and is below 2^47. On entering the stall the lane counts ``WATCHDOG`` and raises the ``LINK_WATCHDOG``
+floor also lags while the merge waits for another link. A lane enters the stalled state when ``(timebase - N) mod 2^48``
+exceeds ``WATCHDOG_LIMIT`` and is below 2^47, and stays stalled until an accepted single or heartbeat. On entering the
+stall the lane counts ``WATCHDOG`` and raises the ``LINK_WATCHDOG``
 interrupt source. While stalled, the lane sets ``R`` to the time base, and at least every 16 cycles it gives its reorder
 buffer a heartbeat at ``timebase - WATCHDOG_LIMIT + HORIZON``, so held singles leave first and the lane floor follows
 ``timebase - WATCHDOG_LIMIT``. The stall ends when an accepted single or heartbeat brings ``N`` within the limit. A
@@ -214,7 +219,7 @@ interrupt source is raised.
 
 After a lane has completed a swap, a single whose raw time precedes ``S`` is dropped and counted in ``CALIB_LATE``. This
 check expires once ``(timebase - S) mod 2^48`` reaches twice ``WATCHDOG_LIMIT``, and stays off until the next swap is
-armed. Without the expiry every single would compare as before ``S`` from 2^47 LSB (18.8 minutes) after the swap on.
+armed. Arming a swap also ends the late check of the previous swap. Without the expiry every single would compare as before ``S`` from 2^47 LSB (18.8 minutes) after the swap on.
 
 Reorder
 =======
@@ -294,6 +299,14 @@ Counter (prompt and delayed each)        Counts
 ``DELAY_LINE_DROPS`` (delayed only)      copies dropped because the delay line was full
 ======================================== ======================================================================
 
+An engine's output floor is the earliest event time it can still emit: the time of its oldest opener whose pairs have
+not all been sent, or its input floor when it holds no single. The input floor is the time of the last single or marker
+received. The engine sends the floor as a marker in a cycle in which it sends no pair and the floor differs from the last
+marker sent, also while its input is stalled. Frame open and frame close items pass in order, with the input item's
+time in ``event_time`` and its single in ``first``. Before a frame item passes, every open window is decided. ``PAIRS``
+counts pairs as they leave the engine, and the other counters count a group when it is decided. A group that overflows
+counts in ``GROUPS`` and ``OVERFLOWS`` but not in ``REJECTS``.
+
 The delayed engine has its own policy (``POLICY.DELAYED``), reset to take-all, which keeps the delayed rate at
 ``2 W S_a S_b`` per sector pair. A full delay line drops the copy (counted) and never stalls the original stream.
 
@@ -302,6 +315,15 @@ Binning
 
 bx_lor merges the prompt and delayed pair streams by event time, the prompt pair going first at equal times. Both
 outputs (histogram increments and list mode) see the same pairs in this order.
+
+Each input's markers carry its floor, and a pair leaves once the other input can no longer deliver an earlier pair. An
+input whose next item is a frame open or frame close counts as having an infinite floor. Frame open and frame close
+leave once both inputs have sent theirs, with the prompt input's event time. Inside the frame the record stream carries
+a marker with the merged floor (the earlier of the two input floors) in a cycle in which no pair leaves and the floor has
+moved. When the delayed input is disabled, its items are accepted and discarded, and it counts as having sent its frame
+open and close. Markers and frame open go to the record stream only. Frame close goes to both streams, as a bin item
+with close set. A host read of the crystal map returns the entry in bits 15:0 and a ring-difference read returns 32
+bits. A write is acknowledged with data zero.
 
 Canonical order
 ---------------
@@ -438,13 +460,26 @@ every data write of the buffer has its response. The producer index is written a
 ``PRODUCER_ADDRESS`` (4-byte aligned, one beat with four strobes) only after the status write has its response, and
 ``RING_PRODUCER`` and the ``BUFFER_DONE`` interrupt source move at the same time. The list-mode master uses ID 0.
 
+Bytes written counts the 16-byte records of the buffer, not the zero record that pads a partly filled last beat. A
+zero buffer length is taken as 32 bytes. The status and producer writes use the 32-byte beat that contains the word,
+with strobes on the word's four byte lanes. Frame done waits for the producer write's response. At a frame arm,
+descriptors read ahead but not yet used are read again, so ring settings changed between frames take effect. The block reads no descriptor before the first frame arm after reset. While an
+owned descriptor is being read (after reset, after an arm, and after a buffer is returned to a full ring) the input
+waits for that read.
+
+A gate tag is written before the first event, stream floor or time tag whose elapsed time is at or after the tag's
+stamp, and at equal elapsed times the time tag goes first. Only edges stamped inside the frame are written. Edges
+stamped before the start or at or after the stop only update the gate levels. A full gate-edge FIFO drops the edge and
+counts it as an other record lost.
+
 Loss
 ----
 
 The list-mode master never waits on the host. A record that finds no owned buffer with free space, or finds the
 64-record queue full, is dropped and counted per class (prompt events, delayed events, other records). When writing
 resumes, the new buffer starts with a loss record holding the counts since the loss began, followed by a gate state
-record with the current gate levels and the time of the first record written after it. Time tags and gate tags dropped
+record with the gate levels after the last edge the stream has passed and the time of the first record written after
+it. A loss record is written only when it, the gate state record and the next record all have room. Time tags and gate tags dropped
 during the loss are counted as other records. A frame close record is never dropped. When no buffer is free at frame
 close, it is held until you return one, and frame done waits for it. The per-frame loss totals are also in
 ``LOST_PROMPT``, ``LOST_DELAYED`` and ``LOST_OTHER``, cleared at frame arm.
@@ -466,6 +501,21 @@ Address                              Contents
 
 The dump uses INCR bursts of up to 16 beats with full strobes. Frame done is raised after the last dump write has its
 response.
+
+The counters of a link are kept in one RAM of C/8 words of 256 bits, eight counters to a word. A lane counts a single
+in the cycle it leaves the reorder buffer when a frame arm has been accepted since the last close-out and its calibrated
+time is inside the frame. No single is counted before ``STATUS.INIT_DONE`` is set, because an arm before the sweep has
+finished is refused. Each lane queues up to 16 increments and serves one every two cycles, so a lane can release singles
+at one per cycle for 32 cycles, and at one per two cycles without limit, without losing a count. Two increments to one
+counter always both count.
+
+The dump starts once the histogram and list mode have finished the frame's close-out and the increment queues are
+empty. Singles released from then on are not counted. The dump writes ``L * C / 8 + 2 * L + 4`` beats in address order,
+one per cycle while the memory accepts them (24,628 beats, about 64 us at the default build, plus the memory's response
+time). Reading a per-crystal counter clears it, so the next frame starts from zero. The per-link and per-stage counters
+are copied as they stand in the cycle their beat is formed, and the dump does not clear them. A dump write error
+response is counted in ``LMODE_ERRORS`` and raises ``LMODE_ERROR``. A reset during the dump abandons it, and the
+initialization sweep then clears every counter. The dump has the lowest priority on the list-mode master.
 
 Registers
 =========
@@ -536,7 +586,8 @@ Offset      Name                  Access  Reset         Description
 =========== ===================== ======= ============= ======================================================================
 
 ``SECTOR_ACCEPT[a]`` resets to every bit above ``a`` set and bit ``a`` clear, which accepts every pair of different
-sectors. Rows and bits at or above L read zero and ignore writes.
+sectors. Rows and bits at or above L read zero and ignore writes, and so do ``MODULE_BASE`` entries at or above L.
+Offsets beyond entry 23 of either array are unmapped.
 
 A write to a calibration low word is held in a staging register. A write to a high word writes the 64-bit entry made of
 that word and the staged low word into the shadow bank, and is acknowledged once the table holds it. A read of either
@@ -622,4 +673,5 @@ Frame arm and frame close                                       an arm before or
 Interrupt event and W1C write in one cycle                      the bit stays set
 ``RING_CONSUMER`` write and a descriptor fetch                  the block uses the value it sees in the cycle it decides
 Swap arm and a single on the swap time                          a single at exactly ``S`` uses the new bank
+Single released during the statistics dump                      not counted: counting stops at the frame's close-out
 =============================================================== ====================================================================

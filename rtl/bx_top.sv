@@ -1,0 +1,456 @@
+// Borax-CP top level
+
+module bx_top
+  import bx_pkg::*;
+#(
+    parameter bx_cfg_t CFG = BX_CFG_DEFAULT,
+    parameter type link_req_t = bx_link_req_t,
+    parameter type link_rsp_t = bx_link_rsp_t,
+    parameter type lite_req_t = bx_lite_req_t,
+    parameter type lite_rsp_t = bx_lite_rsp_t,
+    parameter type axi_req_t = bx_axi_req_t,
+    parameter type axi_rsp_t = bx_axi_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  link_req_t [CFG.links-1:0] link_req_i,
+    output link_rsp_t [CFG.links-1:0] link_rsp_o,
+
+    input  lite_req_t lite_req_i,
+    output lite_rsp_t lite_rsp_o,
+    output logic      irq_o,
+
+    output axi_req_t hist_req_o,
+    input  axi_rsp_t hist_rsp_i,
+    output axi_req_t lmode_req_o,
+    input  axi_rsp_t lmode_rsp_i,
+
+    input logic     [3:0] gate_i,
+    input bx_time_t       timebase_i
+);
+
+  localparam int unsigned Links = CFG.links;
+  localparam int unsigned MergeCounters = 4;
+  localparam int unsigned CoincCounters = 5;
+  localparam int unsigned LorCounters = 2;
+  localparam int unsigned HistCounters = 3;
+  localparam int unsigned LmodeCounters = 6;
+
+  // Reset synchronizer
+  logic rst_n;
+
+  bx_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Control and settings
+  bx_settings_t settings;
+  bx_frame_ctl_t frame_ctl;
+  logic arm;
+  logic swap_arm;
+  logic [31:0] consumer;
+  logic [31:0] producer;
+
+  logic [Links-1:0] calib_table_valid;
+  logic [Links-1:0] calib_table_ready;
+  bx_table_req_t [Links-1:0] calib_table_req;
+  logic [Links-1:0] calib_table_rsp_valid;
+  bx_table_rsp_t [Links-1:0] calib_table_rsp;
+
+  logic map_valid;
+  logic map_ready;
+  bx_table_req_t map_req;
+  logic map_rsp_valid;
+  bx_table_rsp_t map_rsp;
+  logic ring_valid;
+  logic ring_ready;
+  bx_table_req_t ring_req;
+  logic ring_rsp_valid;
+  bx_table_rsp_t ring_rsp;
+
+  logic [Links-1:0] swap_pending;
+  logic frame_open;
+  logic frame_close_event;
+  logic hist_done;
+  logic lmode_done;
+  logic close_done;
+  logic stats_done;
+  logic init_done;
+
+  bx_counter_t [Links-1:0][LINK_COUNTERS-1:0] link_counters;
+  bx_counter_t [STAGE_COUNTERS-1:0] stage_counters;
+
+  logic [Links-1:0] link_error_event;
+  logic [Links-1:0] link_watchdog_event;
+  logic hist_error_event;
+  logic lmode_loss_event;
+  logic lmode_error_event;
+  logic buffer_done_event;
+
+  // Lanes
+  logic [Links-1:0] rx_valid;
+  logic [Links-1:0] rx_ready;
+  bx_single_item_t [Links-1:0] rx_item;
+  logic [Links-1:0] cal_valid;
+  logic [Links-1:0] cal_ready;
+  bx_single_item_t [Links-1:0] cal_item;
+  logic [Links-1:0] lane_valid;
+  logic [Links-1:0] lane_ready;
+  bx_single_item_t [Links-1:0] lane_item;
+  bx_time_t [Links-1:0] lane_floor;
+
+  for (genvar link = 0; link < Links; link++) begin : g_lane
+    logic stalled;
+    bx_counter_t [LINK_RX_COUNTERS-1:0] rx_counters;
+    bx_counter_t [CALIB_COUNTERS-1:0] calib_counters;
+    bx_counter_t [REORDER_COUNTERS-1:0] reorder_counters;
+
+    bx_link_rx #(
+        .CFG(CFG),
+        .LINK_INDEX(link),
+        .link_req_t(link_req_t),
+        .link_rsp_t(link_rsp_t)
+    ) u_link_rx (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .link_req_i(link_req_i[link]),
+        .link_rsp_o(link_rsp_o[link]),
+        .enable_i(settings.link_enable[link]),
+        .timebase_i(timebase_i),
+        .watchdog_limit_i(settings.watchdog_limit),
+        .horizon_i(settings.horizon),
+        .out_valid_o(rx_valid[link]),
+        .out_ready_i(rx_ready[link]),
+        .out_item_o(rx_item[link]),
+        .stalled_o(stalled),
+        .counters_o(rx_counters),
+        .error_event_o(link_error_event[link]),
+        .watchdog_event_o(link_watchdog_event[link])
+    );
+
+    bx_calib #(
+        .CFG(CFG),
+        .LINK_INDEX(link)
+    ) u_calib (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .in_valid_i(rx_valid[link]),
+        .in_ready_o(rx_ready[link]),
+        .in_item_i(rx_item[link]),
+        .out_valid_o(cal_valid[link]),
+        .out_ready_i(cal_ready[link]),
+        .out_item_o(cal_item[link]),
+        .table_valid_i(calib_table_valid[link]),
+        .table_ready_o(calib_table_ready[link]),
+        .table_req_i(calib_table_req[link]),
+        .table_rsp_valid_o(calib_table_rsp_valid[link]),
+        .table_rsp_o(calib_table_rsp[link]),
+        .swap_arm_i(swap_arm),
+        .swap_time_i(frame_ctl.swap_time),
+        .lane_floor_i(lane_floor[link]),
+        .timebase_i(timebase_i),
+        .watchdog_limit_i(settings.watchdog_limit),
+        .swap_pending_o(swap_pending[link]),
+        .counters_o(calib_counters)
+    );
+
+    bx_reorder #(
+        .CFG(CFG)
+    ) u_reorder (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .in_valid_i(cal_valid[link]),
+        .in_ready_o(cal_ready[link]),
+        .in_item_i(cal_item[link]),
+        .out_valid_o(lane_valid[link]),
+        .out_ready_i(lane_ready[link]),
+        .out_item_o(lane_item[link]),
+        .enable_i(settings.link_enable[link]),
+        .timebase_i(timebase_i),
+        .horizon_i(settings.horizon),
+        .lane_floor_o(lane_floor[link]),
+        .counters_o(reorder_counters)
+    );
+
+    // Gather per-link counters in register order
+    assign link_counters[link] = {reorder_counters, calib_counters, rx_counters};
+  end
+
+  // Time sort
+  logic merged_valid;
+  logic merged_ready;
+  bx_single_item_t merged_item;
+  bx_counter_t [MergeCounters-1:0] merge_counters;
+
+  bx_merge #(
+      .CFG(CFG)
+  ) u_merge (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .lane_valid_i(lane_valid),
+      .lane_ready_o(lane_ready),
+      .lane_item_i(lane_item),
+      .lane_enable_i(settings.link_enable[Links-1:0]),
+      .frame_ctl_i(frame_ctl),
+      .arm_i(arm),
+      .out_valid_o(merged_valid),
+      .out_ready_i(merged_ready),
+      .out_item_o(merged_item),
+      .frame_open_o(frame_open),
+      .frame_close_event_o(frame_close_event),
+      .counters_o(merge_counters),
+      .counter_clear_i(arm)
+  );
+
+  // Prompt window engine
+  logic prompt_valid;
+  logic prompt_ready;
+  bx_pair_item_t prompt_item;
+  bx_counter_t [CoincCounters-1:0] coinc_counters;
+
+  bx_coinc #(
+      .CFG(CFG)
+  ) u_coinc (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .in_valid_i(merged_valid),
+      .in_ready_o(merged_ready),
+      .in_item_i(merged_item),
+      .window_i(settings.prompt_window),
+      .policy_i(settings.prompt_policy),
+      .sector_accept_i(settings.sector_accept),
+      .out_valid_o(prompt_valid),
+      .out_ready_i(prompt_ready),
+      .out_item_o(prompt_item),
+      .counters_o(coinc_counters),
+      .counter_clear_i(arm)
+  );
+
+  // Binner
+  logic bin_valid;
+  logic bin_ready;
+  bx_bin_item_t bin_item;
+  logic record_valid;
+  logic record_ready;
+  bx_record_item_t record_item;
+  logic delayed_ready;
+  bx_counter_t [LorCounters-1:0] lor_counters;
+
+  // The delayed engine is not built yet, so its input is held empty
+  bx_lor #(
+      .CFG(CFG)
+  ) u_lor (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .prompt_valid_i(prompt_valid),
+      .prompt_ready_o(prompt_ready),
+      .prompt_item_i(prompt_item),
+      .delayed_enable_i(1'b0),
+      .delayed_valid_i(1'b0),
+      .delayed_ready_o(delayed_ready),
+      .delayed_item_i('0),
+      .settings_i(settings),
+      .map_valid_i(map_valid),
+      .map_ready_o(map_ready),
+      .map_req_i(map_req),
+      .map_rsp_valid_o(map_rsp_valid),
+      .map_rsp_o(map_rsp),
+      .ring_valid_i(ring_valid),
+      .ring_ready_o(ring_ready),
+      .ring_req_i(ring_req),
+      .ring_rsp_valid_o(ring_rsp_valid),
+      .ring_rsp_o(ring_rsp),
+      .bin_valid_o(bin_valid),
+      .bin_ready_i(bin_ready),
+      .bin_item_o(bin_item),
+      .record_valid_o(record_valid),
+      .record_ready_i(record_ready),
+      .record_item_o(record_item),
+      .counters_o(lor_counters),
+      .counter_clear_i(arm)
+  );
+
+  // Histogram
+  bx_counter_t [HistCounters-1:0] hist_counters;
+
+  bx_hist #(
+      .CFG(CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_hist (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .in_valid_i(bin_valid),
+      .in_ready_o(bin_ready),
+      .in_item_i(bin_item),
+      .axi_req_o(hist_req_o),
+      .axi_rsp_i(hist_rsp_i),
+      .done_o(hist_done),
+      .error_event_o(hist_error_event),
+      .counters_o(hist_counters),
+      .counter_clear_i(arm)
+  );
+
+  // Statistics and their dump through the list-mode master
+  logic dump_cmd_valid;
+  logic dump_cmd_ready;
+  bx_addr_t dump_cmd_address;
+  logic [3:0] dump_cmd_len;
+  logic dump_cmd_final;
+  logic dump_beat_valid;
+  logic dump_beat_ready;
+  logic [AXI_DATA_W-1:0] dump_beat_data;
+  logic dump_done;
+
+  bx_stats #(
+      .CFG(CFG)
+  ) u_stats (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .lane_valid_i(lane_valid),
+      .lane_ready_i(lane_ready),
+      .lane_item_i(lane_item),
+      .frame_ctl_i(frame_ctl),
+      .arm_i(arm),
+      .close_done_i(close_done),
+      .settings_i(settings),
+      .link_counters_i(link_counters),
+      .stage_counters_i(stage_counters),
+      .dump_cmd_valid_o(dump_cmd_valid),
+      .dump_cmd_ready_i(dump_cmd_ready),
+      .dump_cmd_address_o(dump_cmd_address),
+      .dump_cmd_len_o(dump_cmd_len),
+      .dump_cmd_final_o(dump_cmd_final),
+      .dump_beat_valid_o(dump_beat_valid),
+      .dump_beat_ready_i(dump_beat_ready),
+      .dump_beat_data_o(dump_beat_data),
+      .dump_done_i(dump_done),
+      .init_done_o(init_done),
+      .done_o(stats_done)
+  );
+
+  // List mode
+  bx_counter_t [LmodeCounters-1:0] lmode_counters;
+
+  bx_lmode #(
+      .CFG(CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_lmode (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .in_valid_i(record_valid),
+      .in_ready_o(record_ready),
+      .in_item_i(record_item),
+      .settings_i(settings),
+      .frame_ctl_i(frame_ctl),
+      .consumer_i(consumer),
+      .gate_i(gate_i),
+      .timebase_i(timebase_i),
+      .axi_req_o(lmode_req_o),
+      .axi_rsp_i(lmode_rsp_i),
+      .producer_o(producer),
+      .buffer_done_event_o(buffer_done_event),
+      .loss_event_o(lmode_loss_event),
+      .error_event_o(lmode_error_event),
+      .done_o(lmode_done),
+      .counters_o(lmode_counters),
+      .counter_clear_i(arm),
+      .dump_cmd_valid_i(dump_cmd_valid),
+      .dump_cmd_ready_o(dump_cmd_ready),
+      .dump_cmd_address_i(dump_cmd_address),
+      .dump_cmd_len_i(dump_cmd_len),
+      .dump_cmd_final_i(dump_cmd_final),
+      .dump_beat_valid_i(dump_beat_valid),
+      .dump_beat_ready_o(dump_beat_ready),
+      .dump_beat_data_i(dump_beat_data),
+      .dump_done_o(dump_done)
+  );
+
+  // Gather per-stage counters in register order; delayed engine counters read zero until it is built
+  always_comb begin
+    stage_counters = '0;
+    stage_counters[STAGE_CNT_BEFORE_START] = merge_counters[0];
+    stage_counters[STAGE_CNT_AFTER_STOP] = merge_counters[1];
+    stage_counters[STAGE_CNT_BETWEEN_FRAMES] = merge_counters[2];
+    stage_counters[STAGE_CNT_MERGED] = merge_counters[3];
+    for (int index = 0; index < CoincCounters; index++) begin
+      stage_counters[STAGE_CNT_PROMPT_GROUPS+index] = coinc_counters[index];
+    end
+    stage_counters[STAGE_CNT_RING_DROPS]   = lor_counters[0];
+    stage_counters[STAGE_CNT_RADIAL_DROPS] = lor_counters[1];
+    for (int index = 0; index < HistCounters; index++) begin
+      stage_counters[STAGE_CNT_SATURATED_PROMPT+index] = hist_counters[index];
+    end
+    for (int index = 0; index < LmodeCounters; index++) begin
+      stage_counters[STAGE_CNT_RECORDS_PROMPT+index] = lmode_counters[index];
+    end
+  end
+
+  // Registers, tables and frames
+  bx_ctrl #(
+      .CFG(CFG),
+      .lite_req_t(lite_req_t),
+      .lite_rsp_t(lite_rsp_t)
+  ) u_ctrl (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .lite_req_i(lite_req_i),
+      .lite_rsp_o(lite_rsp_o),
+      .irq_o(irq_o),
+      .timebase_i(timebase_i),
+      .settings_o(settings),
+      .frame_ctl_o(frame_ctl),
+      .arm_o(arm),
+      .swap_arm_o(swap_arm),
+      .calib_valid_o(calib_table_valid),
+      .calib_ready_i(calib_table_ready),
+      .calib_req_o(calib_table_req),
+      .calib_rsp_valid_i(calib_table_rsp_valid),
+      .calib_rsp_i(calib_table_rsp),
+      .map_valid_o(map_valid),
+      .map_ready_i(map_ready),
+      .map_req_o(map_req),
+      .map_rsp_valid_i(map_rsp_valid),
+      .map_rsp_i(map_rsp),
+      .ring_valid_o(ring_valid),
+      .ring_ready_i(ring_ready),
+      .ring_req_o(ring_req),
+      .ring_rsp_valid_i(ring_rsp_valid),
+      .ring_rsp_i(ring_rsp),
+      .swap_pending_i(swap_pending),
+      .frame_open_i(frame_open),
+      .frame_close_event_i(frame_close_event),
+      .hist_done_i(hist_done),
+      .lmode_done_i(lmode_done),
+      .init_done_i(init_done),
+      .close_done_o(close_done),
+      .stats_done_i(stats_done),
+      .link_counters_i(link_counters),
+      .stage_counters_i(stage_counters),
+      .consumer_o(consumer),
+      .producer_i(producer),
+      .link_watchdog_i(|link_watchdog_event),
+      .link_error_i(|link_error_event),
+      .hist_error_i(hist_error_event),
+      .lmode_loss_i(lmode_loss_event),
+      .lmode_error_i(lmode_error_event),
+      .buffer_done_i(buffer_done_event)
+  );
+
+`ifndef SYNTHESIS
+  // Reset state of the ports
+  assert property (@(posedge clk_i) !rst_n |-> !hist_req_o.aw_valid && !hist_req_o.w_valid
+                   && !hist_req_o.ar_valid && !lmode_req_o.aw_valid && !lmode_req_o.w_valid
+                   && !lmode_req_o.ar_valid && !irq_o);
+  assert property (@(posedge clk_i) !rst_n |-> !lite_rsp_o.aw_ready && !lite_rsp_o.w_ready
+                   && !lite_rsp_o.ar_ready && !lite_rsp_o.b_valid && !lite_rsp_o.r_valid);
+  for (genvar link = 0; link < Links; link++) begin : g_link_reset_check
+    assert property (@(posedge clk_i) !rst_n |-> !link_rsp_o[link].tready);
+  end
+`endif
+
+endmodule
