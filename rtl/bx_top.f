@@ -5,6 +5,7 @@ rtl/common/bx_reg_slice.sv
 rtl/common/bx_ram_sp.sv
 rtl/common/bx_ram_1r1w.sv
 rtl/common/bx_reset_sync.sv
+rtl/common/bx_fork.sv
 rtl/bx_crc32.sv
 rtl/bx_link_rx.sv
 rtl/bx_calib.sv
@@ -18,6 +19,8 @@ rtl/bx_window.sv
 rtl/bx_row_compare.sv
 rtl/bx_expander.sv
 rtl/bx_coinc.sv
+rtl/bx_delay_line.sv
+rtl/bx_delay.sv
 rtl/bx_lor_merge.sv
 rtl/bx_lor_recip.sv
 rtl/bx_lor_tables.sv

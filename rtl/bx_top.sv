@@ -33,6 +33,8 @@ module bx_top
   localparam int unsigned Links = CFG.links;
   localparam int unsigned MergeCounters = 4;
   localparam int unsigned CoincCounters = 5;
+  localparam int unsigned DelayCounters = 6;
+  localparam int unsigned ForkDepth = 8;
   localparam int unsigned LorCounters = 2;
   localparam int unsigned HistCounters = 3;
   localparam int unsigned LmodeCounters = 6;
@@ -205,6 +207,31 @@ module bx_top
       .counter_clear_i(arm)
   );
 
+  // Fork to both window engines
+  logic coinc_in_valid;
+  logic coinc_in_ready;
+  bx_single_item_t coinc_in_item;
+  logic delay_in_valid;
+  logic delay_in_ready;
+  bx_single_item_t delay_in_item;
+
+  bx_fork #(
+      .item_t(bx_single_item_t),
+      .DEPTH (ForkDepth)
+  ) u_engine_fork (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .in_valid_i(merged_valid),
+      .in_ready_o(merged_ready),
+      .in_item_i(merged_item),
+      .a_valid_o(coinc_in_valid),
+      .a_ready_i(coinc_in_ready),
+      .a_item_o(coinc_in_item),
+      .b_valid_o(delay_in_valid),
+      .b_ready_i(delay_in_ready),
+      .b_item_o(delay_in_item)
+  );
+
   // Prompt window engine
   logic prompt_valid;
   logic prompt_ready;
@@ -216,9 +243,9 @@ module bx_top
   ) u_coinc (
       .clk_i(clk_i),
       .rst_ni(rst_n),
-      .in_valid_i(merged_valid),
-      .in_ready_o(merged_ready),
-      .in_item_i(merged_item),
+      .in_valid_i(coinc_in_valid),
+      .in_ready_o(coinc_in_ready),
+      .in_item_i(coinc_in_item),
       .window_i(settings.prompt_window),
       .policy_i(settings.prompt_policy),
       .sector_accept_i(settings.sector_accept),
@@ -229,6 +256,31 @@ module bx_top
       .counter_clear_i(arm)
   );
 
+  // Delayed window engine
+  logic delayed_valid;
+  logic delayed_ready;
+  bx_pair_item_t delayed_item;
+  bx_counter_t [DelayCounters-1:0] delay_counters;
+
+  bx_delay #(
+      .CFG(CFG)
+  ) u_delay (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .in_valid_i(delay_in_valid),
+      .in_ready_o(delay_in_ready),
+      .in_item_i(delay_in_item),
+      .window_i(settings.prompt_window),
+      .delay_i(settings.delay),
+      .policy_i(settings.delayed_policy),
+      .sector_accept_i(settings.sector_accept),
+      .out_valid_o(delayed_valid),
+      .out_ready_i(delayed_ready),
+      .out_item_o(delayed_item),
+      .counters_o(delay_counters),
+      .counter_clear_i(arm)
+  );
+
   // Binner
   logic bin_valid;
   logic bin_ready;
@@ -236,10 +288,8 @@ module bx_top
   logic record_valid;
   logic record_ready;
   bx_record_item_t record_item;
-  logic delayed_ready;
   bx_counter_t [LorCounters-1:0] lor_counters;
 
-  // The delayed engine is not built yet, so its input is held empty
   bx_lor #(
       .CFG(CFG)
   ) u_lor (
@@ -248,10 +298,10 @@ module bx_top
       .prompt_valid_i(prompt_valid),
       .prompt_ready_o(prompt_ready),
       .prompt_item_i(prompt_item),
-      .delayed_enable_i(1'b0),
-      .delayed_valid_i(1'b0),
+      .delayed_enable_i(1'b1),
+      .delayed_valid_i(delayed_valid),
       .delayed_ready_o(delayed_ready),
-      .delayed_item_i('0),
+      .delayed_item_i(delayed_item),
       .settings_i(settings),
       .map_valid_i(map_valid),
       .map_ready_o(map_ready),
@@ -370,7 +420,7 @@ module bx_top
       .dump_done_o(dump_done)
   );
 
-  // Gather per-stage counters in register order; delayed engine counters read zero until it is built
+  // Gather per-stage counters in register order
   always_comb begin
     stage_counters = '0;
     stage_counters[STAGE_CNT_BEFORE_START] = merge_counters[0];
@@ -379,6 +429,9 @@ module bx_top
     stage_counters[STAGE_CNT_MERGED] = merge_counters[3];
     for (int index = 0; index < CoincCounters; index++) begin
       stage_counters[STAGE_CNT_PROMPT_GROUPS+index] = coinc_counters[index];
+    end
+    for (int index = 0; index < DelayCounters; index++) begin
+      stage_counters[STAGE_CNT_DELAYED_GROUPS+index] = delay_counters[index];
     end
     stage_counters[STAGE_CNT_RING_DROPS]   = lor_counters[0];
     stage_counters[STAGE_CNT_RADIAL_DROPS] = lor_counters[1];

@@ -1,0 +1,180 @@
+"""Reference model of the delayed coincidence engine, from the interface specification."""
+
+from bisect import bisect_left, bisect_right
+from collections import deque
+from dataclasses import dataclass
+
+TIME_MASK = (1 << 48) - 1
+HALF_RANGE = 1 << 47
+
+ITEM_SINGLE = 0
+ITEM_MARKER = 1
+ITEM_OPEN = 2
+ITEM_CLOSE = 3
+
+POLICY_DISCARD = 0
+POLICY_TAKE_ALL = 1
+POLICY_HIGHEST = 2
+
+CLASS_DELAYED = 1
+
+COUNTER_NAMES = ("GROUPS", "PAIRS", "MULTIPLES", "REJECTS", "OVERFLOWS", "DELAY_LINE_DROPS")
+MAX_LINKS = 24
+
+
+@dataclass(frozen=True)
+class Single:
+    time: int
+    link: int
+    crystal: int
+    energy: int
+
+
+@dataclass(frozen=True)
+class Item:
+    kind: int
+    single: Single
+
+
+@dataclass(frozen=True)
+class Pause:
+    """Idle cycles for the driver; the model ignores them."""
+    cycles: int
+
+
+def time_before(a, b):
+    """True when a precedes b in serial-number order."""
+    difference = (b - a) & TIME_MASK
+    return difference != 0 and difference < HALF_RANGE
+
+
+def beyond(opener, later, window):
+    """True when later lies after the window [opener, opener + window]."""
+    difference = (later - opener) & TIME_MASK
+    return window < difference < HALF_RANGE
+
+
+def default_acceptance():
+    """Every bit above the diagonal set: any two different sectors."""
+    return [sum(1 << b for b in range(a + 1, MAX_LINKS)) for a in range(MAX_LINKS)]
+
+
+def sectors_accepted(table, a, b):
+    low, high = min(a, b), max(a, b)
+    return bool((table[low] >> high) & 1)
+
+
+def delayed_copy(single, delay):
+    return Single((single.time + delay) & TIME_MASK, single.link, single.crystal, single.energy)
+
+
+def decide(copy, partners, policy, table, depth, counts):
+    """Pairs of one group under the grouping rule, counting its outcome."""
+    k = len(partners)
+    if k == 0:
+        return []
+    counts["GROUPS"] += 1
+    if k >= depth:
+        counts["OVERFLOWS"] += 1
+        return []
+    accepted = [p for p in partners if sectors_accepted(table, copy.link, p.link)]
+    if k == 1:
+        counts["REJECTS"] += 1 - len(accepted)
+        return [(copy, p) for p in accepted]
+    counts["MULTIPLES"] += 1
+    if policy == POLICY_DISCARD:
+        return []
+    counts["REJECTS"] += k - len(accepted)
+    if policy == POLICY_TAKE_ALL:
+        return [(copy, p) for p in accepted]
+    if not accepted:
+        return []
+    best = accepted[0]
+    for partner in accepted[1:]:
+        if copy.energy + partner.energy > copy.energy + best.energy:
+            best = partner
+    return [(copy, best)]
+
+
+class Frame:
+    """Originals and kept copies of one frame, with times unwrapped from the first single."""
+
+    def __init__(self):
+        self.base = None
+        self.originals = []
+        self.relative = []
+        self.copies = []
+
+    def unwrap(self, time):
+        return (time - self.base) & TIME_MASK
+
+    def add(self, single):
+        if self.base is None:
+            self.base = single.time
+        self.originals.append(single)
+        self.relative.append(self.unwrap(single.time))
+
+    def received(self, copy_time, window):
+        """Number of originals so far with 0 <= u - t' <= window."""
+        return len(self.partners(copy_time, window))
+
+    def partners(self, copy_time, window):
+        """Originals u with 0 <= u - t' <= window, in stream order."""
+        start = self.unwrap(copy_time)
+        if start >= HALF_RANGE:
+            return []
+        low = bisect_left(self.relative, start)
+        high = bisect_right(self.relative, start + window)
+        return self.originals[low:high]
+
+
+def reference(items, window, delay, policy, table, depth, line_depth):
+    """Return (events, counts) for an item stream.
+
+    Events are ("open", time), ("pair", copy, partner) and ("close", time) in output order.
+    A copy leaves the delay line once the input floor passes t' + window, once it has depth
+    partners (the full original buffer then holds the input until the copy is decided), or at
+    frame close. Drop counts are exact when the stimulus gives the engine time to act on each
+    floor step.
+    """
+    events = []
+    counts = dict.fromkeys(COUNTER_NAMES, 0)
+    frame = None
+    waiting = deque()
+    floor = None
+    for item in items:
+        if isinstance(item, Pause):
+            continue
+        kind, single = item.kind, item.single
+        if kind == ITEM_OPEN:
+            events.append(("open", single.time))
+            frame = Frame()
+            waiting.clear()
+        elif kind == ITEM_CLOSE:
+            if frame is not None:
+                for copy in frame.copies:
+                    partners = frame.partners(copy.time, window)
+                    for pair in decide(copy, partners, policy, table, depth, counts):
+                        events.append(("pair",) + pair)
+            events.append(("close", single.time))
+            frame = None
+            waiting.clear()
+        elif kind == ITEM_MARKER:
+            floor = single.time
+        elif kind == ITEM_SINGLE and frame is not None:
+            while waiting:
+                oldest = waiting[0].time
+                closed = floor is not None and beyond(oldest, floor, window)
+                if not closed and frame.received(oldest, window) < depth:
+                    break
+                waiting.popleft()
+            frame.add(single)
+            if len(waiting) == line_depth:
+                counts["DELAY_LINE_DROPS"] += 1
+            else:
+                copy = delayed_copy(single, delay)
+                waiting.append(copy)
+                frame.copies.append(copy)
+            floor = single.time
+    counts["PAIRS"] = sum(1 for event in events if event[0] == "pair")
+    return events, counts

@@ -1,0 +1,437 @@
+"""Delayed coincidence engine tests."""
+
+import math
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from delay_bench import (Bench, frame_item, make_single, marker_item, poisson_frame,
+                         single_item)
+from delay_model import (ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
+                         POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, Pause,
+                         Single, beyond)
+
+ALL_ACCEPTED = [(1 << MAX_LINKS) - 1] * MAX_LINKS
+
+
+def random_table(rng, density=0.75):
+    """Random acceptance rows, with bits below the diagonal set as well (they are ignored)."""
+    return [sum(1 << b for b in range(MAX_LINKS) if rng.random() < density)
+            for _ in range(MAX_LINKS)]
+
+
+def pairs_of(outputs):
+    return [(o["first"], o["second"]) for o in outputs if o["kind"] == ITEM_SINGLE]
+
+
+def copy_of(single, delay):
+    return Single((single.time + delay) & TIME_MASK, single.link, single.crystal, single.energy)
+
+
+async def random_traffic(dut, seed, policy, delay=10_000, energies=None, frames=3, count=400,
+                         mean_gap=280, ready_prob=0.7, idle_prob=0.2, start=1_000_000):
+    bench = Bench(dut, seed)
+    await bench.start()
+    rng = random.Random(seed + 1)
+    bench.configure(window=500, delay=delay, policy=policy, table=random_table(rng))
+    items = []
+    time = start
+    for frame in range(frames):
+        frame_items, time = poisson_frame(rng, time, count, mean_gap, delay, energies=energies)
+        items += frame_items
+        dut._log.info("frame %d: %d items, delay %d", frame, len(frame_items), delay)
+    await bench.run(items, ready_prob=ready_prob, idle_prob=idle_prob)
+    counts = bench.check(items)
+    dut._log.info("input stalled %d cycles", bench.stall_cycles)
+    return bench, counts
+
+
+@cocotb.test()
+async def test_random_take_all(dut):
+    """Poisson singles with markers under take-all, random acceptance and backpressure."""
+    _, counts = await random_traffic(dut, 11, POLICY_TAKE_ALL)
+    assert counts["PAIRS"] > 100 and counts["MULTIPLES"] > 20, f"weak stimulus: {counts}"
+
+
+@cocotb.test()
+async def test_random_discard(dut):
+    """Poisson singles under discard."""
+    _, counts = await random_traffic(dut, 21, POLICY_DISCARD)
+    assert counts["PAIRS"] > 50 and counts["MULTIPLES"] > 20, f"weak stimulus: {counts}"
+
+
+@cocotb.test()
+async def test_random_highest(dut):
+    """Poisson singles under highest, with few energy values so that sums tie."""
+    _, counts = await random_traffic(dut, 31, POLICY_HIGHEST, energies=[100, 200, 300, 400])
+    assert counts["PAIRS"] > 50 and counts["MULTIPLES"] > 20, f"weak stimulus: {counts}"
+
+
+@cocotb.test()
+async def test_dense_traffic(dut):
+    """Short gaps at full input rate, so groups reach the buffer depth and the input stalls."""
+    bench, counts = await random_traffic(dut, 36, POLICY_TAKE_ALL, frames=1, count=500,
+                                         mean_gap=40, ready_prob=0.8, idle_prob=0.0)
+    assert counts["OVERFLOWS"] > 0 or bench.depth > 8, f"no overflow in {counts}"
+
+
+@cocotb.test()
+async def test_delay_range(dut):
+    """The shortest and longest delays and one between."""
+    for seed, delay, window in ((41, 2_500, 1000), (43, 37_777, 62), (45, 125_000, 400)):
+        bench = Bench(dut, seed)
+        if seed == 41:
+            await bench.start()
+        else:
+            await bench.reset()
+        rng = random.Random(seed + 1)
+        bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL,
+                        table=random_table(rng))
+        count = 600 + delay // 250
+        items, _ = poisson_frame(rng, 5_000_000, count, 250, delay)
+        dut._log.info("delay %d, window %d: %d items", delay, bench.window, len(items))
+        await bench.run(items, ready_prob=0.8, idle_prob=0.1)
+        counts = bench.check(items)
+        assert counts["PAIRS"] > 100, f"weak stimulus: {counts}"
+        assert counts["DELAY_LINE_DROPS"] == 0
+
+
+@cocotb.test()
+async def test_time_wrap(dut):
+    """Originals near 2^48 whose copies cross the wrap."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    rng = random.Random(52)
+    bench.configure(window=700, delay=20_000, policy=POLICY_TAKE_ALL)
+    items, _ = poisson_frame(rng, (1 << 48) - 60_000, 400, 260, 20_000)
+    await bench.run(items, ready_prob=0.8, idle_prob=0.1)
+    counts = bench.check(items)
+    wrapped = [o for o in bench.outputs if o["kind"] == ITEM_SINGLE and o["event_time"] < 100_000]
+    assert counts["PAIRS"] > 50 and wrapped, f"no pair across the wrap: {counts}"
+
+
+@cocotb.test()
+async def test_window_edge(dut):
+    """Partners at u - t' = 0 and u - t' = W are inside, one LSB outside either edge is not."""
+    bench = Bench(dut, 61)
+    await bench.start()
+    rng = random.Random(62)
+    delay = 3_000
+    for window in (62, 500, 1000):
+        bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL)
+        bench.outputs = []
+        await bench.clear_counters()
+        start = 10_000_000 * window
+        spacing = 4 * (delay + window)
+        items = [frame_item(ITEM_OPEN, start)]
+        cases = []
+        for offset in (0, window, -1, window + 1):
+            base = start + 100 + spacing * len(cases)
+            opener = make_single(rng, base, link=1)
+            partner = make_single(rng, base + delay + offset, link=2)
+            items += [single_item(opener), single_item(partner)]
+            cases.append((offset, opener, partner))
+        items.append(frame_item(ITEM_CLOSE, start + 100 + spacing * len(cases)))
+        dut._log.info("window %d", window)
+        await bench.run(items, ready_prob=0.9)
+        bench.check(items)
+        pairs = pairs_of(bench.outputs)
+        for offset, opener, partner in cases:
+            paired = (copy_of(opener, delay), partner) in pairs
+            assert paired == (0 <= offset <= window), f"offset {offset}: paired {paired}"
+
+
+@cocotb.test()
+async def test_buffer_overflow(dut):
+    """Groups of Depth - 1, Depth and more partners; the last ones stall the input."""
+    bench = Bench(dut, 71)
+    await bench.start()
+    rng = random.Random(72)
+    window, delay = 600, 5_000
+    bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL)
+    depth = bench.depth
+    items = [frame_item(ITEM_OPEN, 100_000)]
+    time = 200_000
+    sizes = [depth - 1, depth, depth + 8, 3 * depth]
+    for size in sizes:
+        items.append(single_item(make_single(rng, time, link=0)))
+        offsets = sorted(rng.randrange(window + 1) for _ in range(size))
+        items += [single_item(make_single(rng, time + delay + o, link=1 + rng.randrange(23)))
+                  for o in offsets]
+        items.append(marker_item(time + delay + window + 1))
+        time += 3 * (delay + window)
+    items.append(frame_item(ITEM_CLOSE, time))
+    await bench.run(items, ready_prob=0.6)
+    counts = bench.check(items)
+    assert counts["OVERFLOWS"] >= 3, f"overflows {counts}"
+    assert bench.stall_cycles > 0, "a full original buffer never stalled the input"
+    dut._log.info("input stalled %d cycles", bench.stall_cycles)
+
+
+@cocotb.test()
+async def test_frames(dut):
+    """Empty frames, copies pending at close, singles outside a frame and a delay change."""
+    bench = Bench(dut, 81)
+    await bench.start()
+    rng = random.Random(82)
+    delay = 4_000
+    bench.configure(window=300, delay=delay, policy=POLICY_TAKE_ALL)
+
+    # Silent frame
+    items = [frame_item(ITEM_OPEN, 1_000), marker_item(1_500), marker_item(2_500),
+             frame_item(ITEM_CLOSE, 3_000)]
+
+    # Copies still open at close see only the originals they have
+    a = make_single(rng, 10_000, link=3)
+    b = make_single(rng, 10_000 + delay + 10, link=4)
+    c = make_single(rng, 10_000 + delay + 200, link=5)
+    items += [frame_item(ITEM_OPEN, 9_000), single_item(a), single_item(b),
+              frame_item(ITEM_CLOSE, 10_000 + delay + 20)]
+
+    # A single between frames neither opens a window nor partners
+    x = make_single(rng, 20_000, link=6)
+    y = make_single(rng, 20_000 + delay + 5, link=7)
+    items += [single_item(c), single_item(x), frame_item(ITEM_OPEN, 20_010), single_item(y),
+              marker_item(40_000), frame_item(ITEM_CLOSE, 40_000)]
+    await bench.run(items, ready_prob=0.8)
+    counts = bench.check(items)
+    pairs = pairs_of(bench.outputs)
+    assert (copy_of(a, delay), b) in pairs, "pending copy not decided at close"
+    assert (copy_of(a, delay), c) not in pairs, "partner from after the close"
+    assert (copy_of(x, delay), y) not in pairs, "single outside a frame opened a window"
+    assert counts["PAIRS"] == 1
+
+    # Random frames with a new delay, counted from a cleared state
+    await bench.clear_counters()
+    bench.outputs = []
+    bench.configure(delay=9_999, policy=POLICY_HIGHEST, table=random_table(rng))
+    items = []
+    time = 100_000
+    for _ in range(4):
+        frame_items, time = poisson_frame(rng, time, 120, 300, bench.delay)
+        items += frame_items
+    await bench.run(items, ready_prob=0.5, idle_prob=0.3)
+    bench.check(items)
+
+
+@cocotb.test()
+async def test_backpressure_stall(dut):
+    """Long output stalls while copies are pending: no deadlock, and floors move in a stall."""
+    bench = Bench(dut, 91)
+    await bench.start()
+    rng = random.Random(92)
+    bench.configure(window=300, delay=6_000, policy=POLICY_TAKE_ALL,
+                    table=random_table(rng, density=0.3))
+    items, _ = poisson_frame(rng, 3_000_000, 1500, 60, bench.delay, marker_prob=0.3)
+
+    def pattern(cycle):
+        return (cycle % 300) >= 240 or (cycle % 7) == 0
+
+    await bench.run(items, ready_pattern=pattern, max_cycles=200_000)
+    bench.check(items)
+    dut._log.info("input stalled %d cycles, %d markers sent while stalled", bench.stall_cycles,
+                  bench.marker_in_stall)
+    assert bench.stall_cycles > 100, "stimulus never stalled the input"
+    assert bench.marker_in_stall > 0, "no floor marker while the input was stalled"
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in the middle of a frame, then an item in the first cycle after reset."""
+    bench = Bench(dut, 101)
+    await bench.start()
+    rng = random.Random(102)
+    bench.configure(window=500, delay=7_000, policy=POLICY_TAKE_ALL, table=random_table(rng))
+    first, _ = poisson_frame(rng, 1_000_000, 600, 150, bench.delay)
+    await bench.run(first, ready_prob=0.6, stop_after=500)
+    dut._log.info("reset after %d outputs", len(bench.outputs))
+    assert bench.counters()["PAIRS"] > 0, "reset came before any pair"
+    await bench.reset(cycles=2)
+    bench.outputs = []
+    second, _ = poisson_frame(rng, 5_000_000, 300, 250, bench.delay)
+    await bench.run(second, ready_prob=0.7, first_cycle=True)
+    bench.check(second)
+
+
+@cocotb.test()
+async def test_counter_clear(dut):
+    """Counter clear zeroes every counter after traffic."""
+    bench = Bench(dut, 111)
+    await bench.start()
+    rng = random.Random(112)
+    bench.configure(window=500, delay=2_500, policy=POLICY_TAKE_ALL)
+    items, _ = poisson_frame(rng, 1_000_000, 200, 200, bench.delay)
+    await bench.run(items)
+    assert bench.counters()["PAIRS"] > 0
+    await bench.clear_counters()
+    await RisingEdge(dut.clk_i)
+    assert all(value == 0 for value in bench.counters().values()), bench.counters()
+
+
+@cocotb.test()
+async def test_statistics(dut):
+    """Uncorrelated Poisson singles give 2 W S_a S_b T delayed pairs per sector pair."""
+    bench = Bench(dut, 121)
+    await bench.start()
+    rng = random.Random(122)
+    window, delay = 500, 10_000
+    bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL, table=ALL_ACCEPTED)
+    weights = [1, 2, 3, 4]
+    mean_gap = 350.0
+    length = 4_000_000
+    start = 7_000_000
+
+    # Draw one Poisson process and thin it into sectors
+    items = [frame_item(ITEM_OPEN, start)]
+    clock = 0.0
+    while True:
+        clock += rng.expovariate(1.0 / mean_gap)
+        if clock >= length:
+            break
+        link = rng.choices(range(len(weights)), weights=weights)[0]
+        if rng.random() < 0.05:
+            items.append(marker_item(start + int(clock)))
+        items.append(single_item(make_single(rng, start + int(clock), link=link)))
+    items.append(marker_item(start + length))
+    items.append(frame_item(ITEM_CLOSE, start + length + 1))
+    dut._log.info("%d items over %d LSB", len(items), length)
+    await bench.run(items, ready_prob=0.9, max_cycles=400_000)
+    bench.check(items)
+
+    # Count pairs whose copy window lies inside the singles
+    first_copy = start + delay
+    last_copy = start + length - window - 1
+    span = last_copy - first_copy + 1
+    total_rate = 1.0 / mean_gap
+    rates = [total_rate * w / sum(weights) for w in weights]
+    counts = {}
+    for output in bench.outputs:
+        if output["kind"] != ITEM_SINGLE:
+            continue
+        if not first_copy <= output["event_time"] <= last_copy:
+            continue
+        key = tuple(sorted((output["first"].link, output["second"].link)))
+        counts[key] = counts.get(key, 0) + 1
+    outside = 0
+    tested = 0
+    for a in range(len(weights)):
+        for b in range(a + 1, len(weights)):
+            expected = 2 * (window + 1) * rates[a] * rates[b] * span
+            sigma = math.sqrt(expected * (1 + 2 * (window + 1) * (rates[a] + rates[b])))
+            got = counts.get((a, b), 0)
+            score = (got - expected) / sigma
+            tested += 1
+            dut._log.info("sectors %d-%d: %d pairs, expected %.1f, sigma %.1f, z %.2f", a, b,
+                          got, expected, sigma, score)
+            if abs(score) > 3:
+                outside += 1
+    dut._log.info("%d of %d sector pairs outside 3 sigma, %.3f expected by chance", outside,
+                  tested, tested * 0.0027)
+    assert outside == 0, f"{outside} sector pairs outside 3 sigma"
+
+
+@cocotb.test()
+async def test_delay_line_full(dut):
+    """Bursts beyond the delay line depth drop copies without stalling the originals."""
+    bench = Bench(dut, 131)
+    await bench.start()
+    rng = random.Random(132)
+    window, delay = 300, 2_500
+    bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL)
+    line = bench.line_depth
+    items = [frame_item(ITEM_OPEN, 10_000)]
+    time = 100_000
+    expected_drops = 0
+    for burst in (line + 36, line, line + 1, 2 * line):
+        # A burst of openers at one per LSB fills the line, and later originals in their
+        # windows arrive while it is full, so their copies are dropped too.
+        openers = [make_single(rng, time + i // 2, link=i % 12) for i in range(burst)]
+        span = openers[-1].time - time
+        partners = sorted(time + delay + span + rng.randrange(window - span)
+                          for _ in range(6))
+        items += [single_item(s) for s in openers]
+        items += [single_item(make_single(rng, t, link=12 + rng.randrange(12)))
+                  for t in partners]
+        expected_drops += burst - line + len(partners)
+        items.append(marker_item(time + delay + span + window + 1))
+        items.append(Pause(8 * line + 200))
+        time += 4 * (delay + window)
+    items.append(frame_item(ITEM_CLOSE, time))
+    await bench.run(items, max_cycles=100_000)
+    counts = bench.check(items)
+    assert counts["DELAY_LINE_DROPS"] == expected_drops, counts
+    assert bench.stall_cycles == 0, f"original stream stalled {bench.stall_cycles} cycles"
+
+
+@cocotb.test()
+async def test_rated_rate(dut):
+    """Singles at the rated 0.75 per cycle pass without a stall, and a burst at one per cycle."""
+    bench = Bench(dut, 141)
+    await bench.start()
+    rng = random.Random(142)
+    bench.configure(window=200, delay=2_500, policy=POLICY_TAKE_ALL, table=random_table(rng))
+    items = [frame_item(ITEM_OPEN, 50_000)]
+    time = 60_000
+    for _ in range(3000):
+        time += rng.randrange(869)
+        items.append(single_item(make_single(rng, time)))
+    items.append(marker_item(time + 1))
+    items.append(frame_item(ITEM_CLOSE, time + 5_000))
+    start = bench.cycle
+    await bench.run(items, idle_prob=0.25)
+    cycles = bench.cycle - start
+    counts = bench.check(items)
+    dut._log.info("%d items in %d cycles, input stalled %d cycles", len(items), cycles,
+                  bench.stall_cycles)
+    assert counts["PAIRS"] > 500, f"weak stimulus: {counts}"
+    assert bench.stall_cycles == 0, f"input stalled {bench.stall_cycles} cycles at rated load"
+
+    # One single per cycle for a short burst
+    bench.outputs = []
+    await bench.clear_counters()
+    items = [frame_item(ITEM_OPEN, time + 10_000)]
+    time += 20_000
+    for _ in range(300):
+        time += rng.randrange(651)
+        items.append(single_item(make_single(rng, time)))
+    items.append(frame_item(ITEM_CLOSE, time + 5_000))
+    start = bench.cycle
+    await bench.run(items)
+    cycles = bench.cycle - start
+    bench.check(items)
+    dut._log.info("burst of %d items in %d cycles, input stalled %d cycles", len(items), cycles,
+                  bench.stall_cycles)
+    assert bench.stall_cycles == 0, f"input stalled {bench.stall_cycles} cycles in the burst"
+
+
+@cocotb.test()
+async def test_floor_tracking(dut):
+    """At rest the output floor is the oldest undecided copy, else the input floor plus D."""
+    bench = Bench(dut, 151)
+    await bench.start()
+    rng = random.Random(152)
+    window, delay = 500, 5_000
+    bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL)
+    await bench.run([frame_item(ITEM_OPEN, 900_000)])
+    time = 1_000_000
+    copies = []
+    floor = None
+    for step in range(40):
+        time += rng.choice([1, 300, 700, 2_000, 6_000])
+        if rng.random() < 0.3:
+            item = marker_item(time)
+        else:
+            single = make_single(rng, time)
+            item = single_item(single)
+            copies.append(single.time + delay)
+        floor = time
+        await bench.run([item])
+        waiting = [c for c in copies if not beyond(c, floor, window)]
+        expected = min(waiting) if waiting else floor + delay
+        markers = [o["event_time"] for o in bench.outputs if o["kind"] == ITEM_MARKER]
+        assert markers and markers[-1] == expected, (
+            f"step {step}: floor {markers[-1] if markers else None}, expected {expected}")
+    dut._log.info("floor matched after %d steps", 40)
+    await bench.run([frame_item(ITEM_CLOSE, time + 1)])
+    bench.check_floor(bench.outputs)

@@ -1,0 +1,73 @@
+"""Pytest entry for the delayed coincidence engine testbench."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from runner import ROOT, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+
+SOURCES = [
+    ROOT / "rtl" / "bx_pkg.sv",
+    ROOT / "rtl" / "common" / "bx_fifo.sv",
+    ROOT / "rtl" / "common" / "bx_reg_slice.sv",
+    ROOT / "rtl" / "common" / "bx_ram_sp.sv",
+    ROOT / "rtl" / "bx_window.sv",
+    ROOT / "rtl" / "bx_row_compare.sv",
+    ROOT / "rtl" / "bx_expander.sv",
+    ROOT / "rtl" / "bx_delay_line.sv",
+    ROOT / "rtl" / "bx_delay.sv",
+    HERE / "tb_delay.sv",
+]
+
+DEFAULT_TESTS = [
+    "test_random_take_all",
+    "test_random_discard",
+    "test_random_highest",
+    "test_dense_traffic",
+    "test_delay_range",
+    "test_time_wrap",
+    "test_window_edge",
+    "test_buffer_overflow",
+    "test_frames",
+    "test_backpressure_stall",
+    "test_reset_mid_traffic",
+    "test_counter_clear",
+    "test_statistics",
+    "test_rated_rate",
+    "test_floor_tracking",
+]
+
+SHORT_LINE_TESTS = [
+    "test_delay_line_full",
+    "test_window_edge",
+    "test_buffer_overflow",
+]
+
+SMALL_WINDOW_TESTS = [
+    "test_random_take_all",
+    "test_random_highest",
+    "test_dense_traffic",
+    "test_buffer_overflow",
+    "test_backpressure_stall",
+    "test_window_edge",
+]
+
+
+def test_delay():
+    """Default build: window depth 32 and a 1,024-entry delay line."""
+    run("delay/default", "tb_delay", SOURCES, "delay_tests", HERE,
+        parameters={"WINDOW_DEPTH": 32, "DELAY_DEPTH": 1024}, testcase=DEFAULT_TESTS)
+
+
+def test_delay_short_line():
+    """A 64-entry delay line, which bursts fill."""
+    run("delay/line64", "tb_delay", SOURCES, "delay_tests", HERE,
+        parameters={"WINDOW_DEPTH": 32, "DELAY_DEPTH": 64}, testcase=SHORT_LINE_TESTS)
+
+
+def test_delay_small_window():
+    """A window depth of 5, which is not a power of two and overflows often."""
+    run("delay/depth5", "tb_delay", SOURCES, "delay_tests", HERE,
+        parameters={"WINDOW_DEPTH": 5, "DELAY_DEPTH": 1024}, testcase=SMALL_WINDOW_TESTS)
