@@ -229,9 +229,12 @@ time ``T`` is the latest of the calibrated times of its singles and the times of
 base at reset and link enable. The oldest held single is released once it precedes ``T - HORIZON``. When the buffer is
 full and a single arrives, the oldest is released at once and ``OVERFLOWS`` counts it.
 
-The lane floor is the earlier of ``T - HORIZON`` and the oldest single still held or on its way to the merge. Floor
-updates travel through the 32-entry lane FIFO in order with the singles. A single whose calibrated time precedes the last
-floor sent is late. It is dropped and counted in ``LATE_SINGLES``, so a late single never passes an earlier one.
+The lane floor is the earlier of ``T - HORIZON`` and the oldest single still held or on its way to the merge. It never
+moves backwards. When the buffer is full and a single arrives, the older of that single and the oldest held single is
+released at once, counted in ``OVERFLOWS``, and the lane floor is raised to its time. Floor updates travel through the
+32-entry lane FIFO in order with the singles. The lane sends its floor as a marker in a cycle in which it sends no
+single and the floor differs from the time of the last item it sent. A single whose calibrated time precedes the lane
+floor is late. It is dropped and counted in ``LATE_SINGLES``, so a late single never passes an earlier one.
 ``RELEASED`` counts singles sent to the lane FIFO.
 
 Merge and frame gate
@@ -248,7 +251,9 @@ A frame is the interval from ``FRAME_START`` (``S``) to ``FRAME_STOP``, with len
 A time ``t`` is inside the frame when ``(t - S) mod 2^48 < F``. The gate at the merge output passes the singles inside
 the armed frame. Before the first item inside the frame it emits a frame open item, and before the first item whose
 elapsed time ``(t - S) mod 2^48`` is at least ``F`` it emits a frame close item (after frame open). Items here are singles
-and the merge floor, so a silent frame still opens and closes. Between a frame close and the next open the gate emits
+and the merge floor, so a silent frame still opens and closes. While a frame is armed and not open, an item whose
+elapsed time is below the previous item's has passed the whole frame, so the gate opens and then closes it. The open and
+close items carry the start and stop times. A disabled lane's items are discarded without counting. Between a frame close and the next open the gate emits
 nothing, and every single is dropped and counted by reason:
 
 ===================== =======================================================================

@@ -1,0 +1,417 @@
+"""cocotb tests of bx_merge: key order, floors, conservation and the frame gate."""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "reorder"))
+from lane_model import (ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, ITEM_W, KIND_NAMES, TIME_MASK,  # noqa: E402
+                        pack, unpack, wrap)
+
+LINKS = int(os.environ.get("MERGE_LINKS", "4"))
+COUNTER_BEFORE_START, COUNTER_AFTER_STOP, COUNTER_BETWEEN_FRAMES, COUNTER_MERGED = range(4)
+
+
+class MergeBench:
+    """Drives every lane from one coroutine and records the merged stream."""
+
+    def __init__(self, dut, seed=1, ready_rate=1.0, valid_rate=0.5):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.ready_rate = ready_rate
+        self.valid_rate = valid_rate
+        self.queues = [[] for _ in range(LINKS)]
+        self.offers = [None] * LINKS
+        self.enable = (1 << LINKS) - 1
+        self.arrival = [0] * LINKS
+        self.outputs = []  # (cycle, kind, time, link, tag)
+        self.cycle = 0
+        self.close_events = []
+        self.open_levels = []
+        self.arm_next = False
+        self.start_time = 0
+        self.stop_time = 0
+
+    async def start(self):
+        self.dut.rst_ni.value = 0
+        cocotb.start_soon(Clock(self.dut.clk_i, 2604, unit="ps").start())
+        self.dut.lane_valid_i.value = 0
+        self.dut.lane_item_i.value = 0
+        self.dut.lane_enable_i.value = self.enable
+        self.dut.frame_start_i.value = 0
+        self.dut.frame_stop_i.value = 0
+        self.dut.arm_i.value = 0
+        self.dut.out_ready_i.value = 0
+        await self.reset()
+
+    async def reset(self, cycles=3):
+        await Timer(100, unit="ps")
+        self.dut.rst_ni.value = 0
+        self.dut.lane_valid_i.value = 0
+        self.dut.arm_i.value = 0
+        self.offers = [None] * LINKS
+        self.arrival = [0] * LINKS
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+        self.log.info("reset released")
+        await self._cycle()
+
+    def push(self, lane, kind, time, tag=0):
+        self.queues[lane].append((kind, wrap(time), tag))
+
+    def arm(self, start, stop):
+        self.start_time = wrap(start)
+        self.stop_time = wrap(stop)
+        self.arm_next = True
+
+    async def step(self):
+        await RisingEdge(self.dut.clk_i)
+        self.cycle += 1
+        await self._cycle()
+
+    async def _cycle(self):
+        valid = 0
+        items = 0
+        for lane in range(LINKS):
+            if self.offers[lane] is None and self.queues[lane] and self.rng.random() < self.valid_rate:
+                self.offers[lane] = self.queues[lane].pop(0)
+            if self.offers[lane] is not None:
+                kind, time, tag = self.offers[lane]
+                valid |= 1 << lane
+                items |= pack(kind, time, link=lane, crystal=tag & 0x3FFFF, energy=(tag >> 18) & 0x3FF) << (
+                    ITEM_W * lane)
+        self.dut.lane_valid_i.value = valid
+        self.dut.lane_item_i.value = items
+        self.dut.lane_enable_i.value = self.enable
+        self.dut.out_ready_i.value = int(self.rng.random() < self.ready_rate)
+        if self.arm_next:
+            self.dut.frame_start_i.value = self.start_time
+            self.dut.frame_stop_i.value = self.stop_time
+            self.dut.arm_i.value = 1
+            self.arm_next = False
+        else:
+            self.dut.arm_i.value = 0
+        await ReadOnly()
+        ready = int(self.dut.lane_ready_o.value)
+        for lane in range(LINKS):
+            if (valid >> lane) & 1 and (ready >> lane) & 1:
+                self.offers[lane] = None
+        if int(self.dut.out_valid_o.value) and int(self.dut.out_ready_i.value):
+            kind, time, link, crystal, energy = unpack(int(self.dut.out_item_o.value))
+            self.outputs.append((self.cycle, kind, time, link, crystal | (energy << 18)))
+        if int(self.dut.frame_close_event_o.value):
+            self.close_events.append(self.cycle)
+        self.open_levels.append(int(self.dut.frame_open_o.value))
+
+    def idle(self):
+        return not any(self.queues) and all(o is None for o in self.offers)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, quiet_cycles=60, limit=40000):
+        quiet = 0
+        count = 0
+        while not self.idle() or quiet < quiet_cycles:
+            before = (len(self.outputs), self.counters())
+            await self.step()
+            quiet = quiet + 1 if (len(self.outputs), self.counters()) == before else 0
+            count += 1
+            assert count < limit, f"watchdog: merge made no progress in {limit} cycles"
+
+    def counters(self):
+        value = int(self.dut.counters_o.value)
+        return [(value >> (32 * i)) & 0xFFFFFFFF for i in range(4)]
+
+
+class MergeModel:
+    """Expected merged singles and gate counts; times are ordered by their offset from a base time."""
+
+    def __init__(self, base):
+        self.base = wrap(base)
+        self.singles = []  # (offset, link, arrival, time, tag)
+        self.arrival = [0] * LINKS
+
+    def offset(self, t):
+        return (t - self.base) & TIME_MASK
+
+    def single(self, lane, t, tag):
+        self.singles.append((self.offset(t), lane, self.arrival[lane], wrap(t), tag))
+        self.arrival[lane] += 1
+
+    def ordered(self):
+        return [(t, link, tag) for _, link, _, t, tag in sorted(self.singles)]
+
+    def gate(self, start, stop):
+        """Split the ordered singles into before start, inside and after stop."""
+        length = (stop - start) & TIME_MASK
+        before, inside, after = [], [], []
+        for t, link, tag in self.ordered():
+            if ((t - start) & TIME_MASK) < length:
+                inside.append((t, link, tag))
+            elif self.offset(t) < self.offset(start):
+                before.append((t, link, tag))
+            else:
+                after.append((t, link, tag))
+        return before, inside, after
+
+
+def check_frame_stream(bench, model, start, stop, outputs, expect_close=True):
+    """Check one frame's output: open, singles in key order with markers between, close."""
+    length = (stop - start) & TIME_MASK
+    assert outputs, "no output for the frame"
+    kinds = [o[1] for o in outputs]
+    assert kinds[0] == ITEM_OPEN, f"first item is {KIND_NAMES[kinds[0]]}, not open"
+    assert outputs[0][2] == wrap(start), "open item does not carry the start time"
+    assert kinds.count(ITEM_OPEN) == 1, "more than one open"
+    if expect_close:
+        assert kinds[-1] == ITEM_CLOSE and kinds.count(ITEM_CLOSE) == 1, "frame did not end in one close"
+        assert outputs[-1][2] == wrap(stop), "close item does not carry the stop time"
+    body = outputs[1:-1] if expect_close else outputs[1:]
+    last = None
+    for cycle, kind, time, link, tag in body:
+        assert kind in (ITEM_SINGLE, ITEM_MARKER), f"cycle {cycle}: {KIND_NAMES[kind]} inside the frame"
+        elapsed = (time - start) & TIME_MASK
+        assert elapsed < length, f"cycle {cycle}: {KIND_NAMES[kind]} at {time:#x} outside the frame"
+        if last is not None:
+            assert model.offset(time) >= model.offset(last), (
+                f"cycle {cycle}: {KIND_NAMES[kind]} {time:#x} precedes the previous item {last:#x}")
+        last = time
+    _, inside, _ = model.gate(start, stop)
+    got = [(time, link, tag) for _, kind, time, link, tag in body if kind == ITEM_SINGLE]
+    assert len(got) == len(inside), f"{len(got)} singles in the frame, model {len(inside)}"
+    for index, (a, b) in enumerate(zip(got, inside)):
+        assert a == b, f"single {index}: got {a}, model {b} (key order time, link, arrival)"
+    return got
+
+
+def random_lanes(rng, base, span, singles_per_lane, marker_lanes=(), disabled=()):
+    """Per-lane non-decreasing streams with shared times across links and floors interleaved."""
+    shared = sorted(rng.randrange(0, span) for _ in range(singles_per_lane))
+    lanes = []
+    for lane in range(LINKS):
+        if lane in disabled:
+            lanes.append([])
+            continue
+        items = []
+        if lane % 3 != 1:
+            items.append((ITEM_MARKER, base, 0))
+        if lane in marker_lanes:
+            offsets = []
+        else:
+            offsets = [t if rng.random() < 0.3 else rng.randrange(0, span) for t in shared]
+            offsets.sort()
+        previous = 0
+        for index, offset in enumerate(offsets):
+            if rng.random() < 0.3 and offset > previous:
+                items.append((ITEM_MARKER, base + rng.randrange(previous, offset + 1), 0))
+            items.append((ITEM_SINGLE, base + offset, lane * 100000 + index))
+            previous = offset
+        step = max(1, span // 40)
+        for marker in range(previous, span, step):
+            if lane in marker_lanes or rng.random() < 0.2:
+                items.append((ITEM_MARKER, base + marker, 0))
+        items.append((ITEM_MARKER, base + span + 1000, 0))
+        lanes.append(items)
+    return lanes
+
+
+def load(bench, model, lanes):
+    for lane, items in enumerate(lanes):
+        for kind, time, tag in items:
+            bench.push(lane, kind, time, tag)
+            if kind == ITEM_SINGLE:
+                model.single(lane, time, tag)
+
+
+@cocotb.test()
+async def test_random_lanes(dut):
+    """Random lanes with floors, equal times, heartbeat-only and disabled lanes, and backpressure."""
+    bench = MergeBench(dut, seed=21, ready_rate=0.75, valid_rate=0.6)
+    disabled = {LINKS - 2} if LINKS > 4 else set()
+    bench.enable = ((1 << LINKS) - 1) & ~sum(1 << lane for lane in disabled)
+    await bench.start()
+    base = (1 << 48) - 300000
+    span = 600000
+    model = MergeModel(base - 100000)
+    rng = random.Random(22)
+    lanes = random_lanes(rng, base, span, 200 if LINKS <= 4 else 60, marker_lanes={1}, disabled=disabled)
+    load(bench, model, lanes)
+    start, stop = wrap(base + span // 5), wrap(base + 4 * span // 5)
+    bench.arm(start, stop)
+    dut._log.info("%d lanes, %d singles, frame %#x to %#x", LINKS, len(model.singles), start, stop)
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], (
+        f"counters {bench.counters()}, model {[len(before), len(after), 0, len(inside)]}")
+    ties = sum(1 for a, b in zip(got, got[1:]) if a[0] == b[0] and a[1] != b[1])
+    assert ties > 0, "stimulus produced no equal times on different links"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    dut._log.info("%d singles merged, %d equal-time pairs across links, %d markers", len(got), ties,
+                  sum(1 for o in bench.outputs if o[1] == ITEM_MARKER))
+
+
+@cocotb.test()
+async def test_frame_sequence(dut):
+    """Singles before any arm, before start, inside and after stop, then a second frame."""
+    bench = MergeBench(dut, seed=23, ready_rate=0.9, valid_rate=0.7)
+    await bench.start()
+    base = 0x5555_0000_0000
+    model = MergeModel(base - 100000)
+
+    # Nothing armed: every single is dropped and counted
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+        for i in range(3):
+            bench.push(lane, ITEM_SINGLE, base + 1000 * i + lane, lane * 10 + i)
+        bench.push(lane, ITEM_MARKER, base + 5000)
+    await bench.drain()
+    assert bench.outputs == [], "gate emitted before any arm"
+    assert bench.counters() == [0, 0, 3 * LINKS, 0], f"counters {bench.counters()}"
+
+    # First frame from base + 20000 to base + 40000
+    start, stop = base + 20000, base + 40000
+    bench.arm(start, stop)
+    await bench.step()
+    lanes = random_lanes(random.Random(24), base + 10000, 40000, 20)
+    load(bench, model, lanes)
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], f"counters {bench.counters()}"
+    assert len(bench.close_events) == 1
+
+    # Second frame: the counters clear on the arm
+    first = len(bench.outputs)
+    model2 = MergeModel(base)
+    start2, stop2 = base + 100000, base + 130000
+    bench.arm(start2, stop2)
+    await bench.run(2)
+    assert bench.counters() == [0, 0, 0, 0], "counters not cleared by the arm"
+    lanes = random_lanes(random.Random(25), base + 90000, 50000, 20)
+    load(bench, model2, lanes)
+    await bench.drain()
+    check_frame_stream(bench, model2, start2, stop2, bench.outputs[first:])
+    before, inside, after = model2.gate(start2, stop2)
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], f"counters {bench.counters()}"
+    assert len(bench.close_events) == 2
+
+
+@cocotb.test()
+async def test_silent_frame(dut):
+    """A frame with markers only still opens and closes."""
+    bench = MergeBench(dut, seed=26, ready_rate=0.6, valid_rate=0.5)
+    await bench.start()
+    base = 0x0000_7000_0000
+    model = MergeModel(base - 1000)
+    start, stop = base + 30000, base + 60000
+    bench.arm(start, stop)
+    for lane in range(LINKS):
+        for t in range(0, 100000, 4000 + 500 * (lane % 4)):
+            bench.push(lane, ITEM_MARKER, base + t)
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs)
+    assert any(o[1] == ITEM_MARKER for o in bench.outputs), "no marker inside the silent frame"
+    assert bench.counters() == [0, 0, 0, 0]
+    assert len(bench.close_events) == 1
+
+
+@cocotb.test()
+async def test_long_frame_near_wrap(dut):
+    """A frame longer than 2^47 LSB that starts just before the time wraps."""
+    bench = MergeBench(dut, seed=27, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    quarter = 1 << 45
+    start = (1 << 48) - 5000
+    stop = wrap(start + 5 * quarter + 1000000)
+    model = MergeModel(start - 100000)
+    bench.arm(start, stop)
+    phases = [start - 3000] + [start + 100 + k * quarter for k in range(6)] + [stop + 2000]
+    for phase, t in enumerate(phases):
+        for lane in range(LINKS):
+            bench.push(lane, ITEM_MARKER, t)
+            for i in range(2):
+                tag = phase * 1000 + lane * 10 + i
+                bench.push(lane, ITEM_SINGLE, t + 10 * i + (lane % 2), tag)
+                model.single(lane, wrap(t + 10 * i + (lane % 2)), tag)
+        # Keep the lanes within a phase of each other so that their times stay comparable
+        while not bench.idle():
+            await bench.step()
+        await bench.run(20)
+    bench.push(0, ITEM_MARKER, stop + 50000)
+    for lane in range(1, LINKS):
+        bench.push(lane, ITEM_MARKER, stop + 50000)
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    late_inside = [s for s in inside if ((s[0] - start) & TIME_MASK) >= (1 << 47)]
+    assert late_inside, "no single more than 2^47 LSB after start"
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], f"counters {bench.counters()}"
+    dut._log.info("frame of %#x LSB: %d singles inside, %d of them past 2^47", (stop - start) & TIME_MASK,
+                  len(inside), len(late_inside))
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with lanes and output busy, then a frame whose first single is offered at once."""
+    bench = MergeBench(dut, seed=28, ready_rate=0.5, valid_rate=0.9)
+    await bench.start()
+    base = 0x0123_4567_0000
+    bench.arm(base, base + 10000)
+    lanes = random_lanes(random.Random(29), base - 1000, 20000, 30)
+    load(bench, MergeModel(base - 5000), lanes)
+    await bench.run(120)
+    assert bench.outputs, "nothing merged before the reset"
+    bench.queues = [[] for _ in range(LINKS)]
+    bench.outputs.clear()
+    bench.close_events.clear()
+
+    model = MergeModel(base)
+    lanes = random_lanes(random.Random(30), base + 50000, 20000, 20)
+    load(bench, model, lanes)
+    bench.valid_rate = 1.0
+    await bench.reset(cycles=2)
+    assert bench.counters() == [0, 0, 0, 0], "counters not cleared by reset"
+    accepted = sum(1 for lane in range(LINKS) if bench.offers[lane] is None and lanes[lane])
+    assert accepted == sum(1 for items in lanes if items), "lane items not accepted in the first cycle after reset"
+    bench.valid_rate = 0.6
+    start, stop = base + 55000, base + 65000
+    bench.arm(start, stop)
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], f"counters {bench.counters()}"
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """With every lane full and the output always ready, one single leaves per cycle."""
+    bench = MergeBench(dut, seed=31, ready_rate=1.0, valid_rate=1.0)
+    await bench.start()
+    base = 0x0200_0000_0000
+    model = MergeModel(base - 1000)
+    bench.arm(base, base + 10_000_000)
+    await bench.run(2)
+    count = 120
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+        for i in range(count):
+            t = base + 100 + i * LINKS * 7 + lane * 7
+            bench.push(lane, ITEM_SINGLE, t, lane * 1000 + i)
+            model.single(lane, t, lane * 1000 + i)
+        bench.push(lane, ITEM_MARKER, base + 100 + count * LINKS * 7 + 100)
+    await bench.drain()
+    got = check_frame_stream(bench, model, base, base + 10_000_000, bench.outputs, expect_close=False)
+    cycles = [c for c, kind, *_ in bench.outputs if kind == ITEM_SINGLE]
+    rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
+    dut._log.info("%d singles in %d cycles: %.3f per cycle", len(got), cycles[-1] - cycles[0], rate)
+    assert rate > 0.95, f"merge sustained only {rate:.3f} singles per cycle"

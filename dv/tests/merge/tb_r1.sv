@@ -1,0 +1,93 @@
+// Reorder and merge testbench harness
+
+module tb_r1 #(
+    parameter int unsigned LINKS = 4
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                    [LINKS-1:0] in_valid_i,
+    output logic                    [LINKS-1:0] in_ready_o,
+    input  bx_pkg::bx_single_item_t [LINKS-1:0] in_item_i,
+    input  bx_pkg::bx_time_t                    timebase_i,
+    input  logic                    [     19:0] horizon_i,
+    input  bx_pkg::bx_time_t                    frame_start_i,
+    input  bx_pkg::bx_time_t                    frame_stop_i,
+    input  logic                                arm_i,
+    output logic                                out_valid_o,
+    input  logic                                out_ready_i,
+    output bx_pkg::bx_single_item_t             out_item_o,
+    output bx_pkg::bx_time_t        [LINKS-1:0] lane_floor_o
+);
+
+  localparam bx_pkg::bx_cfg_t CFG = '{
+      links: LINKS,
+      crystals_per_link: bx_pkg::BX_CFG_DEFAULT.crystals_per_link,
+      window_depth: bx_pkg::BX_CFG_DEFAULT.window_depth,
+      tof_bins_max: bx_pkg::BX_CFG_DEFAULT.tof_bins_max,
+      delay_depth: bx_pkg::BX_CFG_DEFAULT.delay_depth
+  };
+
+  bx_pkg::bx_frame_ctl_t               frame_ctl;
+  logic                    [LINKS-1:0] lane_valid;
+  logic                    [LINKS-1:0] lane_ready;
+  bx_pkg::bx_single_item_t [LINKS-1:0] lane_item;
+
+  logic                                reset_seen;
+  logic                                dut_rst_n;
+
+  // Keep the design in reset until the bench has driven reset, because the simulator may see a
+  // clock edge from random initial values before the bench writes its first inputs
+  initial reset_seen = 1'b0;
+  always @(negedge rst_ni) reset_seen <= 1'b1;
+  assign dut_rst_n = rst_ni && reset_seen;
+
+  // Frame registers as the control unit holds them
+  always_comb begin
+    frame_ctl = '0;
+    frame_ctl.frame_armed = 1'b1;
+    frame_ctl.frame_start = frame_start_i;
+    frame_ctl.frame_stop = frame_stop_i;
+  end
+
+  // One reorder buffer per lane
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
+    bx_reorder #(
+        .CFG(CFG)
+    ) u_reorder (
+        .clk_i(clk_i),
+        .rst_ni(dut_rst_n),
+        .in_valid_i(in_valid_i[lane]),
+        .in_ready_o(in_ready_o[lane]),
+        .in_item_i(in_item_i[lane]),
+        .out_valid_o(lane_valid[lane]),
+        .out_ready_i(lane_ready[lane]),
+        .out_item_o(lane_item[lane]),
+        .enable_i(1'b1),
+        .timebase_i(timebase_i),
+        .horizon_i(horizon_i),
+        .lane_floor_o(lane_floor_o[lane]),
+        .counters_o()
+    );
+  end
+
+  bx_merge #(
+      .CFG(CFG)
+  ) u_merge (
+      .clk_i(clk_i),
+      .rst_ni(dut_rst_n),
+      .lane_valid_i(lane_valid),
+      .lane_ready_o(lane_ready),
+      .lane_item_i(lane_item),
+      .lane_enable_i({LINKS{1'b1}}),
+      .frame_ctl_i(frame_ctl),
+      .arm_i(arm_i),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_item_o(out_item_o),
+      .frame_open_o(),
+      .frame_close_event_o(),
+      .counters_o(),
+      .counter_clear_i(arm_i)
+  );
+
+endmodule

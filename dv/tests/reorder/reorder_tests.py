@@ -1,0 +1,388 @@
+"""cocotb tests of bx_reorder against the lane reference model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from lane_model import (DEPTH, ITEM_MARKER, ITEM_SINGLE, KIND_NAMES, ReorderModel, pack, precedes,
+                        unpack, wrap)
+
+HORIZON = 10240
+DISORDER = 8000
+CYCLE_LSB = 326
+COUNTER_LATE, COUNTER_OVERFLOW, COUNTER_RELEASED = 0, 1, 2
+
+
+class Bench:
+    """Drives one lane, records every output and the floor of every cycle."""
+
+    def __init__(self, dut, timebase, ready_rate=1.0, seed=1):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.timebase = wrap(timebase)
+        self.ready_rate = ready_rate
+        self.valid_rate = 1.0
+        self.cycle = 0
+        self.queue = []
+        self.offer = None
+        self.accepted = []  # (cycle, kind, time, tag)
+        self.outputs = []  # (cycle, kind, time, tag)
+        self.floors = {}
+        self.in_ready_low = 0
+        self.enable = 1
+
+    async def start(self):
+        self.dut.rst_ni.value = 0
+        cocotb.start_soon(Clock(self.dut.clk_i, 2604, unit="ps").start())
+        self.dut.in_valid_i.value = 0
+        self.dut.in_item_i.value = 0
+        self.dut.out_ready_i.value = 0
+        self.dut.enable_i.value = 1
+        self.dut.horizon_i.value = HORIZON
+        self.dut.timebase_i.value = self.timebase
+        await self.reset()
+
+    def next_reset_time(self, cycles):
+        """Time base that the last cycle of a reset of this length will carry."""
+        return wrap(self.timebase + (cycles - 1) * CYCLE_LSB)
+
+    async def reset(self, cycles=3):
+        """Assert reset between edges, release it after cycles edges and sample the first cycle."""
+        await Timer(100, unit="ps")
+        self.dut.rst_ni.value = 0
+        self.dut.in_valid_i.value = 0
+        self.offer = None
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+            self.reset_time = self.timebase
+            self._tick_timebase()
+        self.dut.rst_ni.value = 1
+        self.log.info("reset released, time base of the last reset cycle %#x", self.reset_time)
+        await self._cycle()
+        return self.reset_time
+
+    def _tick_timebase(self):
+        self.timebase = wrap(self.timebase + CYCLE_LSB)
+        self.dut.timebase_i.value = self.timebase
+
+    def push(self, kind, time, tag=0):
+        self.queue.append((kind, wrap(time), tag))
+
+    async def step(self):
+        await RisingEdge(self.dut.clk_i)
+        self.cycle += 1
+        self._tick_timebase()
+        await self._cycle()
+
+    async def _cycle(self):
+        """Drive this cycle's inputs and record its handshakes and floor."""
+        if self.offer is None and self.queue and self.rng.random() < self.valid_rate:
+            self.offer = self.queue.pop(0)
+        if self.offer is not None:
+            kind, time, tag = self.offer
+            self.dut.in_valid_i.value = 1
+            self.dut.in_item_i.value = pack(kind, time, link=3, crystal=tag & 0x3FFFF, energy=tag >> 18)
+        else:
+            self.dut.in_valid_i.value = 0
+        self.dut.out_ready_i.value = int(self.rng.random() < self.ready_rate)
+        self.dut.enable_i.value = self.enable
+        await ReadOnly()
+        self.floors[self.cycle] = int(self.dut.lane_floor_o.value)
+        if self.offer is not None:
+            if int(self.dut.in_ready_o.value):
+                kind, time, tag = self.offer
+                self.accepted.append((self.cycle, kind, time, tag))
+                self.offer = None
+            else:
+                self.in_ready_low += 1
+        if int(self.dut.out_valid_o.value) and int(self.dut.out_ready_i.value):
+            kind, time, _, crystal, energy = unpack(int(self.dut.out_item_o.value))
+            self.outputs.append((self.cycle, kind, time, crystal | (energy << 18)))
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=20000):
+        """Run until the input queue is empty and the output has been quiet for a while."""
+        quiet = 0
+        count = 0
+        while self.queue or self.offer is not None or quiet < 40:
+            before = len(self.outputs)
+            await self.step()
+            quiet = quiet + 1 if len(self.outputs) == before else 0
+            count += 1
+            assert count < limit, f"watchdog: no progress after {limit} cycles"
+
+    def counters(self):
+        value = int(self.dut.counters_o.value)
+        return [(value >> (32 * i)) & 0xFFFFFFFF for i in range(3)]
+
+    def singles_out(self):
+        return [(t, tag) for _, kind, t, tag in self.outputs if kind == ITEM_SINGLE]
+
+    def check_stream(self, since=0):
+        """Check order, marker placement and that the floor never passed a single in flight."""
+        last = None
+        for cycle, kind, time, _ in self.outputs[since:]:
+            assert kind in (ITEM_SINGLE, ITEM_MARKER), f"unexpected {KIND_NAMES[kind]} at cycle {cycle}"
+            if last is not None:
+                assert not precedes(time, last), (
+                    f"cycle {cycle}: {KIND_NAMES[kind]} {time:#x} precedes the previous item {last:#x}")
+            last = time
+        markers = [time for _, kind, time, _ in self.outputs[since:] if kind == ITEM_MARKER]
+        for a, b in zip(markers, markers[1:]):
+            assert a != b, f"marker {a:#x} sent twice in a row"
+        out_cycle = {}
+        for cycle, kind, time, tag in self.outputs:
+            if kind == ITEM_SINGLE:
+                out_cycle[tag] = cycle
+        first_cycle = self.outputs[since][0] if since < len(self.outputs) else 0
+        for cycle, kind, time, tag in self.accepted:
+            if kind != ITEM_SINGLE or tag not in out_cycle or cycle < first_cycle:
+                continue
+            for c in range(cycle + 2, out_cycle[tag] + 1):
+                floor = self.floors[c]
+                assert not precedes(time, floor), (
+                    f"cycle {c}: lane floor {floor:#x} passed single {tag} at {time:#x}, "
+                    f"accepted in cycle {cycle} and sent in cycle {out_cycle[tag]}")
+
+
+def model_for(bench):
+    return ReorderModel(bench.reset_time, HORIZON)
+
+
+def random_lane(rng, start, count, tag_base=0):
+    """Singles with arrival disorder below 64 ns and heartbeats that keep their promise."""
+    times = []
+    t = start
+    for _ in range(count):
+        t += 0 if rng.random() < 0.1 else rng.randint(500, 1500)
+        times.append(t)
+    arrival = sorted(range(count), key=lambda i: times[i] + rng.randint(0, DISORDER))
+    items = []
+    for position, index in enumerate(arrival):
+        items.append((ITEM_SINGLE, wrap(times[index]), tag_base + index))
+        if rng.random() < 0.05:
+            pending = [times[i] for i in arrival[position + 1:]] or [times[index]]
+            items.append((ITEM_MARKER, wrap(min(pending) + rng.randint(0, DISORDER)), 0))
+    return items, times
+
+
+async def feed_and_check(bench, items, model, expect_late=(), expect_overflows=0):
+    start = len(bench.outputs)
+    for kind, time, tag in items:
+        bench.push(kind, time, tag)
+        if kind == ITEM_SINGLE:
+            model.single(time, tag)
+        else:
+            model.beat(time)
+    await bench.drain()
+    bench.check_stream(start)
+    return start
+
+
+@cocotb.test()
+async def test_random_disorder(dut):
+    """Random singles with 64 ns disorder, equal times, heartbeats and backpressure."""
+    bench = Bench(dut, timebase=(1 << 47) + 12345, ready_rate=0.8, seed=11)
+    bench.valid_rate = 0.4
+    await bench.start()
+    model = model_for(bench)
+    rng = random.Random(5)
+    items, times = random_lane(rng, bench.reset_time + 4000, 3000)
+    dut._log.info("feeding %d items", len(items))
+    for kind, time, tag in items:
+        bench.push(kind, time, tag)
+        if kind == ITEM_SINGLE:
+            outcome = model.single(time, tag)
+            assert outcome == "held", f"stimulus error: model says {outcome} for {tag}"
+        else:
+            model.beat(time)
+    flush = wrap(max(times) + 4 * HORIZON)
+    bench.push(ITEM_MARKER, flush)
+    model.beat(flush)
+    await bench.drain()
+    bench.check_stream()
+
+    first = bench.outputs[0]
+    assert first[1] == ITEM_MARKER and first[2] == wrap(bench.reset_time - HORIZON), (
+        f"first item {first} is not the initial floor {wrap(bench.reset_time - HORIZON):#x}")
+    arrival = {tag: position for position, (kind, _, tag) in enumerate(items) if kind == ITEM_SINGLE}
+    expected = sorted(((times[i], i) for i in range(len(times))), key=lambda e: (e[0], arrival[e[1]]))
+    got = bench.singles_out()
+    assert len(got) == len(expected), f"{len(got)} singles out, {len(expected)} expected"
+    assert [tag for _, tag in got] == [tag for t, tag in expected], "singles left out of (time, arrival) order"
+    assert got == [(t, tag) for t, tag in model.released], "release order differs from the model"
+    last = bench.outputs[-1]
+    assert last[1] == ITEM_MARKER and last[2] == model.floor, (
+        f"final floor {last[2]:#x}, model {model.floor:#x}")
+    assert bench.floors[bench.cycle] == model.floor
+    assert bench.counters() == [0, 0, len(times)], f"counters {bench.counters()}"
+    dut._log.info("%d singles in order, %d markers, %d cycles with in_ready low", len(got),
+                  sum(1 for o in bench.outputs if o[1] == ITEM_MARKER), bench.in_ready_low)
+
+
+@cocotb.test()
+async def test_late_singles(dut):
+    """Singles below the last floor sent are dropped and counted; a single at the floor is kept."""
+    bench = Bench(dut, timebase=0x7FFF_FFFF_0000, ready_rate=0.8, seed=12)
+    await bench.start()
+    model = model_for(bench)
+    base = bench.reset_time
+    beat = wrap(base + 50000)
+    await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_SINGLE, base + 2000, 2),
+                                 (ITEM_MARKER, beat, 0)], model)
+    floor = wrap(beat - HORIZON)
+    assert bench.outputs[-1][1:3] == (ITEM_MARKER, floor), f"floor not sent: {bench.outputs[-1]}"
+    assert model.floor == floor
+
+    # One below the floor, one at it, one far below
+    cases = [(floor - 1, 10, "late"), (floor, 11, "held"), (floor - 30000, 12, "late")]
+    for time, tag, outcome in cases:
+        assert model.single(time, tag) == outcome
+        bench.push(ITEM_SINGLE, time, tag)
+        await bench.drain()
+    assert bench.counters()[COUNTER_LATE] == 2, f"late count {bench.counters()}"
+    assert [tag for _, tag in bench.singles_out()] == [1, 2], "held single left early or late single sent"
+
+    # Releasing the kept single, then a single below it is late
+    release = wrap(floor + HORIZON + 1)
+    bench.push(ITEM_MARKER, release)
+    model.beat(release)
+    await bench.drain()
+    assert [tag for _, tag in bench.singles_out()] == [1, 2, 11]
+    bench.push(ITEM_SINGLE, floor, 13)
+    assert model.single(floor, 13) == "late"
+    await bench.drain()
+    bench.check_stream()
+    assert bench.counters() == [3, 0, 3], f"counters {bench.counters()}"
+    assert sorted(model.late) == [10, 12, 13]
+
+
+@cocotb.test()
+async def test_overflow(dut):
+    """A 33rd single releases the oldest at once and raises the floor to it."""
+    bench = Bench(dut, timebase=0x1234_5678_9ABC, ready_rate=1.0, seed=13)
+    await bench.start()
+    model = model_for(bench)
+    base = bench.reset_time + 100
+    times = [base + 200 * ((i * 7) % 33) for i in range(33)]
+    items = [(ITEM_SINGLE, t, i) for i, t in enumerate(times)]
+    await feed_and_check(bench, items, model)
+    assert bench.counters()[COUNTER_OVERFLOW] == 1 and model.overflows == 1
+    oldest = min(range(33), key=lambda i: (times[i], i))
+    assert bench.singles_out() == [(wrap(times[oldest]), oldest)], f"released {bench.singles_out()}"
+    assert bench.floors[bench.cycle] == wrap(times[oldest]), "floor not raised to the released single"
+
+    # Below the released single is late, at it is kept
+    assert model.single(times[oldest] - 1, 40) == "late"
+    bench.push(ITEM_SINGLE, times[oldest] - 1, 40)
+    await bench.drain()
+    assert bench.counters()[COUNTER_LATE] == 1
+
+    # Output stalled: a full buffer holds the input instead of losing singles
+    bench.ready_rate = 0.0
+    extra = [(ITEM_SINGLE, base + 50 + 200 * i, 100 + i) for i in range(6)]
+    for kind, time, tag in extra:
+        bench.push(kind, time, tag)
+        model.single(time, tag)
+    await bench.run(60)
+    assert bench.in_ready_low > 0, "in_ready never fell with a full buffer and a stalled output"
+    bench.ready_rate = 0.6
+    flush = wrap(base + 100000)
+    bench.push(ITEM_MARKER, flush)
+    model.beat(flush)
+    await bench.drain()
+    bench.check_stream()
+    assert bench.singles_out() == [(t, tag) for t, tag in model.released], "overflow order differs from model"
+    assert bench.counters() == [1, model.overflows, len(model.released)], f"counters {bench.counters()}"
+    dut._log.info("%d overflows, %d cycles with in_ready low", model.overflows, bench.in_ready_low)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in mid-traffic, with a single offered in the first cycle after reset."""
+    bench = Bench(dut, timebase=0xFFFF_FFF0_0000, ready_rate=0.7, seed=14)
+    await bench.start()
+    rng = random.Random(6)
+    items, _ = random_lane(rng, bench.reset_time + 2000, 400)
+    for kind, time, tag in items:
+        bench.push(kind, time, tag)
+    await bench.run(150)
+    assert bench.singles_out(), "nothing released before the reset"
+    bench.queue.clear()
+
+    # Queue the next traffic so that a single is offered in the first cycle after reset
+    reset_time = bench.next_reset_time(2)
+    model = ReorderModel(reset_time, HORIZON)
+    items, times = random_lane(rng, reset_time + 500, 300, tag_base=1000)
+    for kind, time, tag in items:
+        bench.push(kind, time, tag)
+        if kind == ITEM_SINGLE:
+            assert model.single(time, tag) == "held"
+        else:
+            model.beat(time)
+    flush = wrap(max(times) + 3 * HORIZON)
+    bench.push(ITEM_MARKER, flush)
+    model.beat(flush)
+    bench.outputs.clear()
+    bench.accepted.clear()
+    bench.floors.clear()
+    bench.cycle = 0
+    bench.valid_rate = 1.0
+    await bench.reset(cycles=2)
+    bench.valid_rate = 0.4
+    bench.ready_rate = 0.8
+    assert bench.reset_time == reset_time
+    assert bench.accepted and bench.accepted[0][0] == 0, "single not accepted in the first cycle after reset"
+    assert bench.counters() == [0, 0, 0], "counters not cleared by reset"
+    await bench.drain()
+    bench.check_stream()
+    assert bench.outputs[0][1:3] == (ITEM_MARKER, wrap(bench.reset_time - HORIZON))
+    assert bench.singles_out() == [(t, tag) for t, tag in model.released]
+    assert bench.counters() == [0, 0, len(times)], f"counters {bench.counters()}"
+
+
+@cocotb.test()
+async def test_enable_reload(dut):
+    """Link enable loads the newest time from the time base and sends a new initial floor."""
+    bench = Bench(dut, timebase=0x0000_1000_0000, ready_rate=0.9, seed=15)
+    await bench.start()
+    await bench.run(10)
+    bench.enable = 0
+    await bench.run(20)
+    bench.enable = 1
+    await bench.step()
+    enable_time = bench.timebase
+    await bench.run(10)
+    markers = [t for _, kind, t, _ in bench.outputs if kind == ITEM_MARKER]
+    assert markers[-1] == wrap(enable_time - HORIZON), (
+        f"floor after enable {markers[-1]:#x}, expected {wrap(enable_time - HORIZON):#x}")
+    assert int(dut.lane_floor_o.value) == wrap(enable_time - HORIZON)
+
+
+@cocotb.test()
+async def test_saturated_backpressure(dut):
+    """Input faster than the output: overflows and late drops, but order and conservation hold."""
+    bench = Bench(dut, timebase=0x4000_0000_0000, ready_rate=0.5, seed=16)
+    await bench.start()
+    rng = random.Random(7)
+    items, times = random_lane(rng, bench.reset_time + 3000, 1500)
+    for kind, time, tag in items:
+        bench.push(kind, time, tag)
+    bench.push(ITEM_MARKER, wrap(max(times) + 4 * HORIZON))
+    await bench.drain()
+    bench.check_stream()
+    got = bench.singles_out()
+    tags = [tag for _, tag in got]
+    assert len(set(tags)) == len(tags), "a single left twice"
+    assert all(wrap(times[tag]) == t for t, tag in got), "a single changed its time"
+    late, overflows, released = bench.counters()
+    assert released == len(got) and late == len(times) - len(got), f"counters {bench.counters()}, {len(got)} out"
+    assert overflows > 0, "stimulus did not overflow the buffer"
+    dut._log.info("%d released, %d late, %d overflows, %d cycles with in_ready low", released, late, overflows,
+                  bench.in_ready_low)

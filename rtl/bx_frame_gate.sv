@@ -1,0 +1,256 @@
+// Frame gate at the merge root
+
+module bx_frame_gate #(
+    // CFG is kept for the common parameter list although no size here depends on it
+    // verilator lint_off UNUSEDPARAM
+    parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          in_valid_i,
+    input  bx_pkg::bx_single_t            in_head_i,
+    input  bx_pkg::bx_time_t              in_floor_i,
+    input  logic                          in_floor_valid_i,
+    output logic                          in_pop_o,
+    // Only the start and stop times are used, and they are valid when the arm pulse is
+    // verilator lint_off UNUSEDSIGNAL
+    input  bx_pkg::bx_frame_ctl_t         frame_ctl_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          arm_i,
+    input  logic                          counter_clear_i,
+    output logic                          out_valid_o,
+    input  logic                          out_ready_i,
+    output bx_pkg::bx_single_item_t       out_item_o,
+    output logic                          frame_open_o,
+    output logic                          frame_close_event_o,
+    output bx_pkg::bx_counter_t     [3:0] counters_o
+);
+
+  import bx_pkg::*;
+
+  typedef enum logic [1:0] {
+    GATE_IDLE,
+    GATE_ARMED,
+    GATE_OPEN,
+    GATE_CLOSED
+  } gate_state_e;
+
+  localparam int unsigned COUNTER_BEFORE_START = 0;
+  localparam int unsigned COUNTER_AFTER_STOP = 1;
+  localparam int unsigned COUNTER_BETWEEN_FRAMES = 2;
+  localparam int unsigned COUNTER_MERGED = 3;
+
+  gate_state_e           state_q;
+  gate_state_e           state_d;
+  bx_time_t              start_q;
+  bx_time_t              stop_q;
+  bx_time_t              length_q;
+  bx_time_t              previous_q;
+  logic                  previous_valid_q;
+
+  // Stage holding one single or one floor with its elapsed time
+  logic                  stage_valid_q;
+  logic                  stage_single_q;
+  bx_time_t              stage_time_q;
+  bx_single_t            stage_head_q;
+  bx_time_t              stage_elapsed_q;
+  logic                  stage_done;
+  logic                  take_slot;
+  logic                  take_single;
+  logic                  take_floor;
+  bx_time_t              take_time;
+  bx_time_t              last_floor_q;
+  logic                  last_floor_valid_q;
+
+  logic                  in_frame;
+  logic                  wrapped;
+  logic                  emit;
+  bx_single_item_t       emit_item;
+  logic                  out_valid_q;
+  bx_single_item_t       out_item_q;
+  logic                  out_free;
+  logic                  open_q;
+  logic                  close_event_q;
+  logic            [3:0] count_up;
+  bx_counter_t     [3:0] counter_q;
+
+  // Elapsed-time tests
+  assign in_frame = (stage_elapsed_q < length_q);
+  assign wrapped  = previous_valid_q && (stage_elapsed_q < previous_q);
+  assign out_free = !out_valid_q || out_ready_i;
+
+  // Decide the staged item
+  always_comb begin
+    state_d = state_q;
+    stage_done = 1'b1;
+    emit = 1'b0;
+    emit_item = '0;
+    emit_item.single.timestamp = stage_time_q;
+    count_up = '0;
+    unique case (state_q)
+      GATE_ARMED: begin
+        if (in_frame || wrapped) begin
+          // Open first, then decide the same item in the open frame
+          emit = out_free;
+          emit_item.kind = ITEM_OPEN;
+          emit_item.single.timestamp = start_q;
+          stage_done = 1'b0;
+          if (out_free) begin
+            state_d = GATE_OPEN;
+          end
+        end else begin
+          count_up[COUNTER_BEFORE_START] = stage_single_q;
+        end
+      end
+      GATE_OPEN: begin
+        emit = out_free;
+        stage_done = out_free;
+        if (in_frame) begin
+          emit_item.kind = stage_single_q ? ITEM_SINGLE : ITEM_MARKER;
+          if (stage_single_q) begin
+            emit_item.single = stage_head_q;
+          end
+          count_up[COUNTER_MERGED] = stage_single_q && out_free;
+        end else begin
+          emit_item.kind = ITEM_CLOSE;
+          emit_item.single.timestamp = stop_q;
+          stage_done = 1'b0;
+          if (out_free) begin
+            state_d = GATE_CLOSED;
+          end
+        end
+      end
+      GATE_CLOSED: begin
+        count_up[COUNTER_AFTER_STOP] = stage_single_q;
+      end
+      default: begin
+        count_up[COUNTER_BETWEEN_FRAMES] = stage_single_q;
+      end
+    endcase
+    if (!stage_valid_q) begin
+      state_d = state_q;
+      stage_done = 1'b1;
+      emit = 1'b0;
+      count_up = '0;
+    end
+  end
+
+  // Take the next single, or the floor when it moved and no single waits
+  assign take_slot = (!stage_valid_q || stage_done) && !arm_i;
+  assign take_single = take_slot && in_valid_i;
+  assign take_floor = take_slot && !in_valid_i && in_floor_valid_i &&
+      (!last_floor_valid_q || (in_floor_i != last_floor_q));
+  assign take_time = in_valid_i ? in_head_i.timestamp : in_floor_i;
+  assign in_pop_o = take_single;
+
+  // Gate control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= GATE_IDLE;
+      start_q <= '0;
+      stop_q <= '0;
+      length_q <= '0;
+      previous_q <= '0;
+      previous_valid_q <= 1'b0;
+      stage_valid_q <= 1'b0;
+      stage_single_q <= 1'b0;
+      last_floor_q <= '0;
+      last_floor_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      open_q <= 1'b0;
+      close_event_q <= 1'b0;
+    end else begin
+      // Latch the frame on an accepted arm
+      if (arm_i && (state_q inside {GATE_IDLE, GATE_CLOSED})) begin
+        state_q <= GATE_ARMED;
+        start_q <= frame_ctl_i.frame_start;
+        stop_q <= frame_ctl_i.frame_stop;
+        length_q <= frame_ctl_i.frame_stop - frame_ctl_i.frame_start;
+        previous_valid_q <= 1'b0;
+      end else begin
+        state_q <= state_d;
+        if (stage_valid_q && stage_done && (state_q == GATE_ARMED)) begin
+          previous_q <= stage_elapsed_q;
+          previous_valid_q <= 1'b1;
+        end
+      end
+
+      // Stage
+      if (take_single || take_floor) begin
+        stage_valid_q  <= 1'b1;
+        stage_single_q <= take_single;
+      end else if (stage_done) begin
+        stage_valid_q <= 1'b0;
+      end
+      if (take_floor) begin
+        last_floor_q <= in_floor_i;
+        last_floor_valid_q <= 1'b1;
+      end
+
+      // Output register and frame status
+      if (emit) begin
+        out_valid_q <= 1'b1;
+      end else if (out_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      close_event_q <= out_valid_q && out_ready_i && (out_item_q.kind == ITEM_CLOSE);
+      if (out_valid_q && out_ready_i && (out_item_q.kind == ITEM_OPEN)) begin
+        open_q <= 1'b1;
+      end else if (out_valid_q && out_ready_i && (out_item_q.kind == ITEM_CLOSE)) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Stage and output data
+  always_ff @(posedge clk_i) begin
+    if (take_single || take_floor) begin
+      stage_time_q <= take_time;
+      stage_head_q <= in_head_i;
+      stage_elapsed_q <= take_time - start_q;
+    end
+    if (emit) begin
+      out_item_q <= emit_item;
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (counter_clear_i) begin
+          counter_q[i] <= '0;
+        end else if (count_up[i]) begin
+          counter_q[i] <= counter_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_item_o = out_item_q;
+  assign frame_open_o = open_q;
+  assign frame_close_event_o = close_event_q;
+  assign counters_o = counter_q;
+
+`ifndef SYNTHESIS
+  OutputHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_item_o
+  ));
+  ArmBetweenFrames :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arm_i |-> state_q inside {GATE_IDLE, GATE_CLOSED});
+  NothingBetweenFrames :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit |-> state_q inside {GATE_ARMED, GATE_OPEN});
+  OpenBeforeClose :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && (emit_item.kind == ITEM_CLOSE) |-> state_q == GATE_OPEN);
+`endif
+
+endmodule

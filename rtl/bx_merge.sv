@@ -1,0 +1,111 @@
+// Time-sort merge
+
+module bx_merge #(
+    parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT,
+    localparam int unsigned LINKS = CFG.links
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                    [LINKS-1:0] lane_valid_i,
+    output logic                    [LINKS-1:0] lane_ready_o,
+    input  bx_pkg::bx_single_item_t [LINKS-1:0] lane_item_i,
+    input  logic                    [LINKS-1:0] lane_enable_i,
+    input  bx_pkg::bx_frame_ctl_t               frame_ctl_i,
+    input  logic                                arm_i,
+    output logic                                out_valid_o,
+    input  logic                                out_ready_i,
+    output bx_pkg::bx_single_item_t             out_item_o,
+    output logic                                frame_open_o,
+    output logic                                frame_close_event_o,
+    output bx_pkg::bx_counter_t     [      3:0] counters_o,
+    input  logic                                counter_clear_i
+);
+
+  import bx_pkg::*;
+
+  localparam int unsigned LANE_DEPTH = 32;
+
+  logic            [LINKS-1:0] head_valid;
+  logic            [LINKS-1:0] head_ready;
+  bx_single_item_t [LINKS-1:0] head_item;
+
+  logic                        root_valid;
+  bx_single_t                  root_head;
+  bx_time_t                    root_floor;
+  logic                        root_floor_valid;
+  // The gate needs no infinite flag, because an all-disabled tree never has a valid floor
+  // verilator lint_off UNUSEDSIGNAL
+  logic                        root_infinite;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        root_pop;
+
+  // Lane FIFOs
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
+    bx_fifo #(
+        .item_t(bx_single_item_t),
+        .DEPTH (LANE_DEPTH)
+    ) u_fifo (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .in_valid_i(lane_valid_i[lane]),
+        .in_ready_o(lane_ready_o[lane]),
+        .in_item_i(lane_item_i[lane]),
+        .out_valid_o(head_valid[lane]),
+        .out_ready_i(head_ready[lane]),
+        .out_item_o(head_item[lane]),
+        // The fill level is not needed, because the lane handshake carries the backpressure
+        // verilator lint_off PINCONNECTEMPTY
+        .count_o()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+  end
+
+  // Merge tree
+  bx_merge_tree #(
+      .CFG(CFG)
+  ) u_tree (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .lane_enable_i(lane_enable_i),
+      .lane_valid_i(head_valid),
+      .lane_ready_o(head_ready),
+      .lane_item_i(head_item),
+      .out_valid_o(root_valid),
+      .out_head_o(root_head),
+      .out_floor_o(root_floor),
+      .out_floor_valid_o(root_floor_valid),
+      .out_infinite_o(root_infinite),
+      .out_pop_i(root_pop)
+  );
+
+  // Frame gate
+  bx_frame_gate #(
+      .CFG(CFG)
+  ) u_gate (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(root_valid),
+      .in_head_i(root_head),
+      .in_floor_i(root_floor),
+      .in_floor_valid_i(root_floor_valid),
+      .in_pop_o(root_pop),
+      .frame_ctl_i(frame_ctl_i),
+      .arm_i(arm_i),
+      .counter_clear_i(counter_clear_i),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_item_o(out_item_o),
+      .frame_open_o(frame_open_o),
+      .frame_close_event_o(frame_close_event_o),
+      .counters_o(counters_o)
+  );
+
+`ifndef SYNTHESIS
+  StreamHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_item_o
+  ));
+`endif
+
+endmodule

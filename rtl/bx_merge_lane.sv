@@ -1,0 +1,103 @@
+// Merge lane head and floor
+
+module bx_merge_lane #(
+    // CFG is kept for the common parameter list although no size here depends on it
+    // verilator lint_off UNUSEDPARAM
+    parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    enable_i,
+    input  logic                    in_valid_i,
+    output logic                    in_ready_o,
+    input  bx_pkg::bx_single_item_t in_item_i,
+    output logic                    out_valid_o,
+    output bx_pkg::bx_single_t      out_head_o,
+    output bx_pkg::bx_time_t        out_floor_o,
+    output logic                    out_floor_valid_o,
+    output logic                    out_infinite_o,
+    input  logic                    out_pop_i
+);
+
+  import bx_pkg::*;
+
+  // Modular order with the equality test beside the subtract
+  function automatic logic precedes(bx_time_t a, bx_time_t b);
+    bx_time_t diff;
+    diff = b - a;
+    return !diff[TIME_W-1] && (a != b);
+  endfunction
+
+  logic             enabled_q;
+  logic             is_single;
+  logic             accept;
+  logic             push;
+  logic       [1:0] count_q;
+  bx_single_t [1:0] entry_q;
+  bx_time_t         floor_q;
+  logic             floor_valid_q;
+
+  // Take markers at once and singles while the buffer has room
+  assign is_single = (in_item_i.kind == ITEM_SINGLE);
+  assign in_ready_o = !enable_i || !is_single || (count_q != 2'd2);
+  assign accept = in_valid_i && in_ready_o && enable_i;
+  assign push = accept && is_single;
+
+  // Buffer control and floor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+      count_q <= '0;
+      floor_q <= '0;
+      floor_valid_q <= 1'b0;
+    end else begin
+      enabled_q <= enable_i;
+      if (!enable_i) begin
+        count_q <= '0;
+        floor_valid_q <= 1'b0;
+      end else begin
+        count_q <= count_q + 2'(push) - 2'(out_pop_i);
+
+        // Every item of the lane bounds the items after it
+        if (accept && (in_item_i.kind inside {ITEM_SINGLE, ITEM_MARKER})) begin
+          floor_q <= in_item_i.single.timestamp;
+          floor_valid_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Buffer data
+  always_ff @(posedge clk_i) begin
+    if (push && ((count_q == 2'd0) || ((count_q == 2'd1) && out_pop_i))) begin
+      entry_q[0] <= in_item_i.single;
+    end else if (out_pop_i) begin
+      entry_q[0] <= entry_q[1];
+    end
+    if (push && (count_q == 2'd1) && !out_pop_i) begin
+      entry_q[1] <= in_item_i.single;
+    end
+  end
+
+  // A disabled lane drains its FIFO and holds up nothing
+  assign out_valid_o = enable_i && (count_q != 2'd0);
+  assign out_head_o = entry_q[0];
+  assign out_floor_o = floor_q;
+  assign out_floor_valid_o = floor_valid_q;
+  assign out_infinite_o = !enabled_q && (count_q == 2'd0);
+
+`ifndef SYNTHESIS
+  PopOnlyValid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_pop_i |-> out_valid_o);
+  CountRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != 2'd3);
+  LaneOrdered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && floor_valid_q && (in_item_i.kind inside {ITEM_SINGLE, ITEM_MARKER}) |->
+      !precedes(
+      in_item_i.single.timestamp, floor_q
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,181 @@
+// Tournament tree of merge nodes
+
+module bx_merge_tree #(
+    parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT,
+    localparam int unsigned LINKS = CFG.links
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                    [LINKS-1:0] lane_enable_i,
+    input  logic                    [LINKS-1:0] lane_valid_i,
+    output logic                    [LINKS-1:0] lane_ready_o,
+    input  bx_pkg::bx_single_item_t [LINKS-1:0] lane_item_i,
+    output logic                                out_valid_o,
+    output bx_pkg::bx_single_t                  out_head_o,
+    output bx_pkg::bx_time_t                    out_floor_o,
+    output logic                                out_floor_valid_o,
+    output logic                                out_infinite_o,
+    input  logic                                out_pop_i
+);
+
+  import bx_pkg::*;
+
+  // Heap numbering: node n feeds from 2n and 2n+1, leaves start at LEAVES
+  localparam int unsigned LEVELS = (LINKS > 1) ? $clog2(LINKS) : 1;
+  localparam int unsigned LEAVES = 2 ** LEVELS;
+  localparam int unsigned PORTS = 2 * LEAVES;
+
+  logic       [PORTS-1:1] port_valid;
+  bx_single_t [PORTS-1:1] port_head;
+  bx_time_t   [PORTS-1:1] port_floor;
+  logic       [PORTS-1:1] port_floor_valid;
+  logic       [PORTS-1:1] port_infinite;
+  logic       [PORTS-1:1] port_pop;
+
+  // Lane leaves, padded with empty infinite leaves
+  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+    if (leaf < LINKS) begin : g_lane
+      bx_merge_lane #(
+          .CFG(CFG)
+      ) u_lane (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .enable_i(lane_enable_i[leaf]),
+          .in_valid_i(lane_valid_i[leaf]),
+          .in_ready_o(lane_ready_o[leaf]),
+          .in_item_i(lane_item_i[leaf]),
+          .out_valid_o(port_valid[LEAVES+leaf]),
+          .out_head_o(port_head[LEAVES+leaf]),
+          .out_floor_o(port_floor[LEAVES+leaf]),
+          .out_floor_valid_o(port_floor_valid[LEAVES+leaf]),
+          .out_infinite_o(port_infinite[LEAVES+leaf]),
+          .out_pop_i(port_pop[LEAVES+leaf])
+      );
+    end else begin : g_pad
+      assign port_valid[LEAVES+leaf] = 1'b0;
+      assign port_head[LEAVES+leaf] = '0;
+      assign port_floor[LEAVES+leaf] = '0;
+      assign port_floor_valid[LEAVES+leaf] = 1'b0;
+      assign port_infinite[LEAVES+leaf] = 1'b1;
+    end
+  end
+
+  // Merge nodes
+  for (genvar node = 1; node < LEAVES; node++) begin : g_node
+    bx_merge_node #(
+        .CFG(CFG)
+    ) u_node (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .left_valid_i(port_valid[2*node]),
+        .left_head_i(port_head[2*node]),
+        .left_floor_i(port_floor[2*node]),
+        .left_floor_valid_i(port_floor_valid[2*node]),
+        .left_infinite_i(port_infinite[2*node]),
+        .left_pop_o(port_pop[2*node]),
+        .right_valid_i(port_valid[2*node+1]),
+        .right_head_i(port_head[2*node+1]),
+        .right_floor_i(port_floor[2*node+1]),
+        .right_floor_valid_i(port_floor_valid[2*node+1]),
+        .right_infinite_i(port_infinite[2*node+1]),
+        .right_pop_o(port_pop[2*node+1]),
+        .out_valid_o(port_valid[node]),
+        .out_head_o(port_head[node]),
+        .out_floor_o(port_floor[node]),
+        .out_floor_valid_o(port_floor_valid[node]),
+        .out_infinite_o(port_infinite[node]),
+        .out_pop_i(port_pop[node])
+    );
+  end
+
+  // Root
+  assign port_pop[1] = out_pop_i;
+  assign out_valid_o = port_valid[1];
+  assign out_head_o = port_head[1];
+  assign out_floor_o = port_floor[1];
+  assign out_floor_valid_o = port_floor_valid[1];
+  assign out_infinite_o = port_infinite[1];
+
+`ifndef SYNTHESIS
+  // Singles held in the lane and node buffers
+  logic [PORTS-1:1][1:0] check_count;
+  logic [PORTS-1:1] check_entered;
+  logic [PORTS-1:1] check_flushed;
+  logic [15:0] check_inside_q;
+  logic [15:0] check_held;
+  logic [15:0] check_change;
+
+  for (genvar node = 1; node < LEAVES; node++) begin : g_node_check
+    assign check_count[node]   = g_node[node].u_node.count_q;
+    assign check_entered[node] = 1'b0;
+    assign check_flushed[node] = 1'b0;
+  end
+  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf_check
+    if (leaf < LINKS) begin : g_lane
+      assign check_count[LEAVES+leaf]   = g_leaf[leaf].g_lane.u_lane.count_q;
+      assign check_entered[LEAVES+leaf] = g_leaf[leaf].g_lane.u_lane.push;
+      assign check_flushed[LEAVES+leaf] = !lane_enable_i[leaf];
+    end else begin : g_pad
+      assign check_count[LEAVES+leaf]   = '0;
+      assign check_entered[LEAVES+leaf] = 1'b0;
+      assign check_flushed[LEAVES+leaf] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    check_held   = '0;
+    check_change = '0;
+    for (int unsigned port = 1; port < PORTS; port++) begin
+      check_held += 16'(check_count[port]);
+      check_change += 16'(check_entered[port]);
+      if (check_flushed[port]) begin
+        check_change -= 16'(check_count[port]);
+      end
+    end
+    check_change -= 16'(out_pop_i);
+  end
+
+  // Last single out of the root
+  bx_time_t             check_last_q;
+  bx_link_t             check_last_link_q;
+  logic                 check_last_valid_q;
+  logic                 check_tie;
+  bx_time_t             check_step;
+  logic     [LINKS-1:0] check_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_inside_q <= '0;
+      check_last_q <= '0;
+      check_last_link_q <= '0;
+      check_last_valid_q <= 1'b0;
+      check_enable_q <= '0;
+    end else begin
+      check_inside_q <= check_inside_q + check_change;
+      check_enable_q <= lane_enable_i;
+      if (lane_enable_i != check_enable_q) begin
+        check_last_valid_q <= 1'b0;
+      end else if (out_pop_i) begin
+        check_last_q <= out_head_o.timestamp;
+        check_last_link_q <= out_head_o.link;
+        check_last_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assign check_tie  = (out_head_o.timestamp == check_last_q);
+  assign check_step = out_head_o.timestamp - check_last_q;
+
+  PopOnlyValid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_pop_i |-> out_valid_o);
+  // Key order holds with link fields equal to lane indices, as link receive sets them
+  KeyOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_pop_i && check_last_valid_q |->
+      !check_step[TIME_W-1] &&
+      (!check_tie || (out_head_o.link >= check_last_link_q)));
+  SinglesConserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_held == check_inside_q);
+`endif
+
+endmodule

@@ -1,0 +1,320 @@
+// Lane reorder buffer
+
+module bx_reorder #(
+    // CFG is kept for the common parameter list although no size here depends on it
+    // verilator lint_off UNUSEDPARAM
+    parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   in_valid_i,
+    output logic                                                   in_ready_o,
+    input  bx_pkg::bx_single_item_t                                in_item_i,
+    output logic                                                   out_valid_o,
+    input  logic                                                   out_ready_i,
+    output bx_pkg::bx_single_item_t                                out_item_o,
+    input  logic                                                   enable_i,
+    input  bx_pkg::bx_time_t                                       timebase_i,
+    input  logic                    [                        19:0] horizon_i,
+    output bx_pkg::bx_time_t                                       lane_floor_o,
+    output bx_pkg::bx_counter_t     [bx_pkg::REORDER_COUNTERS-1:0] counters_o
+);
+
+  import bx_pkg::*;
+
+  localparam int unsigned DEPTH = 32;
+  localparam int unsigned COUNTER_LATE = 0;
+  localparam int unsigned COUNTER_OVERFLOW = 1;
+  localparam int unsigned COUNTER_RELEASED = 2;
+
+  // Modular order with the equality test beside the subtract
+  function automatic logic precedes(bx_time_t a, bx_time_t b);
+    bx_time_t diff;
+    diff = b - a;
+    return !diff[TIME_W-1] && (a != b);
+  endfunction
+
+  // Lane enable and time loading
+  logic                                   enabled_q;
+  logic                                   first_cycle_q;
+  bx_time_t                               reset_time_q;
+  logic                                   load;
+  bx_time_t                               load_time;
+
+  // Input stage
+  logic                                   stage_valid_q;
+  bx_single_item_t                        stage_item_q;
+  bx_time_t                               stage_time;
+  logic                                   stage_single;
+  logic                                   stage_beat;
+  logic                                   stage_active;
+  logic                                   stage_blocked;
+  logic                                   stage_advance;
+  logic                                   late;
+  logic                                   insert;
+
+  // Sorted buffer, oldest at index 0
+  bx_single_t      [           DEPTH-1:0] entry_q;
+  logic            [           DEPTH-1:0] used_q;
+  logic            [             DEPTH:0] ahead;
+  logic            [           DEPTH-1:0] prior;
+  bx_single_t      [           DEPTH-1:0] shift_up;
+  bx_single_t      [           DEPTH-1:0] shift_down;
+  logic                                   full;
+  logic                                   release_due;
+  logic                                   pop;
+  bx_single_t                             popped;
+
+  // Lane time state
+  bx_time_t                               newest_q;
+  bx_time_t                               threshold_q;
+  bx_time_t                               floor_q;
+  bx_time_t                               sent_q;
+  logic                                   sent_valid_q;
+  logic                                   transit_next;
+  logic                                   floor_advance;
+  logic                                   send_marker;
+
+  // Output register
+  logic                                   out_valid_q;
+  bx_single_item_t                        out_item_q;
+  logic                                   out_free;
+
+  bx_counter_t     [REORDER_COUNTERS-1:0] counter_q;
+
+  // Load newest from the time base of the last reset cycle or on an enable edge
+  assign load = enable_i && !enabled_q;
+  assign load_time = first_cycle_q ? reset_time_q : timebase_i;
+
+  always_ff @(posedge clk_i) begin
+    reset_time_q <= timebase_i;
+  end
+
+  // Decode the input stage
+  assign stage_time = stage_item_q.single.timestamp;
+  assign stage_single = (stage_item_q.kind == ITEM_SINGLE);
+  assign stage_beat = (stage_item_q.kind == ITEM_MARKER);
+  assign stage_active = stage_valid_q && enabled_q;
+  assign full = used_q[DEPTH-1];
+  assign out_free = !out_valid_q || out_ready_i;
+  assign late = stage_single && precedes(stage_time, floor_q);
+
+  // Hold a single that meets a full buffer while the output is busy
+  assign stage_blocked = stage_active && stage_single && full && !out_free;
+  assign stage_advance = !stage_blocked;
+  assign insert = stage_active && stage_single && !late && stage_advance;
+  assign in_ready_o = !stage_blocked;
+
+  // Compare every entry with the incoming single
+  always_comb begin
+    ahead = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      ahead[i] = used_q[i] && !precedes(stage_time, entry_q[i].timestamp);
+    end
+  end
+
+  // Neighbours for the shift
+  assign prior = {ahead[DEPTH-2:0], 1'b1};
+  assign shift_up = {entry_q[DEPTH-2:0], stage_item_q.single};
+  assign shift_down = {entry_q[DEPTH-1], entry_q[DEPTH-1:1]};
+
+  // Release the oldest, or the incoming single when it is older still
+  assign release_due = used_q[0] && precedes(entry_q[0].timestamp, threshold_q);
+  assign pop = enabled_q && out_free && (release_due || (insert && full));
+  assign popped = (insert && !ahead[0]) ? stage_item_q.single : entry_q[0];
+
+  // Move the floor to the threshold only when nothing held or in transit is older
+  assign transit_next = pop || (out_valid_q && !out_ready_i && (out_item_q.kind == ITEM_SINGLE));
+  assign floor_advance = !release_due && !transit_next && precedes(
+      floor_q, threshold_q
+  ) && !(insert && precedes(
+      stage_time, threshold_q
+  ));
+  assign send_marker = enabled_q && out_free && !pop && (!sent_valid_q || (floor_q != sent_q));
+
+  // Lane control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+      first_cycle_q <= 1'b1;
+      stage_valid_q <= 1'b0;
+      used_q <= '0;
+      newest_q <= '0;
+      threshold_q <= '0;
+      floor_q <= '0;
+      sent_q <= '0;
+      sent_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      enabled_q <= enable_i;
+      first_cycle_q <= 1'b0;
+
+      // Accept the next item
+      if (stage_advance) begin
+        stage_valid_q <= in_valid_i && enable_i;
+      end
+
+      if (!enable_i) begin
+        used_q <= '0;
+      end else if (load) begin
+        used_q <= '0;
+        newest_q <= load_time;
+        threshold_q <= load_time - bx_time_t'(horizon_i);
+        floor_q <= load_time - bx_time_t'(horizon_i);
+        sent_valid_q <= 1'b0;
+      end else begin
+        // Track the occupancy
+        if (insert && !pop) begin
+          used_q <= {used_q[DEPTH-2:0], 1'b1};
+        end else if (pop && !insert) begin
+          used_q <= {1'b0, used_q[DEPTH-1:1]};
+        end
+
+        // Move the newest time
+        if (stage_active && stage_advance && (stage_beat || insert) && precedes(
+                newest_q, stage_time
+            )) begin
+          newest_q <= stage_time;
+        end
+        threshold_q <= newest_q - bx_time_t'(horizon_i);
+
+        // Raise the floor
+        if (pop) begin
+          floor_q <= popped.timestamp;
+        end else if (floor_advance) begin
+          floor_q <= threshold_q;
+        end
+
+        // Remember the last time sent
+        if (pop) begin
+          sent_q <= popped.timestamp;
+          sent_valid_q <= 1'b1;
+        end else if (send_marker) begin
+          sent_q <= floor_q;
+          sent_valid_q <= 1'b1;
+        end
+      end
+
+      // Output register
+      if (pop || send_marker) begin
+        out_valid_q <= 1'b1;
+      end else if (out_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Input stage and buffer data
+  always_ff @(posedge clk_i) begin
+    if (stage_advance) begin
+      stage_item_q <= in_item_i;
+    end
+
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (insert && !pop) begin
+        if (!ahead[i]) begin
+          entry_q[i] <= prior[i] ? stage_item_q.single : shift_up[i];
+        end
+      end else if (pop && !insert) begin
+        entry_q[i] <= shift_down[i];
+      end else if (pop && insert && ahead[0]) begin
+        if (ahead[i+1]) begin
+          entry_q[i] <= shift_down[i];
+        end else if (ahead[i]) begin
+          entry_q[i] <= stage_item_q.single;
+        end
+      end
+    end
+
+    if (pop) begin
+      out_item_q.kind   <= ITEM_SINGLE;
+      out_item_q.single <= popped;
+    end else if (send_marker) begin
+      out_item_q.kind   <= ITEM_MARKER;
+      out_item_q.single <= '{timestamp: floor_q, default: '0};
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
+      if (stage_active && stage_advance && late) begin
+        counter_q[COUNTER_LATE] <= counter_q[COUNTER_LATE] + 1'b1;
+      end
+      if (insert && full) begin
+        counter_q[COUNTER_OVERFLOW] <= counter_q[COUNTER_OVERFLOW] + 1'b1;
+      end
+      if (out_valid_q && out_ready_i && (out_item_q.kind == ITEM_SINGLE)) begin
+        counter_q[COUNTER_RELEASED] <= counter_q[COUNTER_RELEASED] + 1'b1;
+      end
+    end
+  end
+
+  assign out_valid_o  = out_valid_q;
+  assign out_item_o   = out_item_q;
+  assign lane_floor_o = floor_q;
+  assign counters_o   = counter_q;
+
+`ifndef SYNTHESIS
+  // Last time sent downstream, for the order check
+  bx_time_t check_last_q;
+  logic     check_last_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_last_valid_q <= 1'b0;
+      check_last_q <= '0;
+    end else if (load) begin
+      check_last_valid_q <= 1'b0;
+    end else if (out_valid_o && out_ready_i) begin
+      check_last_valid_q <= 1'b1;
+      check_last_q <= out_item_o.single.timestamp;
+    end
+  end
+
+  OutputHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_item_o
+  ));
+  OutputOrdered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_ready_i && check_last_valid_q && !load |->
+      !precedes(
+      out_item_o.single.timestamp, check_last_q
+  ));
+  FloorBelowHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && used_q[0] |-> !precedes(
+      entry_q[0].timestamp, floor_q
+  ));
+  FloorBelowTransit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enabled_q && out_valid_q && (out_item_q.kind == ITEM_SINGLE) |->
+      !precedes(
+      out_item_q.single.timestamp, floor_q
+  ));
+  FloorMonotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && $past(
+      enabled_q
+  ) |-> !precedes(
+      floor_q, $past(floor_q)
+  ));
+  MarkerAtFloor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_marker |-> !sent_valid_q || precedes(
+      sent_q, floor_q
+  ));
+
+  for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_sorted_check
+    EntriesPacked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[i+1] |-> used_q[i]);
+    EntriesSorted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && used_q[i+1] |-> !precedes(
+        entry_q[i+1].timestamp, entry_q[i].timestamp
+    ));
+  end
+`endif
+
+endmodule
