@@ -591,6 +591,7 @@ Offset      Name                  Access  Reset         Description
 0x00A0      ``LOST_PROMPT``       RO      0             prompt events lost in the current or last frame
 0x00A4      ``LOST_DELAYED``      RO      0             delayed events lost
 0x00A8      ``LOST_OTHER``        RO      0             other records lost
+0x00C0      ``LINK_STALLED``      RO      0             one bit per link, set while its watchdog holds it stalled
 0x0100+4l   ``MODULE_BASE[l]``    RW L    0             transaxial base of module l, 0 to 4095
 0x0200+4a   ``SECTOR_ACCEPT[a]``  RW L    see below     bit b set accepts sectors a and b (b >= a; lower bits ignored)
 0x0400+4i   ``STAGE_COUNTER[i]``  RO      0             per-stage counter i, cleared by an accepted arm

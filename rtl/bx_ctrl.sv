@@ -38,6 +38,7 @@ module bx_ctrl
     input  bx_table_rsp_t ring_rsp_i,
 
     input  logic [CFG.links-1:0] swap_pending_i,
+    input  logic [CFG.links-1:0] stalled_i,
     input  logic                 frame_open_i,
     input  logic                 frame_close_event_i,
     input  logic                 hist_done_i,
@@ -108,6 +109,7 @@ module bx_ctrl
   localparam logic [23:0] RegLostPrompt = 24'h0000A0;
   localparam logic [23:0] RegLostDelayed = 24'h0000A4;
   localparam logic [23:0] RegLostOther = 24'h0000A8;
+  localparam logic [23:0] RegLinkStalled = 24'h0000C0;
 
   // Interrupt sources
   localparam int unsigned IntFrameDone = 0;
@@ -363,6 +365,7 @@ module bx_ctrl
       RegLostPrompt: register_value = stage_counters_i[STAGE_CNT_LOST_PROMPT];
       RegLostDelayed: register_value = stage_counters_i[STAGE_CNT_LOST_DELAYED];
       RegLostOther: register_value = stage_counters_i[STAGE_CNT_LOST_OTHER];
+      RegLinkStalled: register_value[Links-1:0] = stalled_i;
       default: register_value = '0;
     endcase
   end
@@ -377,7 +380,7 @@ module bx_ctrl
           RegTofBins, RegHistBasePLo, RegHistBasePHi, RegHistBaseDLo, RegHistBaseDHi,
           RegRingBaseLo, RegRingBaseHi, RegRingSize, RegRingConsumer, RegRingProducer,
           RegProducerAddrLo, RegProducerAddrHi, RegIdleTimeout, RegStatsBaseLo, RegStatsBaseHi,
-          RegLostPrompt, RegLostDelayed, RegLostOther:
+          RegLostPrompt, RegLostDelayed, RegLostOther, RegLinkStalled:
       readable = 1'b1;
       default: readable = 1'b0;
     endcase

@@ -27,6 +27,10 @@ rtl/bx_lor_tables.sv
 rtl/bx_lor_geometry.sv
 rtl/bx_lor_index.sv
 rtl/bx_lor.sv
+rtl/bx_hist_tags.sv
+rtl/bx_hist_mshr.sv
+rtl/bx_hist_pending.sv
+rtl/bx_hist_update.sv
 rtl/bx_hist.sv
 rtl/bx_stats_bank.sv
 rtl/bx_stats_burst.sv

@@ -74,6 +74,7 @@ module bx_top
   bx_table_rsp_t ring_rsp;
 
   logic [Links-1:0] swap_pending;
+  logic [Links-1:0] stalled;
   logic frame_open;
   logic frame_close_event;
   logic hist_done;
@@ -105,9 +106,8 @@ module bx_top
   bx_time_t [Links-1:0] lane_floor;
 
   for (genvar link = 0; link < Links; link++) begin : g_lane
-    logic stalled;
     bx_counter_t [LINK_RX_COUNTERS-1:0] rx_counters;
-    bx_counter_t [CALIB_COUNTERS-1:0] calib_counters;
+    bx_counter_t [  CALIB_COUNTERS-1:0] calib_counters;
     bx_counter_t [REORDER_COUNTERS-1:0] reorder_counters;
 
     bx_link_rx #(
@@ -127,7 +127,7 @@ module bx_top
         .out_valid_o(rx_valid[link]),
         .out_ready_i(rx_ready[link]),
         .out_item_o(rx_item[link]),
-        .stalled_o(stalled),
+        .stalled_o(stalled[link]),
         .counters_o(rx_counters),
         .error_event_o(link_error_event[link]),
         .watchdog_event_o(link_watchdog_event[link])
@@ -428,18 +428,18 @@ module bx_top
     stage_counters[STAGE_CNT_BETWEEN_FRAMES] = merge_counters[2];
     stage_counters[STAGE_CNT_MERGED] = merge_counters[3];
     for (int index = 0; index < CoincCounters; index++) begin
-      stage_counters[STAGE_CNT_PROMPT_GROUPS+index] = coinc_counters[index];
+      stage_counters[32'(STAGE_CNT_PROMPT_GROUPS)+index] = coinc_counters[index];
     end
     for (int index = 0; index < DelayCounters; index++) begin
-      stage_counters[STAGE_CNT_DELAYED_GROUPS+index] = delay_counters[index];
+      stage_counters[32'(STAGE_CNT_DELAYED_GROUPS)+index] = delay_counters[index];
     end
     stage_counters[STAGE_CNT_RING_DROPS]   = lor_counters[0];
     stage_counters[STAGE_CNT_RADIAL_DROPS] = lor_counters[1];
     for (int index = 0; index < HistCounters; index++) begin
-      stage_counters[STAGE_CNT_SATURATED_PROMPT+index] = hist_counters[index];
+      stage_counters[32'(STAGE_CNT_SATURATED_PROMPT)+index] = hist_counters[index];
     end
     for (int index = 0; index < LmodeCounters; index++) begin
-      stage_counters[STAGE_CNT_RECORDS_PROMPT+index] = lmode_counters[index];
+      stage_counters[32'(STAGE_CNT_RECORDS_PROMPT)+index] = lmode_counters[index];
     end
   end
 
@@ -475,6 +475,7 @@ module bx_top
       .ring_rsp_valid_i(ring_rsp_valid),
       .ring_rsp_i(ring_rsp),
       .swap_pending_i(swap_pending),
+      .stalled_i(stalled),
       .frame_open_i(frame_open),
       .frame_close_event_i(frame_close_event),
       .hist_done_i(hist_done),

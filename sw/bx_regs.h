@@ -51,6 +51,7 @@
 #define BX_LOST_PROMPT        0x0000A0u
 #define BX_LOST_DELAYED       0x0000A4u
 #define BX_LOST_OTHER         0x0000A8u
+#define BX_LINK_STALLED       0x0000C0u
 
 /* Arrays and table windows */
 #define BX_MODULE_BASE(l)     (0x000100u + 4u * (uint32_t)(l))
