@@ -4,9 +4,9 @@ PYTHON ?= python3
 BUILD ?= build
 MODELS := $(wildcard model/*.m)
 
-.PHONY: ci lint test elab model
+.PHONY: ci lint test elab model mutants formal
 
-ci: lint test elab
+ci: lint test elab mutants
 
 lint:
 	bash syn/lint.sh
@@ -29,3 +29,7 @@ model:
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name; \
 	done
+
+# Run the mutants of the units whose own tests pass
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants
