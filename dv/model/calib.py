@@ -1,0 +1,114 @@
+"""Calibration entries and bank selection"""
+
+from dataclasses import dataclass
+
+from .timebase import TIME_MASK, precedes, sext
+
+
+@dataclass(frozen=True)
+class CalibEntry:
+    time_offset: int = 0
+    energy_gain: int = 1024
+    energy_offset: int = 0
+    window_low: int = 0
+    window_high: int = 1023
+
+    def pack(self):
+        return ((self.time_offset & 0x7FF) | (self.energy_gain & 0xFFF) << 11
+                | (self.energy_offset & 0x7FF) << 23 | (self.window_low & 0x3FF) << 34
+                | (self.window_high & 0x3FF) << 44)
+
+    @classmethod
+    def unpack(cls, value):
+        return cls(sext(value, 11), (value >> 11) & 0xFFF, sext(value >> 23, 11),
+                   (value >> 34) & 0x3FF, (value >> 44) & 0x3FF)
+
+    def apply(self, time, energy):
+        """Return (calibrated time, calibrated energy, kept)."""
+        t_cal = (time + self.time_offset) & TIME_MASK
+        e_sum = ((energy * self.energy_gain) >> 10) + self.energy_offset
+        e_cal = min(max(e_sum, 0), 1023)
+        return t_cal, e_cal, self.window_low <= e_cal <= self.window_high
+
+
+IDENTITY = CalibEntry()
+
+
+class CalibBanks:
+    """Active and shadow bank of one link with the lane's swap state.
+
+    A pending swap selects the bank by raw time against S. The lane completes the swap once its floor no longer
+    precedes S. The model takes the floor as T - HORIZON, where T is the newest calibrated time or heartbeat time
+    the lane has seen, so the block completes a few cycles after the model does: a single whose raw time precedes
+    S and that arrives within RISK_LSB of the model's completion is reported as timing dependent. After completion
+    a raw time before S is late until the time base is 2 * WATCHDOG_LIMIT past S or the next swap is armed.
+    """
+
+    RISK_LSB = 200 * 326
+
+    def __init__(self, horizon=10240, watchdog_limit=250000):
+        self.active = {}
+        self.shadow = {}
+        self.swap_time = None
+        self.horizon = horizon
+        self.watchdog_limit = watchdog_limit
+        self.late_time = None
+        self.newest = None
+        self.completed_at = None
+        self.completions = 0
+        self.scheduled = []
+        self.at_risk = []
+
+    def write_shadow(self, local, entry):
+        self.shadow[local] = entry
+
+    def schedule_swap(self, swap_time, word_index, shadow=None):
+        """Arm a swap at S when the lane's word word_index is received (the first word sent after the arm).
+
+        shadow, when given, is the shadow bank the host loaded before that arm. Swaps are scheduled in order.
+        """
+        self.scheduled.append((swap_time & TIME_MASK, word_index, shadow))
+
+    def arm_swap(self, swap_time):
+        self.swap_time = swap_time & TIME_MASK
+        self.late_time = None
+
+    def complete_swap(self, timebase=None):
+        if self.swap_time is not None:
+            self.active, self.shadow = self.shadow, dict(self.active)
+            self.late_time = self.swap_time
+            self.swap_time = None
+            self.completed_at = timebase
+            self.completions += 1
+
+    def word(self, index):
+        """Arm a scheduled swap at its word."""
+        while self.scheduled and self.scheduled[0][1] == index:
+            swap_time, _, shadow = self.scheduled.pop(0)
+            if shadow is not None:
+                self.shadow = dict(shadow)
+            self.arm_swap(swap_time)
+
+    def observe(self, time, timebase):
+        """Take a calibrated single time or heartbeat time (48 bits) into the lane's newest time."""
+        time &= TIME_MASK
+        if self.newest is None or precedes(self.newest, time):
+            self.newest = time
+        if self.swap_time is not None and not precedes((self.newest - self.horizon) & TIME_MASK, self.swap_time):
+            self.complete_swap(timebase)
+
+    def entry(self, local, raw_time):
+        """Return the entry used for a single of raw time raw_time, or None when undefined (no late check)."""
+        if self.swap_time is not None and not precedes(raw_time, self.swap_time):
+            return self.shadow.get(local)
+        return self.active.get(local)
+
+    def select(self, local, raw_time, timebase):
+        """Return (entry, late) for a single of raw time raw_time received at time base timebase."""
+        if self.late_time is not None and ((timebase - self.late_time) & TIME_MASK) >= 2 * self.watchdog_limit:
+            self.late_time = None
+        if self.late_time is not None and precedes(raw_time, self.late_time):
+            if self.completed_at is not None and ((timebase - self.completed_at) & TIME_MASK) < self.RISK_LSB:
+                self.at_risk.append((local, raw_time, timebase))
+            return None, True
+        return self.entry(local, raw_time), False

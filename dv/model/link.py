@@ -1,0 +1,186 @@
+"""Link packets and receive checks"""
+
+import zlib
+from dataclasses import dataclass, field
+
+from .timebase import STAMP_MASK, TIME_MASK, distance, extend
+
+SYNC = 0xB0C5
+TYPE_SINGLES = 1
+TYPE_EPOCH = 2
+TYPE_HEARTBEAT = 3
+MAX_PAYLOAD = 30
+
+# Per-link counter indices
+PACKETS = 0
+SINGLES = 1
+CRC_ERRORS = 2
+FRAMING_ERRORS = 3
+SEQUENCE_GAPS = 4
+LOST_PACKETS = 5
+LOST_SINGLES = 6
+RANGE_ERRORS = 7
+TIME_ERRORS = 8
+WATCHDOG = 9
+TREADY_LOW = 10
+ENERGY_REJECTS = 11
+CALIB_LATE = 12
+LATE_SINGLES = 13
+OVERFLOWS = 14
+RELEASED = 15
+LINK_COUNTER_NAMES = [
+    "PACKETS", "SINGLES", "CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS", "LOST_PACKETS",
+    "LOST_SINGLES", "RANGE_ERRORS", "TIME_ERRORS", "WATCHDOG", "TREADY_LOW", "ENERGY_REJECTS",
+    "CALIB_LATE", "LATE_SINGLES", "OVERFLOWS", "RELEASED",
+]
+
+
+def crc32_words(words):
+    return zlib.crc32(b"".join((w & (2**64 - 1)).to_bytes(8, "little") for w in words))
+
+
+def header(ptype, sequence, count, sync=SYNC, reserved=0):
+    return ((sync & 0xFFFF) << 48 | (ptype & 0xFF) << 40 | (sequence & 0xFFFF) << 24
+            | (reserved & 0xFFFF) << 8 | (count & 0xFF))
+
+
+def single_word(crystal, energy, stamp):
+    return (crystal & 0x3FFFF) << 46 | (energy & 0x3FF) << 36 | (stamp & STAMP_MASK)
+
+
+def decode_single(word):
+    return (word >> 46) & 0x3FFFF, (word >> 36) & 0x3FF, word & STAMP_MASK
+
+
+def packet(ptype, sequence, payload, crc_xor=0, count=None, sync=SYNC, trailer_high=0):
+    """Return the (word, tlast) list of one packet."""
+    head = header(ptype, sequence, len(payload) if count is None else count, sync)
+    crc = crc32_words([head] + list(payload)) ^ crc_xor
+    words = [(head, 0)] + [(w, 0) for w in payload] + [((trailer_high & 0xFFFFFFFF) << 32 | crc, 1)]
+    return words
+
+
+def singles_packet(sequence, singles, **kwargs):
+    return packet(TYPE_SINGLES, sequence, [single_word(*s) for s in singles], **kwargs)
+
+
+def epoch_packet(sequence, epoch, **kwargs):
+    return packet(TYPE_EPOCH, sequence, [epoch & 0xFFF], **kwargs)
+
+
+def heartbeat_packet(sequence, time, **kwargs):
+    return packet(TYPE_HEARTBEAT, sequence, [time & TIME_MASK], **kwargs)
+
+
+@dataclass
+class RxSingle:
+    time: int
+    crystal: int
+    energy: int
+    link: int
+    arrival: int
+
+
+@dataclass
+class RxHeartbeat:
+    time: int
+
+
+class LinkRx:
+    """Receive checks, time extension and time check of one link.
+
+    feed() takes words in link order with the time base at which each word was sent; it returns the accepted
+    items (RxSingle and RxHeartbeat) of each completed good packet.
+    """
+
+    def __init__(self, link, crystals_per_link, watchdog_limit, timebase):
+        self.link = link
+        self.local_bits = crystals_per_link.bit_length() - 1
+        self.watchdog_limit = watchdog_limit
+        self.reference = timebase & TIME_MASK
+        self.newest = timebase & TIME_MASK
+        self.expected = None
+        self.counters = [0] * 16
+        self.words = []
+        self.discarding = False
+        self.arrival = 0
+        self.error_events = 0
+
+    def _count(self, index, amount=1):
+        self.counters[index] = (self.counters[index] + amount) & 0xFFFFFFFF
+
+    def _framing(self, through_last):
+        self._count(FRAMING_ERRORS)
+        self.error_events += 1
+        self.words = []
+        self.discarding = not through_last
+
+    def feed(self, word, last, timebase):
+        if self.discarding:
+            if last:
+                self.discarding = False
+            return []
+        self.words.append(word)
+        head = self.words[0]
+        sync, ptype, count = head >> 48, (head >> 40) & 0xFF, head & 0xFF
+        if len(self.words) == 1:
+            bad = (sync != SYNC or ptype not in (1, 2, 3) or count > MAX_PAYLOAD
+                   or (ptype in (TYPE_EPOCH, TYPE_HEARTBEAT) and count != 1))
+            if bad:
+                self._framing(last)
+                return []
+        total = count + 2
+        if len(self.words) < total:
+            if last:
+                self._framing(True)
+            return []
+        if not last:
+            self._framing(False)
+            return []
+        words, self.words = self.words, []
+        return self._packet(words, timebase)
+
+    def _packet(self, words, timebase):
+        head = words[0]
+        ptype, sequence, count = (head >> 40) & 0xFF, (head >> 24) & 0xFFFF, head & 0xFF
+        if crc32_words(words[:-1]) != words[-1] & 0xFFFFFFFF:
+            self._count(CRC_ERRORS)
+            self._count(LOST_SINGLES, count)
+            self.error_events += 1
+            return []
+        self._count(PACKETS)
+        if self.expected is not None and sequence != self.expected:
+            self._count(SEQUENCE_GAPS)
+            self._count(LOST_PACKETS, (sequence - self.expected) & 0xFFFF)
+            self.error_events += 1
+        self.expected = (sequence + 1) & 0xFFFF
+        out = []
+        if ptype == TYPE_EPOCH:
+            self.reference = (words[1] & 0xFFF) << 36
+        elif ptype == TYPE_HEARTBEAT:
+            time = words[1] & TIME_MASK
+            if self._time_ok(time, timebase):
+                self.reference = self.newest = time
+                out.append(RxHeartbeat(time))
+        else:
+            self._count(SINGLES, count)
+            for word in words[1:-1]:
+                crystal, energy, stamp = decode_single(word)
+                if crystal >> self.local_bits != self.link:
+                    self._count(RANGE_ERRORS)
+                    self.error_events += 1
+                    continue
+                time = extend(stamp, self.reference)
+                if not self._time_ok(time, timebase):
+                    continue
+                self.reference = self.newest = time
+                out.append(RxSingle(time, crystal, energy, self.link, self.arrival))
+                self.arrival += 1
+        return out
+
+    def _time_ok(self, time, timebase):
+        if distance(time, timebase) > self.watchdog_limit:
+            self._count(TIME_ERRORS)
+            self.error_events += 1
+            return False
+        return True

@@ -1,0 +1,195 @@
+"""List-mode records and the descriptor ring"""
+
+from dataclasses import dataclass
+
+from .timebase import TIME_MASK
+
+EVENT = 1
+TIME_TAG = 2
+GATE_TAG = 3
+LOSS = 4
+FRAME_OPEN = 5
+FRAME_CLOSE = 6
+GATE_STATE = 7
+RECORD_NAMES = {1: "event", 2: "time_tag", 3: "gate_tag", 4: "loss", 5: "frame_open", 6: "frame_close",
+                7: "gate_state"}
+
+TAG_PERIOD = 125_000_000
+RECORD_BYTES = 16
+SAT24 = (1 << 24) - 1
+
+# Status word bits
+STATUS_BYTES_MASK = (1 << 24) - 1
+STATUS_FRAME_END = 1 << 24
+STATUS_IDLE = 1 << 25
+STATUS_LOSS = 1 << 26
+STATUS_DONE = 1 << 31
+
+
+def record_type(record):
+    return record >> 124
+
+
+def event_record(binned):
+    return (EVENT << 124 | (binned.event_time & TIME_MASK) | (binned.crystal_a & 0x3FFFF) << 48
+            | (binned.crystal_b & 0x3FFFF) << 66 | (binned.energy_a & 0x3FF) << 84
+            | (binned.energy_b & 0x3FF) << 94 | (binned.tof & 0xFFF) << 104 | (binned.tof_bin & 0x3F) << 116
+            | (binned.pair_class & 1) << 122)
+
+
+def time_tag_record(time, frame_number, index):
+    return TIME_TAG << 124 | (time & TIME_MASK) | (frame_number & 0xFFFF) << 48 | (index & 0xFFFFFFFF) << 64
+
+
+def loss_record(prompt, delayed, other, frame_number):
+    return (LOSS << 124 | (prompt & 0xFFFFFFFF) | (delayed & 0xFFFFFFFF) << 32 | (other & 0xFFFFFFFF) << 64
+            | (frame_number & 0xFFFF) << 96)
+
+
+def frame_open_record(start, frame_number, stop):
+    return FRAME_OPEN << 124 | (start & TIME_MASK) | (frame_number & 0xFFFF) << 48 | (stop & TIME_MASK) << 64
+
+
+def frame_close_record(stop, frame_number, lost_prompt=0, lost_delayed=0):
+    return (FRAME_CLOSE << 124 | (stop & TIME_MASK) | (frame_number & 0xFFFF) << 48
+            | min(lost_prompt, SAT24) << 64 | min(lost_delayed, SAT24) << 88)
+
+
+def gate_state_record(time, levels):
+    return GATE_STATE << 124 | (time & TIME_MASK) | (levels & 0xF) << 48
+
+
+def decode(record):
+    """Return a dict of the fields of one record."""
+    kind = record_type(record)
+    time = record & TIME_MASK
+    if kind == EVENT:
+        tof = (record >> 104) & 0xFFF
+        return dict(type="event", time=time, crystal_a=(record >> 48) & 0x3FFFF,
+                    crystal_b=(record >> 66) & 0x3FFFF, energy_a=(record >> 84) & 0x3FF,
+                    energy_b=(record >> 94) & 0x3FF, tof=tof - 4096 if tof >> 11 else tof,
+                    tof_bin=(record >> 116) & 0x3F, pair_class=(record >> 122) & 1)
+    if kind == LOSS:
+        return dict(type="loss", prompt=record & 0xFFFFFFFF, delayed=(record >> 32) & 0xFFFFFFFF,
+                    other=(record >> 64) & 0xFFFFFFFF, frame=(record >> 96) & 0xFFFF)
+    if kind == FRAME_OPEN:
+        return dict(type="frame_open", start=time, frame=(record >> 48) & 0xFFFF, stop=(record >> 64) & TIME_MASK)
+    if kind == FRAME_CLOSE:
+        return dict(type="frame_close", stop=time, frame=(record >> 48) & 0xFFFF,
+                    lost_prompt=(record >> 64) & SAT24, lost_delayed=(record >> 88) & SAT24)
+    if kind == TIME_TAG:
+        return dict(type="time_tag", time=time, frame=(record >> 48) & 0xFFFF, index=(record >> 64) & 0xFFFFFFFF)
+    if kind == GATE_TAG:
+        return dict(type="gate_tag", time=time, levels=(record >> 48) & 0xF, changed=(record >> 52) & 0xF)
+    if kind == GATE_STATE:
+        return dict(type="gate_state", time=time, levels=(record >> 48) & 0xF)
+    return dict(type=f"type{kind}", raw=record)
+
+
+def unused_bits_clear(record):
+    """True when every bit outside the record's fields is zero."""
+    used = {
+        EVENT: (1 << 123) - 1,
+        TIME_TAG: (1 << 96) - 1,
+        GATE_TAG: (1 << 56) - 1,
+        LOSS: (1 << 112) - 1,
+        FRAME_OPEN: (1 << 112) - 1,
+        FRAME_CLOSE: (1 << 112) - 1,
+        GATE_STATE: (1 << 52) - 1,
+    }.get(record_type(record))
+    return used is not None and (record & ~(used | 0xF << 124)) == 0
+
+
+def gate_tag_record(time, levels, changed):
+    return GATE_TAG << 124 | (time & TIME_MASK) | (levels & 0xF) << 48 | (changed & 0xF) << 52
+
+
+@dataclass
+class GateEdge:
+    stamp: int       # time base sampled with the new levels (unbounded)
+    levels: int      # gate levels after the edge
+    changed: int     # gates that changed
+
+
+def gate_edges(samples, initial=0):
+    """Turn (time base, levels) samples, one per change, into GateEdge records."""
+    out = []
+    levels = initial
+    for stamp, new in samples:
+        if new != levels:
+            out.append(GateEdge(stamp, new, new ^ levels))
+            levels = new
+    return out
+
+
+def gate_levels_at(edges, time, initial=0):
+    """Gate levels after the last edge stamped at or before time (unbounded times)."""
+    levels = initial
+    for edge in edges:
+        if edge.stamp <= time:
+            levels = edge.levels
+    return levels
+
+
+def frame_records(frame, binned, extra_lost=(0, 0), edges=()):
+    """Return the expected records of one frame without loss.
+
+    Frame open, then events, time tags and the gate tags of edges stamped inside the frame in order of elapsed
+    time from the start (a time tag before a gate tag before an event at equal elapsed times), then frame close.
+    """
+    length = frame.length
+    keyed = []
+    for item in binned:
+        keyed.append(((item.event_time - frame.start) & TIME_MASK, 2, event_record(item)))
+    k = 1
+    while k * TAG_PERIOD < length:
+        keyed.append((k * TAG_PERIOD, 0, time_tag_record(frame.start + k * TAG_PERIOD, frame.number, k)))
+        k += 1
+    for edge in edges:
+        elapsed = (edge.stamp - frame.start) & TIME_MASK
+        if elapsed < length:
+            keyed.append((elapsed, 1, gate_tag_record(edge.stamp, edge.levels, edge.changed)))
+    keyed.sort(key=lambda x: (x[0], x[1]))
+    records = [frame_open_record(frame.start, frame.number, frame.stop)]
+    records += [r for _, _, r in keyed]
+    records.append(frame_close_record(frame.stop, frame.number, *extra_lost))
+    return records
+
+
+def record_time(record):
+    """Time of a record for ordering, or None for records without one (loss)."""
+    kind = record_type(record)
+    if kind == LOSS:
+        return None
+    return record & TIME_MASK
+
+
+@dataclass
+class Buffer:
+    index: int
+    address: int
+    length: int
+    status: int
+    records: list
+
+    @property
+    def bytes_written(self):
+        return self.status & STATUS_BYTES_MASK
+
+
+def descriptor(address, length):
+    """Return the 16 descriptor bytes the host writes (status cleared)."""
+    return (address & ((1 << 40) - 1)).to_bytes(8, "little") + (length & 0xFFFFFF).to_bytes(4, "little") + bytes(4)
+
+
+def read_buffer(read, ring_base, ring_size, index):
+    """Read completed buffer index through read(address, length)."""
+    slot = ring_base + RECORD_BYTES * (index % ring_size)
+    raw = read(slot, 16)
+    address = int.from_bytes(raw[0:8], "little") & ((1 << 40) - 1) & ~0x1F
+    length = int.from_bytes(raw[8:12], "little") & 0xFFFFFF
+    status = int.from_bytes(raw[12:16], "little")
+    count = (status & STATUS_BYTES_MASK) // RECORD_BYTES
+    data = read(address, count * RECORD_BYTES)
+    records = [int.from_bytes(data[i * 16:(i + 1) * 16], "little") for i in range(count)]
+    return Buffer(index, address, length, status, records)

@@ -1,0 +1,355 @@
+"""Reference model self-tests"""
+
+import sys
+import zlib
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from model import calib, coinc, link as lk, lmode, lor, pipeline, stimulus, stream  # noqa: E402
+from model.timebase import TIME_MASK, TimeBase, extend, precedes, sext  # noqa: E402
+
+LINKS = 4
+C = 8192
+
+
+def rx(link=0, limit=250000, timebase=1 << 40):
+    return lk.LinkRx(link, C, limit, timebase)
+
+
+def feed(receiver, words, timebase=1 << 40):
+    out = []
+    for word, last in words:
+        out += receiver.feed(word, last, timebase)
+    return out
+
+
+# CRC
+def test_crc_matches_zlib():
+    assert zlib.crc32(b"123456789") == 0xCBF43926
+    rng = np.random.default_rng(1)
+    for _ in range(50):
+        words = [int(w) for w in rng.integers(0, 2**63, int(rng.integers(1, 32)), dtype=np.uint64)]
+        raw = b"".join(w.to_bytes(8, "little") for w in words)
+        assert lk.crc32_words(words) == zlib.crc32(raw)
+
+
+def test_crc_byte_order():
+    # bits 7:0 of the header go first
+    word = 0x0102030405060708
+    assert lk.crc32_words([word]) == zlib.crc32(bytes([8, 7, 6, 5, 4, 3, 2, 1]))
+
+
+# Receive checks
+def test_good_packet_and_sequence():
+    r = rx(link=2)
+    t = 1 << 40
+    s = [(2 * C + 5, 300, t & 0xFFFFFFFFF), (2 * C + 6, 301, (t + 100) & 0xFFFFFFFFF)]
+    out = feed(r, lk.singles_packet(7, s))
+    assert [o.time for o in out] == [t, t + 100]
+    assert r.counters[lk.PACKETS] == 1 and r.counters[lk.SINGLES] == 2
+    # skip two sequence numbers
+    feed(r, lk.heartbeat_packet(10, t + 200))
+    assert r.counters[lk.SEQUENCE_GAPS] == 1 and r.counters[lk.LOST_PACKETS] == 2
+    # wrap of the sequence number is not a gap
+    feed(r, lk.heartbeat_packet(11, t + 300))
+    assert r.counters[lk.SEQUENCE_GAPS] == 1
+
+
+def test_sequence_modular_gap():
+    r = rx()
+    feed(r, lk.heartbeat_packet(0xFFFE, 1 << 40))
+    feed(r, lk.heartbeat_packet(0x0001, 1 << 40))
+    assert r.counters[lk.LOST_PACKETS] == 2
+
+
+def test_crc_error_counts_lost_singles():
+    r = rx()
+    t = 1 << 40
+    words = lk.singles_packet(1, [(5, 1, t), (6, 1, t), (7, 1, t)], crc_xor=1)
+    assert feed(r, words) == []
+    assert r.counters[lk.CRC_ERRORS] == 1 and r.counters[lk.LOST_SINGLES] == 3
+    # expected sequence unchanged: the next good packet sets it
+    feed(r, lk.heartbeat_packet(40, t))
+    assert r.counters[lk.SEQUENCE_GAPS] == 0
+
+
+@pytest.mark.parametrize("kind", ["sync", "type0", "type4", "count31", "epoch_count", "early_last", "late_last"])
+def test_framing_errors_resync(kind):
+    r = rx()
+    t = 1 << 40
+    if kind == "sync":
+        bad = lk.singles_packet(1, [(5, 1, t)], sync=0xB0C4)
+    elif kind == "type0":
+        bad = lk.packet(0, 1, [5])
+    elif kind == "type4":
+        bad = lk.packet(4, 1, [5])
+    elif kind == "count31":
+        bad = lk.packet(1, 1, [5] * 31)
+    elif kind == "epoch_count":
+        bad = lk.packet(2, 1, [1, 2])
+    elif kind == "early_last":
+        bad = lk.singles_packet(1, [(5, 1, t), (6, 1, t)])
+        bad[1] = (bad[1][0], 1)
+    else:
+        bad = lk.singles_packet(1, [(5, 1, t)])
+        bad[-1] = (bad[-1][0], 0)
+        bad.append((0x1234, 1))
+    feed(r, bad)
+    # words after an early tlast are taken as a new packet and fail again
+    assert r.counters[lk.FRAMING_ERRORS] == (2 if kind == "early_last" else 1)
+    out = feed(r, lk.singles_packet(2, [(9, 1, t)]))
+    assert [o.crystal for o in out] == [9]
+    assert r.counters[lk.PACKETS] == 1
+
+
+def test_range_and_time_errors():
+    r = rx(link=1, limit=1000)
+    t = 1 << 40
+    s = [(0 * C + 3, 1, t), (1 * C + 3, 1, t + 1001), (1 * C + 4, 1, t + 1000)]
+    out = feed(r, lk.singles_packet(1, s), timebase=t)
+    assert [o.crystal for o in out] == [C + 4]
+    assert r.counters[lk.RANGE_ERRORS] == 1 and r.counters[lk.TIME_ERRORS] == 1
+    assert r.counters[lk.SINGLES] == 3
+
+
+def test_epoch_sets_reference():
+    r = rx(timebase=(5 << 36) - 100)
+    feed(r, lk.epoch_packet(1, 6))
+    assert r.reference == 6 << 36
+    out = feed(r, lk.singles_packet(2, [(1, 1, (1 << 36) - 50)]), timebase=(6 << 36))
+    assert out[0].time == (6 << 36) - 50
+
+
+# Time extension and order
+def test_extension():
+    ref = 0x123_4567_89AB
+    assert extend(ref & 0xFFFFFFFFF, ref) == ref
+    assert extend((ref + 1000) & 0xFFFFFFFFF, ref) == ref + 1000
+    assert extend((ref - 1000) & 0xFFFFFFFFF, ref) == ref - 1000
+    # exactly 2^35 away extends downwards
+    assert extend((ref + (1 << 35)) & 0xFFFFFFFFF, ref) == ref - (1 << 35)
+    assert extend((ref + (1 << 35) - 1) & 0xFFFFFFFFF, ref) == ref + (1 << 35) - 1
+    # wrap of 48 bits
+    assert extend(5, TIME_MASK - 10) == (TIME_MASK - 10 + 16) & TIME_MASK
+
+
+def test_precedes():
+    assert precedes(1, 2) and not precedes(2, 1) and not precedes(5, 5)
+    assert precedes(TIME_MASK, 0)
+    assert precedes(0, (1 << 47) - 1) and not precedes(0, 1 << 47)
+
+
+def test_timebase_accumulator():
+    tb = TimeBase(0)
+    assert [tb.tick() for _ in range(4)] == [325, 651, 976, 1302]
+
+
+# Calibration
+def test_calibration_formula():
+    e = calib.CalibEntry(time_offset=-3, energy_gain=1100, energy_offset=-7, window_low=400, window_high=600)
+    assert calib.CalibEntry.unpack(e.pack()) == e
+    assert e.apply(100, 500) == (97, 530, True)
+    assert e.apply(0, 0)[0] == TIME_MASK - 2
+    assert e.apply(1, 1023)[1:] == (1023, False)
+    assert calib.CalibEntry(energy_offset=-100).apply(0, 50)[1] == 0
+
+
+def test_bank_swap_rule():
+    banks = calib.CalibBanks()
+    old, new = calib.CalibEntry(time_offset=1), calib.CalibEntry(time_offset=2)
+    banks.active[0] = old
+    banks.write_shadow(0, new)
+    banks.arm_swap(1000)
+    assert banks.entry(0, 999) is old
+    assert banks.entry(0, 1000) is new
+    banks.complete_swap()
+    assert banks.entry(0, 5) is new and banks.shadow[0] is old
+
+
+# Grouping
+def _s(time, link, energy=400, arrival=0):
+    return stream.Single(time, link, link * C + 1, energy, arrival)
+
+
+def test_prompt_grouping():
+    accept = coinc.default_accept(LINKS)
+    st = [_s(0, 0), _s(500, 1), _s(501, 2), _s(2000, 0), _s(2100, 0), _s(5000, 1), _s(5400, 2, 300),
+          _s(5450, 3, 350)]
+    pairs, c = coinc.prompt(st, 500, coinc.TAKE_ALL, accept, 32)
+    got = [(p.first.time, p.second.time) for p in pairs]
+    # window edge inside: 0 pairs with 500 but not 501
+    assert got == [(0, 500), (500, 501), (5000, 5400), (5000, 5450), (5400, 5450)]
+    # groups: 0,500,2000(same sector),5000(k=2),5400 -> 5
+    assert c == [5, 5, 1, 1, 0]
+    pairs, c = coinc.prompt(st, 500, coinc.HIGHEST, accept, 32)
+    assert [(p.first.time, p.second.time) for p in pairs][2] == (5000, 5450)
+    pairs, c = coinc.prompt(st, 500, coinc.DISCARD, accept, 32)
+    assert len(pairs) == 3 and c[coinc.REJECTS] == 1
+
+
+def test_highest_tie_earliest():
+    st = [_s(0, 0, 400), _s(10, 1, 300), _s(20, 2, 300)]
+    pairs, _ = coinc.prompt(st, 500, coinc.HIGHEST, coinc.default_accept(LINKS), 32)
+    assert (pairs[0].first.time, pairs[0].second.time) == (0, 10)
+
+
+def test_overflow_depth():
+    st = [_s(i, i % 4) for i in range(5)]
+    _, c = coinc.prompt(st, 500, coinc.TAKE_ALL, coinc.default_accept(LINKS), 4)
+    # opener 0 has k=4 >= M
+    assert c[coinc.OVERFLOWS] == 1 and c[coinc.GROUPS] == 4 and c[coinc.MULTIPLES] == 2
+
+
+def test_delayed_grouping():
+    st = [_s(0, 0), _s(12500, 1), _s(13000, 2), _s(13001, 3)]
+    pairs, c = coinc.delayed(st, 500, 12500, coinc.TAKE_ALL, coinc.default_accept(LINKS), 32)
+    assert [(p.first.time, p.second.time) for p in pairs] == [(12500, 12500), (12500, 13000)]
+    assert pairs[0].pair_class == coinc.DELAYED
+
+
+# Binning
+def test_tof_bin_edges():
+    assert lor.tof_bin(-20, 40, 13) == 6
+    assert lor.tof_bin(19, 40, 13) == 6
+    assert lor.tof_bin(20, 40, 13) == 7
+    assert lor.tof_bin(-21, 40, 13) == 5
+    assert lor.tof_bin(-261, 40, 13) == 0
+    assert lor.tof_bin(-500, 40, 13) == 0
+    assert lor.tof_bin(500, 40, 13) == 12
+    assert lor.tof_bin(0, 40, 1) == 0
+    # even bin count: zero sits on an edge
+    assert lor.tof_bin(0, 40, 4) == 2 and lor.tof_bin(-1, 40, 4) == 1
+
+
+def _geometry():
+    g = lor.Geometry(transaxial_count=8, radial_bins=5, tof_width=40, tof_bins=3, local_bits=13)
+    g.module_base = [0, 4, 0, 0] + [0] * 20
+    g.crystal_map = {k: (k >> 2, k & 3) for k in range(16)}
+    g.ring_diff = {d + 256: lor.ring_entry(abs(d) <= 1, 10) for d in range(-3, 4)}
+    return g
+
+
+def test_sinogram_hand_worked():
+    g = _geometry()
+    # crystal a: link 0 local 1 (ring 0, ta 1); b: link 1 local 6 (ring 1, ta 4 + 2 = 6)
+    a = stream.Single(1000, 0, 1, 400, 0)
+    b = stream.Single(1010, 1, C + 6, 410, 0)
+    drops = [0, 0]
+    item = lor.bin_pair(g, coinc.Pair(0, 1000, b, a), drops)
+    # canonical a is the lower crystal; tof = 1010 - 1000
+    assert (item.crystal_a, item.crystal_b, item.tof) == (1, C + 6, 10)
+    # s = 7, q = 4 - 5 = -1, view 3, radial -1 + 2 = 1, plane 10 + 0 + 1 = 11, bin = (20 + 120) // 80 = 1
+    assert (item.plane, item.view, item.radial, item.tof_bin) == (11, 3, 1, 1)
+    assert item.index == ((11 * 4 + 3) * 5 + 1) * 3 + 1
+    assert lor.address(0x100, item.index) == 0x100 + 2 * item.index
+
+
+def test_sinogram_wrap_and_drops():
+    g = _geometry()
+    drops = [0, 0]
+    # ta 3 and ta 6: s = 9 -> 1, q = -(4 - 3) = -1
+    a = stream.Single(0, 0, 3, 400, 0)
+    b = stream.Single(0, 1, C + 2, 400, 0)
+    item = lor.bin_pair(g, coinc.Pair(0, 0, a, b), drops)
+    assert (item.view, item.radial) == (0, 1)
+    # ta 1 and ta 2: q = 4 - 1 = 3 > h
+    c = stream.Single(0, 0, 2, 400, 0)
+    assert lor.bin_pair(g, coinc.Pair(0, 0, a, c), drops) is None and drops == [0, 1]
+    # ring difference 2 is invalid
+    d = stream.Single(0, 1, C + 8 + 2, 400, 0)
+    assert lor.bin_pair(g, coinc.Pair(0, 0, a, d), drops) is None and drops == [1, 1]
+
+
+def test_canonical_equal_crystal_keeps_opener():
+    a = stream.Single(0, 0, 3, 400, 0)
+    b = stream.Single(30, 0, 3, 410, 1)
+    assert lor.canonical(coinc.Pair(0, 0, a, b)) == (a, b)
+    assert lor.canonical(coinc.Pair(0, 0, b, a)) == (b, a)
+    # one crystal with itself always has |q| = V > h
+    drops = [0, 0]
+    assert lor.bin_pair(_geometry(), coinc.Pair(0, 0, a, b), drops) is None and drops == [0, 1]
+
+
+# Records
+def test_record_round_trip():
+    b = lor.Binned(1, 0xABCDEF012345, 0x3FFFF, 12, 1023, 5, -500, 40, 0, 0, 0, 0)
+    d = lmode.decode(lmode.event_record(b))
+    assert (d["time"], d["crystal_a"], d["crystal_b"], d["energy_a"], d["energy_b"], d["tof"], d["tof_bin"],
+            d["pair_class"]) == (0xABCDEF012345, 0x3FFFF, 12, 1023, 5, -500, 40, 1)
+    assert lmode.unused_bits_clear(lmode.event_record(b))
+    assert lmode.decode(lmode.frame_close_record(5, 3, 1 << 30, 7))["lost_prompt"] == (1 << 24) - 1
+
+
+def test_time_tags_in_records():
+    f = stream.Frame(1000, 1000 + 3 * lmode.TAG_PERIOD, 4)
+    ev = lor.Binned(0, 1000 + lmode.TAG_PERIOD, 1, 2, 3, 4, 0, 0, 0, 0, 0, 0)
+    recs = [lmode.decode(r)["type"] for r in lmode.frame_records(f, [ev])]
+    assert recs == ["frame_open", "time_tag", "event", "time_tag", "frame_close"]
+
+
+# Gate
+def test_frame_gate():
+    f = stream.Frame(1000, 2000)
+    st = [_s(t, 0) for t in (10, 999, 1000, 1999, 2000, 5000)]
+    inside, c = stream.gate(st, f)
+    assert [s.time for s in inside] == [1000, 1999]
+    assert c == [2, 2, 0, 2]
+
+
+def test_merge_order():
+    lanes = [[_s(5, 0, arrival=0), _s(3, 0, arrival=1)], [_s(3, 1, arrival=0), _s(5, 1, arrival=1)],
+             [_s(3, 2, arrival=0), _s(3, 2, arrival=1)]]
+    lanes[2][1].crystal = 99
+    merged = stream.merge(lanes)
+    assert [(s.time, s.link, s.arrival) for s in merged] == [(3, 0, 1), (3, 1, 0), (3, 2, 0), (3, 2, 1),
+                                                           (5, 0, 0), (5, 1, 1)]
+
+
+# Whole pipeline on a phantom
+def test_pipeline_phantom():
+    rng = np.random.default_rng(5)
+    scanner = stimulus.Scanner()
+    t0 = (1 << 36) - 2_000_000
+    begin, end = t0 + 20000, t0 + 4_000_000
+    evs, truth = stimulus.pairs(rng, scanner, 2e6, begin, end, [(0.0, 0.0, 1), (50.0, 20.0, 2)])
+    evs += stimulus.singles(rng, scanner, 1e6, begin, end)
+    module = stimulus.ModuleModel(scanner, rng)
+    tbf = lambda c: t0 + (651 * c) // 2  # noqa: E731
+    plans = module.plan(evs, tbf, 0, 14000)
+    words = {l: [] for l in range(4)}
+    for l, plan in plans.items():
+        for cycle, pkt in zip(plan.cycles, plan.packets):
+            words[l] += [(w, last, tbf(cycle)) for w, last in pkt]
+    settings = pipeline.Settings()
+    g = settings.geometry
+    g.transaxial_count, g.radial_bins, g.tof_bins = scanner.transaxial_count, 31, 7
+    g.module_base = [scanner.module_base(l) for l in range(4)] + [0] * 20
+    g.crystal_map = {k: scanner.map_entry(k) for k in scanner.locals()}
+    g.ring_diff = {d + 256: lor.ring_entry(True, 0) for d in range(-3, 4)}
+    banks = []
+    for _ in range(4):
+        b = calib.CalibBanks()
+        b.active = {k: calib.CalibEntry(window_low=0, window_high=1023) for k in scanner.locals()}
+        banks.append(b)
+    frame = stream.Frame(begin + 100000, end - 100000, 1)
+    p = pipeline.predict(settings, [words[l] for l in range(4)], banks, frame)
+    assert not p.at_risk
+    assert sum(c[lk.PACKETS] for c in p.link_counters) == sum(len(pl.packets) for pl in plans.values())
+    assert sum(len(l) for l in p.lanes) == len(evs)
+    assert all(p.merged[i].key() <= p.merged[i + 1].key() for i in range(len(p.merged) - 1))
+    # every true pair inside the frame with both ends kept shows up with its TOF
+    found = {(b.crystal_a, b.crystal_b, b.event_time) for b in p.binned}
+    assert p.stage[3] == len(p.inside) and len(p.binned) > 50
+    hits = 0
+    for t1, c1, t2, c2 in truth:
+        if frame.contains(min(t1, t2)) and frame.contains(max(t1, t2)):
+            a, b = (c1, c2) if c1 < c2 else (c2, c1)
+            hits += (a, b, min(t1, t2)) in found
+    assert hits > 0.8 * len(p.binned) * 0.5
+    for b in p.binned:
+        assert abs(b.tof) <= settings.window
+    assert p.hist_prompt.total() + p.hist_prompt.saturated == p.stage[20]

@@ -1,0 +1,307 @@
+// Borax-CP top-level testbench harness
+
+module tb_top #(
+    parameter bit FULL_BUILD = 1'b0,
+    parameter bx_pkg::bx_cfg_t CFG = FULL_BUILD ? bx_pkg::BX_CFG_DEFAULT : bx_pkg::BX_CFG_SMALL,
+    localparam int unsigned L = CFG.links
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [47:0] timebase,
+    input logic [3:0] gate,
+
+    // links
+    input  logic [L*64-1:0] s_link_tdata,
+    input  logic [   L-1:0] s_link_tlast,
+    input  logic [   L-1:0] s_link_tvalid,
+    output logic [   L-1:0] s_link_tready,
+
+    // host
+    input  logic [31:0] s_axil_awaddr,
+    input  logic [ 2:0] s_axil_awprot,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [31:0] s_axil_araddr,
+    input  logic [ 2:0] s_axil_arprot,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic        irq,
+
+    // histogram master
+    output logic [  4:0] m_axi_hist_awid,
+    output logic [ 39:0] m_axi_hist_awaddr,
+    output logic [  7:0] m_axi_hist_awlen,
+    output logic [  2:0] m_axi_hist_awsize,
+    output logic [  1:0] m_axi_hist_awburst,
+    output logic [  3:0] m_axi_hist_awcache,
+    output logic [  2:0] m_axi_hist_awprot,
+    output logic         m_axi_hist_awvalid,
+    output logic         m_axi_hist_awready,
+    output logic [255:0] m_axi_hist_wdata,
+    output logic [ 31:0] m_axi_hist_wstrb,
+    output logic         m_axi_hist_wlast,
+    output logic         m_axi_hist_wvalid,
+    output logic         m_axi_hist_wready,
+    input  logic [  4:0] m_axi_hist_bid,
+    input  logic [  1:0] m_axi_hist_bresp,
+    input  logic         m_axi_hist_bvalid,
+    output logic         m_axi_hist_bready,
+    output logic [  4:0] m_axi_hist_arid,
+    output logic [ 39:0] m_axi_hist_araddr,
+    output logic [  7:0] m_axi_hist_arlen,
+    output logic [  2:0] m_axi_hist_arsize,
+    output logic [  1:0] m_axi_hist_arburst,
+    output logic [  3:0] m_axi_hist_arcache,
+    output logic [  2:0] m_axi_hist_arprot,
+    output logic         m_axi_hist_arvalid,
+    output logic         m_axi_hist_arready,
+    input  logic [  4:0] m_axi_hist_rid,
+    input  logic [255:0] m_axi_hist_rdata,
+    input  logic [  1:0] m_axi_hist_rresp,
+    input  logic         m_axi_hist_rlast,
+    input  logic         m_axi_hist_rvalid,
+    output logic         m_axi_hist_rready,
+
+    // list-mode master
+    output logic [  4:0] m_axi_lmode_awid,
+    output logic [ 39:0] m_axi_lmode_awaddr,
+    output logic [  7:0] m_axi_lmode_awlen,
+    output logic [  2:0] m_axi_lmode_awsize,
+    output logic [  1:0] m_axi_lmode_awburst,
+    output logic [  3:0] m_axi_lmode_awcache,
+    output logic [  2:0] m_axi_lmode_awprot,
+    output logic         m_axi_lmode_awvalid,
+    output logic         m_axi_lmode_awready,
+    output logic [255:0] m_axi_lmode_wdata,
+    output logic [ 31:0] m_axi_lmode_wstrb,
+    output logic         m_axi_lmode_wlast,
+    output logic         m_axi_lmode_wvalid,
+    output logic         m_axi_lmode_wready,
+    input  logic [  4:0] m_axi_lmode_bid,
+    input  logic [  1:0] m_axi_lmode_bresp,
+    input  logic         m_axi_lmode_bvalid,
+    output logic         m_axi_lmode_bready,
+    output logic [  4:0] m_axi_lmode_arid,
+    output logic [ 39:0] m_axi_lmode_araddr,
+    output logic [  7:0] m_axi_lmode_arlen,
+    output logic [  2:0] m_axi_lmode_arsize,
+    output logic [  1:0] m_axi_lmode_arburst,
+    output logic [  3:0] m_axi_lmode_arcache,
+    output logic [  2:0] m_axi_lmode_arprot,
+    output logic         m_axi_lmode_arvalid,
+    output logic         m_axi_lmode_arready,
+    input  logic [  4:0] m_axi_lmode_rid,
+    input  logic [255:0] m_axi_lmode_rdata,
+    input  logic [  1:0] m_axi_lmode_rresp,
+    input  logic         m_axi_lmode_rlast,
+    input  logic         m_axi_lmode_rvalid,
+    output logic         m_axi_lmode_rready,
+
+    // memory backpressure: percent of cycles with a ready low, and a full stall
+    input  logic [6:0] mem_busy_percent,
+    input  logic       mem_stall,
+    // handshakes this cycle: lmode r b ar w aw, hist r b ar w aw
+    output logic [9:0] mem_fire,
+    // set when an output was active while rst_n was low
+    input  logic       quiet_clear,
+    output logic       quiet_error
+);
+
+  bx_pkg::bx_link_req_t [L-1:0] link_req;
+  bx_pkg::bx_link_rsp_t [L-1:0] link_rsp;
+  bx_pkg::bx_lite_req_t lite_req;
+  bx_pkg::bx_lite_rsp_t lite_rsp;
+  bx_pkg::bx_axi_req_t hist_req;
+  bx_pkg::bx_axi_rsp_t hist_rsp;
+  bx_pkg::bx_axi_req_t lmode_req;
+  bx_pkg::bx_axi_rsp_t lmode_rsp;
+  logic [5:0] ready_draw;
+  logic reset_gate;
+  logic dut_rst_n;
+
+  // Flatten links
+  for (genvar l = 0; l < L; l++) begin : g_link
+    assign link_req[l].tdata  = s_link_tdata[l*64+:64];
+    assign link_req[l].tlast  = s_link_tlast[l];
+    assign link_req[l].tvalid = s_link_tvalid[l];
+    assign s_link_tready[l]   = link_rsp[l].tready;
+  end
+
+  // Flatten host port
+  assign lite_req.aw.addr = s_axil_awaddr;
+  assign lite_req.aw.prot = s_axil_awprot;
+  assign lite_req.aw_valid = s_axil_awvalid;
+  assign lite_req.w.data = s_axil_wdata;
+  assign lite_req.w.strb = s_axil_wstrb;
+  assign lite_req.w_valid = s_axil_wvalid;
+  assign lite_req.b_ready = s_axil_bready;
+  assign lite_req.ar.addr = s_axil_araddr;
+  assign lite_req.ar.prot = s_axil_arprot;
+  assign lite_req.ar_valid = s_axil_arvalid;
+  assign lite_req.r_ready = s_axil_rready;
+  assign s_axil_awready = lite_rsp.aw_ready;
+  assign s_axil_wready = lite_rsp.w_ready;
+  assign s_axil_bresp = lite_rsp.b_resp;
+  assign s_axil_bvalid = lite_rsp.b_valid;
+  assign s_axil_arready = lite_rsp.ar_ready;
+  assign s_axil_rdata = lite_rsp.r_data;
+  assign s_axil_rresp = lite_rsp.r_resp;
+  assign s_axil_rvalid = lite_rsp.r_valid;
+
+  // Flatten histogram master
+  assign m_axi_hist_awid = hist_req.aw.id;
+  assign m_axi_hist_awaddr = hist_req.aw.addr;
+  assign m_axi_hist_awlen = hist_req.aw.len;
+  assign m_axi_hist_awsize = hist_req.aw.size;
+  assign m_axi_hist_awburst = hist_req.aw.burst;
+  assign m_axi_hist_awcache = hist_req.aw.cache;
+  assign m_axi_hist_awprot = hist_req.aw.prot;
+  assign m_axi_hist_awvalid = hist_req.aw_valid;
+  assign m_axi_hist_wdata = hist_req.w.data;
+  assign m_axi_hist_wstrb = hist_req.w.strb;
+  assign m_axi_hist_wlast = hist_req.w.last;
+  assign m_axi_hist_wvalid = hist_req.w_valid;
+  assign m_axi_hist_bready = hist_req.b_ready;
+  assign m_axi_hist_arid = hist_req.ar.id;
+  assign m_axi_hist_araddr = hist_req.ar.addr;
+  assign m_axi_hist_arlen = hist_req.ar.len;
+  assign m_axi_hist_arsize = hist_req.ar.size;
+  assign m_axi_hist_arburst = hist_req.ar.burst;
+  assign m_axi_hist_arcache = hist_req.ar.cache;
+  assign m_axi_hist_arprot = hist_req.ar.prot;
+  assign m_axi_hist_arvalid = hist_req.ar_valid;
+  assign m_axi_hist_rready = hist_req.r_ready;
+  assign hist_rsp.aw_ready = m_axi_hist_awready;
+  assign hist_rsp.w_ready = m_axi_hist_wready;
+  assign hist_rsp.b.id = m_axi_hist_bid;
+  assign hist_rsp.b.resp = m_axi_hist_bresp;
+  assign hist_rsp.b_valid = m_axi_hist_bvalid;
+  assign hist_rsp.ar_ready = m_axi_hist_arready;
+  assign hist_rsp.r.id = m_axi_hist_rid;
+  assign hist_rsp.r.data = m_axi_hist_rdata;
+  assign hist_rsp.r.resp = m_axi_hist_rresp;
+  assign hist_rsp.r.last = m_axi_hist_rlast;
+  assign hist_rsp.r_valid = m_axi_hist_rvalid;
+
+  // Flatten list-mode master
+  assign m_axi_lmode_awid = lmode_req.aw.id;
+  assign m_axi_lmode_awaddr = lmode_req.aw.addr;
+  assign m_axi_lmode_awlen = lmode_req.aw.len;
+  assign m_axi_lmode_awsize = lmode_req.aw.size;
+  assign m_axi_lmode_awburst = lmode_req.aw.burst;
+  assign m_axi_lmode_awcache = lmode_req.aw.cache;
+  assign m_axi_lmode_awprot = lmode_req.aw.prot;
+  assign m_axi_lmode_awvalid = lmode_req.aw_valid;
+  assign m_axi_lmode_wdata = lmode_req.w.data;
+  assign m_axi_lmode_wstrb = lmode_req.w.strb;
+  assign m_axi_lmode_wlast = lmode_req.w.last;
+  assign m_axi_lmode_wvalid = lmode_req.w_valid;
+  assign m_axi_lmode_bready = lmode_req.b_ready;
+  assign m_axi_lmode_arid = lmode_req.ar.id;
+  assign m_axi_lmode_araddr = lmode_req.ar.addr;
+  assign m_axi_lmode_arlen = lmode_req.ar.len;
+  assign m_axi_lmode_arsize = lmode_req.ar.size;
+  assign m_axi_lmode_arburst = lmode_req.ar.burst;
+  assign m_axi_lmode_arcache = lmode_req.ar.cache;
+  assign m_axi_lmode_arprot = lmode_req.ar.prot;
+  assign m_axi_lmode_arvalid = lmode_req.ar_valid;
+  assign m_axi_lmode_rready = lmode_req.r_ready;
+  assign lmode_rsp.aw_ready = m_axi_lmode_awready;
+  assign lmode_rsp.w_ready = m_axi_lmode_wready;
+  assign lmode_rsp.b.id = m_axi_lmode_bid;
+  assign lmode_rsp.b.resp = m_axi_lmode_bresp;
+  assign lmode_rsp.b_valid = m_axi_lmode_bvalid;
+  assign lmode_rsp.ar_ready = m_axi_lmode_arready;
+  assign lmode_rsp.r.id = m_axi_lmode_rid;
+  assign lmode_rsp.r.data = m_axi_lmode_rdata;
+  assign lmode_rsp.r.resp = m_axi_lmode_rresp;
+  assign lmode_rsp.r.last = m_axi_lmode_rlast;
+  assign lmode_rsp.r_valid = m_axi_lmode_rvalid;
+
+  // Draw memory readies
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 6; i++) begin
+      ready_draw[i] <= ($urandom_range(99) >= {25'd0, mem_busy_percent});
+    end
+  end
+
+  assign m_axi_hist_awready = ready_draw[0] && !mem_stall;
+  assign m_axi_hist_wready = ready_draw[1] && !mem_stall;
+  assign m_axi_hist_arready = ready_draw[2] && !mem_stall;
+  assign m_axi_lmode_awready = ready_draw[3] && !mem_stall;
+  assign m_axi_lmode_wready = ready_draw[4] && !mem_stall;
+  assign m_axi_lmode_arready = ready_draw[5] && !mem_stall;
+
+  // Report handshakes
+  assign mem_fire = {
+    m_axi_lmode_rvalid && m_axi_lmode_rready,
+    m_axi_lmode_bvalid && m_axi_lmode_bready,
+    m_axi_lmode_arvalid && m_axi_lmode_arready,
+    m_axi_lmode_wvalid && m_axi_lmode_wready,
+    m_axi_lmode_awvalid && m_axi_lmode_awready,
+    m_axi_hist_rvalid && m_axi_hist_rready,
+    m_axi_hist_bvalid && m_axi_hist_bready,
+    m_axi_hist_arvalid && m_axi_hist_arready,
+    m_axi_hist_wvalid && m_axi_hist_wready,
+    m_axi_hist_awvalid && m_axi_hist_awready
+  };
+
+  // Watch outputs in reset
+  // The monitor samples rst_n as data on purpose, to see outputs while the block is held in reset.
+  /* verilator lint_off SYNCASYNCNET */
+  always_ff @(posedge clk) begin
+    if (quiet_clear) begin
+      quiet_error <= 1'b0;
+    end else if (!rst_n && ((|s_link_tready) || s_axil_awready || s_axil_wready || s_axil_bvalid
+                            || s_axil_arready || s_axil_rvalid || irq || hist_req.aw_valid
+                            || hist_req.w_valid || hist_req.ar_valid || hist_req.b_ready
+                            || hist_req.r_ready || lmode_req.aw_valid || lmode_req.w_valid
+                            || lmode_req.ar_valid || lmode_req.b_ready || lmode_req.r_ready)) begin
+      quiet_error <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Hold the block in reset from time zero, before the first edge of rst_n. A falling edge at 1 ns
+  // applies the asynchronous reset, because a reset that starts low gives the flops no edge to act on.
+  logic power_on;
+  initial begin
+    reset_gate = 1'b0;
+    power_on = 1'b1;
+    #1 power_on = 1'b0;
+  end
+  always_ff @(posedge clk) begin
+    reset_gate <= 1'b1;
+  end
+  assign dut_rst_n = power_on || (rst_n && reset_gate);
+
+  bx_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(dut_rst_n),
+      .link_req_i(link_req),
+      .link_rsp_o(link_rsp),
+      .lite_req_i(lite_req),
+      .lite_rsp_o(lite_rsp),
+      .irq_o(irq),
+      .hist_req_o(hist_req),
+      .hist_rsp_i(hist_rsp),
+      .lmode_req_o(lmode_req),
+      .lmode_rsp_i(lmode_rsp),
+      .gate_i(gate),
+      .timebase_i(timebase)
+  );
+
+endmodule
