@@ -414,7 +414,8 @@ and accepts read data in any order. Write-backs are single-beat writes with ``aw
 read while a write of it is waiting for its response. At frame close every dirty line is written back and every line
 invalidated, and the histogram reports done once every read and write has its response. Between two frames nothing of
 the first frame remains in the cache, so a second frame with the same base starts from memory. A read or write error
-response is counted in ``HIST_ERRORS`` and raises ``HIST_ERROR``, and the data returned is used.
+response is counted in ``HIST_ERRORS`` and raises ``HIST_ERROR``, and the data returned is used. Read data whose ID has
+no read outstanding is dropped and counted in ``HIST_ERRORS``. The prompt and delayed histograms must not overlap.
 
 For each frame and class: the sum of the histogram's counters plus the class's saturation count equals the class's
 list-mode events written plus events lost.

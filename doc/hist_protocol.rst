@@ -1,0 +1,174 @@
+=====================================
+Histogram cache protocol
+=====================================
+
+bx_hist keeps the most recently used histogram lines in a write-back cache in front of DRAM and merges increments to
+lines that are still being read into miss status registers (MSHRs). This section describes the miss, merge, eviction
+and write-back protocol, the stalls you can see at the input, and what the Murphi models of the protocol check.
+
+Structure
+=========
+
+A line is 32 bytes, one 256-bit beat holding 16 little-endian 16-bit counters. The line address is address bits 39:5
+and the counter is address bits 4:1.
+
+============================ ========= ==============================================================================
+Table                        Default   Contents
+============================ ========= ==============================================================================
+Tags                         16 x 4    valid bit and line address per way, in flops, with a tree pseudo-LRU per set
+Line RAM                     64 x 256  counters of the cached lines (one-read one-write RAM wrapper)
+MSHRs                        32        state, line address, class, and the write-back it waits for
+Delta RAM                    32 x 256  per-counter deltas of each MSHR (one-read one-write RAM wrapper)
+Write-back pending table     32        line addresses of write-backs still waiting for their write response
+Write-back queue             4         line address and data of write-backs not yet sent
+============================ ========= ==============================================================================
+
+Every valid line holds at least one increment, so every valid line is dirty and no dirty bit is kept.
+
+Pipeline
+========
+
+One operation enters the pipeline per cycle and never stalls once it has entered. An operation is an increment from
+the input, a refill from the read data channel or a flush of one slot at frame close.
+
+========= ==========================================================================================================
+Stage     Work
+========= ==========================================================================================================
+Arbitrate Read data first, then the flush sweep, then the input. Credits decide whether an operation may enter.
+Lookup    Tags, MSHRs and the pending table are compared in parallel. Tags, MSHR states and the pending table change.
+Access    The line RAM or delta RAM is read.
+Update    One counter is incremented with saturation, a delta line is started, or a refill adds the deltas to the
+          returned line. The result is written back to its RAM.
+========= ==========================================================================================================
+
+An increment that hits adds one to the cached counter. An increment to a line held by an MSHR adds one to that
+MSHR's delta of the counter. An increment that finds neither allocates the lowest free MSHR and starts its delta line
+with one at the counter. The MSHR issues a single-beat read with its index as ``arid``, unless the line has a
+write-back waiting for its response. Then the MSHR is held, and it issues its read in the cycle after that response
+arrives. Reads are issued round-robin among the MSHRs that are ready, and read data is accepted in any order.
+
+Read data enters the pipeline as a refill. At lookup it picks an invalid way of the set, or the pseudo-LRU way, installs
+the line there and frees the MSHR. A valid victim is entered in the pending table at the same time. At update the
+refill adds each delta to the returned counter with saturation, writes the line RAM, and queues the victim's data for
+a single-beat write with ``awid`` 0 and full strobes. Write address and write data leave independently. Write
+responses arrive in order because every write uses ID 0, so the pending table is a queue and each response retires its
+oldest entry.
+
+The update stage writes a RAM in the same cycle in which the access stage may read the same word, and the RAM returns
+the old word then. The access stage therefore marks such a read, and the update stage takes the line it wrote in the
+previous cycle instead of the RAM data. This covers back-to-back increments to one counter, a merge one cycle before
+the refill of its MSHR, and a hit on a line one cycle before the refill that evicts it.
+
+Stalls
+======
+
+The input is not accepted while any of the following holds.
+
+- Fewer MSHRs are free than increments in the lookup stage can allocate. With one free MSHR and an increment in
+  lookup, the input waits a cycle even if the new increment would hit.
+- Read data is waiting, because the refill takes the pipeline slot.
+- A frame close has been accepted and done has not yet been reported.
+
+Read data waits while the write-back queue or the pending table has no room for a victim from every operation that
+may still produce one. The credits are computed from registers only, so the input ready and the read data ready depend
+on no input in the same cycle.
+
+Frame close
+===========
+
+A bin item with ``close`` set ends the frame. bx_hist accepts no further item, waits until every MSHR has been
+refilled, then sweeps all 64 slots in 64 cycles. Each valid slot is invalidated and its line written back. When the
+pipeline is empty, the write-back queue is empty and every write response has arrived, ``done_o`` pulses for one
+cycle and the input is accepted again. Nothing of the previous frame remains in the cache, so a following frame with
+the same base reads its lines from memory.
+
+Saturation and errors
+=====================
+
+A counter stops at 65,535. An increment that meets a saturated cached counter, or a saturated delta, adds one to the
+saturation count of its class. A refill adds to the count of its MSHR's class the amount by which memory value plus
+delta exceeds 65,535. With this rule the counters in memory plus the saturation count always equal the increments
+received. The prompt and delayed histograms must not overlap, because a merged line is charged to the class of the
+increment that allocated its MSHR.
+
+A read or write response with ``SLVERR`` or ``DECERR`` adds one to ``HIST_ERRORS`` and pulses ``error_event_o``, and
+the data returned is used. Read data with an ID that has no read outstanding is dropped and counted in the same way.
+
+Model checking
+==============
+
+Two Murphi models in ``model/`` check the protocol before and alongside the RTL. Each runs standalone:
+
+.. code-block:: text
+
+   rumur model/hist_pipeline.m -o /tmp/hist_pipeline.c
+   gcc -O2 -mcx16 -o /tmp/hist_pipeline /tmp/hist_pipeline.c -lpthread
+   /tmp/hist_pipeline
+
+Both models check these properties:
+
+- Ownership. A line is held by at most one way, or one MSHR, never both.
+- Order. No read of a line is issued while a write-back of it waits for its response.
+- Data. After every frame close, memory equals the saturated sum of the increments of the frame, and counters plus
+  saturation count equal the increments. Frames repeat with the same base, so stale lines would be caught.
+- Progress. No state is stuck, and from every state the next frame can start (a liveness property).
+- Unexpected messages. Read data for an MSHR that sent no read, or a write response with nothing pending, is an error.
+
+``hist_messages.m`` models the messages. Increments, refills and flushes are atomic. Reads and writes travel on
+independent channels, the memory serves reads in any order and applies writes in order, and any way may be chosen as
+victim once the set is full.
+
+``hist_pipeline.m`` models the RTL cycle by cycle with all its tables: tags, replacement state, MSHRs with their delta
+RAM, the pending table, the write-back queue, the stage registers, the RAM read latency with its forwarding, and the
+credits. The environment chooses each cycle whether read data arrives, which outstanding read it answers, and whether
+the write channel, the read address channel and the write response are ready. A read captures memory when its address
+is accepted, which is the earliest a slave may serve it. The memory applies a write at any later time and only then
+answers it.
+
+================== ================================================ ============ ========= ========
+Model              Size                                             States       Time      Result
+================== ================================================ ============ ========= ========
+hist_messages.m    4 lines, 1 set x 2 ways, 2 MSHRs, 2 counters of  203,716      17 s      no error
+                   0..3, 2 write-backs, 7 increments per frame
+hist_pipeline.m    3 lines, 2 sets x 1 way, 2 MSHRs, 2 counters of  1,044,468    83 s      no error
+                   0..3, 2 pending entries, queue of 1, 4 per frame
+================== ================================================ ============ ========= ========
+
+The pipeline model leaves out the following, to finish in minutes: the address and data write channels move together,
+the read data channel has a one-entry register instead of the two-entry slice, the read address ready is the only
+backpressure on reads, counters have two bits, and there is one class. A frame carries at most four increments, which
+is the least that evicts a line and misses on it again.
+
+Findings
+--------
+
+Building the models led to the following decisions. Each has a directed test in ``dv/tests/hist``.
+
+- A miss can meet the write response of its own write-back in the same cycle. The MSHR then must not be held, because
+  the release logic only sees MSHRs that were held at the start of the cycle. The model deadlocks without this rule.
+  The set thrash test hits it.
+- The RAM read one cycle before the update stage writes the same word returns the old word. Without forwarding the
+  model reads a stale line for back-to-back increments and for a merge just before its refill (back-to-back test).
+- An increment admitted with one MSHR free while another increment in lookup takes it would find no MSHR. The credit
+  counts the increment in lookup (MSHR exhaustion test).
+- A victim queued while the write-back queue has no room is lost. The credit counts every refill and flush still in
+  the pipeline (write backpressure test).
+- A flush that starts before every MSHR has been refilled writes back too little (MSHR exhaustion test, which closes
+  right behind its misses).
+- Without the hold, a read overtakes the write-back of its line and the frame sum is wrong (set thrash test).
+
+Formal proof
+============
+
+``formal/hist/hist.sby`` checks with SymbiYosys that merging never drops or doubles an increment, at 2 sets x 1 way,
+2 MSHRs and 2 pending entries, with any AXI slave that answers only reads it has received. For one arbitrary counter
+it tracks the increments accepted, the increments added to the cached line, the deltas folded into the line by
+refills, the current delta and the increments still in the pipeline, and asserts that the first equals the sum of the
+others. It also asserts that the delta the update stage reads for that counter, forwarded or from the RAM, equals the
+tracked delta, and that a new MSHR for the line starts from zero. The check is bounded: it covers the first 16 cycles
+after reset, enough for misses, merges, a refill and an eviction, and takes about 10 minutes with yices. The same properties are concurrent assertions in
+bx_hist for simulation, where the counter watched is the first one incremented after reset.
+
+.. code-block:: text
+
+   cd formal/hist && sby -f -d ../../build/hist/formal hist.sby bmc

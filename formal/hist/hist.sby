@@ -1,0 +1,26 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+multiclock off
+
+[engines]
+bmc: smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL bx_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist.sv hist_formal.sv --top hist_formal
+prep -top hist_formal
+
+[files]
+../../rtl/bx_pkg.sv
+../../rtl/common/bx_fifo.sv
+../../rtl/common/bx_reg_slice.sv
+../../rtl/common/bx_ram_1r1w.sv
+../../rtl/bx_hist_tags.sv
+../../rtl/bx_hist_mshr.sv
+../../rtl/bx_hist_pending.sv
+../../rtl/bx_hist_update.sv
+../../rtl/bx_hist.sv
+hist_formal.sv
