@@ -522,8 +522,8 @@ response.
 The counters of a link are kept in one RAM of C/8 words of 256 bits, eight counters to a word. A lane counts a single
 in the cycle it leaves the reorder buffer when a frame arm has been accepted since the last close-out and its calibrated
 time is inside the frame. No single is counted before ``STATUS.INIT_DONE`` is set, because an arm before the sweep has
-finished is refused. Each lane queues up to 16 increments and serves one every two cycles, so a lane can release singles
-at one per cycle for 32 cycles, and at one per two cycles without limit, without losing a count. Two increments to one
+finished is refused. Each lane queues up to 16 increments and serves one every two cycles. When its queue is short of room, the lane's
+transfer into the merge is held, so a burst of releases is slowed and never loses a count. Two increments to one
 counter always both count.
 
 The dump starts once the histogram and list mode have finished the frame's close-out and the increment queues are

@@ -36,6 +36,8 @@ module bx_stats
     output logic     [AXI_DATA_W-1:0] dump_beat_data_o,
     input  logic                      dump_done_i,
 
+    output logic [CFG.links-1:0] lane_room_o,
+
     output logic init_done_o,
     output logic done_o
 );
@@ -112,6 +114,7 @@ module bx_stats
         .clear_i       (clear),
         .clear_word_i  (word_q),
         .rdata_o       (bank_rdata[lane]),
+        .room_o        (lane_room_o[lane]),
         .idle_o        (bank_idle[lane])
     );
   end

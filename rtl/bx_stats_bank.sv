@@ -29,6 +29,7 @@ module bx_stats_bank
     input  logic                      clear_i,
     input  logic [WORD_ADDRESS_W-1:0] clear_word_i,
     output logic [        WORD_W-1:0] rdata_o,
+    output logic                      room_o,
     output logic                      idle_o
 );
 
@@ -78,6 +79,19 @@ module bx_stats_bank
       .out_item_o (head_local),
       .count_o    (queue_count)
   );
+
+  // Hold the lane while the queue could overflow, counting the two increments still on their way
+  logic room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= (32'(queue_count) + 32'(elapsed_valid_q) + 32'(in_valid_i) + 32'd2) <= QUEUE_DEPTH;
+    end
+  end
+
+  assign room_o = room_q;
 
   // Read, add and write back, one increment every two cycles
   logic                             data_valid_q;

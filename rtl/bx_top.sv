@@ -102,6 +102,9 @@ module bx_top
   bx_single_item_t [Links-1:0] cal_item;
   logic [Links-1:0] lane_valid;
   logic [Links-1:0] lane_ready;
+  logic [Links-1:0] lane_room;
+  logic [Links-1:0] merge_lane_valid;
+  logic [Links-1:0] merge_lane_ready;
   bx_single_item_t [Links-1:0] lane_item;
   bx_time_t [Links-1:0] lane_floor;
 
@@ -181,6 +184,10 @@ module bx_top
     assign link_counters[link] = {reorder_counters, calib_counters, rx_counters};
   end
 
+  // Hold a lane while its statistics queue is short of room
+  assign merge_lane_valid = lane_valid & lane_room;
+  assign lane_ready = merge_lane_ready & lane_room;
+
   // Time sort
   logic merged_valid;
   logic merged_ready;
@@ -192,8 +199,8 @@ module bx_top
   ) u_merge (
       .clk_i(clk_i),
       .rst_ni(rst_n),
-      .lane_valid_i(lane_valid),
-      .lane_ready_o(lane_ready),
+      .lane_valid_i(merge_lane_valid),
+      .lane_ready_o(merge_lane_ready),
       .lane_item_i(lane_item),
       .lane_enable_i(settings.link_enable[Links-1:0]),
       .frame_ctl_i(frame_ctl),
@@ -378,6 +385,7 @@ module bx_top
       .dump_beat_ready_i(dump_beat_ready),
       .dump_beat_data_o(dump_beat_data),
       .dump_done_i(dump_done),
+      .lane_room_o(lane_room),
       .init_done_o(init_done),
       .done_o(stats_done)
   );
