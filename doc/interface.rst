@@ -15,15 +15,15 @@ Build configuration
 
 One configuration struct (``bx_pkg::bx_cfg_t``) sets the build sizes. Everything else is a register.
 
-==================== ============ ============================= ===========================================
-Field                Default      Range                         Meaning
-==================== ============ ============================= ===========================================
-``links``            24           4 to 24                       Number of module links (L)
-``crystals_per_link``8192         power of two, 256 to 8192     Crystals per module (C)
-``window_depth``     32           4 to 32                       Window buffer depth of each engine (M)
-``tof_bins_max``     41           1 to 41                       Largest programmable TOF bin count
-``delay_depth``      1024         power of two, 64 to 1024      Delay line entries
-==================== ============ ============================= ===========================================
+====================== ========== ============================= ===========================================
+Field                  Default    Range                         Meaning
+====================== ========== ============================= ===========================================
+``links``              24         4 to 24                       Number of module links (L)
+``crystals_per_link``  8192       power of two, 256 to 8192     Crystals per module (C)
+``window_depth``       32         4 to 32                       Window buffer depth of each engine (M)
+``tof_bins_max``       41         1 to 41                       Largest programmable TOF bin count
+``delay_depth``        1024       power of two, 64 to 1024      Delay line entries
+====================== ========== ============================= ===========================================
 
 The global crystal index is 18 bits. Its top bits are the link number, so crystal ``c`` belongs to link
 ``c >> log2(C)`` and has local index ``c & (C - 1)``. The link number of a crystal is also its sector.
@@ -33,23 +33,23 @@ Ports
 
 The top module is ``bx_top``. Request and response structs are type parameters whose defaults are in ``bx_pkg``.
 
-============== ====== ============================ ==============================================================
-Port           Dir    Type                         Description
-============== ====== ============================ ==============================================================
-``clk_i``      in     logic                        Core clock, 384 MHz target
-``rst_ni``     in     logic                        Asynchronous reset, active low
-``link_req_i`` in     ``link_req_t [L-1:0]``       Link AXI4-Stream: ``tdata`` (64), ``tlast``, ``tvalid``
-``link_rsp_o`` out    ``link_rsp_t [L-1:0]``       Link ``tready``
-``lite_req_i`` in     ``lite_req_t``               AXI4-Lite host requests (32-bit address and data)
-``lite_rsp_o`` out    ``lite_rsp_t``               AXI4-Lite host responses
-``irq_o``      out    logic                        Level interrupt
-``hist_req_o`` out    ``axi_req_t``                Histogram AXI4 master requests (256-bit data, 40-bit address)
-``hist_rsp_i`` in     ``axi_rsp_t``                Histogram AXI4 master responses
-``lmode_req_o``out    ``axi_req_t``                List-mode AXI4 master requests
-``lmode_rsp_i``in     ``axi_rsp_t``                List-mode AXI4 master responses
-``gate_i``     in     logic [3:0]                  Gate inputs (ECG, respiratory), synchronous to ``clk_i``
-``timebase_i`` in     logic [47:0]                 Scanner time base, synchronous to ``clk_i``
-============== ====== ============================ ==============================================================
+================ ====== ============================ ==============================================================
+Port             Dir    Type                         Description
+================ ====== ============================ ==============================================================
+``clk_i``        in     logic                        Core clock, 384 MHz target
+``rst_ni``       in     logic                        Asynchronous reset, active low
+``link_req_i``   in     ``link_req_t [L-1:0]``       Link AXI4-Stream: ``tdata`` (64), ``tlast``, ``tvalid``
+``link_rsp_o``   out    ``link_rsp_t [L-1:0]``       Link ``tready``
+``lite_req_i``   in     ``lite_req_t``               AXI4-Lite host requests (32-bit address and data)
+``lite_rsp_o``   out    ``lite_rsp_t``               AXI4-Lite host responses
+``irq_o``        out    logic                        Level interrupt
+``hist_req_o``   out    ``axi_req_t``                Histogram AXI4 master requests (256-bit data, 40-bit address)
+``hist_rsp_i``   in     ``axi_rsp_t``                Histogram AXI4 master responses
+``lmode_req_o``  out    ``axi_req_t``                List-mode AXI4 master requests
+``lmode_rsp_i``  in     ``axi_rsp_t``                List-mode AXI4 master responses
+``gate_i``       in     logic [3:0]                  Gate inputs (ECG, respiratory), synchronous to ``clk_i``
+``timebase_i``   in     logic [47:0]                 Scanner time base, synchronous to ``clk_i``
+================ ====== ============================ ==============================================================
 
 The AXI4 structs carry every AW, W, B, AR and R field listed below and nothing else. Both masters use an ID width of 5,
 ``AxSIZE`` of 5 (32 bytes), ``AxBURST`` INCR, ``AxCACHE`` 0 and ``AxPROT`` 0. No burst crosses a 4 KiB boundary.
@@ -457,13 +457,13 @@ Descriptor ring
 Records go into host buffers described by a ring of ``RING_SIZE`` descriptors (a power of two, 2 to 4096) at
 ``RING_BASE`` (32-byte aligned). Descriptor ``i`` is at ``RING_BASE + 16 * (i mod RING_SIZE)``:
 
-======== ========= ==============================================================================================
-Bytes    Written by Field
-======== ========= ==============================================================================================
-0 to 7   host       buffer address, bits 39:0 (32-byte aligned; bits 4:0 ignored)
-8 to 11  host       buffer length in bytes, bits 23:0 (a multiple of 32, at least 32)
-12 to 15 block      status: bytes written 23:0, frame end 24, idle 25, starts with loss record 26, done 31
-======== ========= ==============================================================================================
+========== ========== ============================================================================================
+Bytes      Written by Field
+========== ========== ============================================================================================
+0 to 7     host       buffer address, bits 39:0 (32-byte aligned, bits 4:0 ignored)
+8 to 11    host       buffer length in bytes, bits 23:0 (a multiple of 32, at least 32)
+12 to 15   block      status: bytes written 23:0, frame end 24, idle 25, starts with loss record 26, done 31
+========== ========== ============================================================================================
 
 Indices count from zero after reset and wrap modulo 2^32. The block owns descriptor ``i`` while
 ``i - RING_CONSUMER < RING_SIZE`` (modulo 2^32), so after reset it owns every descriptor. You return a buffer by advancing
@@ -671,6 +671,39 @@ closes in-band: every unit finishes when the frame close item reaches it (the en
 histogram writes back and invalidates its cache, list mode writes the frame close record and completes its buffer, and
 statistics dump), and then ``FRAME_DONE`` is raised, ``STATUS.ARMED`` and ``STATUS.CLOSING`` fall and the configuration
 unlocks. Dead time between frames is accepted.
+
+Errors
+======
+
+Every error is counted, and none stops the block. The table lists each case, what the block does, the counter that moves
+and the interrupt source it raises.
+
+=============================================== ===================================== ======================= ===============
+Case                                            Action                                Counter                 Interrupt
+=============================================== ===================================== ======================= ===============
+Framing error on a link                         words discarded to the next ``tlast`` ``FRAMING_ERRORS``      ``LINK_ERROR``
+CRC mismatch                                    packet dropped                        ``CRC_ERRORS``,         ``LINK_ERROR``
+                                                                                      ``LOST_SINGLES``
+Sequence gap                                    packet used, gap counted              ``SEQUENCE_GAPS``,      ``LINK_ERROR``
+                                                                                      ``LOST_PACKETS``
+Single of another link                          single dropped                        ``RANGE_ERRORS``        ``LINK_ERROR``
+Time too far from the time base                 single or heartbeat dropped           ``TIME_ERRORS``         ``LINK_ERROR``
+Link silent past the watchdog limit             lane stalled, floor follows the       ``WATCHDOG``            ``LINK_WATCHDOG``
+                                                time base
+Single below the lane floor                     single dropped                        ``LATE_SINGLES``        none
+Reorder buffer full                             oldest single released early          ``OVERFLOWS``           none
+Single before a completed swap time             single dropped                        ``CALIB_LATE``          none
+Window group of ``M`` or more partners          group discarded                       ``OVERFLOWS`` (stage)   none
+Delay line full                                 copy dropped                          ``DELAY_LINE_DROPS``    none
+Ring difference outside the table               pair dropped from both outputs        ``RING_DROPS``          none
+Radial position outside the range               pair dropped from both outputs        ``RADIAL_DROPS``        none
+Histogram counter saturated                     counter stays at 65,535               ``SATURATED_*``         none
+Histogram error response or stray read data     data used, stray data dropped         ``HIST_ERRORS``         ``HIST_ERROR``
+List-mode record without room                   record dropped, loss record follows   ``LOST_*``              ``LMODE_LOSS``
+List-mode or dump error response                data used                             ``LMODE_ERRORS``        ``LMODE_ERROR``
+Refused frame arm                               nothing armed                         ``ARM_ERROR`` reason    ``ARM_REFUSED``
+Refused register or table access                SLVERR, nothing changed               none                    none
+=============================================== ===================================== ======================= ===============
 
 Meeting requests
 ================
