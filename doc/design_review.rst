@@ -24,13 +24,13 @@ First review
      - critical
      - The lane floor is the earlier of newest less H and the oldest single held or in transit. Floor updates travel
        through the lane FIFO in order with the singles, and no merge node passes a floor beyond an item it holds.
-     - ``dv/tests/merge`` test_r1_heartbeat_releases_held, merge ordering proof in ``formal/merge``
+     - ``dv/tests/merge`` test_r1_heartbeat_releases_held, bounded merge check in ``formal/merge`` (10 cycles)
    * - R2
      - A histogram line of frame 1 stays valid in the cache, frame 2 with the same base hits it, and the line later
        writes frame 1's counts into the zeroed memory.
      - critical
      - At frame close every dirty line is written back and every line invalidated before done is reported.
-     - ``dv/tests/top`` test_r2_two_frames_same_base, ``dv/tests/hist`` two-frame test
+     - ``dv/tests/top`` test_r2_two_frames_same_base, ``dv/tests/hist`` test_random_two_frames
    * - R3
      - After an outage, a watchdog event or a reset with the time base above 2^47, stamps are extended against a stale
        reference and land an epoch off, or every single compares as late.
@@ -46,53 +46,53 @@ First review
      - major
      - A lane counts a single only when its calibrated time is inside the armed frame. The dump starts after the
        increment queues drain, and an arm is refused until the initialization sweep has finished.
-     - ``dv/tests/top`` test_r4_arm_after_reset (arm rule). The per-crystal check is not built yet, because the
-       statistics unit has not landed.
+     - ``dv/tests/top`` test_r4_arm_after_reset, test_r4_per_crystal_dump, ``dv/tests/stats``
    * - R5
      - A 20-minute frame. A single 19 minutes after start compares as before start with modular compares, so the gate
        drops minutes of data.
      - major
      - The gate uses elapsed time from start. An arm is refused unless the start is ahead of the time base and the
        lead plus the length is below 2^48.
-     - ``dv/tests/merge`` long-frame gate test, ``dv/tests/top`` register rules test
+     - ``dv/tests/merge`` test_long_frame_near_wrap, ``dv/tests/top`` test_register_access_rules
    * - R6
      - With the histogram stalled, the delayed engine's original buffer fills and drops singles at rated load.
      - major
      - A full original buffer stalls the fork. Only a buffer whose entries all lie inside the oldest copy's window is
        closed as an overflowed multiple.
-     - not built yet, because the delayed engine has not landed
+     - ``dv/tests/delay`` test_backpressure_stall, ``dv/tests/top`` test_rated_load and
+       test_r10_memory_stall_no_deadlock (delayed-engine counters equal the model's under memory backpressure)
    * - R7
      - A bank swap checked against the merged floor, which lags bx_calib, calibrates singles after the swap time with
        the old bank.
      - major
      - An arm is accepted only with the start ahead of the time base, and each single's bank is chosen by its raw time
        against the swap time.
-     - ``dv/tests/calib`` test_bank_swap_in_flight (unit level). The top-level test is not written yet.
+     - ``dv/tests/calib`` test_bank_swap_in_flight, ``dv/tests/top`` test_r7_bank_swap_in_flight
    * - R8
      - A 10 us watchdog limit with one dead link needs more than the lane buffers hold, so every link's tready falls.
      - major
      - The limit defaults to 2 us and is at most 4 us.
-     - ``WATCHDOG_LIMIT`` range check in the top-level register test. The rated-load test with one dead link is not
-       written yet.
+     - ``dv/tests/top`` test_register_access_rules (``WATCHDOG_LIMIT`` range), test_r8_dead_link_rated_load
    * - R9
      - Under the discard policy the delayed rate at rated load is far below 2W S_a S_b.
      - major
      - The delayed engine has its own policy register, reset to take-all, and the randoms test uses the count's true
        variance.
-     - not built yet, because the delayed engine has not landed
+     - ``dv/tests/delay`` test_statistics (each sector pair within 3 sigma of 2W S_a S_b T with the true variance).
+       The top-level randoms test at rated load is not written yet.
    * - R10
      - bx_lor waits for the delayed engine's floor, which waits on the fork, which waits on bx_coinc, which waits on
        bx_lor.
      - major
      - Each engine forwards its output floor, computed from what it holds and its input floor, also while its input
        is stalled.
-     - ``dv/tests/top`` test_r10_memory_stall_no_deadlock (prompt engine only until the delayed engine lands)
+     - ``dv/tests/top`` test_r10_memory_stall_no_deadlock, ``dv/tests/delay`` test_backpressure_stall
    * - D1
      - Recorded decision: the delayed engine opens a window for every delayed copy, so the delayed rate is exactly
        2W S_a S_b per sector pair at any singles rate.
      - decision
      - Kept. The second review extended it to the prompt engine (case S2).
-     - randoms test, not built yet
+     - ``dv/tests/delay`` test_statistics
 
 Second review
 =============
@@ -119,7 +119,7 @@ Second review
      - major
      - Both engines use one rule: every opener (a single, or a delayed copy) opens its own window over the later
        singles, and each group is decided alone with the multiples policy.
-     - ``dv/tests/coinc`` grouping tests against the reference model
+     - ``dv/tests/coinc`` test_random_take_all, test_group_sizes, ``dv/tests/delay`` test_random_take_all
    * - S3
      - After the host ring fills, list mode resumes with no gate state, the host sorts events into the wrong gate until
        the next edge, and a frame close during the loss loses the frame's end record.
@@ -127,11 +127,11 @@ Second review
      - The buffer that follows a loss starts with a loss record and a gate state record. The frame close record is
        never dropped, and it carries the frame's loss totals. Events carry their full 48-bit time, so a lost time tag
        does not make event times wrong.
-     - ``dv/tests/lmode`` test_ring_full_mid_frame. The gate state content is checked once gate tags land.
+     - ``dv/tests/lmode`` test_ring_full_mid_frame, test_close_with_full_ring, ``dv/tests/top``
+       test_ring_fills_mid_frame
    * - S4
      - With one dead link, a healthy lane's floor lags the time base while the merge waits for the dead lane, so a
        watchdog on the lane floor reports every healthy link as stalled.
      - major
      - The watchdog tests the newest time received on the link from singles and real heartbeats, never the floor.
-     - ``dv/tests/link_rx`` test_silent_link_watchdog_resume. The top-level test with one dead link is not written
-       yet.
+     - ``dv/tests/link_rx`` test_silent_link_watchdog_resume, ``dv/tests/top`` test_r8_dead_link_rated_load

@@ -1,5 +1,6 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import hashlib
 import os
 import shutil
 import sys
@@ -9,6 +10,8 @@ from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("BX_BUILD", ROOT / "build"))
+COVERAGE = os.environ.get("BX_COVERAGE") == "1"
+COVERAGE_ARGS = ("--coverage-line", "--coverage-user")
 
 
 def read_filelist(name):
@@ -25,10 +28,31 @@ def read_filelist(name):
     return sources
 
 
+def coverage_name(testcase, seed):
+    """Name the coverage file of one run after its test selection and seed."""
+    if testcase is None:
+        selection = "all"
+    elif isinstance(testcase, str):
+        selection = testcase
+    else:
+        selection = "-".join(testcase)
+        if len(selection) > 60:
+            selection = "set" + hashlib.sha1(selection.encode()).hexdigest()[:10]
+    return f"coverage.{selection}.s{seed}.dat"
+
+
 def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
-        build_args=(), testcase=None, seed=1, extra_env=None):
+        build_args=(), testcase=None, seed=1, extra_env=None, check=True):
     """Compile sources with toplevel and run test_module from module_dir; fail on any failed test."""
     build_dir = BUILD / build_name
+
+    # Give each run of a shared build its own coverage file, and drop stale ones
+    coverage_file = build_dir / coverage_name(testcase, seed)
+    if COVERAGE:
+        coverage_file.unlink(missing_ok=True)
+    elif build_dir.is_dir():
+        for stale in build_dir.glob("coverage*.dat"):
+            stale.unlink()
 
     # Cache the Verilator runtime objects, which take most of every build
     if shutil.which("ccache"):
@@ -51,6 +75,7 @@ def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
             "-Wno-WIDTHTRUNC", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDSIGNAL",
             "-Wno-UNUSEDPARAM", "-Wno-PINCONNECTEMPTY", "-Wno-GENUNNAMED",
             "-CFLAGS", "-O1",
+            *(COVERAGE_ARGS if COVERAGE else ()),
             *build_args,
         ],
         timescale=("1ns", "1ps"),
@@ -63,8 +88,13 @@ def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
         testcase=testcase,
         seed=seed,
         extra_env=extra_env or {},
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                  *([f"+verilator+coverage+file+{coverage_file}"] if COVERAGE else [])],
     )
+    if not check:
+        return results
     tests, failures = get_results(results)
     assert tests > 0, f"{toplevel}: no test ran"
     assert failures == 0, f"{toplevel}: {failures} of {tests} tests failed"
+    if COVERAGE:
+        assert coverage_file.exists(), f"{toplevel}: simulation wrote no {coverage_file.name}"

@@ -89,8 +89,17 @@ class CalibBanks:
                 self.shadow = dict(shadow)
             self.arm_swap(swap_time)
 
+    def _expire(self, timebase):
+        # Only a time base at least 2 * WATCHDOG_LIMIT and less than 2^47 past S ends the check, because a time
+        # base still before S is not past it. The model sees the time base only at its singles and heartbeats.
+        if self.late_time is not None:
+            elapsed = (timebase - self.late_time) & TIME_MASK
+            if 2 * self.watchdog_limit <= elapsed < 1 << 47:
+                self.late_time = None
+
     def observe(self, time, timebase):
         """Take a calibrated single time or heartbeat time (48 bits) into the lane's newest time."""
+        self._expire(timebase)
         time &= TIME_MASK
         if self.newest is None or precedes(self.newest, time):
             self.newest = time
@@ -105,8 +114,7 @@ class CalibBanks:
 
     def select(self, local, raw_time, timebase):
         """Return (entry, late) for a single of raw time raw_time received at time base timebase."""
-        if self.late_time is not None and ((timebase - self.late_time) & TIME_MASK) >= 2 * self.watchdog_limit:
-            self.late_time = None
+        self._expire(timebase)
         if self.late_time is not None and precedes(raw_time, self.late_time):
             if self.completed_at is not None and ((timebase - self.completed_at) & TIME_MASK) < self.RISK_LSB:
                 self.at_risk.append((local, raw_time, timebase))

@@ -9,7 +9,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from model import calib, coinc, link as lk, lmode, lor, pipeline, stimulus, stream  # noqa: E402
+from model import calib, coinc, link as lk, lmode, lor, pipeline, stats, stimulus, stream  # noqa: E402
 from model.timebase import TIME_MASK, TimeBase, extend, precedes, sext  # noqa: E402
 
 LINKS = 4
@@ -353,3 +353,111 @@ def test_pipeline_phantom():
     for b in p.binned:
         assert abs(b.tof) <= settings.window
     assert p.hist_prompt.total() + p.hist_prompt.saturated == p.stage[20]
+
+
+# Lane swap rule
+def test_bank_swap_lane_completion():
+    old, new = calib.CalibEntry(time_offset=1), calib.CalibEntry(time_offset=2)
+    banks = calib.CalibBanks(horizon=100, watchdog_limit=100000)
+    banks.active[0] = old
+    banks.schedule_swap(5000, 3, {0: new})
+    banks.word(2)
+    assert banks.select(0, 4999, 4000) == (old, False)
+    banks.word(3)
+    # pending: the raw time selects the bank
+    assert banks.select(0, 4999, 4000) == (old, False)
+    assert banks.select(0, 5000, 4000) == (new, False)
+    banks.observe(5099, 4100)
+    assert banks.completions == 0
+    banks.observe(5100, 4100)
+    assert banks.completions == 1
+    # completed: a raw time before S is late, shortly after completion it is timing dependent
+    assert banks.select(0, 4999, 4100) == (None, True)
+    assert banks.at_risk
+    banks.at_risk.clear()
+    assert banks.select(0, 4999, 4100 + banks.RISK_LSB) == (None, True) and not banks.at_risk
+    assert banks.select(0, 5000, 4100) == (new, False)
+    # the late check expires at twice the watchdog limit past S
+    assert banks.select(0, 4999, 5000 + 199999)[1]
+    assert banks.select(0, 4999, 5000 + 200000) == (new, False)
+    assert banks.select(0, 4000, 5000 + 200001) == (new, False)
+
+
+def test_bank_swap_arm_ends_late_check():
+    banks = calib.CalibBanks(horizon=0, watchdog_limit=10**6)
+    banks.active[0], banks.shadow[0] = calib.CalibEntry(1), calib.CalibEntry(2)
+    banks.arm_swap(100)
+    banks.observe(100, 0)
+    assert banks.select(0, 99, 1000)[1]
+    banks.arm_swap(500)
+    assert banks.select(0, 99, 1000) == (banks.active[0], False)
+
+
+def test_bank_swap_modular_expiry():
+    # after 2^47 every raw time compares as before S: only the expiry keeps singles
+    banks = calib.CalibBanks(horizon=0, watchdog_limit=1000)
+    banks.active[0] = banks.shadow[0] = calib.CalibEntry()
+    banks.arm_swap(TIME_MASK - 10)
+    banks.observe(TIME_MASK - 10, TIME_MASK - 10)
+    late = (TIME_MASK - 10 + (1 << 47) + 5) & TIME_MASK
+    assert precedes(late, TIME_MASK - 10)
+    assert banks.select(0, late, TIME_MASK) == (None, True)
+    banks.observe(0, (TIME_MASK - 10 + 2000) & TIME_MASK)
+    assert banks.select(0, late, late) == (banks.active[0], False)
+
+
+# Reorder capacity
+def test_lane_overflow_is_at_risk():
+    lane = [_s(1000 + i, 0, arrival=i) for i in range(40)]
+    risky = stream.lane_order_check(lane, 10240, depth=32)
+    assert [s.arrival for s in risky] == list(range(32, 40))
+    assert stream.lane_order_check(lane[:32], 10240, depth=32) == []
+
+
+# Gate tags
+def test_gate_edges_and_levels():
+    edges = lmode.gate_edges([(100, 0x1), (150, 0x1), (200, 0x3), (300, 0x0)])
+    assert [(e.stamp, e.levels, e.changed) for e in edges] == [(100, 1, 1), (200, 3, 2), (300, 0, 3)]
+    assert lmode.gate_levels_at(edges, 99) == 0
+    assert lmode.gate_levels_at(edges, 200) == 3
+    assert lmode.gate_levels_at(edges, 299) == 3
+
+
+def test_gate_tags_in_records():
+    start = 1000
+    f = stream.Frame(start, start + 2 * lmode.TAG_PERIOD, 2)
+    tag_time = start + lmode.TAG_PERIOD
+    events = [lor.Binned(0, t, 1, 2, 3, 4, 0, 0, 0, 0, 0, 0) for t in (start + 10, tag_time, tag_time + 5)]
+    edges = lmode.gate_edges([(start - 50, 0x2), (start + 10, 0x3), (tag_time, 0x1), (tag_time + 6, 0x0),
+                              (f.stop, 0x4)])
+    recs = [lmode.decode(r) for r in lmode.frame_records(f, events, edges=edges)]
+    kinds = [(r["type"], r.get("time")) for r in recs[1:-1]]
+    assert kinds == [("gate_tag", start + 10), ("event", start + 10), ("time_tag", tag_time),
+                     ("gate_tag", tag_time), ("event", tag_time), ("event", tag_time + 5),
+                     ("gate_tag", tag_time + 6)]
+    tags = [r for r in recs if r["type"] == "gate_tag"]
+    assert [(t["levels"], t["changed"]) for t in tags] == [(3, 1), (1, 2), (0, 1)]
+    assert all(lmode.unused_bits_clear(r) for r in lmode.frame_records(f, events, edges=edges))
+
+
+# Statistics
+def test_stats_layout_and_counts():
+    inside = [_s(10, 1), _s(20, 1), _s(30, 3)]
+    counts = stats.per_crystal(inside, C)
+    assert counts == {(1, 1): 2, (3, 1): 1}
+    assert stats.dump_beats(24, 8192) == 24628
+    base = 0x1000
+    assert stats.crystal_address(base, 4, C, 2, 5) == base + 4 * (2 * C + 5)
+    assert stats.link_counter_address(base, 4, C, 1, 3) == base + 16 * C + 64 + 12
+    assert stats.stage_counter_address(base, 4, C, 7) == base + 16 * C + 256 + 28
+    memory = {}
+
+    def read(address, length):
+        return bytes(memory.get(address + i, 0) for i in range(length))
+
+    for (l, k), n in counts.items():
+        for i, b in enumerate(n.to_bytes(4, "little")):
+            memory[stats.crystal_address(base, 4, C, l, k) + i] = b
+    memory[stats.stage_counter_address(base, 4, C, 3)] = 9
+    dump = stats.Dump(read, base, 4, C)
+    assert dump.crystals == counts and dump.stage[3] == 9 and dump.links[0] == [0] * 16

@@ -313,7 +313,7 @@ class Env:
                                   reset_active_level=False)
         self.host.write_if.log.setLevel(logging.WARNING)
         self.host.read_if.log.setLevel(logging.WARNING)
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         self._loop = cocotb.start_soon(self._cycle_loop())
         self.ring = None
 

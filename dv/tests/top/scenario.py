@@ -352,6 +352,13 @@ class Bench:
         sc = self.scanner
         return stats.Dump(self.env.memory.read, STATS_BASE, sc.links, sc.crystals_per_link)
 
+    def zero_histograms(self):
+        """Zero both histograms in memory, as the host must before it arms a frame."""
+        memory = self.env.memory
+        for line in [l for l in memory.lines if HIST_BASE_PROMPT <= l << 5 < HIST_BASE_DELAYED + HIST_SPAN]:
+            del memory.lines[line]
+        self.hist_initial = {0: {}, 1: {}}
+
     def histogram(self, base):
         out = {}
         for line, value in self.env.memory.lines.items():

@@ -278,7 +278,7 @@ module tb_top #(
   logic power_on;
   initial begin
     reset_gate = 1'b0;
-    power_on = 1'b1;
+    power_on   = 1'b1;
     #1 power_on = 1'b0;
   end
   always_ff @(posedge clk) begin

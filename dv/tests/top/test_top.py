@@ -19,11 +19,7 @@ import runner  # noqa: E402
 BUILD_NAME = "top"
 
 # Known issues: test name -> case title in the verifier's case list
-KNOWN_ISSUES = {
-    "test_register_access_rules": "SECTOR_ACCEPT rows at or above L answer SLVERR",
-    "test_r4_arm_after_reset": "arm in the first cycle after reset is refused without the init reason",
-    "test_reset_mid_traffic": "AXI4-Lite slave does not accept an access in the first cycle after reset",
-}
+KNOWN_ISSUES = {}
 
 TESTS = [
     "test_register_access_rules",
@@ -52,17 +48,16 @@ TESTS = [
 @pytest.fixture(scope="module")
 def results():
     """Build bx_top once and run every top-level test in one simulator invocation."""
-    xml_path = runner.BUILD / BUILD_NAME / "results.xml"
-    if xml_path.exists():
-        xml_path.unlink()
+    xml_path = None
     error = None
     try:
-        runner.run(BUILD_NAME, "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"], "top_tests", HERE,
-                   testcase=os.environ.get("BX_TOP_TESTS") or None, build_args=("--build-jobs", "0", "--timing"))
+        xml_path = runner.run(BUILD_NAME, "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"],
+                              "top_tests", HERE, testcase=os.environ.get("BX_TOP_TESTS") or None,
+                              build_args=("--build-jobs", "0", "--timing"), check=False)
     except (AssertionError, RuntimeError) as exc:
         error = exc
     outcome = {}
-    if xml_path.exists():
+    if xml_path is not None and Path(xml_path).exists():
         for case in ET.parse(xml_path).getroot().iter("testcase"):
             failure = case.find("failure")
             if failure is None:

@@ -497,7 +497,8 @@ async def test_r2_two_frames_same_base(dut):
             elif i % 5 == 0:
                 env.memory.write(address, (1000 + i).to_bytes(2, "little"))
                 initial[address] = 1000 + i
-        bench.hist_initial = {0: initial, 1: {}}
+        # the delayed histogram of the first frame stays in memory
+        bench.hist_initial = {0: initial, 1: dict(prediction.hist_delayed.counts)}
         env.log.info("host edited %d counters between the frames", len(prediction.hist_prompt.counts))
         frame2 = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=4000)
         check2, prediction2, _, _ = await full_check(bench, frame2)
@@ -818,6 +819,7 @@ async def test_r4_per_crystal_dump(dut):
         sc_ = bench.scanner
         check = sc.Checker(env.log)
         for round_ in range(2):
+            bench.zero_histograms()
             # a few hot crystals get singles before, inside and after the frame
             hot = [(l, int(k)) for l in range(4) for k in rng.choice(sc_.rings * sc_.columns, 3, replace=False)]
 
@@ -929,13 +931,14 @@ async def test_r7_bank_swap_in_flight(dut):
                 s = candidates[0]
                 bank = old if s.raw_time < start else new
                 entry = bank[s.link][crystal & (cpl - 1)]
-                t_cal, e_cal, _ = entry.apply(s.raw_time & TIME_MASK, s.raw_energy)
+                _, e_cal, _ = entry.apply(s.raw_time & TIME_MASK, s.raw_energy)
                 check.eq(f"event energy of crystal {crystal} at raw 0x{s.raw_time & TIME_MASK:x}", energy, e_cal)
                 checked += 1
         check.true(f"too few event singles matched to their bank ({checked})", checked >= 20)
         env.log.info("near S: %d singles from the old bank, %d from the new; %d event singles checked", old_used,
                      new_used, checked)
         bench.swap_done()
+        bench.zero_histograms()
         # the next frame runs on the new bank alone
         frame2 = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
         check2, _, _, _ = await full_check(bench, frame2)
