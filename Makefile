@@ -3,16 +3,17 @@
 PYTHON ?= python3
 BUILD ?= build
 MODELS := $(wildcard model/*.m)
+BX_COVERAGE ?= 1
 
-.PHONY: ci lint test elab model mutants formal
+.PHONY: ci lint test elab model mutants formal coverage
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal coverage
 
 lint:
 	bash syn/lint.sh
 
 test:
-	BX_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest dv/tests -q -p no:cacheprovider
+	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests -q -p no:cacheprovider
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -33,3 +34,11 @@ model:
 # Run the mutants of the units whose own tests pass
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants
+
+# Merge the coverage of the last test run made with BX_COVERAGE=1
+coverage:
+	$(PYTHON) dv/coverage.py --build $(abspath $(BUILD)) --out $(abspath $(BUILD))/coverage
+
+# Run every SymbiYosys task under formal/
+formal:
+	bash formal/run.sh $(abspath $(BUILD))/formal

@@ -42,13 +42,22 @@ def coverage_name(testcase, seed):
 
 
 def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
-        build_args=(), testcase=None, seed=1, extra_env=None, check=True):
-    """Compile sources with toplevel and run test_module from module_dir; fail on any failed test."""
+        build_args=(), testcase=None, seed=1, extra_env=None, check=True, no_coverage=None):
+    """Compile sources with toplevel and run test_module from module_dir; fail on any failed test.
+
+    no_coverage, when given, is the reason this build is made without coverage even under BX_COVERAGE=1.
+    """
     build_dir = BUILD / build_name
+    covered = COVERAGE and not no_coverage
+    build_dir.mkdir(parents=True, exist_ok=True)
+    skipped = build_dir / "coverage.skipped"
+    skipped.unlink(missing_ok=True)
+    if COVERAGE and no_coverage:
+        skipped.write_text(no_coverage + "\n")
 
     # Give each run of a shared build its own coverage file, and drop stale ones
     coverage_file = build_dir / coverage_name(testcase, seed)
-    if COVERAGE:
+    if covered:
         coverage_file.unlink(missing_ok=True)
     elif build_dir.is_dir():
         for stale in build_dir.glob("coverage*.dat"):
@@ -75,7 +84,7 @@ def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
             "-Wno-WIDTHTRUNC", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDSIGNAL",
             "-Wno-UNUSEDPARAM", "-Wno-PINCONNECTEMPTY", "-Wno-GENUNNAMED",
             "-CFLAGS", "-O1",
-            *(COVERAGE_ARGS if COVERAGE else ()),
+            *(COVERAGE_ARGS if covered else ()),
             *build_args,
         ],
         timescale=("1ns", "1ps"),
@@ -89,12 +98,12 @@ def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
         seed=seed,
         extra_env=extra_env or {},
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                  *([f"+verilator+coverage+file+{coverage_file}"] if COVERAGE else [])],
+                  *([f"+verilator+coverage+file+{coverage_file}"] if covered else [])],
     )
     if not check:
         return results
     tests, failures = get_results(results)
     assert tests > 0, f"{toplevel}: no test ran"
     assert failures == 0, f"{toplevel}: {failures} of {tests} tests failed"
-    if COVERAGE:
+    if covered:
         assert coverage_file.exists(), f"{toplevel}: simulation wrote no {coverage_file.name}"

@@ -16,4 +16,6 @@ import runner  # noqa: E402
 def test_rated_load_24():
     """Build bx_top with the default configuration (24 links) and run the rated-load test."""
     runner.run("top24", "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"], "top24_tests", HERE,
-               parameters={"FULL_BUILD": 1}, build_args=("--build-jobs", "0", "--timing"))
+               parameters={"FULL_BUILD": 1}, build_args=("--build-jobs", "0", "--timing"),
+               no_coverage="the instrumented 24-link model takes longer to compile than the CI budget allows, "
+                           "and the same RTL is covered by the 4-link build")

@@ -5,40 +5,92 @@ every single, sorts the link streams into one time-ordered stream, finds prompt 
 them as TOF sinograms in DRAM and as list mode in a host ring. The block runs on one 384 MHz clock and targets ASAP7.
 
 ```
-   link[0..N-1]                                    one per link
-  AXI4-Stream 64b  --> link_rx --> calib --> reorder --> lane FIFO --+
-                                     |          |                    |
-                               calib tables   stats             merge tree --> frame gate
-                                                                                  |
-                                                              +-------------------+------------------+
-                                                              |                                      |
-                                                            coinc                           delay line and
-                                                              |                            delayed window engine
-                                                              +----------------+---------------------+
-                                                                               |
-                                                              lor (2:1 merge, sinogram and TOF bins)
-                                                                   |                        |
-                                                                  hist                    lmode <-- gates, stats
-                                                                   |                        |
-                                                            AXI4 master (hist)      AXI4 master (list mode)
+ link[0..L-1]  AXI4-Stream 64b
+   |             one lane per link
+   +--> link_rx --> calib --> reorder --+--> merge: lane FIFOs, tournament tree, frame gate
+                      |          |      |                          |
+                calib tables     +--> stats (per-crystal)   +------+------+
+                (two banks)                                 v             v
+                                                          coinc        delay (delay line in SRAM)
+                                                            | prompt      | delayed
+                                                            +------+------+
+                                                                   v
+                                                 lor: time-ordered 2:1 merge, LOR and TOF binning
+                                                            |                |
+                                                          hist             lmode <-- gates, stats dump
+                                                            |                |
+                                                AXI4 master (hist)   AXI4 master (list mode)
 
-   ctrl: AXI4-Lite registers, tables, frames and interrupt
+ ctrl: AXI4-Lite registers, table windows, frames and bank swaps, interrupt
 ```
+
+## Features
+
+- Link receive with store and forward, CRC-32, sequence and framing checks, 36-to-48-bit time extension against the
+  scanner time base, a link watchdog on the newest received time, and 16 counters per link.
+- Calibration from a two-bank table per link (time offset, energy gain and offset, energy window), with the bank chosen
+  per single by its raw time and a swap exact at a frame start.
+- A 32-entry sorted reorder buffer per lane and a tournament merge of up to 24 lanes at one single per cycle, ordered by
+  (time, link, arrival), with an elapsed-time frame gate.
+- Prompt and delayed window engines with one sliding-window rule (every opener opens its own window), a 24 x 24 sector
+  acceptance table and three multiples policies. The delayed engine keeps its copies in a 1,024-entry SRAM delay line.
+- LOR binning with canonical order, crystal map, ring-difference table, view and radial bins without division, exact
+  TOF bins and sinogram addresses.
+- A 64-line, 4-way histogram cache with 32 MSHRs that merge increments to lines in flight, saturating 16-bit counters,
+  and a clean write-back and invalidate at every frame close.
+- List mode in 16-byte records (events, 1 ms time tags, gate tags, loss and frame records) written into a host
+  descriptor ring, with loss records when the ring is full.
+- Per-crystal singles counters dumped per frame with the per-link and per-stage counters.
+- AXI4-Lite registers with a configuration lock during frames, frame arm checks and a level interrupt. The register map
+  for software is in `sw/bx_regs.h`.
+
+The specification is `doc/interface.rst`, the histogram protocol is `doc/hist_protocol.rst`, and the design review
+table is `doc/design_review.rst`.
 
 ## Build and test
 
-You need Verilator, Yosys with slang, slang, Verible, Python 3 with cocotb 2.1 and pytest. `.ci/run` installs the
-Python packages and the compiler cache on a fresh machine and then runs the same command:
+You need Verilator 5.052, Yosys with slang, slang, Verible, Python 3 with cocotb 2.1, cocotbext-axi, NumPy and pytest.
+`.ci/run` installs the Python packages and the compiler cache on a fresh machine and then runs the same command:
 
 ```
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on every unit and on the 24-link and 4-link builds), `make test`
-(the cocotb tests under `dv/tests`) and `make elab` (Yosys elaboration with checks for latches, combinational loops,
-undriven and multiply driven nets). `make model` runs the Murphi models in `model/` with rumur.
+This runs these targets:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every unit and on the 24-link and 4-link builds, waivers in `syn/lint_waivers.vlt` |
+| `make test` | the cocotb unit and top-level tests under `dv/tests`, with assertions on |
+| `make elab` | Yosys elaboration of the 24-link build, failing on any latch, combinational loop, undriven or multiply driven net |
+| `make mutants` | the drawn mutants of `dv/mutants/mutants.tsv` for the units whose own tests pass |
+
+These run outside CI:
+
+| Target | What it does |
+|---|---|
+| `make model` | the Murphi models of the histogram protocol in `model/` (needs the Debian package rumur) |
+
+## Results
+
+| Figure | Result | Measured by |
+|---|---|---|
+| Top-level tests, 4 links | 20 of 20 pass, histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
+| Rated load, 24 links | 12.09 M singles/s per link offered (Poisson), zero loss from link to window engines | `make test` (`dv/tests/top/test_top24.py`) |
+| Delayed rate on uncorrelated singles | each of 6 sector pairs within 3 sigma of 2W S_a S_b T (unit level) | `make test` (`dv/tests/delay`, test_statistics) |
+| Mutants | 23 killed, 1 waived with its reason, 6 not yet in the CI set | `make mutants` |
+| Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
+| Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
+| Merge order and conservation, 4 links | bounded check passes to 10 cycles | `formal/merge/merge.sby` |
+| MSHR merging keeps every increment | bounded check passes to 16 cycles | `formal/hist/hist.sby` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
+| Coverage (90% of lines and branches) is not measured | the coverage target is not wired into CI yet |
+| `make formal` is not a make target yet, and both checks are bounded (10 and 16 cycles) | deeper runs grow about four times per cycle |
+| `make synth` and `make pnr` have not been run on the whole block | only units have been synthesized, without placement |
+| The 40 M/s coincidence target and the top-level randoms target are not measured | no top-level test drives that rate or counts randoms per sector pair yet |
+| The mutant rows of bx_hist and bx_ctrl are not run | they join `make mutants` once their runs are recorded |
+| Each window engine emits at most one pair per cycle | settings that give more coincidences than that (8 ns window, every sector pair accepted, 288 M singles/s) stall the links |
