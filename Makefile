@@ -33,7 +33,7 @@ model:
 
 # Run the mutants of the units whose own tests pass
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --timeout 1500
 
 # Merge the coverage of the last test run made with BX_COVERAGE=1
 coverage:

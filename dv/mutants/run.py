@@ -12,7 +12,8 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 # Units whose own tests pass, so their mutants gate CI
-CI_UNITS = ["common", "link_rx", "calib", "reorder", "merge", "coinc", "delay", "lor", "lmode", "stats"]
+CI_UNITS = ["common", "link_rx", "calib", "reorder", "merge", "coinc", "delay", "lor", "hist", "lmode", "stats",
+            "ctrl"]
 
 ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]

@@ -680,6 +680,12 @@ async def test_register_access_rules(dut):
         check.eq("HORIZON after a partial write", await rd(regs.HORIZON), before)
         await wr(regs.HIST_BASE_P_LO, 0x1234567F)
         check.eq("HIST_BASE_P_LO low bits", await rd(regs.HIST_BASE_P_LO), 0x12345660)
+        for name in ("HIST_BASE_D_LO", "RING_BASE_LO", "STATS_BASE_LO"):
+            address = getattr(regs, name)
+            before = await rd(address)
+            await wr(address, 0x2345671F)
+            check.eq(f"{name} low bits", await rd(address), 0x23456700)
+            await wr(address, before)
         await wr(regs.PRODUCER_ADDR_LO, 0x1003)
         check.eq("PRODUCER_ADDR_LO low bits", await rd(regs.PRODUCER_ADDR_LO), 0x1000)
         await wr(regs.LINK_ENABLE, 0xFFFFFFFF)
