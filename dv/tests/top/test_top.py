@@ -18,7 +18,7 @@ import runner  # noqa: E402
 
 BUILD_NAME = "top"
 
-# Known issues: test name -> case title in the verifier's case list
+# Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {}
 
 TESTS = [

@@ -49,48 +49,48 @@ table is `doc/design_review.rst`.
 
 ## Build and test
 
-You need Verilator 5.052, Yosys with slang, slang, Verible, Python 3 with cocotb 2.1, cocotbext-axi, NumPy and pytest.
-`.ci/run` installs the Python packages and the compiler cache on a fresh machine and then runs the same command:
+You need Verilator 5.052, Yosys with slang, slang, Verible, SymbiYosys with yices, Python 3 with cocotb 2.1,
+cocotbext-axi, NumPy and pytest. `.ci/run` installs the Python packages and the compiler cache on a fresh machine and
+then runs the same command:
 
 ```
 make ci
 ```
 
-This runs these targets:
+This runs these targets in turn:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit and on the 24-link and 4-link builds, waivers in `syn/lint_waivers.vlt` |
-| `make test` | the cocotb unit and top-level tests under `dv/tests`, with assertions on |
+| `make test` | the cocotb unit and top-level tests under `dv/tests`, with assertions and coverage on |
 | `make elab` | Yosys elaboration of the 24-link build, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the drawn mutants of `dv/mutants/mutants.tsv` for the units whose own tests pass |
+| `make mutants` | the drawn mutants of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make formal` | every SymbiYosys task under `formal/` |
+| `make coverage` | merges the coverage of `make test` and reports lines, branches and cover points against 90% |
 
-These run outside CI:
-
-| Target | What it does |
-|---|---|
-| `make model` | the Murphi models of the histogram protocol in `model/` (needs the Debian package rumur) |
+`make model` runs the Murphi models of the histogram protocol in `model/` outside CI. It needs the Debian package rumur.
 
 ## Results
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Top-level tests, 4 links | 20 of 20 pass, histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
-| Rated load, 24 links | 12.09 M singles/s per link offered (Poisson), zero loss from link to window engines | `make test` (`dv/tests/top/test_top24.py`) |
-| Delayed rate on uncorrelated singles | each of 6 sector pairs within 3 sigma of 2W S_a S_b T (unit level) | `make test` (`dv/tests/delay`, test_statistics) |
-| Mutants | 23 killed, 1 waived with its reason, 6 not yet in the CI set | `make mutants` |
+| Top-level tests, 4 links | 20 of 20 pass, with histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
+| Rated load, 24 links | 12.09 M singles/s per link offered (Poisson, 9.44 to 14.56 per link), 253.6 M/s inside the energy window reach the window engines, zero loss | `make test` (`dv/tests/top/test_top24.py`) |
+| Coincidences, 24 links | 287 M/s prompt and 246 M/s delayed over a 6.25 us frame, list mode and both histograms equal to the model | `make test` (`dv/tests/top/test_top24.py`) |
+| Delayed rate on uncorrelated singles | each of 6 sector pairs within 3 sigma of 2W S_a S_b T (delayed engine alone) | `make test` (`dv/tests/delay`, test_statistics) |
+| Mutants | 29 killed, 1 waived with its reason | `make mutants` |
+| Merge order and conservation, 4 links | bounded check passes to 10 cycles | `make formal` |
+| MSHR merging keeps every increment | bounded check passes to 16 cycles | `make formal` |
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
-| Merge order and conservation, 4 links | bounded check passes to 10 cycles | `formal/merge/merge.sby` |
-| MSHR merging keeps every increment | bounded check passes to 16 cycles | `formal/hist/hist.sby` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Coverage (90% of lines and branches) is not measured | the coverage target is not wired into CI yet |
-| `make formal` is not a make target yet, and both checks are bounded (10 and 16 cycles) | deeper runs grow about four times per cycle |
-| `make synth` and `make pnr` have not been run on the whole block | only units have been synthesized, without placement |
-| The 40 M/s coincidence target and the top-level randoms target are not measured | no top-level test drives that rate or counts randoms per sector pair yet |
-| The mutant rows of bx_hist and bx_ctrl are not run | they join `make mutants` once their runs are recorded |
-| Each window engine emits at most one pair per cycle | settings that give more coincidences than that (8 ns window, every sector pair accepted, 288 M singles/s) stall the links |
+| The coverage figure of the whole suite has not been recorded here | the coverage target joined CI in this release, and its first full run is the CI run |
+| Both formal checks are bounded (10 and 16 cycles), not unbounded proofs | each further cycle costs about four times the run time |
+| `make synth` and `make pnr` do not exist yet | units were synthesized and timed one by one without placement, and the whole block has not been |
+| The 40 M/s coincidence rate is measured only over a 6.25 us frame, and the randoms target only on the delayed engine alone | no long top-level run at 24 links fits the test budget yet |
+| Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
+| The link receive buffers and lane FIFOs are flops | about 720,000 cells for the 24 receive buffers alone; moving them onto RAM macros is open |
