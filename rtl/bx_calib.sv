@@ -335,6 +335,22 @@ module bx_calib
   PendingHeldUntilComplete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && !swap_complete |=> pending_q);
+
+  // Cover points
+  CoverSwapWithSinglesInFlight :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) single_read && pending_q && !before_swap);
+  CoverSwapComplete :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) swap_complete && stage1_valid_q);
+  CoverLateDrop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) late_drop);
+  CoverLateCheckExpiry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) late_check_q && late_expired && !swap_arm_i);
+  CoverEnergyReject :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) energy_reject);
+  CoverHostBehindSingles :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) table_valid_i && single_read);
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && in_valid_i ##1 !rst_ni);
 `endif
 
 endmodule

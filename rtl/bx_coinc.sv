@@ -379,6 +379,18 @@ module bx_coinc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == used |-> decide_q == head);
   TailFollowsDecide :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == '0 |-> decide_q == tail);
+
+  // Cover points
+  CoverWindowFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full && staged_single);
+  CoverWindowOverflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue && head_overflow && !head_closed);
+  CoverFrameFlush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue && flush);
+  CoverOutputStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i && (queue_count == 2'd2));
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && in_valid_i ##1 !rst_ni);
 `endif
 
 endmodule

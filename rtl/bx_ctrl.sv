@@ -842,6 +842,24 @@ module bx_ctrl
                    (state_q == StateTableRequest) && !table_ready |=> $stable(
       table_req_q
   ));
+
+  // Cover points
+  CoverWriteSlverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lite_rsp_o.b_valid && (lite_rsp_o.b_resp == AXI_RESP_SLVERR));
+  CoverReadSlverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lite_rsp_o.r_valid && (lite_rsp_o.r_resp == AXI_RESP_SLVERR));
+  CoverLockedWrite :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StateWriteDecode) && locked);
+  CoverCalibWriteRefused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StateWriteDecode) && in_calib && swap_pending_q);
+  CoverArmRefused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StateArmCheck) && (arm_reasons != '0));
+  CoverSwapArm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) swap_arm_o);
+  CoverStatsDumpDone :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) frame_done);
+  CoverInterrupt :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_o);
 `endif
 
 endmodule

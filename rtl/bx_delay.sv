@@ -524,6 +524,18 @@ module bx_delay #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) empty |-> head == tail);
   QueueBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= 2'd2);
+
+  // Cover points
+  CoverDelayOverflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue && head_overflow && !head_closed);
+  CoverDelayFrameFlush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue && flush);
+  CoverLineDrop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) line_drop);
+  CoverOutsideFrame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) staged_single && !inside_q);
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && in_valid_i ##1 !rst_ni);
 `endif
 
 endmodule

@@ -204,6 +204,12 @@ module bx_delay_line #(
   DropOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop_o |-> occupancy_q == OccupancyWidth'(LineDepth));
+
+  // Cover points
+  CoverLineFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_o);
+  CoverBankConflict :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bank_conflict && (stored_q != '0));
 `endif
 
 endmodule

@@ -151,6 +151,18 @@ module bx_expander #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_o |-> current_valid_q);
   RejectsBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reject_count_o <= group_partners_i);
+
+  // Cover points
+  CoverTakeAllMultiple :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load && multiple && (policy_i == bx_pkg::POLICY_TAKE_ALL));
+  CoverDiscardMultiple :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load && multiple && (policy_i == bx_pkg::POLICY_DISCARD));
+  CoverHighestMultiple :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load && multiple && (policy_i == bx_pkg::POLICY_HIGHEST));
+  CoverGroupOverflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load && overflow);
+  CoverSectorReject :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load && single_partner && (group_accepted_i == '0));
 `endif
 
 endmodule

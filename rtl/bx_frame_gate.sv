@@ -251,6 +251,20 @@ module bx_frame_gate #(
   OpenBeforeClose :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       emit && (emit_item.kind == ITEM_CLOSE) |-> state_q == GATE_OPEN);
+
+  // Cover points
+  CoverFrameOpen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit && (emit_item.kind == ITEM_OPEN));
+  CoverFrameClose :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit && (emit_item.kind == ITEM_CLOSE));
+  CoverOpenPastStop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == GATE_ARMED) && stage_valid_q && wrapped && !in_frame);
+  CoverSingleBeforeStart :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_BEFORE_START]);
+  CoverSingleAfterStop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_AFTER_STOP]);
+  CoverSingleBetweenFrames :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_BETWEEN_FRAMES]);
 `endif
 
 endmodule

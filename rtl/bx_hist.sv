@@ -792,6 +792,34 @@ module bx_hist #(
   AllocateFresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_allocate_ok);
 `endif
+
+  // Cover points
+  CoverBackToBackLine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_cache_q && (update_kind_q == RAM_LINE));
+  CoverBackToBackDelta :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_delta_q && (update_kind_q == RAM_DELTA));
+  CoverMissMerged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lookup_increment && !tag_hit && mshr_match);
+  CoverMshrExhausted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && !data_valid && (phase_q == PHASE_RUN) && !mshr_credit);
+  CoverMissOnPendingWriteBack :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) allocate && pending_match);
+  CoverWriteCreditStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) data_valid && !write_credit);
+  CoverPendingCreditStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) data_valid && write_credit && !pending_credit);
+  CoverReadError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_data && data_item.resp[1]);
+  CoverUnexpectedReadData :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_data && !data_expected);
+  CoverWriteError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) response_error_q);
+  CoverSaturation :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) total_valid_q && (total_q != '0));
+  CoverFrameFlush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_sweep);
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && axi_req_o.ar_valid ##1 !rst_ni);
 `endif
 
 endmodule

@@ -204,6 +204,12 @@ module bx_hist_mshr #(
   ));
   ReadOwned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_o |-> state_q[read_id_q] == MSHR_READ);
+
+  // Cover points
+  CoverAllBusy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == '0);
+  CoverAllocateHeld :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) allocate_i && allocate_held_i);
 `endif
 
 endmodule

@@ -103,6 +103,12 @@ module bx_hist_pending #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !duplicate);
   OneMatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(match));
+
+  // Cover points
+  CoverPendingFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) count_q == COUNT_W'(DEPTH));
+  CoverLookupMatch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) match_o);
 `endif
 
 endmodule

@@ -153,6 +153,12 @@ module bx_hist_tags #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) install_i |-> !hit_o);
   OneUpdate :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(install_i && flush_i) && !(touch_i && install_i));
+
+  // Cover points
+  CoverEvictValid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) install_i && victim_valid_o);
+  CoverFlushValid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flush_i && flush_valid_o);
 `endif
 
 endmodule

@@ -629,6 +629,34 @@ module bx_link_rx
       stalled_q && !newest_change |=> stalled_q);
   SynthOnlyWhenStalled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) synth_take |-> stalled_q);
+
+  // Cover points
+  CoverEpochMarker :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) epoch_seen);
+  CoverEpochNextInWindow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && (stage3_kind_q == KIND_SINGLE) && reference_difference[STAMP_W] && !reference_difference[STAMP_W-1]);
+  CoverEpochPreviousInWindow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && (stage3_kind_q == KIND_SINGLE) && !reference_difference[STAMP_W] && reference_difference[STAMP_W-1]);
+  CoverCrcError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) packet_bad_crc);
+  CoverFramingError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) framing_error);
+  CoverSequenceGap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) packet_good && sequence_gap);
+  CoverRangeError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) range_error);
+  CoverTimeError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) time_error);
+  CoverWatchdogStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stall_enter);
+  CoverStalledMarker :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) synth_take);
+  CoverStallRecovery :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stalled_q && accept);
+  CoverBufferFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) enable_i && link_req_i.tvalid && !link_ready);
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && link_req_i.tvalid ##1 !rst_ni);
 `endif
 
 endmodule

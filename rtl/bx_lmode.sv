@@ -318,6 +318,12 @@ module bx_lmode
       !axi_req_o.ar_valid && !axi_req_o.b_ready && !axi_req_o.r_ready && !in_ready_o);
   BeatsFollowCommands :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_ready |-> beat_valid);
+
+  // Cover points
+  CoverCounterFlush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flush);
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && in_valid_i ##1 !rst_ni);
 `endif
 
 endmodule

@@ -191,6 +191,14 @@ module bx_lmode_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni) descriptor_ready_i |-> !busy);
   DrainOnlyFilled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_pop |-> fifo_out_valid);
+
+  // Cover points
+  CoverFetchError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error_o);
+  CoverRingEmpty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) enable_i && !owned);
+  CoverFlushDiscard :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flush_i && (outstanding_q != '0));
 `endif
 
 endmodule

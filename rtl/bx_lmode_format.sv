@@ -361,6 +361,16 @@ module bx_lmode_format
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_tag |-> tag_elapsed_q < frame_length_q);
   GateDiscardNotEmitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(gate_discard && gate_due));
+
+  // Cover points
+  CoverGateEdge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_edge);
+  CoverGateDrop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_drop_o);
+  CoverTimeTag :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit_tag);
+  CoverGateRecord :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit_gate);
 `endif
 
 endmodule

@@ -366,6 +366,22 @@ module bx_lmode_place
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_beats_q < 5'(MAX_BURST_BEATS));
   GateStateAfterLoss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) place_loss |=> gate_state_pending_q);
+
+  // Cover points
+  CoverDescriptorWait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && wait_one);
+  CoverRingFullDrop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_input);
+  CoverLossRecord :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) place_loss);
+  CoverIdleCompletion :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) idle_close);
+  CoverGateStateDrop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_gate_state);
+  CoverCloseRecord :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) place_input && is_close);
+  CoverPageEnd :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) place_input && half_valid_q && page_end);
 `endif
 
 endmodule

@@ -431,6 +431,16 @@ module bx_lmode_write
       32'(job_count) <= JOB_DEPTH);
   StatusWaitAccepts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) status_wait_push |-> status_wait_ready);
+
+  // Cover points
+  CoverWriteError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error_o);
+  CoverDumpIssue :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue_dump);
+  CoverDumpBesideRecords :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue_dump && beat_valid_i);
+  CoverOutstandingLimit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_load && job_ready && !room);
 `endif
 
 endmodule

@@ -330,6 +330,16 @@ module bx_lor
       delayed_valid_i && !delayed_ready_o |=> delayed_valid_i && $stable(
       delayed_item_i
   ));
+
+  // Cover points
+  CoverRingDrop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ring_drop);
+  CoverRadialDrop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) radial_drop);
+  CoverOutputStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) indexed_valid && !advance);
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && prompt_valid_i ##1 !rst_ni);
 `endif
 
 endmodule

@@ -350,6 +350,16 @@ module bx_lor_geometry
   RadialRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && (out_record_o.kind == ITEM_SINGLE) |-> out_radial_o < radial_bins_i);
+
+  // Cover points
+  CoverTofClampLow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) advance_i && valid_q[3] && (record3_q.kind == ITEM_SINGLE) && (tof_span3_q < 0));
+  CoverTofClampHigh :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) advance_i && valid_q[3] && (record3_q.kind == ITEM_SINGLE) && (tof_span3_q > $signed(
+      tof_limit_q
+  )));
+  CoverViewWrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) advance_i && valid_q[5] && (record5_q.kind == ITEM_SINGLE) && wrap);
 `endif
 
 endmodule

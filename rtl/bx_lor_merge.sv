@@ -209,6 +209,14 @@ module bx_lor_merge
   assert property (@(posedge clk_i) disable iff (!rst_ni) marker_go && last_valid_q |-> time_before(
       last_marker_q, candidate_q
   ));
+
+  // Cover points
+  CoverDelayedFirst :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) delayed_go);
+  CoverPairsHeld :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_pairs_i && prompt_pair);
+  CoverFrameClose :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) close_go);
 `endif
 
 endmodule

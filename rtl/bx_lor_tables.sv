@@ -181,6 +181,10 @@ module bx_lor_tables
   assert property (@(posedge clk_i) disable iff (!rst_ni) map_host |=> map_rsp_valid_o);
   RingOneResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_host |=> ring_rsp_valid_o);
+
+  // Cover points
+  CoverHostBehindLookup :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) map_valid_i && map_lookup_i);
 `endif
 
 endmodule

@@ -106,6 +106,30 @@ module bx_merge #(
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_item_o
   ));
+
+  // Cover points
+  // Lanes with no single since the frame opened
+  logic [LINKS-1:0] cover_silent_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_silent_q <= '1;
+    end else if (!frame_open_o) begin
+      cover_silent_q <= '1;
+    end else begin
+      for (int unsigned lane = 0; lane < LINKS; lane++) begin
+        if (lane_valid_i[lane] && lane_ready_o[lane] && (lane_item_i[lane].kind == ITEM_SINGLE)) begin
+          cover_silent_q[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  CoverSilentLaneFrame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) frame_close_event_o && (|(cover_silent_q & lane_enable_i)));
+  CoverLaneFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(lane_valid_i & ~lane_ready_o));
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && out_valid_o ##1 !rst_ni);
 `endif
 
 endmodule

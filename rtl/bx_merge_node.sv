@@ -194,6 +194,12 @@ module bx_merge_node #(
   ) && check_sides_stable_q |-> !precedes(
       floor_q, $past(floor_q)
   ));
+
+  // Cover points
+  CoverEqualHeads :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) left_valid_i && right_valid_i && (left_head_i.timestamp == right_head_i.timestamp) && push);
+  CoverRightBeforeLeft :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_right && left_valid_i);
 `endif
 
 endmodule

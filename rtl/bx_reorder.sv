@@ -315,6 +315,18 @@ module bx_reorder #(
         entry_q[i+1].timestamp, entry_q[i].timestamp
     ));
   end
+
+  // Cover points
+  CoverLateSingle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stage_active && stage_advance && late);
+  CoverOverflowRelease :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) insert && full);
+  CoverFullStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stage_blocked);
+  CoverEnableReload :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load);
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && out_valid_o ##1 !rst_ni);
 `endif
 
 endmodule

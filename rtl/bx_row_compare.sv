@@ -281,6 +281,43 @@ module bx_row_compare #(
   WinnerAccepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       group_valid_o && group_accepted_o != '0 |-> group_accept_mask_o[group_winner_o]);
+
+  // Cover points
+  // Slot classes for the window covers
+  logic [Depth-1:0] cover_edge;
+  logic [Depth-1:0] cover_beyond;
+  logic [Depth-1:0] cover_tie;
+  logic [Depth-1:0] cover_epoch;
+  logic [Depth-1:0] cover_wrap;
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      bx_time_t distance;
+      logic [IndexWidth-1:0] position;
+      logic eligible;
+      distance = entries_i[slot].timestamp - req_opener_i.timestamp;
+      position = logical_index(IndexWidth'(slot), req_base_i);
+      eligible = (CountWidth'(position) >= req_first_i) && (CountWidth'(position) < req_limit_i);
+      cover_edge[slot] = eligible && (distance == TIME_W'(window_i));
+      cover_beyond[slot] = eligible && (distance == TIME_W'(window_i) + TIME_W'(1));
+      cover_tie[slot] = hit[slot] && (distance == '0) && (entries_i[slot].link != req_opener_i.link);
+      cover_epoch[slot] = hit[slot] && (entries_i[slot].timestamp[TIME_W-1:STAMP_W] !=
+          req_opener_i.timestamp[TIME_W-1:STAMP_W]);
+      cover_wrap[slot] = hit[slot] && (entries_i[slot].timestamp < req_opener_i.timestamp);
+    end
+  end
+
+  CoverWindowEdge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && req_ready_o && (|cover_edge));
+  CoverJustBeyondEdge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && req_ready_o && (|cover_beyond));
+  CoverIdenticalStamps :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && req_ready_o && (|cover_tie));
+  CoverEpochInWindow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && req_ready_o && (|cover_epoch));
+  CoverTimeWrapInWindow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && req_ready_o && (|cover_wrap));
+  CoverGroupStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) group_valid_o && !group_ready_i);
 `endif
 
 endmodule

@@ -309,6 +309,16 @@ module bx_stats
   ));
   DoneIsPulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+
+  // Cover points
+  CoverDumpStart :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dump_start);
+  CoverDumpBackpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == STATE_DUMP) && dump_beat_valid_o && !dump_beat_ready_i);
+  CoverLaneHeld :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !(&lane_room_o));
+  CoverResetMidDump :
+  cover property (@(posedge clk_i) rst_ni && (state_q == STATE_DUMP) ##1 !rst_ni);
 `endif
 
 endmodule

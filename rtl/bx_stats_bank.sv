@@ -190,6 +190,12 @@ module bx_stats_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_q |-> !read_issue);
   QueueCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(queue_count) <= QUEUE_DEPTH);
+
+  // Cover points
+  CoverBackToBackWord :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward);
+  CoverRoomLow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !room_o);
 `endif
 
 endmodule

@@ -109,6 +109,10 @@ module bx_stats_burst
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   BurstNotEmpty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> length != '0);
+
+  // Cover points
+  CoverPageSplit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load && (8'(length) == page_room) && (remaining_q > BEATS_W'(length)));
 `endif
 
 endmodule

@@ -513,6 +513,19 @@ module bx_top
   for (genvar link = 0; link < Links; link++) begin : g_link_reset_check
     assert property (@(posedge clk_i) !rst_n |-> !link_rsp_o[link].tready);
   end
+
+  // Cover points
+  logic cover_traffic;
+  always_comb begin
+    cover_traffic = hist_req_o.ar_valid || hist_req_o.aw_valid || lmode_req_o.aw_valid ||
+        lmode_req_o.w_valid;
+    for (int unsigned link = 0; link < Links; link++) begin
+      cover_traffic = cover_traffic || link_req_i[link].tvalid;
+    end
+  end
+
+  CoverResetMidTraffic :
+  cover property (@(posedge clk_i) rst_ni && cover_traffic ##1 !rst_ni);
 `endif
 
 endmodule

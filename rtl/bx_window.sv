@@ -67,6 +67,12 @@ module bx_window #(
   PointersAgree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       count_q != '0 && count_q != CountWidth'(Depth) |-> head_q != tail_q);
+
+  // Cover points
+  CoverFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) count_q == CountWidth'(Depth));
+  CoverPointerWrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push_i && (tail_q == LastIndex));
 `endif
 
 endmodule

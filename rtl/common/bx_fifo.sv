@@ -116,6 +116,12 @@ module bx_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop && !push |=> count_o == $past(
       count_o
   ) - 1'b1);
+
+  // Cover points
+  CoverFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full_q && in_valid_i);
+  CoverBypass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bypass);
 `endif
 
 endmodule

@@ -66,6 +66,10 @@ module bx_reg_slice #(
   SkidOnStall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push && out_valid_o && !out_ready_i |=> !in_ready_o);
+
+  // Cover points
+  CoverSkid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q);
 `endif
 
 endmodule
