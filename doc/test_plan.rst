@@ -94,8 +94,8 @@ Features and error cases
    * - Error responses on the memory masters
      - ``bx_hist.CoverReadError``, ``bx_hist.CoverWriteError``, ``bx_hist.CoverUnexpectedReadData``,
        ``bx_lmode_fetch.CoverFetchError``, ``bx_lmode_write.CoverWriteError``
-     - ``cocotb_hist.py::test_error_responses``, ``lmode_tests.py::test_error_responses``,
-       ``top_tests.py::test_axi_error_responses``
+     - ``cocotb_hist.py::test_error_responses``, ``cocotb_hist.py::test_unexpected_read_data``,
+       ``lmode_tests.py::test_error_responses``, ``top_tests.py::test_axi_error_responses``
    * - Error responses on the host port
      - ``bx_ctrl.CoverWriteSlverr``, ``bx_ctrl.CoverReadSlverr``, ``bx_ctrl.CoverLockedWrite``,
        ``bx_ctrl.CoverCalibWriteRefused``, ``bx_ctrl.CoverArmRefused``, ``bx_ctrl.CoverInterrupt``
@@ -158,10 +158,9 @@ Features and error cases
      - ``bx_calib.CoverEnergyReject``
      - ``calib_tests.py::test_energy_window_edges``
    * - List-mode loss
-     - ``bx_lmode_place.CoverRingFullDrop``, ``bx_lmode_place.CoverLossRecord``,
-       ``bx_lmode_place.CoverGateStateDrop``, ``bx_lmode_format.CoverGateDrop``
+     - ``bx_lmode_place.CoverRingFullDrop``, ``bx_lmode_place.CoverLossRecord``, ``bx_lmode_format.CoverGateDrop``
      - ``lmode_tests.py::test_ring_full_mid_frame``, ``lmode_tests.py::test_close_with_full_ring``,
-       ``top_tests.py::test_ring_fills_mid_frame``
+       ``lmode_tests.py::test_gate_edge_burst``, ``top_tests.py::test_ring_fills_mid_frame``
    * - Descriptor idle completion
      - ``bx_lmode_place.CoverIdleCompletion``
      - ``lmode_tests.py::test_idle_completion``
@@ -169,7 +168,7 @@ Features and error cases
      - ``bx_lmode_format.CoverGateEdge``, ``bx_lmode_format.CoverTimeTag``, ``bx_lmode_format.CoverGateRecord``,
        ``bx_lmode_place.CoverCloseRecord``, ``bx_lmode_place.CoverPageEnd``, ``bx_lmode_write.CoverOutstandingLimit``
      - ``lmode_tests.py::test_records_and_tags``, ``lmode_tests.py::test_sustained_rate``,
-       ``top_tests.py::test_gate_tags``
+       ``lmode_tests.py::test_dump_beside_records``, ``top_tests.py::test_gate_tags``
    * - New ring between frames
      - ``bx_lmode_fetch.CoverFlushDiscard``, ``bx_lmode.CoverCounterFlush``
      - ``lmode_tests.py::test_two_frames_new_ring``
@@ -184,7 +183,7 @@ Features and error cases
        ``bx_frame_gate.CoverSingleAfterStop``, ``bx_frame_gate.CoverSingleBetweenFrames``,
        ``bx_frame_gate.CoverOpenPastStop``
      - ``merge_tests.py::test_frame_sequence``, ``merge_tests.py::test_long_frame_near_wrap``,
-       ``top_tests.py::test_r4_per_crystal_dump``
+       ``merge_tests.py::test_frame_between_floors``, ``top_tests.py::test_r4_per_crystal_dump``
    * - Frame items in the window engines
      - ``bx_coinc.CoverFrameFlush``, ``bx_delay.CoverDelayFrameFlush``, ``bx_delay.CoverOutsideFrame``
      - ``coinc_tests.py::test_frame_open_close``, ``delay_tests.py::test_frames``

@@ -115,7 +115,6 @@ module bx_lmode_place
   // Choose between the input, a loss record and a gate state record
   logic                  is_close;
   logic                  place_gate_state;
-  logic                  drop_gate_state;
   logic                  place_loss;
   logic                  place_input;
   logic                  drop_input;
@@ -127,7 +126,6 @@ module bx_lmode_place
 
   assign is_close = (in_class_i == RECORD_CLASS_CLOSE);
   assign place_gate_state = in_valid_i && gate_state_pending_q && room_one;
-  assign drop_gate_state = in_valid_i && gate_state_pending_q && !room_one && !wait_one;
   assign place_loss = in_valid_i && !gate_state_pending_q && loss_pending_q && room_three;
   assign place_input = in_valid_i && !gate_state_pending_q && !loss_pending_q && room_one;
   assign drop_input = in_valid_i && !gate_state_pending_q && !is_close &&
@@ -303,7 +301,7 @@ module bx_lmode_place
 
   assign drop_prompt  = drop_input && (in_class_i == RECORD_CLASS_PROMPT);
   assign drop_delayed = drop_input && (in_class_i == RECORD_CLASS_DELAYED);
-  assign drop_other   = (drop_input && (in_class_i == RECORD_CLASS_OTHER)) || drop_gate_state;
+  assign drop_other   = drop_input && (in_class_i == RECORD_CLASS_OTHER);
   assign other_drops  = 2'(drop_other) + 2'(gate_drop_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -316,10 +314,8 @@ module bx_lmode_place
       frame_lost_prompt_q <= '0;
       frame_lost_delayed_q <= '0;
     end else begin
-      loss_pending_q <= (loss_pending_q && !place_loss) || drop_input || drop_gate_state ||
-          gate_drop_i;
-      gate_state_pending_q <= place_loss || (gate_state_pending_q && !place_gate_state &&
-          !drop_gate_state);
+      loss_pending_q <= (loss_pending_q && !place_loss) || drop_input || gate_drop_i;
+      gate_state_pending_q <= place_loss || (gate_state_pending_q && !place_gate_state);
       since_prompt_q <= (place_loss ? '0 : since_prompt_q) + 32'(drop_prompt);
       since_delayed_q <= (place_loss ? '0 : since_delayed_q) + 32'(drop_delayed);
       since_other_q <= (place_loss ? '0 : since_other_q) + 32'(other_drops);
@@ -343,7 +339,7 @@ module bx_lmode_place
   assign lost_prompt_o = drop_prompt;
   assign lost_delayed_o = drop_delayed;
   assign lost_other_o = other_drops;
-  assign loss_event_o = drop_input || drop_gate_state || gate_drop_i;
+  assign loss_event_o = drop_input || gate_drop_i;
   assign open_o = open_q;
   assign next_index_o = next_index_q;
 
@@ -376,8 +372,11 @@ module bx_lmode_place
   cover property (@(posedge clk_i) disable iff (!rst_ni) place_loss);
   CoverIdleCompletion :
   cover property (@(posedge clk_i) disable iff (!rst_ni) idle_close);
-  CoverGateStateDrop :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_gate_state);
+  // A loss record is placed only with room for three records, and the input that follows it is held, so the gate
+  // state record always finds room in the next cycle.
+  GateStateFindsRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_valid_i && gate_state_pending_q |-> room_one || wait_one);
   CoverCloseRecord :
   cover property (@(posedge clk_i) disable iff (!rst_ni) place_input && is_close);
   CoverPageEnd :

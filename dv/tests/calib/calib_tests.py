@@ -3,7 +3,7 @@
 import cocotb
 
 from calib_bench import LOCAL_BITS, CalibBench
-from calib_model import CALIB_LATE, ENERGY_REJECTS, MASK48, pack_entry
+from calib_model import CALIB_LATE, ENERGY_REJECTS, MASK48, pack_entry, precedes
 
 TIMEOUT = {"timeout_time": 20, "timeout_unit": "ms"}
 CRYSTALS = 1 << LOCAL_BITS
@@ -132,9 +132,30 @@ async def test_bank_swap_in_flight(dut):
     dut._log.info("cycle %d: floor one below the swap time", bench.cycle)
     await bench.set_floor(swap_time - 1)
     assert int(dut.swap_pending.value) == 1
-    dut._log.info("cycle %d: floor at the swap time", bench.cycle)
-    await bench.set_floor(swap_time)
-    assert int(dut.swap_pending.value) == 0
+    # Complete the swap while the output is stalled and singles at the swap time fill the pipeline
+    await bench.settle()
+    while precedes(bench.timebase, swap_time):
+        await bench.step()
+    bench.ready_probability = 0.0
+    bench.in_probability = 1.0
+    for step in range(8):
+        bench.inputs.append(bench.single(swap_time + step, changed, 400))
+    start = bench.cycle
+    while int(dut.in_ready.value) or len(bench.inputs) > 4:
+        await bench.step()
+        assert bench.cycle - start < 100, "cycle watchdog: pipeline never filled"
+    assert int(dut.out_valid.value) == 1 and int(dut.swap_pending.value) == 1
+    dut._log.info("cycle %d: floor at the swap time with %d singles held", bench.cycle, 8 - len(bench.inputs))
+    bench.floor = swap_time
+    await bench.run(4)
+    bench.model.floor(bench.floor)
+    assert int(dut.swap_pending.value) == 0 and not bench.model.pending
+    bench.ready_probability = 0.7
+    bench.in_probability = 0.9
+    await bench.settle()
+    held = [item.time for _, item in bench.outputs[-8:]]
+    assert held == [(swap_time + step + 77) & MASK48 for step in range(8)], \
+        "singles held across the swap completion missed the new entry"
 
     # After completion a single before the swap time is late
     for _ in range(100):

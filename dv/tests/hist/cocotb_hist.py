@@ -66,6 +66,8 @@ class Memory:
         self.responses = []
         self.response_out = None
         self.pending_lines = {}
+        self.strays = []
+        self.stray_out = False
         self.errors_sent = 0
         self.read_count = 0
         self.write_count = 0
@@ -86,7 +88,7 @@ class Memory:
         self.lines[address // LINE_BYTES] = bytes(line)
 
     def idle(self):
-        return not (self.reads or self.read_out or self.write_addresses or self.write_data or self.writes
+        return not (self.reads or self.read_out or self.strays or self.stray_out or self.write_addresses or self.write_data or self.writes
                     or self.responses or self.response_out)
 
     def drive_ready(self):
@@ -154,23 +156,35 @@ class Memory:
             if entry[2] is None and entry[0] <= cycle:
                 entry[2] = self.read_line(entry[1])
 
-        # Read data: pick any served read and hold it until accepted
-        if self.read_out is None:
-            ready = [i for i, e in self.reads.items() if e[2] is not None]
-            if ready and self.rng.random() < self.ready_probability:
-                self.read_out = self.rng.choice(ready)
-                entry = self.reads[self.read_out]
-                error = self.rng.random() < self.read_error_rate
-                self.errors_sent += int(error)
-                dut.m_axi_hist_rid.value = self.read_out
-                dut.m_axi_hist_rdata.value = int.from_bytes(entry[2], "little")
-                dut.m_axi_hist_rresp.value = 2 if error else 0
-                dut.m_axi_hist_rlast.value = 1
-        dut.m_axi_hist_rvalid.value = int(self.read_out is not None)
-        if self.read_out is not None and int(dut.m_axi_hist_rready.value):
-            self.log.append((cycle, "r", self.read_out))
-            del self.reads[self.read_out]
-            self.read_out = None
+        # Read data: a stray beat first, else any served read, held until accepted
+        if self.read_out is None and not self.stray_out and self.strays:
+            self.stray_out = True
+            dut.m_axi_hist_rid.value = self.strays.pop(0)
+            dut.m_axi_hist_rdata.value = (1 << 256) - 1
+            dut.m_axi_hist_rresp.value = 0
+            dut.m_axi_hist_rlast.value = 1
+        if self.stray_out:
+            dut.m_axi_hist_rvalid.value = 1
+            if int(dut.m_axi_hist_rready.value):
+                self.log.append((cycle, "stray r"))
+                self.stray_out = False
+        else:
+            if self.read_out is None:
+                ready = [i for i, e in self.reads.items() if e[2] is not None]
+                if ready and self.rng.random() < self.ready_probability:
+                    self.read_out = self.rng.choice(ready)
+                    entry = self.reads[self.read_out]
+                    error = self.rng.random() < self.read_error_rate
+                    self.errors_sent += int(error)
+                    dut.m_axi_hist_rid.value = self.read_out
+                    dut.m_axi_hist_rdata.value = int.from_bytes(entry[2], "little")
+                    dut.m_axi_hist_rresp.value = 2 if error else 0
+                    dut.m_axi_hist_rlast.value = 1
+            dut.m_axi_hist_rvalid.value = int(self.read_out is not None)
+            if self.read_out is not None and int(dut.m_axi_hist_rready.value):
+                self.log.append((cycle, "r", self.read_out))
+                del self.reads[self.read_out]
+                self.read_out = None
 
         # Write response: in order, one at a time
         if self.response_out is None and self.responses and self.rng.random() < self.ready_probability:
@@ -483,6 +497,30 @@ async def test_error_responses(dut):
     assert errors > 0
     bench.check_counters("errors", errors=errors)
     assert 0 < bench.error_events <= errors
+
+
+@cocotb.test()
+async def test_unexpected_read_data(dut):
+    """A read data beat for an ID with no read outstanding is dropped and counted, and traffic goes on."""
+    bench = Bench(dut, seed=20, read_latency=40, read_jitter=20)
+    await bench.start()
+    await bench.frame(random_increments(bench.rng, 300, lines=40))
+    bench.check_memory("before the stray beat")
+    bench.check_counters("before the stray beat")
+    events = bench.error_events
+    stray_id = MSHRS - 1
+    assert stray_id not in bench.memory.reads
+    dut._log.info("sending read data with ID %d and no read outstanding", stray_id)
+    bench.memory.strays.append(stray_id)
+    await bench.wait_for(bench.memory.idle, 200, "stray beat accepted")
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    bench.check_counters("stray beat", errors=1)
+    assert bench.error_events == events + 1, f"{bench.error_events - events} error events for one stray beat"
+    await bench.frame(random_increments(bench.rng, 300, lines=40))
+    bench.check_memory("after the stray beat")
+    bench.check_counters("after the stray beat", errors=1)
+    assert bench.error_events == events + 1
 
 
 @cocotb.test()

@@ -9,8 +9,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
 from lmode_model import (CLASS_DELAYED, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE,
-                         REC_CLOSE, REC_LOSS, TAG_PERIOD, TIME_MASK, Frame, Item, Model, check_stream,
-                         precedes, record_type)
+                         REC_CLOSE, REC_GATE_TAG, REC_LOSS, TAG_PERIOD, TIME_MASK, Frame, Item, Model,
+                         check_stream, gate_state_record, loss_record, precedes, record_time, record_type)
 
 RING_BASE = 0x10000
 PRODUCER_ADDRESS = 0x20014
@@ -64,6 +64,7 @@ class Env:
         self.ring_base = RING_BASE
         self.dump_region = None
         self.dump_done_pulses = 0
+        self.peak_writes = 0
 
     async def start(self):
         dut = self.dut
@@ -205,6 +206,7 @@ class Env:
                     status_writes.append(entry)
                 writes.append(entry)
                 w_queue.append(entry)
+            self.peak_writes = max(self.peak_writes, len(writes) - acked)
             if dut.m_axi_wvalid.value and dut.m_axi_wready.value:
                 w_beats.append((int(dut.m_axi_wstrb.value), bool(dut.m_axi_wlast.value)))
             # Match data beats to addresses in order; AXI lets a beat arrive ahead of its address
@@ -584,28 +586,100 @@ async def test_two_frames_new_ring(dut):
     env.records, env.statuses, env.done_pulses = [], [], 0
     frame2 = Frame(start=frame.stop + 1000, stop=frame.stop + 1000 + 140_000_000, number=11)
     await env.arm(frame2)
+    # Keep the used buffers, so the block owns no descriptor to read ahead at the end of the frame
+    env.auto_return = False
     items2 = make_items(env.rng, frame2, events=70, markers=False, before=0)
     await env.drive(items2)
     await finish_frame(env)
     check_stream(env.records, Model().run(items2, frame2, []), frame2.number)
 
+    # Return the buffers and arm with a new ring while the descriptor reads they start are in flight
+    env.log.info("second frame used %d buffers; arming with descriptor reads in flight", env.produced - produced)
+    env.ring_base = RING_BASE
+    env.ring_size = 8
+    env.buffer_bytes = 256
+    env.write_ring()
+    dut.ring_base.value = env.ring_base
+    dut.ring_size.value = env.ring_size
+    env.records, env.statuses, env.done_pulses = [], [], 0
+    env.auto_return = True
+    env.return_buffers()
+    await env.wait_for(lambda: dut.m_axi_arvalid.value, 50, "a descriptor read after the return")
+    produced = env.produced
+    frame3 = Frame(start=frame2.stop + 1000, stop=frame2.stop + 1000 + 120_000_000, number=12)
+    await env.arm(frame3)
+    items3 = make_items(env.rng, frame3, events=40, markers=False, before=0)
+    await env.drive(items3)
+    await finish_frame(env)
+    check_stream(env.records, Model().run(items3, frame3, []), frame3.number)
+    expected_buffers = -(-16 * len(env.records) // env.buffer_bytes)
+    assert env.produced - produced == expected_buffers, \
+        f"{env.produced - produced} buffers after the ring change, expected {expected_buffers} of 256 bytes"
 
-def dump_bursts(address, beats):
-    """Split a dump into bursts of up to 16 beats that never cross 4 KiB."""
+
+@cocotb.test()
+async def test_gate_edge_burst(dut):
+    """Twenty gate edges in twenty cycles overrun the 16-entry edge FIFO: four are dropped and counted."""
+    env = Env(dut, seed=89, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=10_000_000, stop=10_000_000 + 150_000_000, number=13)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=60, markers=False, before=0)
+    sent = await env.drive(items, stop_at=30)
+
+    # Toggle the gates every cycle ahead of the stream, so no edge leaves the FIFO during the burst
+    burst, depth = 20, 16
+    for index in range(burst):
+        env.timebase = (env.timebase + 1) & TIME_MASK
+        dut.timebase.value = env.timebase
+        new_levels = (env.levels + 1 + index % 3) & 0xF
+        if index < depth:
+            env.edges.append((env.timebase, new_levels, new_levels ^ env.levels))
+        env.levels = new_levels
+        dut.gate.value = new_levels
+        await RisingEdge(dut.clk)
+    env.log.info("%d gate edges sent in %d cycles, %d kept", burst, burst, depth)
+    await env.drive(items[sent:])
+    await finish_frame(env)
+
+    # The model writes the kept edges; one loss record and its gate state record stand for the rest
+    expected = Model().run(items, frame, env.edges)
+    losses = [k for k, r in enumerate(env.records) if record_type(r) == REC_LOSS]
+    assert len(losses) == 1, f"{len(losses)} loss records"
+    position = losses[0]
+    assert env.records[position] == loss_record(0, 0, burst - depth, frame.number), \
+        f"loss record {env.records[position]:032x}"
+    following = expected[position]
+    assert env.records[position + 1] == gate_state_record(record_time(following.value), following.levels), \
+        f"gate state record {env.records[position + 1]:032x}"
+    rest = env.records[:position] + env.records[position + 2:]
+    written, lost, _ = check_stream(rest, expected, frame.number)
+    gates = sum(1 for r in rest if record_type(r) == REC_GATE_TAG)
+    assert gates == depth, f"{gates} gate tags written, {depth} kept"
+    counts = env.counters()
+    assert counts[0:2] == expected_events(items) == written, f"record counters {counts[0:2]}"
+    assert counts[2:5] == [0, 0, burst - depth], f"loss counters {counts[2:5]}"
+    assert env.loss_pulses == burst - depth, f"{env.loss_pulses} loss pulses"
+    env.log.info("%d records checked with %d gate tags and one loss record", len(env.records), gates)
+
+
+def dump_bursts(address, beats, longest=16):
+    """Split a dump into bursts of up to longest beats that never cross 4 KiB."""
     bursts = []
     while beats:
-        length = min(16, beats, (0x1000 - (address & 0xFFF)) // 32)
+        length = min(longest, beats, (0x1000 - (address & 0xFFF)) // 32)
         bursts.append((address, length))
         address += 32 * length
         beats -= length
     return bursts
 
 
-async def drive_dump(env, address, data, valid_fraction=0.7):
+async def drive_dump(env, address, data, valid_fraction=0.7, longest=16):
     """Offer the dump commands and beats on their own streams with random gaps."""
     dut = env.dut
     rng = random.Random(env.seed + 5)
-    bursts = dump_bursts(address, len(data))
+    bursts = dump_bursts(address, len(data), longest)
 
     async def commands():
         for index, (start, length) in enumerate(bursts):
@@ -676,3 +750,16 @@ async def test_dump_beside_records(dut):
     for index, word in enumerate(second):
         assert int.from_bytes(env.ram.read(dump_base + 32 * index, 32), "little") == word
     env.log.info("second dump checked")
+
+    # Run a dump of single-beat bursts at a long response latency, so the writes in flight reach their limit
+    env.dump_done_pulses = 0
+    env.peak_writes = 0
+    dut.response_latency.value = 250
+    third = [env.rng.getrandbits(256) for _ in range(64)]
+    await drive_dump(env, dump_base, third, valid_fraction=1.0, longest=1)
+    await env.wait_for(lambda: env.dump_done_pulses > 0, 5000, "third dump done")
+    dut.response_latency.value = LATENCY
+    for index, word in enumerate(third):
+        assert int.from_bytes(env.ram.read(dump_base + 32 * index, 32), "little") == word, f"third dump beat {index}"
+    env.log.info("third dump of %d single-beat bursts checked, at most %d writes in flight", len(third),
+                 env.peak_writes)

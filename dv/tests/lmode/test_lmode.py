@@ -18,6 +18,7 @@ TESTS = [
     "test_reset_mid_traffic",
     "test_two_frames_new_ring",
     "test_dump_beside_records",
+    "test_gate_edge_burst",
 ]
 
 SOURCES = [

@@ -326,6 +326,38 @@ async def test_silent_frame(dut):
 
 
 @cocotb.test()
+async def test_frame_between_floors(dut):
+    """A frame shorter than the gap between two floors opens and closes with nothing inside."""
+    bench = MergeBench(dut, seed=32, ready_rate=0.7, valid_rate=0.8)
+    await bench.start()
+    base = 0x0000_9000_0000
+    model = MergeModel(base - 1000)
+    start, stop = base + 20000, base + 30000
+    bench.arm(start, stop)
+    await bench.run(2)
+
+    # Step every floor from before the start to past the stop, with singles only after the stop
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    await bench.run(40)
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base + 45000)
+        if lane % 2 == 0:
+            tag = lane * 10
+            bench.push(lane, ITEM_SINGLE, base + 50000 + lane, tag)
+            model.single(lane, base + 50000 + lane, tag)
+        bench.push(lane, ITEM_MARKER, base + 60000)
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs)
+    assert [o[1] for o in bench.outputs] == [ITEM_OPEN, ITEM_CLOSE], "frame between floors is not open then close"
+    before, inside, after = model.gate(start, stop)
+    assert not before and not inside and after
+    assert bench.counters() == [0, len(after), 0, 0], f"counters {bench.counters()}, model {[0, len(after), 0, 0]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    dut._log.info("empty frame opened and closed, %d singles after the stop counted", len(after))
+
+
+@cocotb.test()
 async def test_long_frame_near_wrap(dut):
     """A frame longer than 2^47 LSB that starts just before the time wraps."""
     bench = MergeBench(dut, seed=27, ready_rate=0.8, valid_rate=0.8)
