@@ -1,0 +1,59 @@
+# Borax-CP on ASAP7 for the OpenROAD flow
+
+BX_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BX_ROOT := $(patsubst %/,%,$(dir $(BX_SYN_DIR)))
+BX_RTL := $(BX_ROOT)/rtl
+
+export PLATFORM = asap7
+
+# Pick bx_top or a unit, and the 24-link (DEFAULT) or 4-link (SMALL) build
+export DESIGN_NAME ?= bx_top
+export BX_CFG ?= DEFAULT
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(shell echo $(BX_CFG) | tr A-Z a-z)
+export WORK_HOME ?= $(BX_ROOT)/build/syn
+
+# Expected clock insertion delay in picoseconds, used by the port constraints
+export BX_CLOCK_INSERTION ?= 0
+
+# Sources
+# Packages and common cells come from the .f lists, and submodules missing from them are found by name in rtl/.
+bx_read_list = $(addprefix $(BX_ROOT)/,$(shell grep -v '^\s*\(#\|//\|$$\)' $(1)))
+BX_PACKAGES := $(BX_RTL)/bx_pkg.sv $(filter-out $(BX_RTL)/bx_pkg.sv,$(sort $(wildcard $(BX_RTL)/*_pkg.sv)))
+ifeq ($(DESIGN_NAME),bx_top)
+  BX_SOURCES := $(call bx_read_list,$(BX_RTL)/bx_top.f)
+else
+  BX_SOURCES := $(call bx_read_list,$(BX_RTL)/bx_common.f) \
+                $(filter-out %_pkg.sv,$(wildcard $(BX_RTL)/$(DESIGN_NAME).sv $(BX_RTL)/$(DESIGN_NAME)_*.sv))
+endif
+export VERILOG_FILES = $(BX_PACKAGES) $(filter-out $(BX_PACKAGES),$(BX_SOURCES))
+export VERILOG_DEFINES = -D BX_FAKERAM
+export VERILOG_TOP_PARAMS = CFG bx_pkg::BX_CFG_$(BX_CFG)
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = -y $(BX_RTL) -y $(BX_RTL)/common --libext .sv
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SDC_FILE = $(BX_SYN_DIR)/constraint.sdc
+
+# Memory macros the RAM wrapper tiles
+BX_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach macro,$(BX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+# Signoff is at the slow corner, and hold is checked at the fast one too.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT ?= 100
+
+# Time the reset's recovery and removal checks from clock tree synthesis on, once repair_design has buffered it
+export PRE_CTS_TCL = $(BX_SYN_DIR)/reset_timing.tcl
+
+export NUM_CORES ?= $(shell nproc)

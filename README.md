@@ -69,6 +69,8 @@ This runs these targets in turn:
 | `make coverage` | merges the coverage of `make test` and reports lines, branches and cover points against 90% |
 
 `make model` runs the Murphi models of the histogram protocol in `model/` outside CI. It needs the Debian package rumur.
+`syn/synth.sh UNIT [DEFAULT|SMALL]` synthesizes one unit with the stock OpenROAD flow on ASAP7 (`syn/config.mk`,
+`syn/constraint.sdc`) and reports its setup timing at the slow corner. It needs `FLOW_HOME`.
 
 ## Results
 
@@ -79,6 +81,8 @@ This runs these targets in turn:
 | Coincidences, 24 links | 287 M/s prompt and 246 M/s delayed over a 6.25 us frame, list mode and both histograms equal to the model | `make test` (`dv/tests/top/test_top24.py`) |
 | Delayed rate on uncorrelated singles | each of 6 sector pairs within 3 sigma of 2W S_a S_b T (delayed engine alone) | `make test` (`dv/tests/delay`, test_statistics) |
 | Mutants | 29 killed, 1 waived with its reason | `make mutants` |
+| Coverage | lines 98.8%, branches 98.4%, 123 of 130 cover points hit before the last directed tests were added | `make test coverage` |
+| Post-synthesis setup slack at the slow corner, 2.604 ns clock, no placement | every unit positive, worst +243 ps (bx_lmode), +422 ps (bx_coinc), +479 ps (bx_link_rx) | `syn/synth.sh` per unit |
 | Merge order and conservation, 4 links | bounded check passes to 10 cycles | `make formal` |
 | MSHR merging keeps every increment | bounded check passes to 16 cycles | `make formal` |
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
@@ -88,9 +92,8 @@ This runs these targets in turn:
 
 | Issue | Reason |
 |---|---|
-| The coverage figure of the whole suite has not been recorded here | the coverage target joined CI in this release, and its first full run is the CI run |
 | Both formal checks are bounded (10 and 16 cycles), not unbounded proofs | each further cycle costs about four times the run time |
-| `make synth` and `make pnr` do not exist yet | units were synthesized and timed one by one without placement, and the whole block has not been |
+| `make synth` and `make pnr` do not exist yet | units were synthesized and timed one by one without placement, and the whole block (about 2.4 million cells at 24 links) has not been; a layout trial of bx_calib had not finished routing |
 | The 40 M/s coincidence rate is measured only over a 6.25 us frame, and the randoms target only on the delayed engine alone | no long top-level run at 24 links fits the test budget yet |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The link receive buffers and lane FIFOs are flops | about 720,000 cells for the 24 receive buffers alone; moving them onto RAM macros is open |
