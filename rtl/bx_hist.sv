@@ -793,7 +793,8 @@ module bx_hist #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_allocate_ok);
 `endif
 
-  // Cover points
+`ifndef FORMAL
+  // Cover points, kept out of the formal build because its reader takes no sequences
   CoverBackToBackLine :
   cover property (@(posedge clk_i) disable iff (!rst_ni) forward_cache_q && (update_kind_q == RAM_LINE));
   CoverBackToBackDelta :
@@ -820,6 +821,7 @@ module bx_hist #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) take_sweep);
   CoverResetMidTraffic :
   cover property (@(posedge clk_i) rst_ni && axi_req_o.ar_valid ##1 !rst_ni);
+`endif
 `endif
 
 endmodule

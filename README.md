@@ -81,7 +81,8 @@ This runs these targets in turn:
 | Coincidences, 24 links | 287 M/s prompt and 246 M/s delayed over a 6.25 us frame, list mode and both histograms equal to the model | `make test` (`dv/tests/top/test_top24.py`) |
 | Delayed rate on uncorrelated singles | each of 6 sector pairs within 3 sigma of 2W S_a S_b T (delayed engine alone) | `make test` (`dv/tests/delay`, test_statistics) |
 | Mutants | 29 killed, 1 waived with its reason | `make mutants` |
-| Coverage | lines 98.8%, branches 98.4%, 123 of 130 cover points hit before the last directed tests were added | `make test coverage` |
+| Coverage | lines 98.8%, branches 98.6%, 129 of 129 cover points hit | `make test coverage` |
+| Unit and top-level tests | 122 pass in about 15 minutes with coverage on | `make test` |
 | Post-synthesis setup slack at the slow corner, 2.604 ns clock, no placement | every unit positive, worst +243 ps (bx_lmode), +422 ps (bx_coinc), +479 ps (bx_link_rx) | `syn/synth.sh` per unit |
 | Merge order and conservation, 4 links | bounded check passes to 10 cycles | `make formal` |
 | MSHR merging keeps every increment | bounded check passes to 16 cycles | `make formal` |
