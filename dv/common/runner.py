@@ -59,7 +59,7 @@ def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
     coverage_file = build_dir / coverage_name(testcase, seed)
     if covered:
         coverage_file.unlink(missing_ok=True)
-    elif build_dir.is_dir():
+    else:
         for stale in build_dir.glob("coverage*.dat"):
             stale.unlink()
 
