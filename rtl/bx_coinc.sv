@@ -115,6 +115,7 @@ module bx_coinc #(
   logic [1:0] queue_count;
   bx_time_t floor_out;
   logic floor_out_valid;
+  logic inside_q;
   logic marker_due;
   logic marker_write;
   logic frame_write;
@@ -279,7 +280,7 @@ module bx_coinc #(
   // Output floor is the oldest opener still held, else the input floor
   assign floor_out = empty ? floor_q : entries[head].timestamp;
   assign floor_out_valid = !empty || floor_known_q;
-  assign marker_due = floor_out_valid && (!marker_sent_q || (floor_out != marker_floor_q));
+  assign marker_due = inside_q && floor_out_valid && (!marker_sent_q || (floor_out != marker_floor_q));
 
   // Merge pairs, markers and frame items into the output queue
   assign pair_ready = queue_ready;
@@ -303,10 +304,22 @@ module bx_coinc #(
 
   assign queue_valid = pair_valid || marker_write || frame_write;
 
+  // Track the frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inside_q <= 1'b0;
+    end else if (frame_write) begin
+      inside_q <= (staged_item.kind == ITEM_OPEN);
+    end
+  end
+
+  // Start every frame with a fresh marker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       marker_sent_q  <= 1'b0;
       marker_floor_q <= '0;
+    end else if (frame_write) begin
+      marker_sent_q <= 1'b0;
     end else if (marker_write) begin
       marker_sent_q  <= 1'b1;
       marker_floor_q <= floor_out;

@@ -117,3 +117,44 @@ def reference(items, window, policy, table, depth):
             events.append(("close", item))
     flush()
     return events, counts
+
+
+def settled_markers(items, window, depth):
+    """Return the marker times of each frame for a stream fed one item at a time.
+
+    The engine must have gone idle before each item arrives, so every floor step is seen.
+    An opener is held until the input floor passes opener + window or a frame item arrives.
+    """
+    frames = []
+    markers = None
+    floor = None
+    held = []
+    last_sent = None
+
+    def send():
+        nonlocal last_sent
+        output_floor = held[0].time if held else floor
+        if markers is None or output_floor is None:
+            return
+        if not markers or output_floor != last_sent:
+            markers.append(output_floor)
+            last_sent = output_floor
+
+    for item in items:
+        if item.kind in (ITEM_SINGLE, ITEM_MARKER):
+            floor = item.single.time
+            held[:] = [s for s in held if not window < ((floor - s.time) & TIME_MASK) < HALF_RANGE]
+            if item.kind == ITEM_SINGLE:
+                held.append(item.single)
+                assert len(held) < depth, "settled floors do not model an overflow"
+            send()
+        elif item.kind == ITEM_OPEN:
+            held.clear()
+            markers = []
+            frames.append(markers)
+            send()
+        elif item.kind == ITEM_CLOSE:
+            held.clear()
+            send()
+            markers = None
+    return frames

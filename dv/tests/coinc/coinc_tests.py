@@ -9,7 +9,7 @@ from coinc_bench import (Bench, frame_item, make_single, marker_item, poisson_fr
                          single_item)
 from coinc_model import (ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
                          POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, Single,
-                         default_acceptance)
+                         default_acceptance, settled_markers)
 
 
 def random_table(rng, density=0.75):
@@ -246,6 +246,38 @@ async def test_markers_close_groups(dut):
     items = first + [marker_item(a.time + window), marker_item(a.time + window + 1),
                      marker_item(b.time + window + 7)] + rest
     bench.check(items)
+
+
+@cocotb.test()
+async def test_first_marker_of_frame(dut):
+    """A frame sends its first marker even when it equals the last one of the frame before."""
+    bench = Bench(dut, 151)
+    await bench.start()
+    rng = random.Random(152)
+    window = 500
+    bench.configure(window=window, policy=POLICY_TAKE_ALL)
+    a = make_single(rng, 2000, link=1)
+    last = a.time + window + 1
+    b = make_single(rng, last + 200, link=2)
+    items = [frame_item(ITEM_OPEN, 1000), single_item(a), marker_item(last),
+             frame_item(ITEM_CLOSE, 2600), frame_item(ITEM_OPEN, 2600), marker_item(last),
+             single_item(b), marker_item(b.time + window + 1), frame_item(ITEM_CLOSE, 4000)]
+
+    # Feed one item at a time so that every floor step reaches the output
+    for item in items:
+        await bench.run([item])
+    bench.check(items)
+
+    frames = []
+    for output in bench.outputs:
+        if output["kind"] == ITEM_OPEN:
+            frames.append([])
+        elif output["kind"] == ITEM_MARKER:
+            frames[-1].append(output["event_time"])
+    expected = settled_markers(items, window, bench.depth)
+    dut._log.info("markers per frame %s, expected %s", frames, expected)
+    assert expected[1][0] == last, "model does not repeat the floor at the second frame"
+    assert frames == expected, f"markers per frame {frames}, expected {expected}"
 
 
 @cocotb.test()
