@@ -1,5 +1,7 @@
 """Coincidence grouping"""
 
+from bisect import bisect_left
+from collections import deque
 from dataclasses import dataclass
 
 from .stream import Single
@@ -10,6 +12,9 @@ HIGHEST = 2
 
 PROMPT = 0
 DELAYED = 1
+
+# Decision lag of the delay line allowed for, in LSB
+DELAY_LINE_SLACK = 50000
 
 # Engine counter indices within the five of one class
 GROUPS = 0
@@ -81,17 +86,47 @@ def prompt(stream, window, policy, accept, depth):
     return pairs, counters
 
 
-def delayed(stream, window, delay, policy, accept, depth):
-    """Return (pairs, counters) of the delayed engine over the in-frame stream."""
+def delay_line(stream, window, delay, line_depth, depth, slack=DELAY_LINE_SLACK):
+    """Return (dropped, at_risk) of the delay line over the in-frame stream.
+
+    dropped holds the stream indices of the singles whose copy finds the line full. A copy is surely held when a
+    later single arrives if that single's time is not past t' + W and fewer than depth of the copy's partners
+    came before it, and surely decided once a single arrives more than slack after t' + W. A single that meets
+    the line full only by copies in between is at risk, and the model keeps its copy.
+    """
+    times = [s.time for s in stream]
+    held = deque()
+    dropped, at_risk = set(), []
+    for i, time in enumerate(times):
+        while held and times[held[0]] + delay + window + slack < time:
+            held.popleft()
+        if len(held) >= line_depth:
+            sure = sum(1 for j in held if times[j] + delay + window >= time
+                       and i - bisect_left(times, times[j] + delay) < depth)
+            if sure >= line_depth:
+                dropped.add(i)
+                continue
+            at_risk.append(stream[i])
+        held.append(i)
+    return dropped, at_risk
+
+
+def delayed(stream, window, delay, policy, accept, depth, dropped=()):
+    """Return (pairs, counters) of the delayed engine over the in-frame stream.
+
+    dropped holds the stream indices of the singles whose copy the delay line dropped.
+    """
     counters = [0] * 5
     pairs = []
     times = [s.time for s in stream]
     start = 0
-    for single in stream:
+    for index, single in enumerate(stream):
         copy = Single(single.time + delay, single.link, single.crystal, single.energy, single.arrival,
                       single.raw_time, single.raw_energy)
         while start < len(stream) and times[start] < copy.time:
             start += 1
+        if index in dropped:
+            continue
         partners = []
         j = start
         while j < len(stream) and times[j] - copy.time <= window:

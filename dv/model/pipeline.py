@@ -22,6 +22,8 @@ class Settings:
     links: int = 4
     crystals_per_link: int = 8192
     window_depth: int = 32
+    tof_bins_max: int = 41
+    delay_depth: int = 1024
     link_enable: int = 0xF
     horizon: int = 10240
     watchdog_limit: int = 250000
@@ -143,9 +145,13 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     prompt_pairs, pc = coinc.prompt(inside, settings.window, settings.prompt_policy, settings.sector_accept, depth)
     stage[4:9] = pc
     if delayed_enabled:
+        line_drops, line_risk = coinc.delay_line(inside, settings.window, settings.delay, settings.delay_depth,
+                                                 depth)
+        at_risk += line_risk
         delayed_pairs, dc = coinc.delayed(inside, settings.window, settings.delay, settings.delayed_policy,
-                                          settings.sector_accept, depth)
+                                          settings.sector_accept, depth, line_drops)
         stage[9:14] = dc
+        stage[STAGE["DELAY_LINE_DROPS"]] = len(line_drops)
     else:
         delayed_pairs = []
 

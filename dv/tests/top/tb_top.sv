@@ -2,7 +2,22 @@
 
 module tb_top #(
     parameter bit FULL_BUILD = 1'b0,
-    parameter bx_pkg::bx_cfg_t CFG = FULL_BUILD ? bx_pkg::BX_CFG_DEFAULT : bx_pkg::BX_CFG_SMALL,
+    localparam bx_pkg::bx_cfg_t BASE = FULL_BUILD ? bx_pkg::BX_CFG_DEFAULT : bx_pkg::BX_CFG_SMALL,
+
+    // build sizes, each settable with -G
+    parameter int unsigned LINKS = BASE.links,
+    parameter int unsigned CRYSTALS_PER_LINK = BASE.crystals_per_link,
+    parameter int unsigned WINDOW_DEPTH = BASE.window_depth,
+    parameter int unsigned TOF_BINS_MAX = BASE.tof_bins_max,
+    parameter int unsigned DELAY_DEPTH = BASE.delay_depth,
+
+    localparam bx_pkg::bx_cfg_t CFG = '{
+        links: LINKS,
+        crystals_per_link: CRYSTALS_PER_LINK,
+        window_depth: WINDOW_DEPTH,
+        tof_bins_max: TOF_BINS_MAX,
+        delay_depth: DELAY_DEPTH
+    },
     localparam int unsigned L = CFG.links
 ) (
     input logic clk,
