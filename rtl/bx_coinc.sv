@@ -30,14 +30,6 @@ module bx_coinc #(
   localparam int unsigned WindowWidth = 10;
   localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Depth - 1);
 
-  // Counter order
-  localparam int unsigned CounterGroups = 0;
-  localparam int unsigned CounterPairs = 1;
-  localparam int unsigned CounterMultiples = 2;
-  localparam int unsigned CounterRejects = 3;
-  localparam int unsigned CounterOverflows = 4;
-  localparam int unsigned Counters = 5;
-
   // Later time beyond the window of an earlier one
   function automatic logic beyond_window(bx_time_t opener, bx_time_t later, logic [9:0] window);
     bx_time_t difference;
@@ -89,40 +81,12 @@ module bx_coinc #(
   logic issue;
   logic issue_ready;
 
-  // Group pipeline and expander
-  logic group_valid;
-  logic group_ready;
-  bx_single_t group_opener;
-  logic [IndexWidth-1:0] group_base;
-  logic [CountWidth-1:0] group_partners;
-  logic [CountWidth-1:0] group_accepted;
-  logic group_overflow;
-  logic [Depth-1:0] group_accept_mask;
-  logic [IndexWidth-1:0] group_winner;
-  logic pair_valid;
-  logic pair_ready;
-  bx_pair_item_t pair_item;
+  // Output tail
   logic retire;
-  logic group_event;
-  logic multiple_event;
-  logic overflow_event;
-  logic [CountWidth-1:0] reject_count;
-
-  // Output queue and floor
-  logic queue_valid;
-  logic queue_ready;
-  bx_pair_item_t queue_item;
-  logic [1:0] queue_count;
+  logic in_frame;
   bx_time_t floor_out;
   logic floor_out_valid;
-  logic inside_q;
-  logic marker_due;
-  logic marker_write;
   logic frame_write;
-  logic marker_sent_q;
-  bx_time_t marker_floor_q;
-  logic pair_out;
-  bx_counter_t [Counters-1:0] counters_q;
 
   // Register the input
   bx_reg_slice #(
@@ -199,7 +163,7 @@ module bx_coinc #(
   end
 
   // Decide the oldest opener when its window is closed, at a frame item, or on overflow
-  // An overflow needs a full buffer of pending openers and the next single inside the
+  // An overflow needs a full buffer of pending openers and the next single in_frame the
   // oldest window, so the oldest opener has at least Depth partners.
   assign head_fresh = (close_tag_q == decide_q);
   assign head_closed = head_fresh ? close_head_q : close_next_q;
@@ -219,158 +183,57 @@ module bx_coinc #(
     end
   end
 
-  // Compare the opener against the later singles
-  bx_row_compare #(
-      .CFG(CFG)
-  ) u_row_compare (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .req_valid_i        (issue),
-      .req_ready_o        (issue_ready),
-      .req_opener_i       (entries[decide_q]),
-      .req_base_i         (decide_q),
-      .req_first_i        (CountWidth'(1)),
-      .req_limit_i        (pending_q),
-      .req_overflow_i     (head_overflow && !head_closed),
-      .entries_i          (entries),
-      .window_i           (window_i),
-      .sector_accept_i    (sector_accept_i),
-      .group_valid_o      (group_valid),
-      .group_ready_i      (group_ready),
-      .group_opener_o     (group_opener),
-      .group_base_o       (group_base),
-      .group_partners_o   (group_partners),
-      .group_accepted_o   (group_accepted),
-      .group_overflow_o   (group_overflow),
-      .group_accept_mask_o(group_accept_mask),
-      .group_winner_o     (group_winner)
-  );
-
-  // Expand the group into pairs
-  bx_expander #(
-      .CFG       (CFG),
-      .PAIR_CLASS(CLASS_PROMPT)
-  ) u_expander (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .policy_i           (policy_i),
-      .group_valid_i      (group_valid),
-      .group_ready_o      (group_ready),
-      .group_opener_i     (group_opener),
-      .group_base_i       (group_base),
-      .group_partners_i   (group_partners),
-      .group_accepted_i   (group_accepted),
-      .group_overflow_i   (group_overflow),
-      .group_accept_mask_i(group_accept_mask),
-      .group_winner_i     (group_winner),
-      .entries_i          (entries),
-      .pair_valid_o       (pair_valid),
-      .pair_ready_i       (pair_ready),
-      .pair_item_o        (pair_item),
-      .retire_o           (retire),
-      .group_event_o      (group_event),
-      .multiple_event_o   (multiple_event),
-      .overflow_event_o   (overflow_event),
-      .reject_count_o     (reject_count)
-  );
-
   // Free the opener slot once its last pair has left
   assign pop = retire;
 
   // Output floor is the oldest opener still held, else the input floor
   assign floor_out = empty ? floor_q : entries[head].timestamp;
   assign floor_out_valid = !empty || floor_known_q;
-  assign marker_due = inside_q && floor_out_valid && (!marker_sent_q || (floor_out != marker_floor_q));
 
-  // Merge pairs, markers and frame items into the output queue
-  assign pair_ready = queue_ready;
-  assign marker_write = queue_ready && !pair_valid && marker_due;
-  assign frame_write = queue_ready && staged_frame && empty && !marker_due;
-
-  always_comb begin
-    queue_item = '0;
-    queue_item.pair_class = CLASS_PROMPT;
-    if (pair_valid) begin
-      queue_item = pair_item;
-    end else if (marker_due) begin
-      queue_item.kind = ITEM_MARKER;
-      queue_item.event_time = floor_out;
-    end else begin
-      queue_item.kind = staged_item.kind;
-      queue_item.event_time = staged_item.single.timestamp;
-      queue_item.first = staged_item.single;
-    end
-  end
-
-  assign queue_valid = pair_valid || marker_write || frame_write;
-
-  // Track the frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inside_q <= 1'b0;
-    end else if (frame_write) begin
-      inside_q <= (staged_item.kind == ITEM_OPEN);
-    end
-  end
-
-  // Start every frame with a fresh marker
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marker_sent_q  <= 1'b0;
-      marker_floor_q <= '0;
-    end else if (frame_write) begin
-      marker_sent_q <= 1'b0;
-    end else if (marker_write) begin
-      marker_sent_q  <= 1'b1;
-      marker_floor_q <= floor_out;
-    end
-  end
-
-  bx_fifo #(
-      .item_t(bx_pair_item_t),
-      .DEPTH (2)
-  ) u_output_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (queue_valid),
-      .in_ready_o (queue_ready),
-      .in_item_i  (queue_item),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_item_o (out_item_o),
-      .count_o    (queue_count)
+  // Compare, expand and send the pairs
+  bx_engine_tail #(
+      .CFG          (CFG),
+      .PAIR_CLASS   (CLASS_PROMPT),
+      .SETTLE_CYCLES(0),
+      .COUNTERS     (5)
+  ) u_tail (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .staged_valid_i (staged_valid),
+      .staged_item_i  (staged_item),
+      .frame_take_o   (frame_write),
+      .inside_o       (in_frame),
+      .req_valid_i    (issue),
+      .req_ready_o    (issue_ready),
+      .req_opener_i   (entries[decide_q]),
+      .req_base_i     (decide_q),
+      .req_first_i    (CountWidth'(1)),
+      .req_limit_i    (pending_q),
+      .req_overflow_i (head_overflow && !head_closed),
+      .retire_o       (retire),
+      .entries_i      (entries),
+      .held_empty_i   (empty),
+      .floor_i        (floor_out),
+      .floor_valid_i  (floor_out_valid),
+      .drop_event_i   (1'b0),
+      .window_i       (window_i),
+      .policy_i       (policy_i),
+      .sector_accept_i(sector_accept_i),
+      .out_valid_o    (out_valid_o),
+      .out_ready_i    (out_ready_i),
+      .out_item_o     (out_item_o),
+      .counters_o     (counters_o),
+      .counter_clear_i(counter_clear_i)
   );
 
-  // Count group outcomes and pairs sent
-  assign pair_out = out_valid_o && out_ready_i && (out_item_o.kind == ITEM_SINGLE);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counters_q <= '0;
-    end else if (counter_clear_i) begin
-      counters_q <= '0;
-    end else begin
-      counters_q[CounterGroups] <= counters_q[CounterGroups] + COUNTER_W'(group_event);
-      counters_q[CounterPairs] <= counters_q[CounterPairs] + COUNTER_W'(pair_out);
-      counters_q[CounterMultiples] <= counters_q[CounterMultiples] + COUNTER_W'(multiple_event);
-      counters_q[CounterRejects] <= counters_q[CounterRejects] + COUNTER_W'(reject_count);
-      counters_q[CounterOverflows] <= counters_q[CounterOverflows] + COUNTER_W'(overflow_event);
-    end
-  end
-
-  assign counters_o = counters_q;
-
 `ifndef SYNTHESIS
-  OutputHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_item_o
-  ));
   InputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       in_item_i
   ));
+  SinglesInsideFrame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staged_single |-> in_frame);
   PendingWithinUsed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q <= used);
   IssueNeedsPending :
@@ -379,15 +242,6 @@ module bx_coinc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> used != pending_q);
   SingleOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni) staged_single && !push |-> full);
-  QueueBounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= 2'd2);
-  FrameItemsDrained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_write |-> empty && !pair_valid);
-  MarkerFloorRises :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      marker_write && marker_sent_q |-> !time_before(
-      floor_out, marker_floor_q
-  ));
   DecidePointerInside :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == used |-> decide_q == head);
   TailFollowsDecide :
@@ -400,8 +254,6 @@ module bx_coinc #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue && head_overflow && !head_closed);
   CoverFrameFlush :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue && flush);
-  CoverOutputStall :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i && (queue_count == 2'd2));
   CoverResetMidTraffic :
   cover property (@(posedge clk_i) rst_ni && in_valid_i ##1 !rst_ni);
 `endif

@@ -34,15 +34,6 @@ module bx_delay #(
   localparam int unsigned InFlightDepth = 6;
   localparam int unsigned InFlightCountWidth = $clog2(InFlightDepth + 1);
   localparam int unsigned SettleCycles = 3;
-  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
-
-  // Counter order
-  localparam int unsigned CounterGroups = 0;
-  localparam int unsigned CounterPairs = 1;
-  localparam int unsigned CounterMultiples = 2;
-  localparam int unsigned CounterRejects = 3;
-  localparam int unsigned CounterOverflows = 4;
-  localparam int unsigned CounterDrops = 5;
   localparam int unsigned Counters = 6;
 
   // Later time beyond the window of an earlier one
@@ -64,7 +55,7 @@ module bx_delay #(
   logic staged_single;
   logic staged_marker;
   logic staged_frame;
-  logic inside_q;
+  logic in_frame;
 
   // Original buffer
   logic push;
@@ -114,42 +105,11 @@ module bx_delay #(
   logic [InFlightCountWidth-1:0] in_flight_count;
   logic copies_none;
 
-  // Group pipeline and expander
-  logic group_valid;
-  logic group_ready;
-  bx_single_t group_opener;
-  logic [IndexWidth-1:0] group_base;
-  logic [CountWidth-1:0] group_partners;
-  logic [CountWidth-1:0] group_accepted;
-  logic group_overflow;
-  logic [Depth-1:0] group_accept_mask;
-  logic [IndexWidth-1:0] group_winner;
-  logic pair_valid;
-  logic pair_ready;
-  bx_pair_item_t pair_item;
+  // Output floor and tail
   logic retire;
-  logic group_event;
-  logic multiple_event;
-  logic overflow_event;
-  logic [CountWidth-1:0] reject_count;
-
-  // Output floor and queue
   bx_time_t bound_q;
   logic bound_valid_q;
-  logic drained;
-  logic [SettleWidth-1:0] settle_q;
-  logic settled;
-  logic queue_valid;
-  logic queue_ready;
-  bx_pair_item_t queue_item;
-  logic [1:0] queue_count;
-  logic marker_due;
-  logic marker_write;
   logic frame_write;
-  logic marker_sent_q;
-  bx_time_t marker_floor_q;
-  logic pair_out;
-  bx_counter_t [Counters-1:0] counters_q;
 
   // Register the input
   bx_reg_slice #(
@@ -174,17 +134,8 @@ module bx_delay #(
   // A single outside a frame is taken and discarded, because only in-frame singles pair.
   assign full = (used == CountWidth'(Depth));
   assign empty = (used == '0);
-  assign push = staged_single && inside_q && !full;
-  assign staged_take = push || (staged_single && !inside_q) || staged_marker || frame_write;
-
-  // Track the frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inside_q <= 1'b0;
-    end else if (frame_write) begin
-      inside_q <= (staged_item.kind == ITEM_OPEN);
-    end
-  end
+  assign push = staged_single && in_frame && !full;
+  assign staged_take = push || (staged_single && !in_frame) || staged_marker || frame_write;
 
   // Hold the originals
   bx_window #(
@@ -270,61 +221,6 @@ module bx_delay #(
   assign issue = line_head_valid && (head_closed || head_overflow || flush) && issue_ready &&
       in_flight_ready;
 
-  // Compare the copy against the original buffer
-  bx_row_compare #(
-      .CFG(CFG)
-  ) u_row_compare (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .req_valid_i        (issue),
-      .req_ready_o        (issue_ready),
-      .req_opener_i       (line_head),
-      .req_base_i         (head),
-      .req_first_i        ('0),
-      .req_limit_i        (used),
-      .req_overflow_i     (1'b0),
-      .entries_i          (entries),
-      .window_i           (window_i),
-      .sector_accept_i    (sector_accept_i),
-      .group_valid_o      (group_valid),
-      .group_ready_i      (group_ready),
-      .group_opener_o     (group_opener),
-      .group_base_o       (group_base),
-      .group_partners_o   (group_partners),
-      .group_accepted_o   (group_accepted),
-      .group_overflow_o   (group_overflow),
-      .group_accept_mask_o(group_accept_mask),
-      .group_winner_o     (group_winner)
-  );
-
-  // Expand the group into pairs
-  bx_expander #(
-      .CFG       (CFG),
-      .PAIR_CLASS(CLASS_DELAYED)
-  ) u_expander (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .policy_i           (policy_i),
-      .group_valid_i      (group_valid),
-      .group_ready_o      (group_ready),
-      .group_opener_i     (group_opener),
-      .group_base_i       (group_base),
-      .group_partners_i   (group_partners),
-      .group_accepted_i   (group_accepted),
-      .group_overflow_i   (group_overflow),
-      .group_accept_mask_i(group_accept_mask),
-      .group_winner_i     (group_winner),
-      .entries_i          (entries),
-      .pair_valid_o       (pair_valid),
-      .pair_ready_i       (pair_ready),
-      .pair_item_o        (pair_item),
-      .retire_o           (retire),
-      .group_event_o      (group_event),
-      .multiple_event_o   (multiple_event),
-      .overflow_event_o   (overflow_event),
-      .reject_count_o     (reject_count)
-  );
-
   // Hold the time of every copy from issue to retire
   bx_fifo #(
       .item_t(bx_time_t),
@@ -383,98 +279,44 @@ module bx_delay #(
   assign retire_ready = (retire_tag_q == head) ? retire_head_q : retire_next_q;
   assign pop = !empty && (retire_ready || (flush && copies_none));
 
-  // Let a frame item pass only after the floor has settled on the drained engine
-  assign drained = empty && copies_none && !pair_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q <= SettleWidth'(SettleCycles);
-    end else if (!drained || (staged_valid && !staged_frame)) begin
-      settle_q <= '0;
-    end else if (settle_q != SettleWidth'(SettleCycles)) begin
-      settle_q <= settle_q + 1'b1;
-    end
-  end
-
-  assign settled = drained && (settle_q == SettleWidth'(SettleCycles));
-
-  // Merge pairs, markers and frame items into the output queue
-  assign marker_due = inside_q && bound_valid_q && (!marker_sent_q || (bound_q != marker_floor_q));
-  assign pair_ready = queue_ready;
-  assign marker_write = queue_ready && !pair_valid && marker_due;
-  assign frame_write = queue_ready && staged_frame && settled && !marker_due;
-
-  always_comb begin
-    queue_item = '0;
-    queue_item.pair_class = CLASS_DELAYED;
-    if (pair_valid) begin
-      queue_item = pair_item;
-    end else if (marker_due) begin
-      queue_item.kind = ITEM_MARKER;
-      queue_item.event_time = bound_q;
-    end else begin
-      queue_item.kind = staged_item.kind;
-      queue_item.event_time = staged_item.single.timestamp;
-      queue_item.first = staged_item.single;
-    end
-  end
-
-  assign queue_valid = pair_valid || marker_write || frame_write;
-
-  // Start every frame with a fresh marker
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marker_sent_q  <= 1'b0;
-      marker_floor_q <= '0;
-    end else if (frame_write) begin
-      marker_sent_q <= 1'b0;
-    end else if (marker_write) begin
-      marker_sent_q  <= 1'b1;
-      marker_floor_q <= bound_q;
-    end
-  end
-
-  bx_fifo #(
-      .item_t(bx_pair_item_t),
-      .DEPTH (2)
-  ) u_output_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (queue_valid),
-      .in_ready_o (queue_ready),
-      .in_item_i  (queue_item),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_item_o (out_item_o),
-      .count_o    (queue_count)
+  // Compare, expand and send the pairs
+  // Frame items wait a few cycles on the drained engine, so the last floor marker leaves first.
+  bx_engine_tail #(
+      .CFG          (CFG),
+      .PAIR_CLASS   (CLASS_DELAYED),
+      .SETTLE_CYCLES(SettleCycles),
+      .COUNTERS     (Counters)
+  ) u_tail (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .staged_valid_i (staged_valid),
+      .staged_item_i  (staged_item),
+      .frame_take_o   (frame_write),
+      .inside_o       (in_frame),
+      .req_valid_i    (issue),
+      .req_ready_o    (issue_ready),
+      .req_opener_i   (line_head),
+      .req_base_i     (head),
+      .req_first_i    ('0),
+      .req_limit_i    (used),
+      .req_overflow_i (1'b0),
+      .retire_o       (retire),
+      .entries_i      (entries),
+      .held_empty_i   (empty && copies_none),
+      .floor_i        (bound_q),
+      .floor_valid_i  (bound_valid_q),
+      .drop_event_i   (line_drop),
+      .window_i       (window_i),
+      .policy_i       (policy_i),
+      .sector_accept_i(sector_accept_i),
+      .out_valid_o    (out_valid_o),
+      .out_ready_i    (out_ready_i),
+      .out_item_o     (out_item_o),
+      .counters_o     (counters_o),
+      .counter_clear_i(counter_clear_i)
   );
 
-  // Count group outcomes, pairs sent and dropped copies
-  assign pair_out = out_valid_o && out_ready_i && (out_item_o.kind == ITEM_SINGLE);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counters_q <= '0;
-    end else if (counter_clear_i) begin
-      counters_q <= '0;
-    end else begin
-      counters_q[CounterGroups] <= counters_q[CounterGroups] + COUNTER_W'(group_event);
-      counters_q[CounterPairs] <= counters_q[CounterPairs] + COUNTER_W'(pair_out);
-      counters_q[CounterMultiples] <= counters_q[CounterMultiples] + COUNTER_W'(multiple_event);
-      counters_q[CounterRejects] <= counters_q[CounterRejects] + COUNTER_W'(reject_count);
-      counters_q[CounterOverflows] <= counters_q[CounterOverflows] + COUNTER_W'(overflow_event);
-      counters_q[CounterDrops] <= counters_q[CounterDrops] + COUNTER_W'(line_drop);
-    end
-  end
-
-  assign counters_o = counters_q;
-
 `ifndef SYNTHESIS
-  OutputHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_item_o
-  ));
   InputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && !in_ready_o |=> in_valid_i && $stable(
@@ -499,31 +341,14 @@ module bx_delay #(
   ));
   SingleOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      staged_single && inside_q && !push |-> full);
-  FrameItemsDrained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      frame_write |-> empty && copies_none && !pair_valid);
-  PairsInsideFrame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_valid |-> inside_q);
-  PairAtBound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pair_valid |-> bound_valid_q && !time_before(
-      pair_item.event_time, bound_q
-  ));
-  MarkerFloorRises :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      marker_write && marker_sent_q |-> !time_before(
-      bound_q, marker_floor_q
-  ));
+      staged_single && in_frame && !push |-> full);
   BoundRises :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bound_valid_q && inside_q && !frame_write |=> !time_before(
+      bound_valid_q && in_frame && !frame_write |=> !time_before(
       bound_q, $past(bound_q)
   ));
   EmptyPointersMeet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) empty |-> head == tail);
-  QueueBounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= 2'd2);
 
   // Cover points
   CoverDelayOverflow :
@@ -533,7 +358,7 @@ module bx_delay #(
   CoverLineDrop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) line_drop);
   CoverOutsideFrame :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) staged_single && !inside_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) staged_single && !in_frame);
   CoverResetMidTraffic :
   cover property (@(posedge clk_i) rst_ni && in_valid_i ##1 !rst_ni);
 `endif

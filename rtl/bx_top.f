@@ -18,6 +18,7 @@ rtl/bx_merge.sv
 rtl/bx_window.sv
 rtl/bx_row_compare.sv
 rtl/bx_expander.sv
+rtl/bx_engine_tail.sv
 rtl/bx_coinc.sv
 rtl/bx_delay_line.sv
 rtl/bx_delay.sv

@@ -1,187 +1,22 @@
-"""Stimulus, drivers and checks for the prompt coincidence engine testbench."""
+"""Checks and stimulus for the prompt coincidence engine testbench."""
 
-import random
+import coinc_model
+from coinc_model import ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, reference, time_before
+from engine_bench import EngineBench, Stimulus
 
-import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
-
-from coinc_model import (COUNTER_NAMES, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE,
-                         TIME_MASK, Item, Single, default_acceptance, reference, time_before)
-
-SINGLE_MASK = (1 << 81) - 1
-IDLE_CYCLES = 80
-
-
-def pack_single(single):
-    return (single.time << 33) | (single.link << 28) | (single.crystal << 10) | single.energy
+STIMULUS = Stimulus(coinc_model)
+make_single = STIMULUS.make_single
+single_item = STIMULUS.single_item
+marker_item = STIMULUS.marker_item
+frame_item = STIMULUS.frame_item
+poisson_frame = STIMULUS.poisson_frame
 
 
-def unpack_single(value):
-    return Single(time=(value >> 33) & TIME_MASK, link=(value >> 28) & 0x1F,
-                  crystal=(value >> 10) & 0x3FFFF, energy=value & 0x3FF)
+class Bench(EngineBench):
+    """The shared driver with the prompt engine's output checks."""
 
-
-def pack_item(item):
-    return (item.kind << 81) | pack_single(item.single)
-
-
-def unpack_pair_item(value):
-    return {
-        "kind": (value >> 211) & 0x3,
-        "class": (value >> 210) & 0x1,
-        "event_time": (value >> 162) & TIME_MASK,
-        "first": unpack_single((value >> 81) & SINGLE_MASK),
-        "second": unpack_single(value & SINGLE_MASK),
-    }
-
-
-def make_single(rng, time, link=None, energy=None):
-    link = rng.randrange(24) if link is None else link
-    energy = rng.randrange(1024) if energy is None else energy
-    return Single(time=time & TIME_MASK, link=link, crystal=(link << 13) | rng.randrange(8192),
-                  energy=energy)
-
-
-def single_item(single):
-    return Item(ITEM_SINGLE, single)
-
-
-def marker_item(time):
-    return Item(ITEM_MARKER, Single(time & TIME_MASK, 0, 0, 0))
-
-
-def frame_item(kind, time):
-    return Item(kind, Single(time & TIME_MASK, 0, 0, 0))
-
-
-def poisson_frame(rng, start, count, mean_gap, marker_prob=0.1, same_prob=0.05,
-                  energies=None):
-    """One frame of time-ordered singles with exponential gaps and floor markers."""
-    items = [frame_item(ITEM_OPEN, start)]
-    time = start + rng.randrange(50)
-    for _ in range(count):
-        if rng.random() >= same_prob:
-            gap = int(rng.expovariate(1.0 / mean_gap))
-            if rng.random() < marker_prob:
-                items.append(marker_item(time + rng.randrange(gap + 1)))
-            time += gap
-        energy = rng.choice(energies) if energies else None
-        items.append(single_item(make_single(rng, time, energy=energy)))
-    items.append(marker_item(time + 1))
-    items.append(frame_item(ITEM_CLOSE, time + 2000))
-    return items, time + 4000
-
-
-class Bench:
-    """Drives the input stream, randomizes output ready and records every output item."""
-
-    def __init__(self, dut, seed, depth=None):
-        self.dut = dut
-        self.log = dut._log
-        self.rng = random.Random(seed)
-        self.depth = depth if depth is not None else int(dut.WINDOW_DEPTH.value)
-        self.window = 500
-        self.policy = 1
-        self.table = default_acceptance()
-        self.outputs = []
-        self.marker_in_stall = 0
-        self.stall_cycles = 0
-        self.in_transfers = 0
-        self.cycle = 0
-
-    async def start(self):
-        self.dut.rst_ni.value = 0
-        cocotb.start_soon(Clock(self.dut.clk_i, 2, unit="ns").start(start_high=False))
-        self.dut.in_valid_i.value = 0
-        self.dut.in_item_i.value = 0
-        self.dut.out_ready_i.value = 0
-        self.dut.counter_clear_i.value = 0
-        self.configure()
-        self.dut.rst_ni.value = 0
-        for _ in range(3):
-            await RisingEdge(self.dut.clk_i)
-        self.dut.rst_ni.value = 1
-
-    def configure(self, window=None, policy=None, table=None):
-        if window is not None:
-            self.window = window
-        if policy is not None:
-            self.policy = policy
-        if table is not None:
-            self.table = list(table)
-        self.dut.window_i.value = self.window
-        self.dut.policy_i.value = self.policy
-        flat = 0
-        for row, bits in enumerate(self.table):
-            flat |= (bits & ((1 << 24) - 1)) << (24 * row)
-        self.dut.sector_accept_i.value = flat
-
-    def counters(self):
-        value = int(self.dut.counters_o.value.to_unsigned())
-        return {name: (value >> (32 * index)) & 0xFFFFFFFF
-                for index, name in enumerate(COUNTER_NAMES)}
-
-    async def run(self, items, ready_prob=1.0, idle_prob=0.0, max_cycles=None,
-                  stop_after=None, first_cycle=False, ready_pattern=None):
-        """Send items and collect outputs until the engine has been idle for a while.
-
-        With first_cycle the first item is presented in the current cycle, which the caller
-        has just entered after a clock edge. stop_after ends the run after that many cycles.
-        """
-        dut = self.dut
-        rng = self.rng
-        limit = max_cycles if max_cycles is not None else 40 * len(items) + 4000
-        index = 0
-        presenting = False
-        quiet = 0
-        cycles = 0
-        if first_cycle and items:
-            dut.in_item_i.value = pack_item(items[0])
-            dut.in_valid_i.value = 1
-            presenting = True
-        while True:
-            if not (first_cycle and cycles == 0):
-                await RisingEdge(dut.clk_i)
-            cycles += 1
-            self.cycle += 1
-            if cycles > limit:
-                raise AssertionError(
-                    f"watchdog: {cycles} cycles, {index} of {len(items)} items sent, "
-                    f"{len(self.outputs)} outputs")
-            if stop_after is not None and cycles > stop_after:
-                return index
-            if not presenting and index < len(items) and rng.random() >= idle_prob:
-                dut.in_item_i.value = pack_item(items[index])
-                presenting = True
-            dut.in_valid_i.value = int(presenting)
-            if ready_pattern is not None:
-                ready = ready_pattern(cycles)
-            else:
-                ready = rng.random() < ready_prob
-            dut.out_ready_i.value = int(ready)
-
-            await ReadOnly()
-            in_ready = bool(dut.in_ready_o.value)
-            out_valid = bool(dut.out_valid_o.value)
-            stalled = presenting and not in_ready
-            if stalled:
-                self.stall_cycles += 1
-            if out_valid and ready:
-                output = unpack_pair_item(int(dut.out_item_o.value.to_unsigned()))
-                output["cycle"] = self.cycle
-                output["input_stalled"] = stalled
-                self.outputs.append(output)
-                if stalled and output["kind"] == ITEM_MARKER:
-                    self.marker_in_stall += 1
-            if presenting and in_ready:
-                presenting = False
-                index += 1
-                self.in_transfers += 1
-            quiet = quiet + 1 if (index == len(items) and not presenting and not out_valid) else 0
-            if quiet >= IDLE_CYCLES:
-                await RisingEdge(dut.clk_i)
-                return index
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed, STIMULUS)
 
     def check(self, items, outputs=None, expect_counts=True, prefix_only=False):
         """Compare outputs with the reference model and check the output floor rules."""

@@ -17,6 +17,7 @@ SOURCES = [
     ROOT / "rtl" / "bx_window.sv",
     ROOT / "rtl" / "bx_row_compare.sv",
     ROOT / "rtl" / "bx_expander.sv",
+    ROOT / "rtl" / "bx_engine_tail.sv",
     ROOT / "rtl" / "bx_coinc.sv",
     HERE / "tb_coinc.sv",
 ]

@@ -38,7 +38,7 @@ async def random_traffic(dut, seed, policy, delay=10_000, energies=None, frames=
     items = []
     time = start
     for frame in range(frames):
-        frame_items, time = poisson_frame(rng, time, count, mean_gap, delay, energies=energies)
+        frame_items, time = poisson_frame(rng, time, count, mean_gap, energies=energies)
         items += frame_items
         dut._log.info("frame %d: %d items, delay %d", frame, len(frame_items), delay)
     await bench.run(items, ready_prob=ready_prob, idle_prob=idle_prob)
@@ -89,7 +89,7 @@ async def test_delay_range(dut):
         bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL,
                         table=random_table(rng))
         count = 600 + delay // 250
-        items, _ = poisson_frame(rng, 5_000_000, count, 250, delay)
+        items, _ = poisson_frame(rng, 5_000_000, count, 250)
         dut._log.info("delay %d, window %d: %d items", delay, bench.window, len(items))
         await bench.run(items, ready_prob=0.8, idle_prob=0.1)
         counts = bench.check(items)
@@ -104,7 +104,7 @@ async def test_time_wrap(dut):
     await bench.start()
     rng = random.Random(52)
     bench.configure(window=700, delay=20_000, policy=POLICY_TAKE_ALL)
-    items, _ = poisson_frame(rng, (1 << 48) - 60_000, 400, 260, 20_000)
+    items, _ = poisson_frame(rng, (1 << 48) - 60_000, 400, 260)
     await bench.run(items, ready_prob=0.8, idle_prob=0.1)
     counts = bench.check(items)
     wrapped = [o for o in bench.outputs if o["kind"] == ITEM_SINGLE and o["event_time"] < 100_000]
@@ -209,7 +209,7 @@ async def test_frames(dut):
     items = []
     time = 100_000
     for _ in range(4):
-        frame_items, time = poisson_frame(rng, time, 120, 300, bench.delay)
+        frame_items, time = poisson_frame(rng, time, 120, 300)
         items += frame_items
     await bench.run(items, ready_prob=0.5, idle_prob=0.3)
     bench.check(items)
@@ -223,7 +223,7 @@ async def test_backpressure_stall(dut):
     rng = random.Random(92)
     bench.configure(window=300, delay=6_000, policy=POLICY_TAKE_ALL,
                     table=random_table(rng, density=0.3))
-    items, _ = poisson_frame(rng, 3_000_000, 1500, 60, bench.delay, marker_prob=0.3)
+    items, _ = poisson_frame(rng, 3_000_000, 1500, 60, marker_prob=0.3)
 
     def pattern(cycle):
         return (cycle % 300) >= 240 or (cycle % 7) == 0
@@ -243,13 +243,13 @@ async def test_reset_mid_traffic(dut):
     await bench.start()
     rng = random.Random(102)
     bench.configure(window=500, delay=7_000, policy=POLICY_TAKE_ALL, table=random_table(rng))
-    first, _ = poisson_frame(rng, 1_000_000, 600, 150, bench.delay)
+    first, _ = poisson_frame(rng, 1_000_000, 600, 150)
     await bench.run(first, ready_prob=0.6, stop_after=500)
     dut._log.info("reset after %d outputs", len(bench.outputs))
     assert bench.counters()["PAIRS"] > 0, "reset came before any pair"
     await bench.reset(cycles=2)
     bench.outputs = []
-    second, _ = poisson_frame(rng, 5_000_000, 300, 250, bench.delay)
+    second, _ = poisson_frame(rng, 5_000_000, 300, 250)
     await bench.run(second, ready_prob=0.7, first_cycle=True)
     bench.check(second)
 
@@ -261,7 +261,7 @@ async def test_counter_clear(dut):
     await bench.start()
     rng = random.Random(112)
     bench.configure(window=500, delay=2_500, policy=POLICY_TAKE_ALL)
-    items, _ = poisson_frame(rng, 1_000_000, 200, 200, bench.delay)
+    items, _ = poisson_frame(rng, 1_000_000, 200, 200)
     await bench.run(items)
     assert bench.counters()["PAIRS"] > 0
     await bench.clear_counters()

@@ -16,6 +16,7 @@ SOURCES = [
     ROOT / "rtl" / "bx_window.sv",
     ROOT / "rtl" / "bx_row_compare.sv",
     ROOT / "rtl" / "bx_expander.sv",
+    ROOT / "rtl" / "bx_engine_tail.sv",
     ROOT / "rtl" / "bx_delay_line.sv",
     ROOT / "rtl" / "bx_delay.sv",
     HERE / "tb_delay.sv",

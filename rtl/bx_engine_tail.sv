@@ -1,0 +1,310 @@
+// Window engine output tail
+
+module bx_engine_tail #(
+    parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT,
+    parameter bx_pkg::bx_class_e PAIR_CLASS = bx_pkg::CLASS_PROMPT,
+    parameter int unsigned SETTLE_CYCLES = 0,
+    parameter int unsigned COUNTERS = 6,
+    localparam int unsigned Depth = CFG.window_depth,
+    localparam int unsigned IndexWidth = bx_pkg::window_bits(CFG),
+    localparam int unsigned CountWidth = $clog2(CFG.window_depth + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                    staged_valid_i,
+    input  bx_pkg::bx_single_item_t staged_item_i,
+    output logic                    frame_take_o,
+    output logic                    inside_o,
+
+    input  logic                                req_valid_i,
+    output logic                                req_ready_o,
+    input  bx_pkg::bx_single_t                  req_opener_i,
+    input  logic               [IndexWidth-1:0] req_base_i,
+    input  logic               [CountWidth-1:0] req_first_i,
+    input  logic               [CountWidth-1:0] req_limit_i,
+    input  logic                                req_overflow_i,
+    output logic                                retire_o,
+
+    input bx_pkg::bx_single_t [Depth-1:0] entries_i,
+    input logic held_empty_i,
+    input bx_pkg::bx_time_t floor_i,
+    input logic floor_valid_i,
+    input logic drop_event_i,
+
+    input logic               [                  9:0]                        window_i,
+    input bx_pkg::bx_policy_e                                                policy_i,
+    input logic               [bx_pkg::MAX_LINKS-1:0][bx_pkg::MAX_LINKS-1:0] sector_accept_i,
+
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output bx_pkg::bx_pair_item_t out_item_o,
+
+    output bx_pkg::bx_counter_t [COUNTERS-1:0] counters_o,
+    input  logic                               counter_clear_i
+);
+
+  import bx_pkg::*;
+
+  localparam int unsigned CounterGroups = 0;
+  localparam int unsigned CounterPairs = 1;
+  localparam int unsigned CounterMultiples = 2;
+  localparam int unsigned CounterRejects = 3;
+  localparam int unsigned CounterOverflows = 4;
+  localparam int unsigned GroupCounters = 5;
+
+  // Group pipeline and expander
+  logic group_valid;
+  logic group_ready;
+  bx_single_t group_opener;
+  logic [IndexWidth-1:0] group_base;
+  logic [CountWidth-1:0] group_partners;
+  logic [CountWidth-1:0] group_accepted;
+  logic group_overflow;
+  logic [Depth-1:0] group_accept_mask;
+  logic [IndexWidth-1:0] group_winner;
+  logic pair_valid;
+  logic pair_ready;
+  bx_pair_item_t pair_item;
+  logic group_event;
+  logic multiple_event;
+  logic overflow_event;
+  logic [CountWidth-1:0] reject_count;
+
+  // Frame items and markers
+  logic staged_frame;
+  logic inside_q;
+  logic drained;
+  logic settled;
+  logic marker_due;
+  logic marker_write;
+  logic frame_write;
+  logic marker_sent_q;
+  bx_time_t marker_floor_q;
+
+  // Output queue and counters
+  logic queue_valid;
+  logic queue_ready;
+  bx_pair_item_t queue_item;
+  logic [1:0] queue_count;
+  logic pair_out;
+  bx_counter_t [GroupCounters-1:0] counters_q;
+
+  // Compare the opener against the buffer
+  bx_row_compare #(
+      .CFG(CFG)
+  ) u_row_compare (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        (req_valid_i),
+      .req_ready_o        (req_ready_o),
+      .req_opener_i       (req_opener_i),
+      .req_base_i         (req_base_i),
+      .req_first_i        (req_first_i),
+      .req_limit_i        (req_limit_i),
+      .req_overflow_i     (req_overflow_i),
+      .entries_i          (entries_i),
+      .window_i           (window_i),
+      .sector_accept_i    (sector_accept_i),
+      .group_valid_o      (group_valid),
+      .group_ready_i      (group_ready),
+      .group_opener_o     (group_opener),
+      .group_base_o       (group_base),
+      .group_partners_o   (group_partners),
+      .group_accepted_o   (group_accepted),
+      .group_overflow_o   (group_overflow),
+      .group_accept_mask_o(group_accept_mask),
+      .group_winner_o     (group_winner)
+  );
+
+  // Expand the group into pairs
+  bx_expander #(
+      .CFG       (CFG),
+      .PAIR_CLASS(PAIR_CLASS)
+  ) u_expander (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .policy_i           (policy_i),
+      .group_valid_i      (group_valid),
+      .group_ready_o      (group_ready),
+      .group_opener_i     (group_opener),
+      .group_base_i       (group_base),
+      .group_partners_i   (group_partners),
+      .group_accepted_i   (group_accepted),
+      .group_overflow_i   (group_overflow),
+      .group_accept_mask_i(group_accept_mask),
+      .group_winner_i     (group_winner),
+      .entries_i          (entries_i),
+      .pair_valid_o       (pair_valid),
+      .pair_ready_i       (pair_ready),
+      .pair_item_o        (pair_item),
+      .retire_o           (retire_o),
+      .group_event_o      (group_event),
+      .multiple_event_o   (multiple_event),
+      .overflow_event_o   (overflow_event),
+      .reject_count_o     (reject_count)
+  );
+
+  assign staged_frame = staged_valid_i && ((staged_item_i.kind == ITEM_OPEN) ||
+      (staged_item_i.kind == ITEM_CLOSE));
+
+  // Track the frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inside_q <= 1'b0;
+    end else if (frame_write) begin
+      inside_q <= (staged_item_i.kind == ITEM_OPEN);
+    end
+  end
+
+  assign inside_o = inside_q;
+
+  // Hold frame items until the engine has drained
+  assign drained  = held_empty_i && !pair_valid;
+
+  if (SETTLE_CYCLES == 0) begin : g_no_settle
+    assign settled = drained;
+  end else begin : g_settle
+    localparam int unsigned SettleWidth = $clog2(SETTLE_CYCLES + 1);
+
+    logic [SettleWidth-1:0] settle_q;
+
+    // Count idle cycles after the last pair, so the final floor marker leaves first
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        settle_q <= SettleWidth'(SETTLE_CYCLES);
+      end else if (!drained || (staged_valid_i && !staged_frame)) begin
+        settle_q <= '0;
+      end else if (settle_q != SettleWidth'(SETTLE_CYCLES)) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+
+    assign settled = drained && (settle_q == SettleWidth'(SETTLE_CYCLES));
+  end
+
+  // Merge pairs, markers and frame items into the output queue
+  assign marker_due = inside_q && floor_valid_i && (!marker_sent_q || (floor_i != marker_floor_q));
+  assign pair_ready = queue_ready;
+  assign marker_write = queue_ready && !pair_valid && marker_due;
+  assign frame_write = queue_ready && staged_frame && settled && !marker_due;
+  assign frame_take_o = frame_write;
+
+  always_comb begin
+    queue_item = '0;
+    queue_item.pair_class = PAIR_CLASS;
+    if (pair_valid) begin
+      queue_item = pair_item;
+    end else if (marker_due) begin
+      queue_item.kind = ITEM_MARKER;
+      queue_item.event_time = floor_i;
+    end else begin
+      queue_item.kind = staged_item_i.kind;
+      queue_item.event_time = staged_item_i.single.timestamp;
+      queue_item.first = staged_item_i.single;
+    end
+  end
+
+  assign queue_valid = pair_valid || marker_write || frame_write;
+
+  // Start every frame with a fresh marker
+  // The first marker of a frame goes out even when it repeats the last one of the frame before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_sent_q  <= 1'b0;
+      marker_floor_q <= '0;
+    end else if (frame_write) begin
+      marker_sent_q <= 1'b0;
+    end else if (marker_write) begin
+      marker_sent_q  <= 1'b1;
+      marker_floor_q <= floor_i;
+    end
+  end
+
+  bx_fifo #(
+      .item_t(bx_pair_item_t),
+      .DEPTH (2)
+  ) u_output_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queue_valid),
+      .in_ready_o (queue_ready),
+      .in_item_i  (queue_item),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_item_o (out_item_o),
+      .count_o    (queue_count)
+  );
+
+  // Count group outcomes and pairs sent
+  assign pair_out = out_valid_o && out_ready_i && (out_item_o.kind == ITEM_SINGLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counters_q <= '0;
+    end else if (counter_clear_i) begin
+      counters_q <= '0;
+    end else begin
+      counters_q[CounterGroups] <= counters_q[CounterGroups] + COUNTER_W'(group_event);
+      counters_q[CounterPairs] <= counters_q[CounterPairs] + COUNTER_W'(pair_out);
+      counters_q[CounterMultiples] <= counters_q[CounterMultiples] + COUNTER_W'(multiple_event);
+      counters_q[CounterRejects] <= counters_q[CounterRejects] + COUNTER_W'(reject_count);
+      counters_q[CounterOverflows] <= counters_q[CounterOverflows] + COUNTER_W'(overflow_event);
+    end
+  end
+
+  // Count dropped copies after the group counters
+  if (COUNTERS > GroupCounters) begin : g_drops
+    bx_counter_t drops_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drops_q <= '0;
+      end else if (counter_clear_i) begin
+        drops_q <= '0;
+      end else begin
+        drops_q <= drops_q + COUNTER_W'(drop_event_i);
+      end
+    end
+
+    assign counters_o = {drops_q, counters_q};
+  end else begin : g_no_drops
+    assign counters_o = counters_q;
+
+`ifndef SYNTHESIS
+    DropsCounted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !drop_event_i);
+`endif
+  end
+
+`ifndef SYNTHESIS
+  OutputHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_item_o
+  ));
+  QueueBounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= 2'd2);
+  FrameItemsDrained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_write |-> drained);
+  PairsInsideFrame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_valid |-> inside_q);
+  PairAtFloor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_valid |-> floor_valid_i && !time_before(
+      pair_item.event_time, floor_i
+  ));
+  MarkerFloorRises :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      marker_write && marker_sent_q |-> !time_before(
+      floor_i, marker_floor_q
+  ));
+
+  // Cover points
+  CoverOutputStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i && (queue_count == 2'd2));
+  CoverRepeatedFirstMarker :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) marker_write && !marker_sent_q && (floor_i == marker_floor_q));
+`endif
+
+endmodule
