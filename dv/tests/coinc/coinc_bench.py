@@ -42,19 +42,10 @@ class Bench(EngineBench):
         if prefix_only:
             assert observed == wanted[:len(observed)], "outputs before reset are not a prefix"
         else:
-            if observed != wanted:
-                for position, (got, want) in enumerate(zip(observed, wanted)):
-                    if got != want:
-                        raise AssertionError(f"output {position}: got {got}, expected {want}")
-                raise AssertionError(f"{len(observed)} outputs, expected {len(wanted)}")
+            self.compare(observed, wanted)
         self.check_floor(outputs)
         pairs = sum(1 for event in wanted if event[0] == "pair")
-        self.log.info("checked %d outputs (%d pairs, %d markers)", len(observed), pairs,
-                      sum(1 for o in outputs if o["kind"] == ITEM_MARKER))
-        if expect_counts:
-            got = self.counters()
-            assert got == counts, f"counters {got}, expected {counts}"
-            self.log.info("counters match: %s", got)
+        self.check_counters(outputs, observed, pairs, counts, expect_counts)
         return counts
 
     def check_floor(self, outputs):

@@ -210,3 +210,20 @@ class EngineBench:
             if quiet >= IDLE_CYCLES:
                 await RisingEdge(dut.clk_i)
                 return index
+
+    def compare(self, observed, wanted):
+        """Fail at the first output that differs from the reference model."""
+        if observed != wanted:
+            for position, (got, want) in enumerate(zip(observed, wanted)):
+                if got != want:
+                    raise AssertionError(f"output {position}: got {got}, expected {want}")
+            raise AssertionError(f"{len(observed)} outputs, expected {len(wanted)}")
+
+    def check_counters(self, outputs, observed, pairs, counts, expect_counts):
+        """Log the outputs checked and compare the counters with the model's."""
+        self.log.info("checked %d outputs (%d pairs, %d markers)", len(observed), pairs,
+                      sum(1 for o in outputs if o["kind"] == ITEM_MARKER))
+        if expect_counts:
+            got = self.counters()
+            assert got == counts, f"counters {got}, expected {counts}"
+            self.log.info("counters match: %s", got)

@@ -52,19 +52,9 @@ class Bench(EngineBench):
             elif kind == ITEM_SINGLE:
                 assert output["event_time"] == output["first"].time, "event time is not t'"
                 observed.append(("pair", output["first"], output["second"]))
-        if observed != expected:
-            for position, (got, want) in enumerate(zip(observed, expected)):
-                if got != want:
-                    raise AssertionError(f"output {position}: got {got}, expected {want}")
-            raise AssertionError(f"{len(observed)} outputs, expected {len(expected)}")
+        self.compare(observed, expected)
         self.check_floor(outputs)
-        pairs = counts["PAIRS"]
-        self.log.info("checked %d outputs (%d pairs, %d markers)", len(observed), pairs,
-                      sum(1 for o in outputs if o["kind"] == ITEM_MARKER))
-        if expect_counts:
-            got = self.counters()
-            assert got == counts, f"counters {got}, expected {counts}"
-            self.log.info("counters match: %s", got)
+        self.check_counters(outputs, observed, counts["PAIRS"], counts, expect_counts)
         return counts
 
     def check_floor(self, outputs):
