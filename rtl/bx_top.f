@@ -41,5 +41,8 @@ rtl/bx_lmode_place.sv
 rtl/bx_lmode_fetch.sv
 rtl/bx_lmode_write.sv
 rtl/bx_lmode.sv
+rtl/bx_ctrl_regs.sv
+rtl/bx_ctrl_tables.sv
+rtl/bx_ctrl_frame.sv
 rtl/bx_ctrl.sv
 rtl/bx_top.sv

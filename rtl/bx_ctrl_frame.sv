@@ -1,0 +1,229 @@
+// Frame arm, bank swap and interrupts
+
+module bx_ctrl_frame
+  import bx_pkg::*;
+#(
+    parameter bx_cfg_t CFG = BX_CFG_DEFAULT,
+    parameter int unsigned INTERRUPTS = 10
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic     arm_write_i,
+    input logic     swap_request_i,
+    input logic     arm_check_i,
+    input bx_time_t frame_start_i,
+    input bx_time_t frame_stop_i,
+    input bx_time_t timebase_i,
+
+    input logic                  int_clear_i,
+    input logic [INTERRUPTS-1:0] int_clear_mask_i,
+    input logic [INTERRUPTS-1:0] int_enable_i,
+
+    input logic [CFG.links-1:0] link_enable_i,
+    input logic [CFG.links-1:0] swap_pending_i,
+    input logic                 frame_close_event_i,
+    input logic                 hist_done_i,
+    input logic                 lmode_done_i,
+    input logic                 init_done_i,
+    input logic                 stats_done_i,
+
+    input logic link_watchdog_i,
+    input logic link_error_i,
+    input logic hist_error_i,
+    input logic lmode_loss_i,
+    input logic lmode_error_i,
+    input logic buffer_done_i,
+
+    output logic                  frame_busy_o,
+    output logic                  frame_closing_o,
+    output logic                  swap_armed_o,
+    output logic                  swap_pending_o,
+    output logic [           3:0] arm_error_o,
+    output logic [INTERRUPTS-1:0] int_status_o,
+    output logic                  arm_o,
+    output logic                  swap_arm_o,
+    output logic                  close_done_o,
+    output logic                  irq_o
+);
+
+  // Interrupt sources
+  localparam int unsigned IntFrameDone = 0;
+  localparam int unsigned IntArmRefused = 1;
+  localparam int unsigned IntSwapDone = 2;
+  localparam int unsigned IntLinkWatchdog = 3;
+  localparam int unsigned IntLinkError = 4;
+  localparam int unsigned IntHistError = 5;
+  localparam int unsigned IntLmodeLoss = 6;
+  localparam int unsigned IntLmodeError = 7;
+  localparam int unsigned IntInitDone = 8;
+  localparam int unsigned IntBufferDone = 9;
+
+  // Frame state
+  logic frame_busy_q;
+  logic frame_closing_q;
+  logic hist_done_q;
+  logic lmode_done_q;
+  logic dumping_q;
+  logic swap_armed_q;
+  logic swap_requested_q;
+  logic swap_pending_q;
+  logic init_done_q;
+  logic [3:0] arm_error_q;
+  logic [INTERRUPTS-1:0] int_status_q;
+
+  // Arm check operands
+  bx_time_t lead_q;
+  bx_time_t length_q;
+
+  logic swap_pending_any;
+  logic close_done;
+  logic frame_done;
+  logic swap_done;
+  logic [INTERRUPTS-1:0] int_events;
+  logic [3:0] arm_reasons;
+  logic [TIME_W:0] lead_plus_length;
+
+  assign swap_pending_any = |(swap_pending_i & link_enable_i);
+
+  // Close-out done once both reports have arrived, frame done once statistics have dumped
+  assign close_done = frame_closing_q && !dumping_q && (hist_done_q || hist_done_i)
+      && (lmode_done_q || lmode_done_i);
+  assign frame_done = dumping_q && stats_done_i;
+  assign swap_done = swap_pending_q && !swap_pending_any && !swap_arm_o;
+  assign lead_plus_length = {1'b0, lead_q} + {1'b0, length_q};
+
+  // Collect the arm refusal reasons
+  always_comb begin
+    arm_reasons = '0;
+    arm_reasons[0] = frame_busy_q;
+    arm_reasons[1] = !init_done_q;
+    arm_reasons[2] = (lead_q == '0) || (length_q == '0) || lead_plus_length[TIME_W];
+    arm_reasons[3] = swap_requested_q && swap_pending_q;
+  end
+
+  // Raise the interrupt sources
+  always_comb begin
+    int_events = '0;
+    int_events[IntFrameDone] = frame_done;
+    int_events[IntArmRefused] = arm_check_i && (arm_reasons != '0);
+    int_events[IntSwapDone] = swap_done;
+    int_events[IntLinkWatchdog] = link_watchdog_i;
+    int_events[IntLinkError] = link_error_i;
+    int_events[IntHistError] = hist_error_i;
+    int_events[IntLmodeLoss] = lmode_loss_i;
+    int_events[IntLmodeError] = lmode_error_i;
+    int_events[IntInitDone] = init_done_i && !init_done_q;
+    int_events[IntBufferDone] = buffer_done_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_busy_q <= 1'b0;
+      frame_closing_q <= 1'b0;
+      hist_done_q <= 1'b0;
+      lmode_done_q <= 1'b0;
+      dumping_q <= 1'b0;
+      close_done_o <= 1'b0;
+      swap_armed_q <= 1'b0;
+      swap_requested_q <= 1'b0;
+      swap_pending_q <= 1'b0;
+      init_done_q <= 1'b0;
+      arm_error_q <= '0;
+      int_status_q <= '0;
+      lead_q <= '0;
+      length_q <= '0;
+      arm_o <= 1'b0;
+      swap_arm_o <= 1'b0;
+    end else begin
+      arm_o <= 1'b0;
+      swap_arm_o <= 1'b0;
+      init_done_q <= init_done_i;
+
+      // Latch interrupt events, which win over a clearing write
+      if (int_clear_i) begin
+        int_status_q <= (int_status_q & ~int_clear_mask_i) | int_events;
+      end else begin
+        int_status_q <= int_status_q | int_events;
+      end
+
+      // Follow the frame close-out
+      if (frame_close_event_i && frame_busy_q) begin
+        frame_closing_q <= 1'b1;
+      end
+      if (hist_done_i) begin
+        hist_done_q <= 1'b1;
+      end
+      if (lmode_done_i) begin
+        lmode_done_q <= 1'b1;
+      end
+      close_done_o <= close_done;
+      if (close_done) begin
+        dumping_q <= 1'b1;
+      end
+      if (frame_done) begin
+        frame_busy_q <= 1'b0;
+        frame_closing_q <= 1'b0;
+        hist_done_q <= 1'b0;
+        lmode_done_q <= 1'b0;
+        dumping_q <= 1'b0;
+      end
+      if (swap_done) begin
+        swap_pending_q <= 1'b0;
+        swap_armed_q   <= 1'b0;
+      end
+
+      // Capture the arm check operands
+      if (arm_write_i) begin
+        lead_q <= frame_start_i - timebase_i;
+        length_q <= frame_stop_i - frame_start_i;
+        swap_requested_q <= swap_request_i;
+      end
+
+      // Arm the frame and the swap, or record why not
+      if (arm_check_i) begin
+        if (arm_reasons != '0) begin
+          arm_error_q <= arm_reasons;
+        end else begin
+          arm_error_q <= '0;
+          arm_o <= 1'b1;
+          frame_busy_q <= 1'b1;
+          frame_closing_q <= 1'b0;
+          hist_done_q <= 1'b0;
+          lmode_done_q <= 1'b0;
+          if (swap_requested_q) begin
+            swap_arm_o <= 1'b1;
+            swap_armed_q <= 1'b1;
+            swap_pending_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign frame_busy_o = frame_busy_q;
+  assign frame_closing_o = frame_closing_q;
+  assign swap_armed_o = swap_armed_q;
+  assign swap_pending_o = swap_pending_q;
+  assign arm_error_o = arm_error_q;
+  assign int_status_o = int_status_q;
+  assign irq_o = (int_status_q & int_enable_i) != '0;
+
+`ifndef SYNTHESIS
+  ArmCheckAlone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(arm_write_i && arm_check_i));
+  BusyBeforeClosing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_closing_q |-> frame_busy_q);
+
+  // Cover points
+  CoverArmRefused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arm_check_i && (arm_reasons != '0));
+  CoverSwapArm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) swap_arm_o);
+  CoverStatsDumpDone :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) frame_done);
+  CoverInterrupt :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_o);
+`endif
+
+endmodule
