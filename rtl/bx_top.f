@@ -1,5 +1,6 @@
 rtl/bx_pkg.sv
 rtl/bx_lmode_pkg.sv
+rtl/bx_hist_pkg.sv
 rtl/common/bx_fifo.sv
 rtl/common/bx_reg_slice.sv
 rtl/common/bx_ram_sp.sv
@@ -32,6 +33,10 @@ rtl/bx_hist_tags.sv
 rtl/bx_hist_mshr.sv
 rtl/bx_hist_pending.sv
 rtl/bx_hist_update.sv
+rtl/bx_hist_lookup.sv
+rtl/bx_hist_access.sv
+rtl/bx_hist_write.sv
+rtl/bx_hist_watch.sv
 rtl/bx_hist.sv
 rtl/bx_stats_bank.sv
 rtl/bx_stats_burst.sv

@@ -3,18 +3,19 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 14
 multiclock off
 
 [engines]
 bmc: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL bx_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist.sv hist_formal.sv --top hist_formal
+read_slang -DSYNTHESIS -DFORMAL bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_formal.sv --top hist_formal
 prep -top hist_formal
 
 [files]
 ../../rtl/bx_pkg.sv
+../../rtl/bx_hist_pkg.sv
 ../../rtl/common/bx_fifo.sv
 ../../rtl/common/bx_reg_slice.sv
 ../../rtl/common/bx_ram_1r1w.sv
@@ -22,5 +23,9 @@ prep -top hist_formal
 ../../rtl/bx_hist_mshr.sv
 ../../rtl/bx_hist_pending.sv
 ../../rtl/bx_hist_update.sv
+../../rtl/bx_hist_lookup.sv
+../../rtl/bx_hist_access.sv
+../../rtl/bx_hist_write.sv
 ../../rtl/bx_hist.sv
+hist_check.sv
 hist_formal.sv

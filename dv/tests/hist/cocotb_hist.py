@@ -289,13 +289,15 @@ class Bench:
     def status(self):
         """Internal state for a watchdog message."""
         hist = self.dut.u_hist
-        names = ("phase_q", "sweep_q", "mshr_busy", "mshr_free_count", "pending_count", "write_count",
-                 "data_valid", "lookup_kind_q", "access_kind_q", "update_kind_q")
+        names = (("", "phase_q"), ("", "sweep_q"), ("", "mshr_busy"), ("u_lookup", "mshr_free_count"),
+                 ("", "pending_count"), ("", "write_count"), ("", "data_valid"), ("u_lookup", "lookup_kind_q"),
+                 ("", "access_kind"), ("", "update_kind"))
         try:
-            state = {name: int(getattr(hist, name).value) for name in names}
+            state = {name: int(getattr(getattr(hist, scope) if scope else hist, name).value)
+                     for scope, name in names}
         except (AttributeError, ValueError):
             state = {}
-        state["mshr_states"] = str(self.dut.u_hist.u_mshr.state_q.value)
+        state["mshr_states"] = str(hist.u_lookup.u_mshr.state_q.value)
         state["errors"] = int(self.dut.hist_errors.value)
         state["read_count"] = self.memory.read_count
         state["log"] = self.memory.log[-12:]
@@ -420,14 +422,14 @@ async def test_set_thrash_short_latency(dut):
     hits = {"held": 0, "released same cycle": 0}
 
     async def cover():
-        hist = dut.u_hist
+        lookup = dut.u_hist.u_lookup
         while True:
             await RisingEdge(dut.clk)
             try:
-                if int(hist.allocate.value) and int(hist.pending_match.value):
+                if int(lookup.allocate.value) and int(lookup.pending_match.value):
                     hits["held"] += 1
-                if (int(hist.lookup_increment.value) and int(hist.response_valid_q.value)
-                        and int(hist.allocate.value) and not int(hist.pending_match.value)):
+                if (int(lookup.lookup_increment.value) and int(lookup.response_i.value)
+                        and int(lookup.allocate.value) and not int(lookup.pending_match.value)):
                     hits["released same cycle"] += 1
             except AttributeError:
                 return

@@ -123,6 +123,20 @@ module tb_hist #(
       .counter_clear_i(counter_clear)
   );
 
+  // Merge check on the first counter of each frame
+  hist_check #(
+      .MSHRS(MSHRS)
+  ) u_check (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .in_valid_i(in_valid),
+      .in_ready_i(in_ready),
+      .in_item_i(in_item),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .done_i(done)
+  );
+
   assign saturated_prompt = counters[0];
   assign saturated_delayed = counters[1];
   assign hist_errors = counters[2];

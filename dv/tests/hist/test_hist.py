@@ -14,6 +14,7 @@ HERE = Path(__file__).resolve().parent
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
+    ROOT / "rtl" / "bx_hist_pkg.sv",
     ROOT / "rtl" / "common" / "bx_fifo.sv",
     ROOT / "rtl" / "common" / "bx_reg_slice.sv",
     ROOT / "rtl" / "common" / "bx_ram_1r1w.sv",
@@ -21,7 +22,12 @@ SOURCES = [
     ROOT / "rtl" / "bx_hist_mshr.sv",
     ROOT / "rtl" / "bx_hist_pending.sv",
     ROOT / "rtl" / "bx_hist_update.sv",
+    ROOT / "rtl" / "bx_hist_lookup.sv",
+    ROOT / "rtl" / "bx_hist_access.sv",
+    ROOT / "rtl" / "bx_hist_write.sv",
+    ROOT / "rtl" / "bx_hist_watch.sv",
     ROOT / "rtl" / "bx_hist.sv",
+    ROOT / "formal" / "hist" / "hist_check.sv",
     HERE / "tb_hist.sv",
 ]
 
