@@ -96,6 +96,7 @@ module bx_ctrl
   logic table_rsp_write;
   logic [31:0] table_read_data;
 
+  // Decode host accesses and hold the settings
   bx_ctrl_regs #(
       .CFG       (CFG),
       .lite_req_t(lite_req_t),
@@ -143,6 +144,7 @@ module bx_ctrl
       .producer_i       (producer_i)
   );
 
+  // Route table accesses to their ports
   bx_ctrl_tables #(
       .CFG(CFG)
   ) u_tables (
@@ -179,6 +181,7 @@ module bx_ctrl
       .ring_rsp_i       (ring_rsp_i)
   );
 
+  // Arm frames and swaps, and raise interrupts
   bx_ctrl_frame #(
       .CFG       (CFG),
       .INTERRUPTS(InterruptW)
@@ -219,7 +222,7 @@ module bx_ctrl
       .irq_o              (irq_o)
   );
 
-  // Frame and swap control
+  // Drive the frame and swap control
   always_comb begin
     frame_ctl_o = '0;
     frame_ctl_o.frame_armed = frame_busy;
