@@ -1,5 +1,6 @@
 rtl/bx_pkg.sv
 rtl/bx_lmode_pkg.sv
+rtl/bx_link_rx_pkg.sv
 rtl/bx_hist_pkg.sv
 rtl/common/bx_fifo.sv
 rtl/common/bx_reg_slice.sv
@@ -8,6 +9,11 @@ rtl/common/bx_ram_1r1w.sv
 rtl/common/bx_reset_sync.sv
 rtl/common/bx_fork.sv
 rtl/bx_crc32.sv
+rtl/bx_link_rx_frame.sv
+rtl/bx_link_rx_buffer.sv
+rtl/bx_link_rx_time.sv
+rtl/bx_link_rx_watchdog.sv
+rtl/bx_link_rx_counters.sv
 rtl/bx_link_rx.sv
 rtl/bx_calib.sv
 rtl/bx_reorder.sv

@@ -1,0 +1,101 @@
+// Link watchdog and synthetic heartbeats
+
+module bx_link_rx_watchdog
+  import bx_pkg::*;
+#(
+    localparam int unsigned LIMIT_W = 20
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Time base and settings, registered
+    input bx_time_t               timebase_i,
+    input logic     [LIMIT_W-1:0] limit_i,
+    input bx_time_t               synth_offset_i,
+
+    input logic     load_i,
+    input logic     accept_i,
+    input bx_time_t newest_i,
+
+    // Synthetic heartbeat slot
+    input  logic     push_ready_i,
+    output logic     synth_due_o,
+    output logic     synth_take_o,
+    output bx_time_t synth_time_o,
+
+    output logic stalled_o,
+    output logic stall_enter_o
+);
+
+  localparam int unsigned SYNTH_INTERVAL = 16;
+
+  bx_time_t       age_q;
+  logic           age_valid_q;
+  logic           stalled_q;
+  logic     [3:0] synth_timer_q;
+  bx_time_t       synth_time_q;
+  logic           newest_change;
+  logic           age_over;
+  logic           stall_enter;
+  logic           synth_due;
+  logic           synth_take;
+
+  // Age the newest time over two stages
+  assign newest_change = load_i || accept_i;
+  assign age_over = !age_q[TIME_W-1] &&
+      ((age_q[TIME_W-2:LIMIT_W] != '0) || (age_q[LIMIT_W-1:0] > limit_i));
+  assign stall_enter = age_valid_q && !newest_change && age_over && !stalled_q;
+
+  // Offer a heartbeat every SYNTH_INTERVAL cycles while stalled
+  assign synth_due = stalled_q && (synth_timer_q == '0);
+  assign synth_take = synth_due && push_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+      age_valid_q <= 1'b0;
+      stalled_q <= 1'b0;
+      synth_timer_q <= '0;
+      synth_time_q <= '0;
+    end else begin
+      age_q <= timebase_i - newest_i;
+      age_valid_q <= !newest_change;
+      synth_time_q <= timebase_i + synth_offset_i;
+      if (newest_change) begin
+        stalled_q <= 1'b0;
+      end else if (stall_enter) begin
+        stalled_q <= 1'b1;
+      end
+      if (!stalled_q) begin
+        synth_timer_q <= '0;
+      end else if (synth_take) begin
+        synth_timer_q <= 4'(SYNTH_INTERVAL - 1);
+      end else if (synth_timer_q != '0) begin
+        synth_timer_q <= synth_timer_q - 4'd1;
+      end
+    end
+  end
+
+  assign synth_due_o = synth_due;
+  assign synth_take_o = synth_take;
+  assign synth_time_o = synth_time_q;
+  assign stalled_o = stalled_q;
+  assign stall_enter_o = stall_enter;
+
+`ifndef SYNTHESIS
+  StallLeavesOnAccept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stalled_q && !newest_change |=> stalled_q);
+  SynthOnlyWhenStalled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) synth_take |-> stalled_q);
+
+  // Cover points
+  CoverWatchdogStall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stall_enter);
+  CoverStalledMarker :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) synth_take);
+  CoverStallRecovery :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stalled_q && accept_i);
+`endif
+
+endmodule
