@@ -4,7 +4,7 @@ import cocotb
 
 from link_rx_bench import LINK_INDEX, LOCAL_BITS, LinkRxBench
 from link_rx_model import (CRC_ERRORS, FRAMING_ERRORS, ITEM_SINGLE, LOST_PACKETS, LOST_SINGLES,
-                           MASK36, MASK48, RANGE_ERRORS, SEQUENCE_GAPS, TIME_ERRORS, TYPE_EPOCH,
+                           MASK36, MASK48, RANGE_ERRORS, SEQUENCE_GAPS, SINGLES, TIME_ERRORS, TYPE_EPOCH,
                            TYPE_HEARTBEAT, TYPE_SINGLES, WATCHDOG, build_packet, single_word)
 
 TIMEOUT = {"timeout_time": 20, "timeout_unit": "ms"}
@@ -353,3 +353,25 @@ async def test_reset_mid_traffic(dut):
     bench.check_outputs(bench.model.items)
     bench.check_counters()
     bench.check_events()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_back_to_back_full_packets(dut):
+    """Full singles packets with no idle cycle stream through with tready high throughout."""
+    packets = 60
+    bench = LinkRxBench(dut, seed=18, timebase=0x0444_0000_0000)
+    await bench.start()
+    bench.source = packet_source(bench, packets, lambda: bench.singles_packet(30))
+    start = bench.cycle
+    await bench.drain()
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()
+    words = packets * 32
+    last = bench.outputs[-1][0] - start
+    dut._log.info("%d link words, last single out after %d cycles, tready low %d cycles", words, last,
+                  bench.tready_low)
+    assert bench.model.counters[SINGLES] == packets * 30
+    assert bench.tready_low == 0, "tready fell with the output always ready"
+    # The last packet's 30 singles leave only after its trailer, and 16 cycles cover the pipeline
+    assert last <= words + 30 + 16, f"last single out after {last} cycles for {words} link words"

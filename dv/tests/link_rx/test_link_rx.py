@@ -22,6 +22,7 @@ TESTS = [
     "test_silent_link_watchdog_resume",
     "test_tready_full_backpressure",
     "test_reset_mid_traffic",
+    "test_back_to_back_full_packets",
 ]
 
 
