@@ -34,8 +34,9 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export SDC_FILE = $(BX_SYN_DIR)/constraint.sdc
 
-# Memory macros the RAM wrapper tiles
-BX_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+# Memory macros the RAM wrappers tile
+BX_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
+            fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(BX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

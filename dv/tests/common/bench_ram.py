@@ -25,6 +25,7 @@ class RamBench:
         self.checked = 0
         self.held = None
         self.read_last_cycle = False
+        self.recent = []
         hot = {0, 1, DEPTH - 1, DEPTH // 2}
         for boundary in (64, 128, 256, 2048):
             if boundary < DEPTH:
@@ -73,12 +74,20 @@ class RamBench:
                 self.memory[address] = data
         await RisingEdge(dut.clk_i)
 
-    async def tp_cycle(self, read_rate, write_rate, address=None, same_rate=0.25):
+    async def tp_cycle(self, read_rate, write_rate, address=None, same_rate=0.25, follow_rate=0.0, pool=None):
         dut = self.dut
         write = self.rng.random() < write_rate
         read = self.rng.random() < read_rate
+        if pool is not None:
+            address = self.rng.choice(pool)
         write_address = self.address() if address is None else address
-        read_address = write_address if self.rng.random() < same_rate else self.address()
+        if self.rng.random() < same_rate:
+            read_address = write_address
+        else:
+            read_address = self.address() if pool is None else self.rng.choice(pool)
+        # Read the word written one or two cycles ago
+        if follow_rate and self.rng.random() < follow_rate and self.recent:
+            read_address = self.rng.choice(self.recent)
         data = self.rng.getrandbits(WIDTH)
         dut.write_i.value = write
         dut.write_address_i.value = write_address
@@ -93,6 +102,7 @@ class RamBench:
             self.expected = self.memory.get(read_address)
         if write:
             self.memory[write_address] = data
+        self.recent = ([write_address] if write else []) + self.recent[:1]
         await RisingEdge(dut.clk_i)
 
 
@@ -135,3 +145,20 @@ async def tp_random(dut):
         await bench.tp_cycle(1.0, 0.0, address, same_rate=1.0)
     assert bench.checked > DEPTH + 1000, "too few reads checked"
     dut._log.info("read back all %d words, %d reads checked", DEPTH, bench.checked)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def tp_hazards(dut):
+    """Reads of the words written in the same and the two previous cycles, on a few addresses, with idle gaps."""
+    bench = RamBench(dut, 23)
+    await settle(dut, bench)
+    pool = sorted({0, DEPTH - 1, DEPTH // 2, min(DEPTH - 1, 32), min(DEPTH - 1, 64)})
+    for address in pool:
+        await bench.tp_cycle(0.0, 1.0, address)
+    dut._log.info("filled %d words: %s", len(pool), pool)
+    for read_rate, write_rate in ((0.9, 0.9), (0.7, 0.5), (0.3, 0.8), (0.2, 0.2)):
+        for _ in range(1500):
+            await bench.tp_cycle(read_rate, write_rate, same_rate=0.3, follow_rate=0.6, pool=pool)
+        dut._log.info("read rate %.1f, write rate %.1f: %d reads, %d checked", read_rate, write_rate, bench.reads,
+                      bench.checked)
+    assert bench.checked > 2500, "too few reads checked"
