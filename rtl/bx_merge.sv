@@ -40,10 +40,12 @@ module bx_merge #(
   logic                        root_pop;
 
   // Lane FIFOs
+  // Ask for macros, because two 32x46 register file tiles take far less area than 32 flop words of a lane.
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
-    bx_fifo #(
+    bx_fifo_ram #(
         .item_t(bx_single_item_t),
-        .DEPTH (LANE_DEPTH)
+        .DEPTH(LANE_DEPTH),
+        .PREFER_MACRO(1'b1)
     ) u_fifo (
         .clk_i(clk_i),
         .rst_ni(rst_ni),

@@ -13,6 +13,8 @@ HERE = Path(__file__).resolve().parent
 MERGE_SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
     ROOT / "rtl" / "common" / "bx_fifo.sv",
+    ROOT / "rtl" / "common" / "bx_ram_1r1w.sv",
+    ROOT / "rtl" / "common" / "bx_fifo_ram.sv",
     ROOT / "rtl" / "bx_merge_lane.sv",
     ROOT / "rtl" / "bx_merge_node.sv",
     ROOT / "rtl" / "bx_merge_tree.sv",
