@@ -204,7 +204,7 @@ module bx_lmode
   );
 
   // Record queue
-  bx_fifo #(
+  bx_fifo_ram #(
       .item_t(logic [AXI_DATA_W-1:0]),
       .DEPTH (QUEUE_BEATS)
   ) u_queue (

@@ -25,6 +25,8 @@ SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
     ROOT / "rtl" / "bx_lmode_pkg.sv",
     ROOT / "rtl" / "common" / "bx_fifo.sv",
+    ROOT / "rtl" / "common" / "bx_ram_1r1w.sv",
+    ROOT / "rtl" / "common" / "bx_fifo_ram.sv",
     ROOT / "rtl" / "common" / "bx_reg_slice.sv",
     ROOT / "rtl" / "bx_lmode_format.sv",
     ROOT / "rtl" / "bx_lmode_place.sv",
