@@ -67,10 +67,21 @@ def tof_width(build):
     return max(1, TOF_SPREAD // build.tof_bins_max)
 
 
+def radial_bins(scanner, tof_bins):
+    """Largest odd radial bin count up to 31 that keeps each histogram inside its own span."""
+    rings = scanner.rings
+    planes = (2 * rings - 1) * 2 * rings + 2 * (rings - 1) + 1
+    bins = 31
+    while bins > 1 and 2 * planes * (scanner.transaxial_count // 2) * bins * tof_bins > sc.HIST_SPAN:
+        bins -= 2
+    return bins
+
+
 def make_bench(env, build):
     scanner = TopScanner(links=build.links, crystals_per_link=build.crystals_per_link)
     cfg = sc.Config(scanner=scanner, window=WINDOW, link_enable=(1 << build.links) - 1,
-                    tof_bins=build.tof_bins_max, tof_width=tof_width(build), ring_size=16)
+                    radial_bins=radial_bins(scanner, build.tof_bins_max), tof_bins=build.tof_bins_max,
+                    tof_width=tof_width(build), ring_size=16)
     return RangeBench(env, build, cfg)
 
 
@@ -98,49 +109,49 @@ class Phantom:
 
     def single(self, crystal, cal_time, energy=420):
         """Placed single whose calibrated time is cal_time."""
-        cpl = self.scanner.crystals_per_link
-        link, local = crystal // cpl, crystal % cpl
+        per_link = self.scanner.crystals_per_link
+        link, local = crystal // per_link, crystal % per_link
         self.placed.append(stimulus.Event(self.bench.raw_for(link, local, cal_time), crystal, energy))
 
     def background(self, begin, end):
-        sc_, rng = self.scanner, self.rng
+        scanner, rng = self.scanner, self.rng
         points = [(0.0, 0.0, 1)] + stimulus.line_points(-120.0, 60.0, 120.0, -40.0, 2, 9)
-        events, _ = stimulus.pairs(rng, sc_, 8e6, begin, end, points)
-        locals_ = sc_.locals()
+        events, _ = stimulus.pairs(rng, scanner, 8e6, begin, end, points)
+        local_list = scanner.locals()
         span = (end - begin) * 8e-12
-        for link in range(sc_.links):
+        for link in range(scanner.links):
             n = rng.poisson(2e6 * span)
             times = np.sort(rng.integers(begin, end, n))
-            picks = rng.integers(0, len(locals_), n)
+            picks = rng.integers(0, len(local_list), n)
             energies = np.clip(np.rint(rng.normal(380, 90, n)), 0, 1023).astype(int)
             for t, k, e in zip(times, picks, energies):
-                events.append(stimulus.Event(int(t), link * sc_.crystals_per_link + locals_[k], int(e)))
+                events.append(stimulus.Event(int(t), link * scanner.crystals_per_link + local_list[k], int(e)))
         return events
 
     def cluster(self, t0, size, last_gap):
         """size singles on alternating sides of the ring, the last one last_gap after the first."""
-        sc_ = self.scanner
-        n = sc_.transaxial_count
+        scanner = self.scanner
+        n = scanner.transaxial_count
         step = max(1, (WINDOW - 20) // size)
         for i in range(size):
             ta = (7 * i + (n // 2 if i % 2 else 0)) % n
-            ring = (sc_.rings - 1) if i % 3 == 0 else i % 3
+            ring = (scanner.rings - 1) if i % 3 == 0 else i % 3
             t = t0 + last_gap if i == size - 1 else t0 + i * step
-            self.single(sc_.crystal(ta, ring), t)
+            self.single(scanner.crystal(ta, ring), t)
         self.quiet.append((t0 - WINDOW - MARGIN, t0 + last_gap + WINDOW + MARGIN))
 
     def tof_pairs(self, t0, spacing):
         """Isolated pairs across the ring with the edge TOF values, each on a crystal at the top of its link."""
-        sc_ = self.scanner
-        n = sc_.transaxial_count
+        scanner = self.scanner
+        n = scanner.transaxial_count
         t = t0
         for i, tof in enumerate(edge_tofs(self.build)):
             for flip in (False, True):
-                link = (i * 2 + flip) % sc_.links
-                ta = link * sc_.columns + sc_.columns - 1
+                link = (i * 2 + flip) % scanner.links
+                ta = link * scanner.columns + scanner.columns - 1
                 tb = (ta + n // 2) % n
-                a = sc_.crystal(ta, sc_.rings - 1)
-                b = sc_.crystal(tb, sc_.rings - 2 + flip)
+                a = scanner.crystal(ta, scanner.rings - 1)
+                b = scanner.crystal(tb, scanner.rings - 2 + flip)
                 low, high = min(a, b), max(a, b)
                 # tof is t_b - t_a with a the lower crystal index
                 self.single(low, t)
@@ -151,13 +162,13 @@ class Phantom:
 
     def burst(self, begin):
         """BURST singles one LSB wider apart than the window, so each is a lone opener for the delay line."""
-        sc_ = self.scanner
-        locals_ = sc_.locals()
-        cpl = sc_.crystals_per_link
+        scanner = self.scanner
+        local_list = scanner.locals()
+        per_link = scanner.crystals_per_link
         spacing = WINDOW + 1
         for i in range(BURST):
-            link = i % sc_.links
-            self.single(link * cpl + locals_[(5 * i) % len(locals_)], begin + i * spacing)
+            link = i % scanner.links
+            self.single(link * per_link + local_list[(5 * i) % len(local_list)], begin + i * spacing)
         span = BURST * spacing
         slack = coinc.DELAY_LINE_SLACK
         self.quiet += [
@@ -167,6 +178,13 @@ class Phantom:
             # originals of the burst copies, and the time the engine needs to decide them
             (begin + DELAY - WINDOW - MARGIN, begin + span + DELAY + WINDOW + slack + MARGIN),
         ]
+
+    def delayed_group(self, t0, size):
+        """Lone single whose copy finds size originals from its own time to the window edge."""
+        scanner = self.scanner
+        self.single(scanner.crystal(scanner.columns // 2, 1), t0)
+        self.quiet.append((t0 - WINDOW - MARGIN, t0 + WINDOW + MARGIN))
+        self.cluster(t0 + DELAY, size, WINDOW)
 
     def make(self, start, stop, first_time):
         events = self.background(max(first_time, start - 200000), stop + 200000)
@@ -179,6 +197,9 @@ class Phantom:
         burst = start + 300000
         self.burst(burst)
         self.tof_pairs(burst + BURST * (WINDOW + 1) + 3000, 1900)
+
+        self.delayed_group(start + 560000, m + 1)
+        self.delayed_group(start + 580000, m - 1)
 
         # Clear the background out of every quiet span, allowing for the time offsets
         offset = 301
@@ -283,6 +304,8 @@ async def test_phantom(dut):
         width, bins = tof_width(build), build.tof_bins_max
         check.true("no prompt group overflowed the window depth", expect[IDX["PROMPT_OVERFLOWS"]] > 0)
         check.true("no prompt multiple", expect[IDX["PROMPT_MULTIPLES"]] > 0)
+        check.true("no delayed group overflowed the window depth", expect[IDX["DELAYED_OVERFLOWS"]] > 0)
+        check.true("no delayed multiple", expect[IDX["DELAYED_MULTIPLES"]] > 0)
         check.true("no pair below the first TOF bin", any(2 * b.tof + bins * width < 0 for b in binned))
         check.true("no pair beyond the last TOF bin", any(2 * b.tof + bins * width >= 2 * width * bins
                                                           for b in binned))
@@ -295,10 +318,13 @@ async def test_phantom(dut):
         if build.delay_depth < BURST:
             check.true("the delay line never filled", expect[IDX["DELAY_LINE_DROPS"]] > 0)
         env.log.info("model: %d binned pairs, %d prompt overflows, %d prompt multiples, %d delayed pairs, "
-                     "%d delay line drops with at least %d copies held, TOF bins %d of width %d",
-                     len(binned), expect[IDX["PROMPT_OVERFLOWS"]], expect[IDX["PROMPT_MULTIPLES"]],
-                     expect[IDX["DELAYED_PAIRS"]], expect[IDX["DELAY_LINE_DROPS"]], held, bins, width)
+                     "%d delayed overflows, %d delayed multiples, %d delay line drops with at least %d copies held, "
+                     "TOF bins %d of width %d", len(binned), expect[IDX["PROMPT_OVERFLOWS"]],
+                     expect[IDX["PROMPT_MULTIPLES"]], expect[IDX["DELAYED_PAIRS"]], expect[IDX["DELAYED_OVERFLOWS"]],
+                     expect[IDX["DELAYED_MULTIPLES"]], expect[IDX["DELAY_LINE_DROPS"]], held, bins, width)
         check.true("phantom produced too few pairs to mean anything", len(binned) >= 50)
+        highest = max((lor.address(sc.HIST_BASE_PROMPT, b.index) for b in binned), default=0)
+        check.true(f"prompt histogram reaches 0x{highest:x}, into the delayed one", highest < sc.HIST_BASE_DELAYED)
         env.log.info("test wall time %.0f s", time.monotonic() - wall)
         check.finish()
 
