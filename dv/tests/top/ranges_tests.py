@@ -8,12 +8,10 @@ import numpy as np
 
 import cocotb
 
-import env as tb_env
 import scenario as sc
 from env import Env, watchdog
 from model import build as bx_build
 from model import coinc, lor, pipeline, regs, stats, stimulus
-from model.timebase import TIME_MASK
 from top_tests import full_check
 
 IDX = pipeline.STAGE
