@@ -50,6 +50,8 @@ module bx_fifo_ram #(
   assign pop = out_valid_o && out_ready_i;
 
   // Count the prefetch slots taken after this cycle
+  // The count includes this cycle's pop, so out_ready_i reaches the macro read enable. Two prefetch registers then
+  // keep reads back to back, where a registered ready would need a third.
   assign committed = staged_q + 2'(reading_q) - 2'(pop);
   assign room = (committed < 2'd2);
 
