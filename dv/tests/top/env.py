@@ -1,5 +1,6 @@
 """Top-level test environment"""
 
+import heapq
 import logging
 import random
 import sys
@@ -108,6 +109,7 @@ class AxiSlave:
         self.reads = self.writes = self.beats_written = 0
         self.max_reads_in_flight = 0
         self.write_log = []
+        self.in_flight_log = []
 
     def reset(self):
         self.aw_queue = deque()
@@ -191,6 +193,7 @@ class AxiSlave:
             self.reads_pending.append([ready, ident, beats, 0, self._error("R", addr)])
             self.reads += 1
             self.max_reads_in_flight = max(self.max_reads_in_flight, len(self.reads_pending))
+            self.in_flight_log.append((cycle, len(self.reads_pending)))
         # retire read data
         if fire & 16 and self.r_on:
             self.r_shown = False
@@ -200,6 +203,7 @@ class AxiSlave:
                 self.errors_given["R"] += entry[4] != 0
                 self.reads_pending.remove(entry)
                 self.read_current = None
+                self.in_flight_log.append((cycle, len(self.reads_pending)))
         if not self.r_shown:
             self._show_read(cycle)
         # retire write response
@@ -221,6 +225,21 @@ class AxiSlave:
 
     def errors(self):
         return self.errors_given["R"] + self.errors_given["B"]
+
+    def reads_in_flight(self, first, last):
+        """Return the mean and peak of the reads in flight over cycles first to last."""
+        level = peak = area = 0
+        since = first
+        for cycle, count in self.in_flight_log:
+            if cycle > last:
+                break
+            if cycle > first:
+                area += level * (cycle - since)
+                peak = max(peak, level)
+                since = cycle
+            level = count
+        area += level * (last + 1 - since)
+        return area / (last + 1 - first), max(peak, level)
 
     def _gap(self):
         return self.busy and self.rng.randrange(100) < self.busy
@@ -267,6 +286,7 @@ class LinkLane:
         self.quiet_until = 0
         self.next_heartbeat = 0
         self.plan_end = 0
+        self.wake_at = None
 
 
 class Env:
@@ -297,6 +317,7 @@ class Env:
         self.gate_plan = deque()
         self.gate_samples = []
         self.gate_level = 0
+        self.wake = []
         dut.timebase.value = timebase & TIME_MASK
         dut.gate.value = 0
         dut.s_link_tdata.value = 0
@@ -325,6 +346,8 @@ class Env:
         fire_sig = dut.mem_fire
         tb_sig = dut.timebase
         lanes = self.lanes
+        wake = self.wake
+        all_ready = (1 << self.links) - 1
         while True:
             await edge
             cycle = self.cycle = self.cycle + 1
@@ -337,33 +360,54 @@ class Env:
                 # the block samples these levels with the time base presented in the same cycle
                 self.gate_samples.append((self.timebase.now, levels))
 
-            # links
-            ready = int(tready_sig.value)
-            valid_bits, data, lasts = self.valid_shadow, self.data_shadow, self.last_shadow
-            if self.tready_low_watch and not self.in_reset:
+            # Pick the lanes that present a word or are due
+            due = []
+            bits = self.valid_shadow
+            while bits:
+                low = bits & -bits
+                due.append(low.bit_length() - 1)
+                bits ^= low
+            while wake and wake[0][0] <= cycle:
+                when, l = heapq.heappop(wake)
+                if lanes[l].wake_at == when:
+                    lanes[l].wake_at = None
+                    due.append(l)
+            if len(due) > 1:
+                due = sorted(set(due))
+
+            # Sample tready once for every lane
+            watch = self.tready_low_watch and not self.in_reset
+            ready = int(tready_sig.value) if due or watch else all_ready
+            if watch and ready != all_ready:
                 for l in range(self.links):
                     if not ready >> l & 1:
                         self.tready_low[l] += 1
-            for l in range(self.links):
+
+            # Step the due lanes
+            valid_bits, data, lasts = self.valid_shadow, self.data_shadow, self.last_shadow
+            for l in due:
                 lane = lanes[l]
                 if lane.valid and ready >> l & 1:
                     self.sent[l].append((lane.words[lane.ptr], lane.lasts[lane.ptr], tb_presented))
                     lane.ptr += 1
                     lane.valid = False
-                if not lane.valid:
-                    if lane.ptr >= len(lane.words) and self.auto_heartbeat[l] and not self.in_reset \
-                            and cycle >= lane.next_heartbeat and cycle >= lane.quiet_until:
-                        self.queue_packet(l, lk.heartbeat_packet(self.next_sequence(l), self.timebase.now), cycle)
-                        lane.next_heartbeat = cycle + self.heartbeat_cycles
-                    if lane.ptr < len(lane.words) and lane.earliest[lane.ptr] <= cycle and not (
-                            self.link_gap and self.rng.randrange(100) < self.link_gap):
-                        lane.valid = True
-                        shift = 64 * l
-                        data = (data & ~((2**64 - 1) << shift)) | (lane.words[lane.ptr] << shift)
-                        lasts = (lasts & ~(1 << l)) | (lane.lasts[lane.ptr] << l)
-                        valid_bits |= 1 << l
-                    else:
-                        valid_bits &= ~(1 << l)
+                if lane.valid:
+                    continue
+                if lane.ptr >= len(lane.words) and self.auto_heartbeat[l] and not self.in_reset \
+                        and cycle >= lane.next_heartbeat and cycle >= lane.quiet_until:
+                    self.queue_packet(l, lk.heartbeat_packet(self.next_sequence(l), self.timebase.now), cycle)
+                    lane.next_heartbeat = cycle + self.heartbeat_cycles
+                if lane.ptr < len(lane.words) and lane.earliest[lane.ptr] <= cycle and not (
+                        self.link_gap and self.rng.randrange(100) < self.link_gap):
+                    lane.valid = True
+                    lane.wake_at = None
+                    shift = 64 * l
+                    data = (data & ~((2**64 - 1) << shift)) | (lane.words[lane.ptr] << shift)
+                    lasts = (lasts & ~(1 << l)) | (lane.lasts[lane.ptr] << l)
+                    valid_bits |= 1 << l
+                else:
+                    valid_bits &= ~(1 << l)
+                    self._schedule(l, cycle + 1)
             if data != self.data_shadow:
                 self.data_shadow = data
                 dut.s_link_tdata.value = data
@@ -380,6 +424,26 @@ class Env:
                 self.hist.step(cycle, fire & 31)
                 self.lmode.step(cycle, fire >> 5)
 
+    def _schedule(self, link, earliest):
+        """Wake an idle lane at the first cycle from earliest on in which it may present a word."""
+        lane = self.lanes[link]
+        if lane.valid:
+            return
+        if lane.ptr < len(lane.words):
+            when = max(earliest, lane.earliest[lane.ptr])
+        elif self.auto_heartbeat[link]:
+            when = earliest if self.in_reset else max(earliest, lane.next_heartbeat, lane.quiet_until)
+        else:
+            return
+        if lane.wake_at is None or when < lane.wake_at:
+            lane.wake_at = when
+            heapq.heappush(self.wake, (when, link))
+
+    def wake_lanes(self):
+        """Look at every lane in the next cycle, after a change made outside the queue methods."""
+        for l in range(self.links):
+            self._schedule(l, self.cycle + 1)
+
     def plan_gate(self, cycle, levels):
         """Present gate levels from cycle on (cycles in increasing order)."""
         self.gate_plan.append((cycle, levels & 0xF))
@@ -395,6 +459,7 @@ class Env:
             lane.words.append(word)
             lane.lasts.append(last)
             lane.earliest.append(cycle)
+        self._schedule(link, self.cycle + 1)
 
     def queue_plan(self, plans):
         """Queue ModuleModel plans; auto heartbeats pause until each plan ends."""
@@ -405,6 +470,7 @@ class Env:
             lane.plan_end = len(lane.words)
             if plan.cycles:
                 lane.next_heartbeat = max(lane.next_heartbeat, plan.cycles[-1] + self.heartbeat_cycles)
+            self._schedule(link, self.cycle + 1)
 
     def links_idle(self):
         """True once every planned packet has been sent."""
@@ -452,6 +518,7 @@ class Env:
         self.in_reset = False
         for lane in self.lanes:
             lane.next_heartbeat = self.cycle + 1
+        self.wake_lanes()
         if host_first is not None:
             await host_first()
         await RisingEdge(dut.clk)
@@ -462,6 +529,8 @@ class Env:
         for lane in self.lanes:
             lane.words, lane.lasts, lane.earliest, lane.ptr, lane.valid = [], [], [], 0, False
             lane.plan_end = 0
+            lane.wake_at = None
+        self.wake.clear()
         self.valid_shadow = 0
         self.dut.s_link_tvalid.value = 0
         self.hist.reset()

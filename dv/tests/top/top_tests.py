@@ -74,7 +74,7 @@ async def test_e2e_point_and_line(dut):
         check.true("phantom produced too few pairs to mean anything", len(prediction.binned) >= 50)
         check.finish()
 
-    await watchdog(body(), 120000, "test_e2e_point_and_line")
+    await watchdog(body(), 45000, "test_e2e_point_and_line")
 
 
 @cocotb.test()
@@ -98,7 +98,7 @@ async def test_link_silent_frame(dut):
         check.true(f"LINK_WATCHDOG not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_WATCHDOG)
         check.finish()
 
-    await watchdog(body(), 120000, "test_link_silent_frame")
+    await watchdog(body(), 40000, "test_link_silent_frame")
 
 
 @cocotb.test()
@@ -133,7 +133,7 @@ async def test_epoch_rollover_in_window(dut):
         env.log.info("%d pairs straddle the epoch boundary", len(across))
         check.finish()
 
-    await watchdog(body(), 150000, "test_epoch_rollover_in_window")
+    await watchdog(body(), 75000, "test_epoch_rollover_in_window")
 
 
 @cocotb.test()
@@ -166,7 +166,7 @@ async def test_identical_stamps(dut):
         env.log.info("%d equal-time neighbours in the merged stream", ties)
         check.finish()
 
-    await watchdog(body(), 120000, "test_identical_stamps")
+    await watchdog(body(), 40000, "test_identical_stamps")
 
 
 @cocotb.test()
@@ -201,7 +201,7 @@ async def test_window_edge(dut):
                    all(abs(b.tof) <= w for b in prediction.binned))
         check.finish()
 
-    await watchdog(body(), 100000, "test_window_edge")
+    await watchdog(body(), 35000, "test_window_edge")
 
 
 @cocotb.test()
@@ -245,7 +245,7 @@ async def test_back_to_back_bin(dut):
         check.eq("counter near saturation", int.from_bytes(env.memory.read(near, 2), "little"), 65535)
         check.finish()
 
-    await watchdog(body(), 100000, "test_back_to_back_bin")
+    await watchdog(body(), 35000, "test_back_to_back_bin")
 
 
 @cocotb.test()
@@ -344,7 +344,7 @@ async def test_ring_fills_mid_frame(dut):
                      lost_d, len(losses))
         check.finish()
 
-    await watchdog(body(), 120000, "test_ring_fills_mid_frame")
+    await watchdog(body(), 45000, "test_ring_fills_mid_frame")
 
 
 def corruptor(rng, crystals_per_link):
@@ -407,7 +407,7 @@ async def test_link_errors_under_traffic(dut):
         check.true(f"LINK_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_ERROR)
         check.finish()
 
-    await watchdog(body(), 120000, "test_link_errors_under_traffic")
+    await watchdog(body(), 40000, "test_link_errors_under_traffic")
 
 
 @cocotb.test()
@@ -474,7 +474,7 @@ async def test_reset_mid_traffic(dut):
         check.errors += check2.errors
         check.finish()
 
-    await watchdog(body(), 150000, "test_reset_mid_traffic")
+    await watchdog(body(), 65000, "test_reset_mid_traffic")
 
 
 @cocotb.test()
@@ -505,7 +505,7 @@ async def test_r2_two_frames_same_base(dut):
         check.errors += check2.errors
         check.finish()
 
-    await watchdog(body(), 150000, "test_r2_two_frames_same_base")
+    await watchdog(body(), 60000, "test_r2_two_frames_same_base")
 
 
 @cocotb.test()
@@ -536,7 +536,7 @@ async def test_r10_memory_stall_no_deadlock(dut):
         check.true("memory was never stalled during the frame", stalls["n"] >= 2)
         check.finish()
 
-    await watchdog(body(), 150000, "test_r10_memory_stall_no_deadlock")
+    await watchdog(body(), 50000, "test_r10_memory_stall_no_deadlock")
 
 
 @cocotb.test()
@@ -603,7 +603,7 @@ async def test_r4_arm_after_reset(dut):
         check.eq("SWAP_PENDING after the swap frame", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
         check.finish()
 
-    await watchdog(body(), 80000, "test_r4_arm_after_reset")
+    await watchdog(body(), 60000, "test_r4_arm_after_reset")
 
 
 @cocotb.test()
@@ -749,7 +749,7 @@ async def test_register_access_rules(dut):
         check.eq("HORIZON unlocked after frame done", await env.write_resp(regs.HORIZON, 20000), regs.OKAY)
         check.finish()
 
-    await watchdog(body(), 80000, "test_register_access_rules")
+    await watchdog(body(), 25000, "test_register_access_rules")
 
 
 @cocotb.test()
@@ -809,7 +809,7 @@ async def test_rated_load(dut):
         check.true(f"offered load below 11.5 M singles/s per link: {offered}", min(offered) > 11.5)
         check.finish()
 
-    await watchdog(body(), 150000, "test_rated_load")
+    await watchdog(body(), 55000, "test_rated_load")
 
 
 @cocotb.test()
@@ -860,7 +860,7 @@ async def test_r4_per_crystal_dump(dut):
                          len(counts), sum(counts.values()), len(beats))
         check.finish()
 
-    await watchdog(body(), 150000, "test_r4_per_crystal_dump")
+    await watchdog(body(), 65000, "test_r4_per_crystal_dump")
 
 
 @cocotb.test()
@@ -951,7 +951,7 @@ async def test_r7_bank_swap_in_flight(dut):
         check.errors += check2.errors
         check.finish()
 
-    await watchdog(body(), 150000, "test_r7_bank_swap_in_flight")
+    await watchdog(body(), 65000, "test_r7_bank_swap_in_flight")
 
 
 @cocotb.test()
@@ -1011,7 +1011,7 @@ async def test_r8_dead_link_rated_load(dut):
         check.true(f"offered load below 11.5 M singles/s per healthy link: {offered}", min(offered) > 11.5)
         check.finish()
 
-    await watchdog(body(), 150000, "test_r8_dead_link_rated_load")
+    await watchdog(body(), 50000, "test_r8_dead_link_rated_load")
 
 
 @cocotb.test()
@@ -1057,7 +1057,7 @@ async def test_gate_tags(dut):
         env.log.info("%d gate edges, %d inside the frame, %d gate tags written", len(edges), len(inside), len(tags))
         check.finish()
 
-    await watchdog(body(), 120000, "test_gate_tags")
+    await watchdog(body(), 45000, "test_gate_tags")
 
 
 @cocotb.test()
@@ -1114,7 +1114,7 @@ async def test_table_swap_refused_while_pending(dut):
         check.eq("shadow entry written after the swap", high << 32 | low, value)
         check.finish()
 
-    await watchdog(body(), 80000, "test_table_swap_refused_while_pending")
+    await watchdog(body(), 35000, "test_table_swap_refused_while_pending")
 
 
 @cocotb.test()
@@ -1143,4 +1143,4 @@ async def test_axi_error_responses(dut):
                      prediction.stage[IDX["LMODE_ERRORS"]])
         check.finish()
 
-    await watchdog(body(), 120000, "test_axi_error_responses")
+    await watchdog(body(), 40000, "test_axi_error_responses")
