@@ -25,6 +25,22 @@ Write-back queue             4         line address and data of write-backs not 
 
 Every valid line holds at least one increment, so every valid line is dirty and no dirty bit is kept.
 
+The RTL is split by pipeline stage. bx_hist is the top and holds the channel registers, the saturation count and the
+frame close. The submodules are listed below.
+
+==================== ==============================================================================================
+Module               Contents
+==================== ==============================================================================================
+bx_hist_lookup       arbitration and credits, the lookup stage, and the access stage registers
+bx_hist_tags         tags and tree pseudo-LRU
+bx_hist_mshr         MSHR states and lines, and the read address channel
+bx_hist_pending      write-back pending table
+bx_hist_access       line RAM and delta RAM with their forwarding, and the update stage
+bx_hist_update       saturating increment, delta start and delta fold of one line
+bx_hist_write        write-back queue and the write address and write data channels
+bx_hist_watch        merge watch on one counter, in simulation only
+==================== ==============================================================================================
+
 Pipeline
 ========
 
@@ -160,15 +176,70 @@ Building the models led to the following decisions. Each has a directed test in 
 Formal proof
 ============
 
-``formal/hist/hist.sby`` checks with SymbiYosys that merging never drops or doubles an increment, at 2 sets x 1 way,
-2 MSHRs and 2 pending entries, with any AXI slave that answers only reads it has received. For one arbitrary counter
-it tracks the increments accepted, the increments added to the cached line, the deltas folded into the line by
-refills, the current delta and the increments still in the pipeline, and asserts that the first equals the sum of the
-others. It also asserts that the delta the update stage reads for that counter, forwarded or from the RAM, equals the
-tracked delta, and that a new MSHR for the line starts from zero. The check is bounded: it covers the first 16 cycles
-after reset, enough for misses, merges, a refill and an eviction, and takes about 10 minutes with yices. The same properties are concurrent assertions in
-bx_hist for simulation, where the counter watched is the first one incremented after reset.
+``formal/hist/hist.sby`` checks with SymbiYosys that merging never drops or doubles an increment. The harness
+``hist_formal.sv`` connects bx_hist to an AXI slave that answers reads in any order by ID, answers writes in order and
+independently of reads, holds read data until it is taken, and stalls every channel at will. The checker
+``hist_check.sv`` follows one counter, which the solver chooses, through the ports of the block. It counts the
+increments to that counter accepted in the frame, learns the memory value of the counter from the first read of its
+line, and then follows every write of the line to its response. It also reads the victims that the update stage
+queues for write-back. Because the pipeline never stalls, a victim holds every increment accepted up to three cycles
+before it leaves the update stage.
+
+===================== ===============================================================================================
+Assertion             Rule
+===================== ===============================================================================================
+OneReadPerLine        No second read of the line is issued while one is outstanding.
+NoReadBehindWrite     No read of the line is issued while a write of it waits for its response.
+NoWriteDuringRead     No write of the line is sent while a read of it is outstanding.
+WritePairsInOrder     At most one write address or one write data beat runs ahead of the other.
+VictimConserves       A victim of the line holds the memory value plus the increments accepted up to three cycles
+                      before, saturated at the counter maximum.
+FrameConserves        At done, memory holds the value of the first read plus the increments of the frame, saturated.
+FrameSettled          At done, no read or write of the line is in flight.
+===================== ===============================================================================================
+
+The proof build narrows the block through its parameters only. The AXI structs keep their widths, the block uses the
+low ``COUNTERS x BIN_COUNTER_W`` data bits and the low ``ADDRESS_W`` address bits, and the harness leaves the other
+bits free. A bin address keeps the byte bit 0, so the counter index sits at bit 1 and the line above it.
+
+=================== ============ ===========
+Parameter           Block        Proof
+=================== ============ ===========
+SETS x WAYS         16 x 4       2 x 1
+MSHRS               32           2
+PENDING_DEPTH       32           2
+WRITE_DEPTH         4            2
+BIN_COUNTER_W       16           2
+COUNTERS            16           2
+ADDRESS_W           40           4
+=================== ============ ===========
+
+With these sizes there are four lines, two in each set, and a counter saturates at 3. Two increments to one line
+merge, two lines of a set evict each other, and two misses exhaust the MSHRs.
+
+The check is bounded. The ``bmc`` task checks the first 17 cycles after reset with yices in about a minute. The
+``cover`` task shows in a few seconds that the assertions are reached with merges and saturation:
+
+=================================================== =======
+Cover point                                         Cycle
+=================================================== =======
+A victim of the line with a saturated counter       11
+A victim of the line after an increment merged      13
+Done after a frame with a saturated counter         18
+Done after a frame with an increment merged         18
+=================================================== =======
+
+The first 17 cycles fill the MSHRs twice (cycle 11) and the three pipeline stages twice (cycle 13). They leave out a
+second fill of the pending table (cycle 21), a second fill of the write-back queue (cycle 26), two fills of the read
+data register (not reached within 29 cycles), and ``FrameConserves`` at a done, which first comes at cycle 18. Each
+further cycle of the check costs about three times the run time, and unbounded proofs with ``abc pdr`` did not
+converge.
+
+In simulation, ``dv/tests/hist/tb_hist.sv`` places the same checker on the first counter incremented in each frame,
+where the same assertions are concurrent assertions. The slave rule that the proof assumes for read data of the line
+(``ReadReturnsMemory``) is asserted on the cocotb memory instead. bx_hist_watch adds three assertions on the deltas of
+the first counter incremented after reset.
 
 .. code-block:: text
 
-   cd formal/hist && sby -f -d ../../build/hist/formal hist.sby bmc
+   cd formal/hist && sby -f -d ../../build/hist/formal hist.sby bmc cover

@@ -1,13 +1,16 @@
 [tasks]
 bmc
+cover
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 17
+cover: mode cover
+cover: depth 20
 multiclock off
 
 [engines]
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_formal.sv --top hist_formal

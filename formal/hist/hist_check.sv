@@ -19,7 +19,12 @@ module hist_check #(
     input bx_pkg::bx_bin_item_t in_item_i,
     input bx_pkg::bx_axi_req_t  axi_req_i,
     input bx_pkg::bx_axi_rsp_t  axi_rsp_i,
-    input logic                 done_i
+    input logic                 done_i,
+
+    // Victims queued for write-back, seen inside the block
+    input logic                                   push_i,
+    input logic [  LINE_W-1:0]                    push_line_i,
+    input logic [COUNTERS-1:0][BIN_COUNTER_W-1:0] push_data_i
 );
 
   localparam logic [BIN_COUNTER_W-1:0] COUNTER_MAX = '1;
@@ -105,17 +110,16 @@ module hist_check #(
       armed_q <= 1'b0;
       armed_line_q <= '0;
       armed_counter_q <= '0;
-    end else if (done_i) begin
-      armed_q <= 1'b0;
-    end else if (increment && !armed_q) begin
-      armed_q <= 1'b1;
+    end else if (done_i || (increment && !armed_q)) begin
+      armed_q <= increment;
       armed_line_q <= item_line;
       armed_counter_q <= item_counter;
     end
   end
 
-  assign tracked_line = armed_q ? armed_line_q : item_line;
-  assign tracked_counter = armed_q ? armed_counter_q : item_counter;
+  // An increment taken with done starts the next frame
+  assign tracked_line = (armed_q && !done_i) ? armed_line_q : item_line;
+  assign tracked_counter = (armed_q && !done_i) ? armed_counter_q : item_counter;
 `endif
 
   // Decode the ports
@@ -163,7 +167,7 @@ module hist_check #(
     end else begin
       // Saturate the frame count at the counter maximum
       if (done_i) begin
-        count_q <= '0;
+        count_q <= counter_t'(hit);
       end else if (hit && (count_q != COUNTER_MAX)) begin
         count_q <= count_q + counter_t'(1);
       end
@@ -237,10 +241,72 @@ module hist_check #(
   assert property (@(posedge clk_i) unchecked || !tracked_beat || !memory_valid_q || (read_value == memory_q));
 `endif
 
+
+  // Order of reads and writes of the tracked line
+  logic one_read;
+  logic no_read_behind_write;
+  logic no_write_during_read;
+  logic pairs_in_order;
+  logic conserved;
+  logic settled;
+  logic victim_conserved;
+
+  assign one_read = !read_address || (read_line != tracked_line) || !read_tracked_q;
+  assign no_read_behind_write = !read_address || (read_line != tracked_line)
+      || !(write_tracked_q || (address_ahead_q && address_tracked_q));
+  assign no_write_during_read = !write_paired || !paired_tracked || !read_tracked_q;
+  assign pairs_in_order = !(address_ahead_q && write_address && !write_paired)
+      && !(data_ahead_q && write_data && !write_paired);
+
+  // At done memory holds the saturated count of the frame, and nothing is in flight
+  assign conserved = !done_i || (base_valid_q ? ((expected > (BIN_COUNTER_W + 1)'(COUNTER_MAX)) ?
+      (memory_q == COUNTER_MAX) : (memory_q == counter_t'(expected))) : (count_q == '0));
+  assign settled = !done_i || !(read_tracked_q || write_tracked_q || address_ahead_q || data_ahead_q);
+
+  // A victim leaves the update stage three cycles after the last increment that can reach it was accepted
+  counter_t [2:0] count_delay_q;
+  logic [BIN_COUNTER_W:0] victim_expected;
+  counter_t victim_value;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_delay_q <= '0;
+    end else begin
+      count_delay_q <= {count_delay_q[1:0], count_q};
+    end
+  end
+
+  assign victim_expected = (BIN_COUNTER_W + 1)'(base_q) + (BIN_COUNTER_W + 1)'(count_delay_q[2]);
+  assign victim_value = push_data_i[tracked_counter];
+  assign victim_conserved = !push_i || (push_line_i != tracked_line) || (base_valid_q
+      && ((victim_expected > (BIN_COUNTER_W + 1)'(COUNTER_MAX)) ? (victim_value == COUNTER_MAX)
+      : (victim_value == counter_t'(victim_expected))));
+
+  OneReadPerLine :
+  assert property (@(posedge clk_i) unchecked || one_read);
+  NoReadBehindWrite :
+  assert property (@(posedge clk_i) unchecked || no_read_behind_write);
+  NoWriteDuringRead :
+  assert property (@(posedge clk_i) unchecked || no_write_during_read);
+  WritePairsInOrder :
+  assert property (@(posedge clk_i) unchecked || pairs_in_order);
+  FrameConserves :
+  assert property (@(posedge clk_i) unchecked || conserved);
+  FrameSettled :
+  assert property (@(posedge clk_i) unchecked || settled);
+  VictimConserves :
+  assert property (@(posedge clk_i) unchecked || victim_conserved);
+
 `ifdef FORMAL
-  // The slave answers only reads and writes it has taken, and holds read data until it is accepted
+  // The slave answers only reads and writes it has taken, and holds read data until it is accepted. Only the ID
+  // and the line bits the block reads are held, so the other bits stay free.
+  localparam int unsigned HELD_W = bx_pkg::AXI_ID_W + COUNTERS * BIN_COUNTER_W;
+
   logic              read_hold_q;
-  bx_pkg::bx_axi_r_t read_beat_q;
+  logic [HELD_W-1:0] read_beat_q;
+  logic [HELD_W-1:0] read_beat;
+
+  assign read_beat = {axi_rsp_i.r.id, read_counters};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,36 +317,39 @@ module hist_check #(
   end
 
   always_ff @(posedge clk_i) begin
-    read_beat_q <= axi_rsp_i.r;
+    read_beat_q <= read_beat;
   end
 
   ReadDataOutstanding :
   assume property (@(posedge clk_i) unchecked || !axi_rsp_i.r_valid
                    || ((axi_rsp_i.r.id < bx_pkg::AXI_ID_W'(MSHRS)) && reads_out_q[MSHR_W'(axi_rsp_i.r.id)]));
   ReadDataHeld :
-  assume property (@(posedge clk_i) unchecked || !read_hold_q || (axi_rsp_i.r_valid && (axi_rsp_i.r == read_beat_q)));
+  assume property (@(posedge clk_i) unchecked || !read_hold_q || (axi_rsp_i.r_valid && (read_beat == read_beat_q)));
   ResponseOutstanding :
   assume property (@(posedge clk_i) unchecked || !axi_rsp_i.b_valid || (writes_out_q != '0));
+
+  // Victims and frames that saw a merge into an MSHR or a saturated counter
+  logic merged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merged_q <= 1'b0;
+    end else if (done_i) begin
+      merged_q <= 1'b0;
+    end else begin
+      merged_q <= merged_q || (hit && read_tracked_q);
+    end
+  end
+
+  CoverMergedVictim :
+  cover property (@(posedge clk_i) !unchecked && push_i && (push_line_i == tracked_line) && merged_q);
+  CoverSaturatedVictim :
+  cover property (@(posedge clk_i) !unchecked && push_i && (push_line_i == tracked_line)
+                  && (victim_expected > (BIN_COUNTER_W + 1)'(COUNTER_MAX)));
+  CoverMergedFrame :
+  cover property (@(posedge clk_i) !unchecked && done_i && merged_q);
+  CoverSaturatedFrame :
+  cover property (@(posedge clk_i) !unchecked && done_i && (expected > (BIN_COUNTER_W + 1)'(COUNTER_MAX)));
 `endif
-
-  // Order of reads and writes of the tracked line
-  OneReadPerLine :
-  assert property (@(posedge clk_i) unchecked || !read_address || (read_line != tracked_line) || !read_tracked_q);
-  NoReadBehindWrite :
-  assert property (@(posedge clk_i) unchecked || !read_address || (read_line != tracked_line)
-                   || !(write_tracked_q || (address_ahead_q && address_tracked_q)));
-  NoWriteDuringRead :
-  assert property (@(posedge clk_i) unchecked || !write_paired || !paired_tracked || !read_tracked_q);
-  WritePairsInOrder :
-  assert property (@(posedge clk_i) unchecked || !(address_ahead_q && write_address && !write_paired)
-                   && !(data_ahead_q && write_data && !write_paired));
-
-  // At done memory holds the saturated count of the frame, and nothing is in flight
-  FrameConserves :
-  assert property (@(posedge clk_i) unchecked || !done_i || (base_valid_q ? ((expected > (BIN_COUNTER_W + 1)'(COUNTER_MAX)) ?
-                   (memory_q == COUNTER_MAX) : (memory_q == counter_t'(expected))) : (count_q == '0)));
-  FrameSettled :
-  assert property (@(posedge clk_i) unchecked || !done_i || !(read_tracked_q || write_tracked_q || address_ahead_q
-                   || data_ahead_q));
 
 endmodule

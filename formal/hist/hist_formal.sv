@@ -2,13 +2,13 @@
 
 module hist_formal #(
     parameter int unsigned SETS = 2,
-    parameter int unsigned WAYS = 2,
-    parameter int unsigned MSHRS = 4,
+    parameter int unsigned WAYS = 1,
+    parameter int unsigned MSHRS = 2,
     parameter int unsigned PENDING_DEPTH = 2,
     parameter int unsigned WRITE_DEPTH = 2,
     parameter int unsigned BIN_COUNTER_W = 2,
     parameter int unsigned COUNTERS = 2,
-    parameter int unsigned ADDRESS_W = 5
+    parameter int unsigned ADDRESS_W = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,12 +18,12 @@ module hist_formal #(
     input bx_pkg::bx_axi_rsp_t  axi_rsp_i
 );
 
-  logic                            in_ready;
-  bx_pkg::bx_axi_req_t             axi_req;
-  logic                            done;
-  logic                            error_event;
-  bx_pkg::bx_counter_t [      2:0] counters;
-  logic                            initial_cycle_q = 1'b1;
+  logic                      in_ready;
+  bx_pkg::bx_axi_req_t       axi_req;
+  logic                      done;
+  logic                      error_event;
+  bx_pkg::bx_counter_t [2:0] counters;
+  logic                      initial_cycle_q = 1'b1;
 
   bx_hist #(
       .SETS(SETS),
@@ -48,7 +48,8 @@ module hist_formal #(
       .counter_clear_i(1'b0)
   );
 
-  // The write responses can be no more than the pending table and the write queue hold.
+  // The write responses can be no more than the pending table and the write queue hold. The victim check reads
+  // the write-back queue input inside the block.
   hist_check #(
       .BIN_COUNTER_W(BIN_COUNTER_W),
       .COUNTERS(COUNTERS),
@@ -63,7 +64,10 @@ module hist_formal #(
       .in_item_i(in_item_i),
       .axi_req_i(axi_req),
       .axi_rsp_i(axi_rsp_i),
-      .done_i(done)
+      .done_i(done),
+      .push_i(u_hist.write_push),
+      .push_line_i(u_hist.write_push_line),
+      .push_data_i(u_hist.write_push_data)
   );
 
   // Reset in the first cycle only
@@ -75,19 +79,22 @@ module hist_formal #(
     assume (rst_ni == !initial_cycle_q);
   end
 
-  // Hold a bin item until it is accepted
+  // Hold the close flag and the address bits the block reads until the item is accepted
   logic                 in_hold_q = 1'b0;
-  bx_pkg::bx_bin_item_t in_item_q;
+  logic [ADDRESS_W-1:1] in_address_q;
+  logic                 in_close_q;
 
   always @(posedge clk_i) begin
     in_hold_q <= rst_ni && in_valid_i && !in_ready;
-    in_item_q <= in_item_i;
+    in_address_q <= in_item_i.address[ADDRESS_W-1:1];
+    in_close_q <= in_item_i.close;
   end
 
   always_comb begin
     if (in_hold_q) begin
-      assume (in_valid_i && (in_item_i == in_item_q));
+      assume (in_valid_i && (in_item_i.address[ADDRESS_W-1:1] == in_address_q) && (in_item_i.close == in_close_q));
     end
   end
+
 
 endmodule

@@ -123,7 +123,7 @@ module tb_hist #(
       .counter_clear_i(counter_clear)
   );
 
-  // Merge check on the first counter of each frame
+  // Merge check on the first counter of each frame, with the victims read inside the block
   hist_check #(
       .MSHRS(MSHRS)
   ) u_check (
@@ -134,7 +134,10 @@ module tb_hist #(
       .in_item_i(in_item),
       .axi_req_i(axi_req),
       .axi_rsp_i(axi_rsp),
-      .done_i(done)
+      .done_i(done),
+      .push_i(u_hist.write_push),
+      .push_line_i(u_hist.write_push_line),
+      .push_data_i(u_hist.write_push_data)
   );
 
   assign saturated_prompt = counters[0];
