@@ -1,0 +1,573 @@
+"""Borax-CP constrained-random top-level tests"""
+
+import math
+import random
+import time
+from dataclasses import asdict, dataclass, field
+
+import numpy as np
+
+import cocotb
+
+import env as tb_env
+import scenario as sc
+from env import Env, watchdog
+from model import calib, coinc, lmode, lor, pipeline, regs, stats, stimulus
+from model import link as lk
+from model.calib import CalibEntry
+from model.timebase import TIME_MASK
+from top_tests import corruptor, frame_records, full_check
+
+IDX = pipeline.STAGE
+LINKS = 4
+CRYSTALS_PER_LINK = 8192
+TOF_BINS_MAX = 41
+LINK_ERROR_SEED = 41
+
+# List-mode memory below the prompt histogram
+RING_REGION = 0x0040_0000
+BUFFER_REGION = 0x0080_0000
+BUFFER_SPACE = sc.HIST_BASE_PROMPT - BUFFER_REGION
+
+# Singles a lane may hold within the horizon on average, well short of the 32-entry reorder buffer
+HELD_MEAN = 10
+# Module disorder plus the packet cut, beyond which a single may reach its lane after the floor
+ARRIVAL_SPREAD = stimulus.DISORDER + 200
+# Lag of an accepted single behind the time base: disorder, a 48-cycle packet cut and the largest time offset
+LINK_LAG = stimulus.DISORDER + 48 * 326 + 1024
+
+
+@dataclass
+class Draw:
+    """Every run-time setting of one seed."""
+
+    seed: int
+    timebase: int
+    columns: int
+    rings: int
+    frames: int
+    frame_cycles: list
+    pair_rate: float
+    single_rate: float
+    points: list
+    window: list
+    delay: list
+    prompt_policy: list
+    delayed_policy: list
+    sector_accept: list
+    tof_width: list
+    tof_bins: int
+    horizon: int
+    watchdog_limit: int
+    transaxial_count: int
+    radial_bins: int
+    module_base: list
+    crystal_map: dict
+    ring_diff: dict
+    calib: list
+    swap_calib: list
+    ring_size: int
+    buffer_lengths: list
+    ring_base: int
+    producer_address: int
+    idle_timeout: list
+    host_period: int
+    hist_latency: int
+    hist_write_latency: int
+    lmode_latency: int
+    lmode_write_latency: int
+    ready_busy: int
+    hist_busy: int
+    lmode_busy: int
+    link_gap: int
+    stalls: list
+    gate_edges: list
+    link_errors: bool
+    notes: list = field(default_factory=list)
+
+
+def log_uniform(rng, low, high):
+    return int(round(math.exp(rng.uniform(math.log(low), math.log(high)))))
+
+
+def draw_calib(rng, locals_):
+    """One bank per link: full-range time offsets, gains and windows, a few wild entries."""
+    tables = []
+    for _ in range(LINKS):
+        entries = {}
+        for k in locals_:
+            roll = rng.random()
+            if roll < 0.05:
+                gain, offset = rng.randrange(4096), rng.randrange(-1024, 1024)
+            else:
+                gain, offset = rng.randrange(900, 1150), rng.randrange(-40, 41)
+            if roll > 0.9:
+                low = rng.randrange(0, 1024)
+                high = rng.randrange(low, 1024)
+            else:
+                low, high = rng.randrange(0, 390), rng.randrange(450, 1024)
+            if rng.random() < 0.03:
+                low, high = high + 1, low
+            entries[k] = CalibEntry(time_offset=rng.randrange(-1024, 1024), energy_gain=gain, energy_offset=offset,
+                                    window_low=min(low, 1023), window_high=high)
+        tables.append(entries)
+    return tables
+
+
+def histogram_counters(transaxial_count, radial_bins, tof_bins, planes):
+    return planes * (transaxial_count // 2) * radial_bins * tof_bins
+
+
+def draw_settings(seed):
+    """Draw every run-time setting of one seed within the specification's ranges and the bench's constraints."""
+    rng = random.Random(seed)
+    columns = rng.randrange(6, 17)
+    rings = rng.randrange(2, 6)
+    locals_ = list(range(rings * columns))
+    frames = rng.choice((1, 2))
+
+    # Draw the phantom rates, low on some seeds so the horizon can reach the top of its range
+    scale = math.exp(rng.uniform(math.log(0.15), 0)) if rng.random() < 0.5 else rng.uniform(0.4, 1.0)
+    pair_rate = 16e6 * scale
+    single_rate = rng.uniform(0.3, 4.0) * 1e6 * scale
+    points = [(rng.uniform(-250, 250), rng.uniform(-250, 250), rng.randrange(rings))
+              for _ in range(rng.randrange(1, 4))]
+    line = stimulus.line_points(rng.uniform(-200, 0), rng.uniform(-200, 200), rng.uniform(0, 200),
+                                   rng.uniform(-200, 200), rng.randrange(rings), rng.randrange(3, 12))
+    points += [(float(x), float(y), ring) for x, y, ring in line]
+
+    # Draw the calibration tables first, because their time offsets set the lowest horizon
+    tables = draw_calib(rng, locals_)
+    swap_calib = draw_calib(rng, locals_) if frames == 2 and rng.random() < 0.5 else None
+    offsets = [e.time_offset for t in tables + (swap_calib or []) for e in t.values()]
+    lowest = ARRIVAL_SPREAD + max(offsets) - min(offsets) + 200
+    # A lane holds about rate * horizon singles, and both singles of a pair can land on one link
+    highest = int(HELD_MEAN / ((pair_rate + single_rate) * 8e-12))
+    horizon = log_uniform(rng, lowest, max(lowest, min(highest, (1 << 20) - 1)))
+
+    # Draw the sinogram shape, and redraw until each histogram fits its span, because the two must not overlap
+    n = LINKS * columns
+    map_rings = rings + rng.randrange(0, 3)
+    while True:
+        tof_bins = rng.randrange(1, TOF_BINS_MAX + 1)
+        radial_bins = rng.randrange(1, n, 2)
+        offsets_span = rng.randrange(0, 4 * map_rings)
+        planes = offsets_span + 2 * (map_rings - 1) + 1
+        if 2 * histogram_counters(n, radial_bins, tof_bins, planes) <= sc.HIST_SPAN:
+            break
+    # Rotate the module bases together, and move one module on some seeds to drop its pairs
+    rotation = rng.randrange(n)
+    module_base = [(l * columns + rotation) % n for l in range(LINKS)]
+    if rng.random() < 0.3:
+        module_base[rng.randrange(LINKS)] = rng.randrange(n)
+    crystal_map = {}
+    for k in locals_:
+        if rng.random() < 0.15:
+            crystal_map[k] = (rng.randrange(map_rings), rng.randrange(min(512, n)))
+        else:
+            crystal_map[k] = (k // columns, k % columns)
+    ring_diff = {}
+    for delta in range(-(map_rings - 1), map_rings):
+        valid = rng.random() < 0.8 or delta == 0
+        ring_diff[delta + 256] = lor.ring_entry(valid, rng.randrange(offsets_span + 1))
+
+    # Draw the per-frame engine settings
+    window = [rng.randrange(62, 1001) for _ in range(frames)]
+    delay = [log_uniform(rng, 2500, 125000) for _ in range(frames)]
+    prompt_policy = [rng.randrange(3) for _ in range(frames)]
+    delayed_policy = [rng.randrange(3) for _ in range(frames)]
+    sector_accept = [[rng.randrange(1 << 24) | (rng.randrange(1 << 24) if rng.random() < 0.5 else 0)
+                      for _ in range(24)] for _ in range(frames)]
+    tof_width = [log_uniform(rng, 1, 1023) for _ in range(frames)]
+    idle_timeout = [0 if rng.random() < 0.3 else log_uniform(rng, 1, (1 << 24) - 1) for _ in range(frames)]
+
+    # Keep the watchdog above the lag of a healthy link, so only injected errors fail the time check
+    watchdog_limit = log_uniform(rng, 3 * LINK_LAG, 500000)
+
+    # Draw the descriptor ring inside its region
+    ring_size = 1 << rng.randrange(1, 13)
+    longest = rng.choice((32, 64, 256, 1024, 4096, 16384))
+    longest = max(32, min(longest, BUFFER_SPACE // ring_size // 32 * 32))
+    buffer_lengths = [0 if rng.random() < 0.05 else 32 * rng.randrange(1, longest // 32 + 1)
+                      for _ in range(ring_size)]
+    ring_base = RING_REGION + 32 * rng.randrange(0x1000)
+    producer_address = ring_base + 16 * ring_size + 4 * rng.randrange(1024)
+
+    # Draw memory latency, backpressure and stalls
+    stalls = []
+    if rng.random() < 0.4:
+        for _ in range(rng.randrange(1, 4)):
+            stalls.append((rng.randrange(500, 6000), rng.randrange(50, 800)))
+    stalls.sort()
+    gate_edges = sorted((rng.randrange(0, 5000), rng.randrange(16)) for _ in range(rng.randrange(0, 6)))
+
+    draw = Draw(
+        seed=seed, timebase=rng.randrange(1 << 48), columns=columns, rings=rings, frames=frames,
+        frame_cycles=[rng.randrange(3000, 6000) for _ in range(frames)], pair_rate=pair_rate,
+        single_rate=single_rate, points=points, window=window, delay=delay, prompt_policy=prompt_policy,
+        delayed_policy=delayed_policy, sector_accept=sector_accept, tof_width=tof_width, tof_bins=tof_bins,
+        horizon=horizon, watchdog_limit=watchdog_limit, transaxial_count=n, radial_bins=radial_bins,
+        module_base=module_base, crystal_map=crystal_map, ring_diff=ring_diff, calib=tables,
+        swap_calib=swap_calib, ring_size=ring_size, buffer_lengths=buffer_lengths, ring_base=ring_base,
+        producer_address=producer_address, idle_timeout=idle_timeout, host_period=rng.randrange(40, 400),
+        hist_latency=rng.randrange(8, 300), hist_write_latency=rng.randrange(4, 120),
+        lmode_latency=rng.randrange(8, 300), lmode_write_latency=rng.randrange(4, 120),
+        ready_busy=rng.randrange(0, 45), hist_busy=rng.randrange(0, 45), lmode_busy=rng.randrange(0, 45),
+        link_gap=rng.randrange(0, 25), stalls=stalls, gate_edges=gate_edges, link_errors=seed == LINK_ERROR_SEED)
+    if lowest > min(highest, (1 << 20) - 1):
+        draw.notes.append(f"rates allow no horizon above the lowest {lowest}, which was taken")
+    return draw
+
+
+def describe(draw):
+    """Settings lines for the log, tables summarized."""
+    brief = asdict(draw)
+    for name in ("calib", "swap_calib"):
+        tables = getattr(draw, name)
+        if tables:
+            entries = [e for t in tables for e in t.values()]
+            brief[name] = (f"{len(entries)} entries, time offsets {min(e.time_offset for e in entries)} to "
+                           f"{max(e.time_offset for e in entries)}, gains {min(e.energy_gain for e in entries)} to "
+                           f"{max(e.energy_gain for e in entries)}, "
+                           f"{sum(1 for e in entries if e.window_low > e.window_high)} empty windows")
+    brief["crystal_map"] = {k: v for k, v in draw.crystal_map.items() if v != (k // draw.columns, k % draw.columns)}
+    brief["ring_diff"] = {index - 256: hex(entry) for index, entry in draw.ring_diff.items()}
+    brief["sector_accept"] = [[hex(row) for row in table[:LINKS]] for table in draw.sector_accept]
+    lengths = draw.buffer_lengths
+    brief["buffer_lengths"] = (f"{len(lengths)} buffers of {min(lengths)} to {max(lengths)} bytes, "
+                               f"{sum(lengths)} in all")
+    brief["timebase"] = hex(draw.timebase)
+    brief["ring_base"] = hex(draw.ring_base)
+    brief["producer_address"] = hex(draw.producer_address)
+    return [f"{name} = {value}" for name, value in brief.items()]
+
+
+class RandomRing(sc.RingHost):
+    """Descriptor ring with its own base, producer address and a length per descriptor."""
+
+    def __init__(self, env, draw):
+        super().__init__(env, draw.ring_size, 0)
+        self.base = draw.ring_base
+        self.producer_address = draw.producer_address
+        self.lengths = draw.buffer_lengths
+        self.period = draw.host_period
+        self.addresses = []
+        address = BUFFER_REGION
+        for length in self.lengths:
+            self.addresses.append(address)
+            # a zero length is taken as 32 bytes
+            address += max(length, 32)
+
+    async def service(self, period=None):
+        await super().service(self.period)
+
+    def buffer_address(self, index):
+        return self.addresses[index % self.size]
+
+    def descriptor(self, index):
+        return lmode.descriptor(self.buffer_address(index), self.lengths[index % self.size])
+
+    def install(self):
+        for i in range(self.size):
+            self.env.memory.write(self.base + 16 * i, self.descriptor(i))
+        self.env.memory.write(self.producer_address, bytes(4))
+
+    def produced(self):
+        return int.from_bytes(self.env.memory.read(self.producer_address, 4), "little")
+
+    async def poll(self):
+        produced = self.produced()
+        if produced == self.consumed:
+            return
+        memory = self.env.memory
+        while self.consumed != produced:
+            buffer = lmode.read_buffer(memory.read, self.base, self.size, self.consumed)
+            # a zero length is taken as 32 bytes
+            buffer.length = max(buffer.length, 32)
+            self.buffers.append(buffer)
+            memory.write(self.base + 16 * (self.consumed % self.size), self.descriptor(self.consumed))
+            self.consumed = (self.consumed + 1) & 0xFFFFFFFF
+        if self.returning:
+            await self.give_back()
+
+
+class RandomBench(sc.Bench):
+    """Bench whose tables, geometry, ring and engine settings come from one draw."""
+
+    def __init__(self, env, draw):
+        scanner = stimulus.Scanner(links=LINKS, columns=draw.columns, rings=draw.rings)
+        cfg = sc.Config(scanner=scanner, window=draw.window[0], horizon=draw.horizon,
+                        watchdog_limit=draw.watchdog_limit, prompt_policy=draw.prompt_policy[0],
+                        delayed_policy=draw.delayed_policy[0], radial_bins=draw.radial_bins,
+                        tof_width=draw.tof_width[0], tof_bins=draw.tof_bins, ring_size=draw.ring_size,
+                        idle_timeout=draw.idle_timeout[0], sector_accept=draw.sector_accept[0][:LINKS])
+        super().__init__(env, cfg)
+        self.draw = draw
+        self.calib = self.first_calib = draw.calib
+        self.settings.delay = draw.delay[0]
+        g = self.settings.geometry
+        g.transaxial_count = draw.transaxial_count
+        g.module_base = list(draw.module_base) + [0] * (24 - LINKS)
+        g.crystal_map = dict(draw.crystal_map)
+        g.ring_diff = dict(draw.ring_diff)
+        self.ring = RandomRing(env, draw)
+
+    async def program(self):
+        await super().program()
+        env, draw = self.env, self.draw
+        await env.write(regs.DELAY, self.settings.delay)
+        await env.write(regs.RING_BASE_LO, draw.ring_base & 0xFFFFFFFF)
+        await env.write(regs.RING_BASE_HI, draw.ring_base >> 32)
+        await env.write(regs.PRODUCER_ADDR_LO, draw.producer_address & 0xFFFFFFFF)
+        await env.write(regs.PRODUCER_ADDR_HI, draw.producer_address >> 32)
+        await self.write_sector_rows(0)
+
+    async def write_sector_rows(self, frame_index):
+        """Write all 24 rows, the ones at or above L included, which must ignore the write."""
+        for row, value in enumerate(self.draw.sector_accept[frame_index]):
+            await self.env.write(regs.sector_accept(row), value)
+
+    async def reprogram(self, frame_index):
+        """Load the engine settings of a later frame."""
+        env, draw, cfg, s = self.env, self.draw, self.cfg, self.settings
+        cfg.window = s.window = draw.window[frame_index]
+        s.delay = draw.delay[frame_index]
+        cfg.prompt_policy = s.prompt_policy = draw.prompt_policy[frame_index]
+        cfg.delayed_policy = s.delayed_policy = draw.delayed_policy[frame_index]
+        s.sector_accept = list(draw.sector_accept[frame_index][:LINKS])
+        cfg.tof_width = s.geometry.tof_width = draw.tof_width[frame_index]
+        cfg.idle_timeout = draw.idle_timeout[frame_index]
+        for address, value in ((regs.PROMPT_WINDOW, s.window), (regs.DELAY, s.delay),
+                               (regs.POLICY, s.prompt_policy | s.delayed_policy << 8),
+                               (regs.TOF_WIDTH, s.geometry.tof_width), (regs.IDLE_TIMEOUT, cfg.idle_timeout)):
+            await env.write(address, value)
+        await self.write_sector_rows(frame_index)
+
+
+async def check_programmed(bench, frame_index, check):
+    """Read back the settings of one frame, with rows and bits at or above L reading zero."""
+    env, s, draw = bench.env, bench.settings, bench.draw
+    mask = (1 << LINKS) - 1
+    for row, value in enumerate(draw.sector_accept[frame_index]):
+        expected = value & mask if row < LINKS else 0
+        check.eq(f"SECTOR_ACCEPT[{row}] read back", await env.read(regs.sector_accept(row)), expected)
+    for address, name, value in ((regs.PROMPT_WINDOW, "PROMPT_WINDOW", s.window), (regs.DELAY, "DELAY", s.delay),
+                                 (regs.POLICY, "POLICY", s.prompt_policy | s.delayed_policy << 8),
+                                 (regs.HORIZON, "HORIZON", s.horizon),
+                                 (regs.WATCHDOG_LIMIT, "WATCHDOG_LIMIT", s.watchdog_limit),
+                                 (regs.TOF_WIDTH, "TOF_WIDTH", s.geometry.tof_width),
+                                 (regs.TOF_BINS, "TOF_BINS", s.geometry.tof_bins),
+                                 (regs.RING_SIZE, "RING_SIZE", draw.ring_size),
+                                 (regs.IDLE_TIMEOUT, "IDLE_TIMEOUT", bench.cfg.idle_timeout)):
+        check.eq(f"{name} read back", await env.read(address), value)
+
+
+def configure_memory(env, draw):
+    env.hist.latency, env.hist.write_latency = draw.hist_latency, draw.hist_write_latency
+    env.lmode.latency, env.lmode.write_latency = draw.lmode_latency, draw.lmode_write_latency
+    env.set_busy(draw.ready_busy)
+    env.hist.busy, env.lmode.busy = draw.hist_busy, draw.lmode_busy
+    env.link_gap = draw.link_gap
+
+
+async def stall_memory(env, draw, first_cycle):
+    for offset, length in draw.stalls:
+        await env.wait_cycles(max(0, first_cycle + offset - env.cycle))
+        env.stall_memory(True)
+        await env.wait_cycles(length)
+        env.stall_memory(False)
+        env.log.info("memory stall of %d cycles ended at cycle %d", length, env.cycle)
+
+
+def check_lossy(check, bench, prediction, stage, links, records):
+    """List mode when records were lost: an ordered subset of the model, with every loss counted."""
+    expected_events = [r for r in prediction.records if lmode.record_type(r) == lmode.EVENT]
+    seen_events = [r for r in records if lmode.record_type(r) == lmode.EVENT]
+    remaining = iter(expected_events)
+    check.true("written events are not an ordered subset of the model's",
+               all(any(r == e for e in remaining) for r in seen_events))
+    lost_prompt, lost_delayed = stage[IDX["LOST_PROMPT"]], stage[IDX["LOST_DELAYED"]]
+    check.eq("events written + lost vs model", len(seen_events) + lost_prompt + lost_delayed, len(expected_events))
+    for cls, name in ((0, "PROMPT"), (1, "DELAYED")):
+        written = sum(1 for r in seen_events if lmode.decode(r)["pair_class"] == cls)
+        model = sum(1 for r in expected_events if lmode.decode(r)["pair_class"] == cls)
+        check.eq(f"{name} events written + lost vs model", written + stage[IDX[f"LOST_{name}"]], model)
+    losses = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.LOSS]
+    check.eq("loss records prompt total", sum(d["prompt"] for d in losses), lost_prompt)
+    check.eq("loss records delayed total", sum(d["delayed"] for d in losses), lost_delayed)
+    check.eq("loss records other total", sum(d["other"] for d in losses), stage[IDX["LOST_OTHER"]])
+    close = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.FRAME_CLOSE]
+    if check.eq("frame close records", len(close), 1):
+        check.eq("frame close lost prompt", close[0]["lost_prompt"], lost_prompt)
+        check.eq("frame close lost delayed", close[0]["lost_delayed"], lost_delayed)
+    for i, r in enumerate(records):
+        if lmode.record_type(r) == lmode.LOSS:
+            check.true("loss record not followed by a gate state record",
+                       i + 1 < len(records) and lmode.record_type(records[i + 1]) == lmode.GATE_STATE)
+    for l in range(LINKS):
+        for name in sc.LINK_CHECKED:
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"link {l} counter {name}", links[l][j], prediction.link_counters[l][j])
+    sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_PROMPT), prediction.hist_prompt.counts,
+                         "prompt histogram")
+    sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_DELAYED), prediction.hist_delayed.counts,
+                         "delayed histogram")
+    for name in ("MERGED", "PROMPT_PAIRS", "DELAYED_PAIRS", "SATURATED_PROMPT", "SATURATED_DELAYED", "RING_DROPS",
+                 "RADIAL_DROPS", "PROMPT_REJECTS", "DELAYED_REJECTS"):
+        check.eq(f"stage counter {name}", stage[IDX[name]], prediction.stage[IDX[name]])
+
+
+async def check_frame(bench, frame, frame_index):
+    """Compare one frame with the model: exact without loss, an ordered subset with every loss counted."""
+    env = bench.env
+    check, prediction, stage, links = await full_check(bench, frame, exact=False)
+    records = frame_records(bench, frame)
+    lost = stage[IDX["LOST_PROMPT"]] + stage[IDX["LOST_DELAYED"]] + stage[IDX["LOST_OTHER"]]
+    if lost:
+        env.log.info("frame %d: %d records lost, list mode checked as an ordered subset", frame.number, lost)
+        check_lossy(check, bench, prediction, stage, links, records)
+    else:
+        sc.check_exact(check, bench, prediction, stage, links, records)
+    for name in ("LOST_PROMPT", "LOST_DELAYED", "LOST_OTHER"):
+        check.eq(f"{name} register", await env.read(getattr(regs, name)), stage[IDX[name]])
+    # the sum rule per class, against the model's pair count
+    for cls, name in ((0, "PROMPT"), (1, "DELAYED")):
+        base = sc.HIST_BASE_PROMPT if cls == 0 else sc.HIST_BASE_DELAYED
+        total = sum(bench.histogram(base).values()) - sum(bench.hist_initial[cls].values())
+        model = sum(1 for b in prediction.binned if b.pair_class == cls)
+        check.eq(f"{name} histogram sum + saturation vs model pairs", total + stage[IDX[f"SATURATED_{name}"]], model)
+    expect = prediction.stage
+    env.log.info("frame %d model: %d merged, %d prompt and %d delayed pairs, %d binned, %d ring drops, "
+                 "%d radial drops, %d prompt multiples, %d prompt rejects, %d records", frame.number,
+                 expect[IDX["MERGED"]], expect[IDX["PROMPT_PAIRS"]], expect[IDX["DELAYED_PAIRS"]],
+                 len(prediction.binned), expect[IDX["RING_DROPS"]], expect[IDX["RADIAL_DROPS"]],
+                 expect[IDX["PROMPT_MULTIPLES"]], expect[IDX["PROMPT_REJECTS"]], len(prediction.records))
+    return check, prediction, stage, links
+
+
+def delayed_by_crystal(bench, event, swap_time):
+    """Stamp an event as its crystal would, so that calibration takes the time offset back out."""
+    link, local = divmod(event.crystal, CRYSTALS_PER_LINK)
+    raw = event.time - bench.calib[link][local].time_offset
+    if swap_time is not None:
+        new = event.time - bench.shadow[link][local].time_offset
+        if new >= swap_time:
+            raw = new
+    return stimulus.Event(raw, event.crystal, event.energy)
+
+
+def expected_cycles(draw):
+    """Cycle budget of one seed: bring-up, then each frame with its lead, tail, horizon and dump."""
+    dump = stats.dump_beats(LINKS, CRYSTALS_PER_LINK)
+    slow = 1 / (1 - max(draw.ready_busy, draw.lmode_busy) / 100)
+    stalled = sum(length for _, length in draw.stalls)
+    bring_up = 12000 + 8 * 2 * LINKS * draw.rings * draw.columns + int(slow * 2 * dump)
+    frames = sum(900 + cycles + 600 + draw.horizon // 300 + int(slow * 2 * dump) + 8000 for cycles in
+                 draw.frame_cycles)
+    return bring_up + frames + stalled
+
+
+async def run_seed(dut, seed):
+    wall = time.monotonic()
+    draw = draw_settings(seed)
+    env = Env(dut, links=LINKS, seed=seed, timebase=draw.timebase)
+    env.log.info("seed %d settings:", seed)
+    for line in describe(draw):
+        env.log.info("  %s", line)
+    budget = 2 * expected_cycles(draw)
+    env.log.info("seed %d: cycle watchdog %d", seed, budget)
+
+    async def body():
+        bench = RandomBench(env, draw)
+        configure_memory(env, draw)
+        await bench.bring_up()
+        env.log.info("bring-up done at cycle %d after %.0f s", env.cycle, time.monotonic() - wall)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(seed)
+        binned = 0
+        for index in range(draw.frames):
+            if index:
+                await bench.reprogram(index)
+                bench.zero_histograms()
+            await check_programmed(bench, index, check)
+            swap = index == 1 and draw.swap_calib is not None
+            if swap:
+                await bench.load_shadow(draw.swap_calib)
+                bench.shadow = draw.swap_calib
+            first = env.cycle
+            for offset, levels in draw.gate_edges:
+                env.plan_gate(first + 600 + offset, levels)
+            cocotb.start_soon(stall_memory(env, draw, first))
+            corrupt, counts = (corruptor(np.random.default_rng(seed + 1000 * index), CRYSTALS_PER_LINK)
+                               if draw.link_errors else (None, {}))
+
+            def make(start, stop, first_time, swap=swap):
+                events, _ = bench.phantom(rng, max(first_time, start - 200000), stop + 150000, draw.pair_rate,
+                                          draw.single_rate, points=draw.points)
+                return [delayed_by_crystal(bench, e, start if swap else None) for e in events]
+
+            dump = stats.dump_beats(LINKS, CRYSTALS_PER_LINK)
+            frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=draw.frame_cycles[index],
+                                          corrupt=corrupt, swap=swap,
+                                          done_limit=20000 + 3 * dump + draw.horizon // 300)
+            env.log.info("frame %d done after %.0f s", frame.number, time.monotonic() - wall)
+            sub, prediction, stage, links = await check_frame(bench, frame, index)
+            check.errors += sub.errors
+            binned += len(prediction.binned)
+            if draw.link_errors:
+                env.log.info("injected link errors by kind: %s", dict(sorted(counts.items())))
+                for name in ("CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS"):
+                    j = lk.LINK_COUNTER_NAMES.index(name)
+                    check.true(f"model saw no {name}", sum(c[j] for c in prediction.link_counters) > 0)
+                status = await env.read(regs.INT_STATUS)
+                check.true(f"LINK_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_ERROR)
+            if swap:
+                status = await env.read(regs.INT_STATUS)
+                check.true(f"SWAP_DONE not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
+                bench.swap_done()
+            for l in range(LINKS):
+                for name in ("WATCHDOG", "LATE_SINGLES", "OVERFLOWS"):
+                    check.eq(f"link {l} {name}", links[l][lk.LINK_COUNTER_NAMES.index(name)], 0)
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL & ~regs.IRQ_FRAME_DONE)
+        check.true("the phantom gave no binned pair in any frame", binned > 0)
+        env.log.info("seed %d: %d cycles, %.0f s of wall time", seed, env.cycle, time.monotonic() - wall)
+        check.finish()
+
+    await watchdog(body(), budget, f"test_random_seed_{seed}")
+
+
+@cocotb.test()
+async def test_random_seed_3(dut):
+    """Random settings, phantom and memory timing of seed 3."""
+    await run_seed(dut, 3)
+
+
+@cocotb.test()
+async def test_random_seed_17(dut):
+    """Random settings, phantom and memory timing of seed 17."""
+    await run_seed(dut, 17)
+
+
+@cocotb.test()
+async def test_random_seed_29(dut):
+    """Random settings, phantom and memory timing of seed 29."""
+    await run_seed(dut, 29)
+
+
+@cocotb.test()
+async def test_random_seed_41(dut):
+    """Random settings, phantom, memory timing and link errors of seed 41."""
+    await run_seed(dut, 41)
+
+
+@cocotb.test()
+async def test_random_seed_58(dut):
+    """Random settings, phantom and memory timing of seed 58."""
+    await run_seed(dut, 58)
+
+
+@cocotb.test()
+async def test_random_seed_76(dut):
+    """Random settings, phantom and memory timing of seed 76."""
+    await run_seed(dut, 76)
