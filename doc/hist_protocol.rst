@@ -185,18 +185,19 @@ line, and then follows every write of the line to its response. It also reads th
 queues for write-back. Because the pipeline never stalls, a victim holds every increment accepted up to three cycles
 before it leaves the update stage.
 
-===================== ===============================================================================================
-Assertion             Rule
-===================== ===============================================================================================
-OneReadPerLine        No second read of the line is issued while one is outstanding.
-NoReadBehindWrite     No read of the line is issued while a write of it waits for its response.
-NoWriteDuringRead     No write of the line is sent while a read of it is outstanding.
-WritePairsInOrder     At most one write address or one write data beat runs ahead of the other.
-VictimConserves       A victim of the line holds the memory value plus the increments accepted up to three cycles
-                      before, saturated at the counter maximum.
-FrameConserves        At done, memory holds the value of the first read plus the increments of the frame, saturated.
-FrameSettled          At done, no read or write of the line is in flight.
-===================== ===============================================================================================
+===================== ========== ================================================================================
+Assertion             Proof      Rule
+===================== ========== ================================================================================
+OneReadPerLine        unbounded  No second read of the line is issued while one is outstanding.
+NoReadBehindWrite     unbounded  No read of the line is issued while a write of it waits for its response.
+NoWriteDuringRead     unbounded  No write of the line is sent while a read of it is outstanding.
+WritePairsInOrder     unbounded  At most one write address or one write data beat runs ahead of the other.
+FrameSettled          unbounded  At done, no read or write of the line is in flight.
+VictimConserves       17 cycles  A victim of the line holds the memory value plus the increments accepted up to
+                                 three cycles before, saturated at the counter maximum.
+FrameConserves        17 cycles  At done, memory holds the value of the first read plus the increments of the
+                                 frame, saturated.
+===================== ========== ================================================================================
 
 The proof build narrows the block through its parameters only. The AXI structs keep their widths, the block uses the
 low ``COUNTERS x BIN_COUNTER_W`` data bits and the low ``ADDRESS_W`` address bits, and the harness leaves the other
@@ -217,8 +218,10 @@ ADDRESS_W           40           4
 With these sizes there are four lines, two in each set, and a counter saturates at 3. Two increments to one line
 merge, two lines of a set evict each other, and two misses exhaust the MSHRs.
 
-The check is bounded. The ``bmc`` task checks the first 17 cycles after reset with yices in about a minute. The
-``cover`` task shows in a few seconds that the assertions are reached with merges and saturation:
+The file has three tasks. The ``order`` task proves the five order assertions unbounded with ``abc pdr`` in about
+three minutes. They are proved as one conjunction (``OrderChecks``), because the solver then builds one invariant for
+all of them. The two conservation assertions are checked by the ``bmc`` task for the first 17 cycles after reset with
+yices, in about a minute. The ``cover`` task shows in a few seconds that they are reached with merges and saturation:
 
 =================================================== =======
 Cover point                                         Cycle
@@ -231,9 +234,10 @@ Done after a frame with an increment merged         18
 
 The first 17 cycles fill the MSHRs twice (cycle 11) and the three pipeline stages twice (cycle 13). They leave out a
 second fill of the pending table (cycle 21), a second fill of the write-back queue (cycle 26), two fills of the read
-data register (not reached within 29 cycles), and ``FrameConserves`` at a done, which first comes at cycle 18. Each
-further cycle of the check costs about three times the run time, and unbounded proofs with ``abc pdr`` did not
-converge.
+data register (not reached within 29 cycles), and ``FrameConserves`` at a done after a merge or a saturation, which
+first comes at cycle 18. Each
+further cycle costs about three times the run time. With ``abc pdr`` the conservation assertions did not converge
+within 20 minutes, alone or together with the order assertions.
 
 In simulation, ``dv/tests/hist/tb_hist.sv`` places the same checker on the first counter incremented in each frame,
 where the same assertions are concurrent assertions. The slave rule that the proof assumes for read data of the line
@@ -242,4 +246,4 @@ the first counter incremented after reset.
 
 .. code-block:: text
 
-   cd formal/hist && sby -f -d ../../build/hist/formal hist.sby bmc cover
+   cd formal/hist && sby -f -d ../../build/hist/formal hist.sby bmc cover order

@@ -282,6 +282,12 @@ module hist_check #(
       && ((victim_expected > (BIN_COUNTER_W + 1)'(COUNTER_MAX)) ? (victim_value == COUNTER_MAX)
       : (victim_value == counter_t'(victim_expected))));
 
+`ifdef HIST_ORDER_PROOF
+  // Prove the order checks as one conjunction, so that the solver builds a single invariant for all of them
+  OrderChecks :
+  assert property (@(posedge clk_i) unchecked || (one_read && no_read_behind_write && no_write_during_read
+                   && pairs_in_order && settled));
+`else
   OneReadPerLine :
   assert property (@(posedge clk_i) unchecked || one_read);
   NoReadBehindWrite :
@@ -296,6 +302,7 @@ module hist_check #(
   assert property (@(posedge clk_i) unchecked || settled);
   VictimConserves :
   assert property (@(posedge clk_i) unchecked || victim_conserved);
+`endif
 
 `ifdef FORMAL
   // The slave answers only reads and writes it has taken, and holds read data until it is accepted. Only the ID
