@@ -9,10 +9,9 @@ import numpy as np
 
 import cocotb
 
-import env as tb_env
 import scenario as sc
 from env import Env, watchdog
-from model import calib, coinc, lmode, lor, pipeline, regs, stats, stimulus
+from model import lmode, lor, pipeline, regs, stats, stimulus
 from model import link as lk
 from model.calib import CalibEntry
 from model.timebase import TIME_MASK
@@ -35,6 +34,8 @@ HELD_MEAN = 10
 ARRIVAL_SPREAD = stimulus.DISORDER + 200
 # Lag of an accepted single behind the time base: disorder, a 48-cycle packet cut and the largest time offset
 LINK_LAG = stimulus.DISORDER + 48 * 326 + 1024
+# Time base advance from reset to the first frame start, about 7,000 cycles
+BRING_UP_LSB = 2_300_000
 
 
 @dataclass
@@ -133,7 +134,7 @@ def draw_settings(seed):
     points = [(rng.uniform(-250, 250), rng.uniform(-250, 250), rng.randrange(rings))
               for _ in range(rng.randrange(1, 4))]
     line = stimulus.line_points(rng.uniform(-200, 0), rng.uniform(-200, 200), rng.uniform(0, 200),
-                                   rng.uniform(-200, 200), rng.randrange(rings), rng.randrange(3, 12))
+                                rng.uniform(-200, 200), rng.randrange(rings), rng.randrange(3, 12))
     points += [(float(x), float(y), ring) for x, y, ring in line]
 
     # Draw the calibration tables first, because their time offsets set the lowest horizon
@@ -193,6 +194,8 @@ def draw_settings(seed):
     ring_base = RING_REGION + 32 * rng.randrange(0x1000)
     producer_address = ring_base + 16 * ring_size + 4 * rng.randrange(1024)
 
+    frame_cycles = [rng.randrange(3000, 6000) for _ in range(frames)]
+
     # Draw memory latency, backpressure and stalls
     stalls = []
     if rng.random() < 0.4:
@@ -201,9 +204,17 @@ def draw_settings(seed):
     stalls.sort()
     gate_edges = sorted((rng.randrange(0, 5000), rng.randrange(16)) for _ in range(rng.randrange(0, 6)))
 
+    # Start anywhere, or so that the frames cross a 2^36 epoch boundary or the 2^48 wrap
+    roll = rng.random()
+    if roll < 1 / 3:
+        timebase = rng.randrange(1 << 48)
+    else:
+        boundary = 1 << 48 if roll < 2 / 3 else rng.randrange(1, 1 << 12) << 36
+        timebase = (boundary - BRING_UP_LSB - rng.randrange(sum(frame_cycles) * 326)) & TIME_MASK
+
     draw = Draw(
-        seed=seed, timebase=rng.randrange(1 << 48), columns=columns, rings=rings, frames=frames,
-        frame_cycles=[rng.randrange(3000, 6000) for _ in range(frames)], pair_rate=pair_rate,
+        seed=seed, timebase=timebase, columns=columns, rings=rings, frames=frames,
+        frame_cycles=frame_cycles, pair_rate=pair_rate,
         single_rate=single_rate, points=points, window=window, delay=delay, prompt_policy=prompt_policy,
         delayed_policy=delayed_policy, sector_accept=sector_accept, tof_width=tof_width, tof_bins=tof_bins,
         horizon=horizon, watchdog_limit=watchdog_limit, transaxial_count=n, radial_bins=radial_bins,
@@ -425,6 +436,10 @@ async def check_frame(bench, frame, frame_index):
     lost = stage[IDX["LOST_PROMPT"]] + stage[IDX["LOST_DELAYED"]] + stage[IDX["LOST_OTHER"]]
     if lost:
         env.log.info("frame %d: %d records lost, list mode checked as an ordered subset", frame.number, lost)
+        # every record fits in a buffer of its own when the ring has a descriptor for each
+        records_due = len(prediction.records) + 1
+        check.true(f"frame {frame.number}: {lost} records lost although the ring of {bench.draw.ring_size} "
+                   f"descriptors holds all {records_due} records of the frame", bench.draw.ring_size < records_due)
         check_lossy(check, bench, prediction, stage, links, records)
     else:
         sc.check_exact(check, bench, prediction, stage, links, records)

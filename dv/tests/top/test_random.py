@@ -72,3 +72,52 @@ def test_random(seed):
     name = cocotb_name(seed)
     assert name in outcome, f"{name} did not run ({error})"
     assert outcome[name] is None, f"{name} failed: {outcome[name]}"
+
+
+def test_draws_inside_ranges():
+    """Every drawn setting is one the specification allows, and the list-mode memory stays clear of the rest."""
+    import random_tests
+    import scenario
+
+    assert random_tests.LINK_ERROR_SEED in SEEDS, f"link error seed {random_tests.LINK_ERROR_SEED} not drawn"
+    problems = []
+    for seed in SEEDS:
+        draw = random_tests.draw_settings(seed)
+        print(f"seed {seed}: {draw.frames} frames of {draw.frame_cycles} cycles, window {draw.window}, delay "
+              f"{draw.delay}, policies {draw.prompt_policy}/{draw.delayed_policy}, horizon {draw.horizon}, "
+              f"watchdog {draw.watchdog_limit}, ring {draw.ring_size}, idle {draw.idle_timeout}")
+        ranges = [("HORIZON", draw.horizon, 1, (1 << 20) - 1), ("WATCHDOG_LIMIT", draw.watchdog_limit, 1, 500000),
+                  ("TRANSAXIAL_COUNT", draw.transaxial_count, 2, 4096),
+                  ("RADIAL_BINS", draw.radial_bins, 1, draw.transaxial_count - 1),
+                  ("TOF_BINS", draw.tof_bins, 1, random_tests.TOF_BINS_MAX), ("RING_SIZE", draw.ring_size, 2, 4096)]
+        for index in range(draw.frames):
+            ranges += [("PROMPT_WINDOW", draw.window[index], 62, 1000), ("DELAY", draw.delay[index], 2500, 125000),
+                       ("POLICY.PROMPT", draw.prompt_policy[index], 0, 2),
+                       ("POLICY.DELAYED", draw.delayed_policy[index], 0, 2),
+                       ("TOF_WIDTH", draw.tof_width[index], 1, 1023),
+                       ("IDLE_TIMEOUT", draw.idle_timeout[index], 0, (1 << 24) - 1)]
+        ranges += [("MODULE_BASE", base, 0, 4095) for base in draw.module_base]
+        for name, value, low, high in ranges:
+            if not low <= value <= high:
+                problems.append(f"seed {seed}: {name} {value} outside {low} to {high}")
+        if draw.transaxial_count % 2 or not draw.radial_bins % 2:
+            problems.append(f"seed {seed}: TRANSAXIAL_COUNT {draw.transaxial_count} odd or RADIAL_BINS even")
+        if draw.ring_size & (draw.ring_size - 1):
+            problems.append(f"seed {seed}: RING_SIZE {draw.ring_size} not a power of two")
+        if any(length % 32 or length >= 1 << 24 for length in draw.buffer_lengths):
+            problems.append(f"seed {seed}: a buffer length is not a multiple of 32 below 2^24")
+        if draw.ring_base % 32 or draw.producer_address % 4:
+            problems.append(f"seed {seed}: ring base or producer address misaligned")
+        buffers_end = random_tests.BUFFER_REGION + sum(max(length, 32) for length in draw.buffer_lengths)
+        if draw.producer_address + 4 > random_tests.BUFFER_REGION or buffers_end > scenario.HIST_BASE_PROMPT:
+            problems.append(f"seed {seed}: list-mode memory overlaps the buffers or the histograms")
+        for tables in [draw.calib] + ([draw.swap_calib] if draw.swap_calib else []):
+            for entries in tables:
+                for entry in entries.values():
+                    if entry.pack() >> 54 or calib_fields(entry) != calib_fields(type(entry).unpack(entry.pack())):
+                        problems.append(f"seed {seed}: calibration entry {entry} does not fit its fields")
+    assert not problems, "; ".join(problems[:10])
+
+
+def calib_fields(entry):
+    return (entry.time_offset, entry.energy_gain, entry.energy_offset, entry.window_low, entry.window_high)
