@@ -1,21 +1,118 @@
-"""Borax-CP top-level rated-load test at 24 links"""
+"""Borax-CP top-level tests at 24 links"""
 
+import math
 import time
 
 import numpy as np
 
 import cocotb
+from cocotb.triggers import Timer
 
 import env as tb_env
 import scenario as sc
 from env import Env, watchdog
-from model import pipeline, stimulus
+from model import coinc, lmode, pipeline, stimulus
 from model import link as lk
 from model.timebase import TIME_MASK
-from top_tests import full_check
+from top_tests import full_check, frame_records
 
 IDX = pipeline.STAGE
 LINKS = 24
+ALL_LINKS = (1 << LINKS) - 1
+SUSTAINED_CYCLES = 40000
+RANDOMS_CYCLES = 80000
+READ_LATENCY = 120
+
+LINK_LOSSES = ("CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS", "LOST_PACKETS", "LOST_SINGLES", "RANGE_ERRORS",
+               "TIME_ERRORS", "WATCHDOG", "TREADY_LOW", "CALIB_LATE", "LATE_SINGLES", "OVERFLOWS")
+STAGE_LOSSES = ("PROMPT_OVERFLOWS", "DELAYED_OVERFLOWS", "DELAY_LINE_DROPS", "HIST_ERRORS", "LOST_PROMPT",
+                "LOST_DELAYED", "LOST_OTHER", "LMODE_ERRORS")
+
+
+def seconds(cycles):
+    return cycles * tb_env.CLOCK_PS * 1e-12
+
+
+def in_window_singles(rng, scanner, rates, begin, end):
+    """Uncorrelated singles with Poisson arrivals at rates[l] singles/s on link l, all inside the energy window.
+
+    Raw energies are clipped to 340 to 520, which every calibration entry of the bench maps into 300 to 700.
+    """
+    out = []
+    span = (end - begin) * 8e-12
+    for link, rate in enumerate(rates):
+        n = rng.poisson(rate * span)
+        times = np.sort(rng.integers(begin, end, n))
+        locals_ = rng.integers(0, scanner.rings * scanner.columns, n)
+        energies = np.clip(np.rint(rng.normal(420, 25, n)), 340, 520).astype(int)
+        for t, k, e in zip(times, locals_, energies):
+            out.append(stimulus.Event(int(t), link * scanner.crystals_per_link + int(k), int(e)))
+    return out
+
+
+def full_radial(scanner, **kwargs):
+    """Bench settings under which bx_lor drops no pair of different sectors."""
+    return sc.Config(scanner=scanner, radial_bins=scanner.transaxial_count - 1, tof_bins=5, invalid_deltas=(),
+                     link_enable=ALL_LINKS, ring_size=16, buffer_length=4096, **kwargs)
+
+
+def cycle_of(env, time_lsb):
+    """Cycle in which the time base reaches a 48-bit time near the present."""
+    ahead = ((time_lsb - env.timebase.now) + (1 << 47)) % (1 << 48) - (1 << 47)
+    return env.cycle + math.ceil(2 * ahead / 651)
+
+
+async def bring_up(env, bench, wall):
+    await bench.bring_up()
+    env.log.info("bring-up done at cycle %d after %.0f s", env.cycle, time.monotonic() - wall)
+
+
+async def report_progress(env, every=10000):
+    wall = time.monotonic()
+    first = env.cycle
+    while True:
+        await Timer(every * tb_env.CLOCK_PS, unit="ps")
+        sent = sum(len(s) for s in env.sent)
+        env.log.info("cycle %d: %d link words sent, %d list-mode and %d histogram writes, %.0f cycles/s",
+                     env.cycle, sent, env.lmode.writes, env.hist.writes,
+                     (env.cycle - first) / (time.monotonic() - wall))
+
+
+async def sustained_frame(env, bench, make, rng, frame_cycles):
+    """Run one frame with tready watched on every link from the arm until the traffic has ended."""
+    env.tready_low = [0] * LINKS
+    env.tready_low_watch = True
+    frame_wall = time.monotonic()
+    first = env.cycle
+    progress = cocotb.start_soon(report_progress(env))
+    frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=frame_cycles, tail_cycles=600,
+                                  done_limit=80000)
+    progress.cancel()
+    env.tready_low_watch = False
+    env.log.info("frame %d done after %.0f s of wall time, %.0f cycles/s", frame.number,
+                 time.monotonic() - frame_wall, (env.cycle - first) / (time.monotonic() - frame_wall))
+    return frame
+
+
+def check_no_loss(check, env, stage, links):
+    for l in range(LINKS):
+        for name in LINK_LOSSES:
+            check.eq(f"link {l} {name}", links[l][lk.LINK_COUNTER_NAMES.index(name)], 0)
+    for name in STAGE_LOSSES:
+        check.eq(f"stage counter {name}", stage[IDX[name]], 0)
+    check.eq("tready low cycles seen at the links", env.tready_low, [0] * LINKS)
+
+
+def check_records_and_sums(check, bench, records):
+    """No loss record, and each histogram's sum equal to the list-mode events of its class."""
+    kinds = [lmode.record_type(r) for r in records]
+    check.eq("loss records in the frame", kinds.count(lmode.LOSS), 0)
+    events = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.EVENT]
+    for cls, base, name in ((0, sc.HIST_BASE_PROMPT, "prompt"), (1, sc.HIST_BASE_DELAYED, "delayed")):
+        total = sum(bench.histogram(base).values()) - sum(bench.hist_initial[cls].values())
+        check.eq(f"{name} histogram sum vs {name} list-mode events", total,
+                 sum(1 for e in events if e["pair_class"] == cls))
+    return events
 
 
 @cocotb.test()
@@ -76,7 +173,244 @@ async def test_rated_load_24(dut):
         # each link is a Poisson source of 12 M/s, so only the mean over the links is held to the rate
         check.true(f"mean offered load {sum(offered) / LINKS:.2f} M singles/s per link, below 11.5",
                    sum(offered) / LINKS > 11.5)
-        env.log.info("test wall time %.0f s", time.monotonic() - wall)
+        env.log.info("test wall time %.0f s, %d cycles", time.monotonic() - wall, env.cycle)
         check.finish()
 
-    await watchdog(body(), 400000, "test_rated_load_24")
+    await watchdog(body(), 160000, "test_rated_load_24")
+
+
+@cocotb.test()
+async def test_sustained_singles_24(dut):
+    """288 M singles/s inside the energy window reach the window engines for 40,000 cycles with no loss."""
+    env = Env(dut, links=LINKS, seed=41)
+    wall = time.monotonic()
+
+    async def body():
+        scanner = stimulus.Scanner(links=LINKS, rings=2)
+        bench = sc.Bench(env, sc.Config(scanner=scanner, window=62, link_enable=ALL_LINKS, ring_size=16,
+                                        buffer_length=4096))
+        await bring_up(env, bench, wall)
+        env.set_busy(10)
+        rng = np.random.default_rng(41)
+
+        # Offer 12.1 M/s per link, so that the Poisson count of the whole frame stays above 288 M/s
+        rates = [12.1e6] * LINKS
+
+        def make(start, stop, first_time):
+            return in_window_singles(rng, scanner, rates, max(first_time, start - 60000), stop + 60000)
+
+        frame = await sustained_frame(env, bench, make, rng, SUSTAINED_CYCLES)
+        check, prediction, stage, links = await full_check(bench, frame)
+        check_no_loss(check, env, stage, links)
+        for l in range(LINKS):
+            check.eq(f"link {l} ENERGY_REJECTS", links[l][lk.ENERGY_REJECTS], 0)
+
+        # Compare the merged stream with the model
+        span = seconds(SUSTAINED_CYCLES)
+        merged = stage[IDX["MERGED"]]
+        check.eq("MERGED vs the model's in-frame singles", merged, len(prediction.inside))
+        dump = bench.stats_dump()
+        check.eq("per-crystal dump total vs MERGED", sum(dump.crystals.values()), merged)
+        per_link = [sum(v for (link, _), v in dump.crystals.items() if link == l) / span / 1e6 for l in range(LINKS)]
+        env.log.info("singles per link into the window engines: min %.2f, mean %.2f, max %.2f M/s",
+                     min(per_link), sum(per_link) / LINKS, max(per_link))
+        env.log.info("sustained singles rate into the window engines: %.1f M/s (%d singles in %d cycles, %.2f us)",
+                     merged / span / 1e6, merged, SUSTAINED_CYCLES, span * 1e6)
+        env.log.info("prompt pairs %d, delayed pairs %d, events written %d", stage[IDX["PROMPT_PAIRS"]],
+                     stage[IDX["DELAYED_PAIRS"]], stage[IDX["RECORDS_PROMPT"]] + stage[IDX["RECORDS_DELAYED"]])
+        check.true(f"singles rate into the window engines {merged / span / 1e6:.1f} M/s, below 288 M/s",
+                   merged / span >= 288e6)
+        check_records_and_sums(check, bench, frame_records(bench, frame))
+        env.log.info("test wall time %.0f s, %d cycles", time.monotonic() - wall, env.cycle)
+        check.finish()
+
+    await watchdog(body(), 215000, "test_sustained_singles_24")
+
+
+@cocotb.test()
+async def test_sustained_coincidences_24(dut):
+    """40 M/s prompt plus delayed coincidences for 40,000 cycles reach list mode and both histograms."""
+    env = Env(dut, links=LINKS, seed=42)
+    wall = time.monotonic()
+
+    async def body():
+        scanner = stimulus.Scanner(links=LINKS, rings=2)
+        window = 100
+        bench = sc.Bench(env, full_radial(scanner, window=window, identity_time=True))
+        await bring_up(env, bench, wall)
+        env.set_busy(10)
+        rng = np.random.default_rng(42)
+
+        # Split the load evenly between trues and randoms
+        target = 40e6
+        pair_rate = 20e6
+        tau = (window + 1) * 8e-12
+        singles_total = math.sqrt((target - pair_rate) / (2 * tau * (1 - 1 / LINKS)))
+        single_rate = (singles_total - 2 * pair_rate) / LINKS
+        env.log.info("phantom: %.1f M pairs/s, %.2f M uncorrelated singles/s per link, %.1f M singles/s in all",
+                     pair_rate / 1e6, single_rate / 1e6, singles_total / 1e6)
+
+        # Sources within 100 mm of the axis, so every true pair fits the window and the radial range
+        points = [(0.0, 0.0, 0), (40.0, -30.0, 1), (-60.0, 20.0, 0)]
+        points += stimulus.line_points(-80.0, 40.0, 80.0, -30.0, 1, 9)
+        truth = []
+
+        def make(start, stop, first_time):
+            begin, end = max(first_time, start - 60000), stop + 60000
+            events, pairs = stimulus.pairs(rng, scanner, pair_rate, begin, end, points)
+            for event in events:
+                event.energy = min(max(event.energy, 340), 520)
+            truth.extend(pairs)
+            return events + in_window_singles(rng, scanner, [single_rate] * LINKS, begin, end)
+
+        frame = await sustained_frame(env, bench, make, rng, SUSTAINED_CYCLES)
+        check, prediction, stage, links = await full_check(bench, frame)
+        check_no_loss(check, env, stage, links)
+        records = frame_records(bench, frame)
+        events = check_records_and_sums(check, bench, records)
+
+        # Find every true pair inside the frame with its TOF
+        found = {(e["crystal_a"], e["crystal_b"], e["tof"]) for e in events if e["pair_class"] == coinc.PROMPT}
+        cpl = scanner.crystals_per_link
+        missing = 0
+        inside = 0
+        for t1, c1, t2, c2 in truth:
+            if not (frame.contains(t1 & TIME_MASK) and frame.contains(t2 & TIME_MASK)) or c1 // cpl == c2 // cpl:
+                continue
+            inside += 1
+            (ta, a), (tb, b) = sorted(((t1, c1), (t2, c2)), key=lambda item: item[1])
+            missing += (a, b, tb - ta) not in found
+        env.log.info("true pairs inside the frame: %d, %d of them missing from list mode", inside, missing)
+        check.eq("true pairs missing from list mode with their TOF", missing, 0)
+
+        # Measure the coincidence rate and the histogram reads in flight
+        span = seconds(SUSTAINED_CYCLES)
+        written = stage[IDX["RECORDS_PROMPT"]] + stage[IDX["RECORDS_DELAYED"]]
+        rate = written / span
+        env.log.info("coincidences written: %d prompt, %d delayed, %.2f M/s in all over %.2f us "
+                     "(engines: %d prompt, %d delayed pairs)", stage[IDX["RECORDS_PROMPT"]],
+                     stage[IDX["RECORDS_DELAYED"]], rate / 1e6, span * 1e6, stage[IDX["PROMPT_PAIRS"]],
+                     stage[IDX["DELAYED_PAIRS"]])
+        first = cycle_of(env, frame.start) + 200
+        last = cycle_of(env, frame.stop)
+        mean, peak = env.hist.reads_in_flight(first, last)
+        reads = sum(1 for cycle in read_accepts(env.hist) if first <= cycle <= last)
+        env.log.info("histogram reads in flight over cycles %d to %d: mean %.1f, peak %d (expected about 13 at "
+                     "%d cycles latency; %d reads, %.1f by Little's law)", first, last, mean, peak, READ_LATENCY,
+                     reads, reads / (last - first + 1) * READ_LATENCY)
+        check.true(f"coincidence rate {rate / 1e6:.2f} M/s outside 40 M/s +-5%", abs(rate - target) <= 0.05 * target)
+        check.true(f"histogram reads in flight peaked at {peak}, above the 32 MSHRs", peak <= 32)
+        env.log.info("test wall time %.0f s, %d cycles", time.monotonic() - wall, env.cycle)
+        check.finish()
+
+    await watchdog(body(), 215000, "test_sustained_coincidences_24")
+
+
+def read_accepts(slave):
+    """Cycles in which the slave accepted a read, from its in-flight log."""
+    cycles, previous = [], 0
+    for cycle, count in slave.in_flight_log:
+        if count > previous:
+            cycles.append(cycle)
+        previous = count
+    return cycles
+
+
+def poisson_outside(mean, low, high):
+    """Probability that a Poisson count with the given mean falls below low or above high."""
+    top = int(high + 10 * math.sqrt(mean) + 20)
+    k = np.arange(top + 1)
+    log_pmf = k * math.log(mean) - mean - np.array([math.lgamma(i + 1) for i in k])
+    pmf = np.exp(log_pmf)
+    return float(pmf[k < low].sum() + (1.0 - pmf[k <= high].sum()))
+
+
+@cocotb.test()
+async def test_randoms_24(dut):
+    """On uncorrelated singles each sector pair's delayed count is within 3 sigma of 2 tau S_a S_b T."""
+    env = Env(dut, links=LINKS, seed=43)
+    wall = time.monotonic()
+
+    async def body():
+        scanner = stimulus.Scanner(links=LINKS, rings=2)
+        window = 62
+        accept_all = [ALL_LINKS & ~((1 << a) - 1) for a in range(LINKS)]
+        bench = sc.Bench(env, full_radial(scanner, window=window, sector_accept=accept_all))
+        await bring_up(env, bench, wall)
+        env.set_busy(10)
+        rng = np.random.default_rng(43)
+
+        # Keep prompt plus delayed near 40 M/s with the narrowest window
+        rates = list(np.linspace(5.0e6, 11.5e6, LINKS))
+        env.log.info("singles offered: %.1f M/s in all, %.1f to %.1f M/s per link, window %d LSB",
+                     sum(rates) / 1e6, rates[0] / 1e6, rates[-1] / 1e6, window)
+
+        def make(start, stop, first_time):
+            return in_window_singles(rng, scanner, rates, max(first_time, start - 60000), stop + 60000)
+
+        frame = await sustained_frame(env, bench, make, rng, RANDOMS_CYCLES)
+        check, prediction, stage, links = await full_check(bench, frame)
+        check_no_loss(check, env, stage, links)
+        records = frame_records(bench, frame)
+        events = check_records_and_sums(check, bench, records)
+        span = seconds(RANDOMS_CYCLES)
+        env.log.info("coincidences: %d prompt, %d delayed, %.2f M/s in all", stage[IDX["PROMPT_PAIRS"]],
+                     stage[IDX["DELAYED_PAIRS"]],
+                     (stage[IDX["PROMPT_PAIRS"]] + stage[IDX["DELAYED_PAIRS"]]) / span / 1e6)
+
+        # Measure each link's rate from the per-crystal dump
+        length = frame.length
+        dump = bench.stats_dump()
+        counts = np.zeros(LINKS)
+        for (link, _), value in dump.crystals.items():
+            counts[link] += value
+        rate = counts / length
+
+        # Count delayed pairs whose copy window lies wholly inside the frame
+        delay = bench.settings.delay
+        first_copy, last_copy = delay, length - window - 1
+        effective = last_copy - first_copy + 1
+        local_bits = bench.settings.geometry.local_bits
+        seen = np.zeros((LINKS, LINKS))
+        for e in events:
+            if e["pair_class"] != coinc.DELAYED or not first_copy <= frame.elapsed(e["time"]) <= last_copy:
+                continue
+            a, b = sorted((e["crystal_a"] >> local_bits, e["crystal_b"] >> local_bits))
+            seen[a, b] += 1
+
+        # Score the pairs of different sectors
+        tau = window + 1
+        scores = []
+        chance2 = chance3 = 0.0
+        for a in range(LINKS):
+            for b in range(a + 1, LINKS):
+                expected = 2 * tau * rate[a] * rate[b] * effective
+                sigma = math.sqrt(expected * (1 + 2 * tau * (rate[a] + rate[b])))
+                scores.append(((seen[a, b] - expected) / sigma, a, b, seen[a, b], expected))
+                chance2 += poisson_outside(expected, expected - 2 * sigma, expected + 2 * sigma)
+                chance3 += poisson_outside(expected, expected - 3 * sigma, expected + 3 * sigma)
+        z = np.array([s[0] for s in scores])
+        beyond2, beyond3 = int((abs(z) > 2).sum()), int((abs(z) > 3).sum())
+        total_seen = sum(s[3] for s in scores)
+        total_expected = sum(s[4] for s in scores)
+        env.log.info("delayed pairs of different sectors: %d seen, %.1f expected over %d LSB, mean per sector pair "
+                     "%.1f", total_seen, total_expected, effective, total_expected / len(scores))
+        env.log.info("sector pairs beyond 2 sigma: %d (by chance %.1f, normal %.1f); beyond 3 sigma: %d "
+                     "(by chance %.2f, normal %.2f) of %d", beyond2, chance2, 0.0455 * len(scores), beyond3,
+                     chance3, 0.0027 * len(scores), len(scores))
+        for score, a, b, got, expected in sorted(scores, key=lambda s: -abs(s[0]))[:5]:
+            env.log.info("sectors %d-%d: %d delayed pairs, expected %.1f, z %.2f", a, b, got, expected, score)
+        # A single is shared by about 2 tau (S - S_l) pairs of the total, which widens its variance
+        others = rate.sum() - rate
+        total_sigma = math.sqrt(total_expected + float((rate * effective * (2 * tau * others) ** 2).sum()))
+        env.log.info("total delayed count z %.2f (sigma %.1f)", (total_seen - total_expected) / total_sigma,
+                     total_sigma)
+        check.true(f"total delayed count {total_seen:.0f} more than 3 sigma from {total_expected:.1f}",
+                   abs(total_seen - total_expected) <= 3 * total_sigma)
+        for score, a, b, got, expected in scores:
+            check.true(f"sectors {a}-{b}: {got:.0f} delayed pairs, expected {expected:.1f}, z {score:.2f}",
+                       abs(score) <= 3)
+        env.log.info("test wall time %.0f s, %d cycles", time.monotonic() - wall, env.cycle)
+        check.finish()
+
+    await watchdog(body(), 295000, "test_randoms_24")
