@@ -262,12 +262,31 @@ class RandomRing(sc.RingHost):
         self.producer_address = draw.producer_address
         self.lengths = draw.buffer_lengths
         self.period = draw.host_period
+        self.checked = 0
         self.addresses = []
         address = BUFFER_REGION
         for length in self.lengths:
             self.addresses.append(address)
             # a zero length is taken as 32 bytes
             address += max(length, 32)
+
+    def status_problems(self, idle_timeout):
+        """Completion reasons of the buffers returned since the last call, against their status bits."""
+        problems = []
+        self.env.log.info("%d buffers returned, checking their status words", len(self.buffers) - self.checked)
+        for buf in self.buffers[self.checked:]:
+            closes = any(lmode.record_type(r) == lmode.FRAME_CLOSE for r in buf.records)
+            frame_end = bool(buf.status & lmode.STATUS_FRAME_END)
+            idle = bool(buf.status & lmode.STATUS_IDLE)
+            if frame_end != closes:
+                problems.append(f"buffer {buf.index}: frame end bit {frame_end} with frame close record {closes}")
+            if idle and not idle_timeout:
+                problems.append(f"buffer {buf.index}: idle bit set with IDLE_TIMEOUT 0")
+            if not (frame_end or idle) and buf.bytes_written != buf.length:
+                problems.append(f"buffer {buf.index}: completed with {buf.bytes_written} of {buf.length} bytes "
+                                f"and neither frame end nor idle set (status 0x{buf.status:08x})")
+        self.checked = len(self.buffers)
+        return problems
 
     async def service(self, period=None):
         await super().service(self.period)
@@ -443,8 +462,19 @@ async def check_frame(bench, frame, frame_index):
         check_lossy(check, bench, prediction, stage, links, records)
     else:
         sc.check_exact(check, bench, prediction, stage, links, records)
+    for problem in bench.ring.status_problems(bench.cfg.idle_timeout):
+        check.true(problem, False)
     for name in ("LOST_PROMPT", "LOST_DELAYED", "LOST_OTHER"):
         check.eq(f"{name} register", await env.read(getattr(regs, name)), stage[IDX[name]])
+
+    # Compare the interrupt sources raised since the last frame
+    expected = regs.IRQ_BUFFER_DONE
+    expected |= regs.IRQ_LMODE_LOSS if lost else 0
+    expected |= regs.IRQ_LINK_ERROR if bench.draw.link_errors else 0
+    expected |= regs.IRQ_SWAP_DONE if bench.swap_time is not None else 0
+    watched = regs.IRQ_ALL & ~(regs.IRQ_FRAME_DONE | regs.IRQ_INIT_DONE)
+    status = await env.read(regs.INT_STATUS)
+    check.eq(f"frame {frame.number} interrupt sources", hex(status & watched), hex(expected))
     # the sum rule per class, against the model's pair count
     for cls, name in ((0, "PROMPT"), (1, "DELAYED")):
         base = sc.HIST_BASE_PROMPT if cls == 0 else sc.HIST_BASE_DELAYED
@@ -535,11 +565,7 @@ async def run_seed(dut, seed):
                 for name in ("CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS"):
                     j = lk.LINK_COUNTER_NAMES.index(name)
                     check.true(f"model saw no {name}", sum(c[j] for c in prediction.link_counters) > 0)
-                status = await env.read(regs.INT_STATUS)
-                check.true(f"LINK_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_ERROR)
             if swap:
-                status = await env.read(regs.INT_STATUS)
-                check.true(f"SWAP_DONE not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
                 bench.swap_done()
             for l in range(LINKS):
                 for name in ("WATCHDOG", "LATE_SINGLES", "OVERFLOWS"):
