@@ -252,6 +252,25 @@ module bx_frame_gate #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       emit && (emit_item.kind == ITEM_CLOSE) |-> state_q == GATE_OPEN);
 
+  // Conservation of staged singles
+  SingleLeavesOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q && stage_single_q && stage_done |-> $onehot(
+      {
+        emit && (emit_item.kind == ITEM_SINGLE),
+        count_up[COUNTER_BETWEEN_FRAMES:COUNTER_BEFORE_START]
+      }
+  ));
+  NothingLeavesUnstaged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(stage_valid_q && stage_single_q && stage_done) |->
+      !(emit && (emit_item.kind == ITEM_SINGLE)) && (count_up[COUNTER_BETWEEN_FRAMES:COUNTER_BEFORE_START] == '0));
+  MergedCounted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_up[COUNTER_MERGED] == (emit && (emit_item.kind == ITEM_SINGLE)));
+  EmitIntoFreeOutput :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> out_free);
+
   // Cover points
   CoverFrameOpen :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit && (emit_item.kind == ITEM_OPEN));

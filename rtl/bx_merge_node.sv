@@ -188,6 +188,10 @@ module bx_merge_node #(
       !precedes(
       push_head.timestamp, floor_q
   ));
+  EntriesOrdered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == 2'd2 |-> !precedes(
+      entry_q[1].timestamp, entry_q[0].timestamp
+  ));
   FloorMonotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) floor_valid_q && $past(
       floor_valid_q

@@ -142,6 +142,7 @@ module bx_merge_tree #(
   logic                 check_tie;
   bx_time_t             check_step;
   logic     [LINKS-1:0] check_enable_q;
+  logic                 check_settled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,9 +151,16 @@ module bx_merge_tree #(
       check_last_link_q <= '0;
       check_last_valid_q <= 1'b0;
       check_enable_q <= '0;
+      check_settled_q <= 1'b1;
     end else begin
       check_inside_q <= check_inside_q + check_change;
       check_enable_q <= lane_enable_i;
+      // Singles taken under other lane enables may still be inside, so wait for an empty tree
+      if (lane_enable_i != check_enable_q) begin
+        check_settled_q <= 1'b0;
+      end else if (check_held == '0) begin
+        check_settled_q <= 1'b1;
+      end
       if (lane_enable_i != check_enable_q) begin
         check_last_valid_q <= 1'b0;
       end else if (out_pop_i) begin
@@ -176,6 +184,17 @@ module bx_merge_tree #(
       (!check_tie || (out_head_o.link >= check_last_link_q)));
   SinglesConserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_held == check_inside_q);
+
+  // Every enabled lane has promised nothing before the single leaving the root, in key order
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_floor_check
+    PopWithinLaneFloor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_pop_i && lane_enable_i[lane] && check_settled_q && (lane_enable_i == check_enable_q) |->
+        port_floor_valid[LEAVES+lane] &&
+        !time_before(
+        port_floor[LEAVES+lane], out_head_o.timestamp
+    ) && !((port_floor[LEAVES+lane] == out_head_o.timestamp) && (LINK_W'(lane) < out_head_o.link)));
+  end
 `endif
 
 endmodule

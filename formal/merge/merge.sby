@@ -1,24 +1,46 @@
 [tasks]
+tree
+gate
 bmc
 cover
+tree_bmc
 
 [options]
+tree: mode prove
+tree: depth 2
+gate: mode prove
 bmc: mode bmc
 bmc: depth 10
 cover: mode cover
-cover: depth 12
+cover: depth 24
+tree_bmc: mode bmc
+tree_bmc: depth 10
 
 [engines]
+tree: smtbmc yices
+gate: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
+tree_bmc: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS bx_pkg.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv merge_formal.sv --top merge_formal
-prep -top merge_formal
+exec -- bash reduce_pkg.sh bx_pkg.sv bx_pkg_reduced.sv 4
+tree: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=0 -G WITH_GATE=0 -G ALL_ENABLED=1 --top merge_formal
+gate: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G ORDER_CHECKS=0 --top merge_formal
+bmc: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
+cover: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
+tree_bmc: read_slang -D SYNTHESIS bx_pkg.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv tree_bmc.sv --top tree_bmc_formal
+~tree_bmc: prep -top merge_formal
+tree_bmc: prep -top tree_bmc_formal
 
 [files]
+reduce_pkg.sh
 ../../rtl/bx_pkg.sv
+../../rtl/common/bx_ram_1r1w.sv
+../../rtl/common/bx_fifo_ram.sv
 ../../rtl/bx_merge_lane.sv
 ../../rtl/bx_merge_node.sv
 ../../rtl/bx_merge_tree.sv
+../../rtl/bx_frame_gate.sv
 merge_formal.sv
+tree_bmc.sv

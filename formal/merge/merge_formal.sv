@@ -1,13 +1,24 @@
-// Formal harness for the merge tree at four links
+// Merge proof harness at four links
 
 module merge_formal #(
-    parameter int unsigned OFFSET_W = 4
+    parameter int unsigned FIFO_DEPTH = 2,
+    parameter int unsigned WINDOW = 4,
+    parameter bit WITH_GATE = 1,
+    parameter bit ORDER_CHECKS = 1,
+    parameter bit ALL_ENABLED = 0
 ) (
-    input logic                     clk_i,
-    input logic [3:0]               valid_in,
-    input logic [3:0]               single_in,
-    input logic [3:0][OFFSET_W-1:0] offset_in,
-    input logic                     pop_in
+    input logic                   clk_i,
+    input logic             [3:0] enable_in,
+    input logic             [3:0] valid_in,
+    input logic             [3:0] single_in,
+    input bx_pkg::bx_time_t [3:0] time_in,
+    input logic             [3:0] mark_a_in,
+    input logic             [3:0] mark_b_in,
+    input logic                   arm_in,
+    input bx_pkg::bx_time_t       start_in,
+    input bx_pkg::bx_time_t       stop_in,
+    input logic                   out_ready_in,
+    input logic                   pop_in
 );
 
   import bx_pkg::*;
@@ -21,48 +32,114 @@ module merge_formal #(
       delay_depth: BX_CFG_DEFAULT.delay_depth
   };
 
-  // Times straddle the wrap of the 48-bit count
-  localparam bx_time_t BASE = '1 - bx_time_t'(2 ** (OFFSET_W - 1) - 1);
+  // Tracked singles carry their mark in the crystal field
+  localparam bx_crystal_t MARK_A = bx_crystal_t'(1);
+  localparam bx_crystal_t MARK_B = bx_crystal_t'(2);
 
-  logic                                         started = 1'b0;
+  logic                        started = 1'b0;
 
-  logic            [   LINKS-1:0]               lane_ready;
-  bx_single_item_t [   LINKS-1:0]               lane_item;
-  logic            [   LINKS-1:0][         4:0] sent_q;
-  logic            [   LINKS-1:0][         4:0] received_q;
-  logic            [   LINKS-1:0][OFFSET_W-1:0] last_offset_q;
-  logic            [   LINKS-1:0]               last_valid_q;
-  logic            [   LINKS-1:0]               stalled_q;
-  logic            [   LINKS-1:0]               stalled_single_q;
-  logic            [   LINKS-1:0][OFFSET_W-1:0] stalled_offset_q;
+  logic            [LINKS-1:0] lane_ready;
+  bx_single_item_t [LINKS-1:0] lane_item;
+  logic            [LINKS-1:0] lane_accept;
+  logic            [LINKS-1:0] head_valid;
+  logic            [LINKS-1:0] head_ready;
+  bx_single_item_t [LINKS-1:0] head_item;
 
-  logic                                         root_valid;
-  bx_single_t                                   root_head;
-  bx_time_t                                     root_floor;
-  logic                                         root_floor_valid;
-  logic                                         root_infinite;
-  logic                                         pop;
-  logic                                         out_last_valid_q;
-  logic            [OFFSET_W-1:0]               out_last_offset_q;
-  logic            [         4:0]               out_last_link_q;
-  logic                                         promise_valid_q;
-  logic            [OFFSET_W-1:0]               promise_q;
-  logic            [         5:0]               popped_q;
+  logic                        root_valid;
+  bx_single_t                  root_head;
+  bx_time_t                    root_floor;
+  logic                        root_floor_valid;
+  logic                        root_infinite;
+  logic                        root_pop;
 
-  logic            [OFFSET_W-1:0]               root_offset;
-  logic            [OFFSET_W-1:0]               floor_offset;
-  logic            [         1:0]               root_lane;
+  logic                        out_valid;
+  bx_single_item_t             out_item;
+  logic                        out_take;
+  logic                        frame_open;
+  logic                        frame_close_event;
+  bx_counter_t     [      3:0] counters;
+
+  logic            [LINKS-1:0] enable_q;
+  logic            [LINKS-1:0] sent_valid_q;
+  bx_time_t        [LINKS-1:0] sent_time_q;
+  bx_time_t                    reference_q;
+  bx_time_t                    previous_reference_q;
+  bx_time_t                    earlier_reference_q;
+  logic                        busy_q;
+
+  logic                        last_pop_valid_q;
+  bx_time_t                    last_pop_time_q;
+  bx_link_t                    last_pop_link_q;
+  logic                        last_out_valid_q;
+  bx_time_t                    last_out_time_q;
+  logic                        last_out_single_q;
+  bx_link_t                    last_out_link_q;
+
+  logic                        a_entered_q;
+  logic                        a_popped_q;
+  logic                        a_emitted_q;
+  logic                        a_first_q;
+  bx_time_t                    a_time_q;
+  bx_link_t                    a_link_q;
+  logic                        b_entered_q;
+  logic                        b_popped_q;
+  logic                        b_emitted_q;
+  bx_time_t                    b_time_q;
+  bx_link_t                    b_link_q;
+
+  logic            [      4:0] inside_q;
+  logic            [      1:0] age_q;
+  logic            [      2:0] lane_push_count;
+  logic                        a_enter;
+  logic                        b_enter;
+  logic                        pop_a;
+  logic                        pop_b;
+  logic                        out_a;
+  logic                        out_b;
+  logic                        a_before_b;
+  logic                        b_before_a;
+  logic                        gate_single_done;
+  logic                        gate_emit_single;
+  logic            [      2:0] gate_dropped;
+  logic                        gate_merged;
+  logic                        gate_emit;
 
   always_ff @(posedge clk_i) started <= 1'b1;
 
-  // Lane items carry their lane and a per-lane sequence number as the tag
+  // Lane items from the harness inputs, with the link field equal to the lane as link receive sets it
   always_comb begin
     for (int lane = 0; lane < LINKS; lane++) begin
       lane_item[lane].kind = single_in[lane] ? ITEM_SINGLE : ITEM_MARKER;
-      lane_item[lane].single.timestamp = BASE + TIME_W'(offset_in[lane]);
+      lane_item[lane].single.timestamp = time_in[lane];
       lane_item[lane].single.link = LINK_W'(lane);
-      lane_item[lane].single.crystal = CRYSTAL_W'(sent_q[lane]);
+      lane_item[lane].single.crystal = (mark_a_in[lane] ? MARK_A : '0) | (mark_b_in[lane] ? MARK_B : '0);
       lane_item[lane].single.energy = '0;
+      lane_accept[lane] = valid_in[lane] && lane_ready[lane];
+    end
+  end
+
+  // Lanes, tree and gate wired as in bx_merge, with shallower lane FIFOs
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
+    if (FIFO_DEPTH > 0) begin : g_fifo
+      bx_fifo_ram #(
+          .item_t(bx_single_item_t),
+          .DEPTH(FIFO_DEPTH),
+          .PREFER_MACRO(1'b1)
+      ) u_fifo (
+          .clk_i(clk_i),
+          .rst_ni(started),
+          .in_valid_i(valid_in[lane]),
+          .in_ready_o(lane_ready[lane]),
+          .in_item_i(lane_item[lane]),
+          .out_valid_o(head_valid[lane]),
+          .out_ready_i(head_ready[lane]),
+          .out_item_o(head_item[lane]),
+          .count_o()
+      );
+    end else begin : g_direct
+      assign head_valid[lane] = valid_in[lane];
+      assign lane_ready[lane] = head_ready[lane];
+      assign head_item[lane]  = lane_item[lane];
     end
   end
 
@@ -71,104 +148,626 @@ module merge_formal #(
   ) u_tree (
       .clk_i(clk_i),
       .rst_ni(started),
-      .lane_enable_i({LINKS{1'b1}}),
-      .lane_valid_i(valid_in),
-      .lane_ready_o(lane_ready),
-      .lane_item_i(lane_item),
+      .lane_enable_i(enable_in),
+      .lane_valid_i(head_valid),
+      .lane_ready_o(head_ready),
+      .lane_item_i(head_item),
       .out_valid_o(root_valid),
       .out_head_o(root_head),
       .out_floor_o(root_floor),
       .out_floor_valid_o(root_floor_valid),
       .out_infinite_o(root_infinite),
-      .out_pop_i(pop)
+      .out_pop_i(root_pop)
   );
 
-  assign pop = pop_in && root_valid;
-  assign root_offset = root_head.timestamp[OFFSET_W-1:0] - BASE[OFFSET_W-1:0];
-  assign floor_offset = root_floor[OFFSET_W-1:0] - BASE[OFFSET_W-1:0];
-  assign root_lane = root_head.link[1:0];
+  if (WITH_GATE) begin : g_gate
+    bx_frame_gate #(
+        .CFG(CFG)
+    ) u_gate (
+        .clk_i(clk_i),
+        .rst_ni(started),
+        .in_valid_i(root_valid),
+        .in_head_i(root_head),
+        .in_floor_i(root_floor),
+        .in_floor_valid_i(root_floor_valid),
+        .in_pop_o(root_pop),
+        .frame_ctl_i('{frame_start: start_in, frame_stop: stop_in, default: '0}),
+        .arm_i(arm_in),
+        .counter_clear_i(1'b0),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready_in),
+        .out_item_o(out_item),
+        .frame_open_o(frame_open),
+        .frame_close_event_o(frame_close_event),
+        .counters_o(counters)
+    );
 
-  // Lane promises: held items stay put, and each lane is non-decreasing across singles and floors
-  always_comb begin
-    if (started) begin
-      for (int lane = 0; lane < LINKS; lane++) begin
-        if (stalled_q[lane]) begin
-          assume (valid_in[lane]);
-          assume (single_in[lane] == stalled_single_q[lane]);
-          assume (offset_in[lane] == stalled_offset_q[lane]);
-        end
-        if (valid_in[lane] && last_valid_q[lane]) begin
-          assume (offset_in[lane] >= last_offset_q[lane]);
-        end
-        if (valid_in[lane] && single_in[lane]) begin
-          assume (sent_q[lane] != 5'd31);
-        end
-      end
-    end
+    // Gate decisions on the staged single
+    assign gate_single_done = u_gate.stage_valid_q && u_gate.stage_single_q && u_gate.stage_done;
+    assign gate_emit_single = u_gate.emit && (u_gate.emit_item.kind == ITEM_SINGLE);
+    assign gate_dropped = u_gate.count_up[2:0];
+    assign gate_merged = u_gate.count_up[3];
+    assign gate_emit = u_gate.emit;
+  end else begin : g_no_gate
+    assign root_pop = pop_in && root_valid;
+    assign out_valid = 1'b0;
+    assign out_item = '0;
+    assign frame_open = 1'b0;
+    assign frame_close_event = 1'b0;
+    assign counters = '0;
+    assign gate_single_done = 1'b0;
+    assign gate_emit_single = 1'b0;
+    assign gate_dropped = '0;
+    assign gate_merged = 1'b0;
+    assign gate_emit = 1'b0;
   end
 
-  // Lane bookkeeping
-  always_ff @(posedge clk_i) begin
-    if (!started) begin
-      sent_q <= '0;
-      received_q <= '0;
-      last_valid_q <= '0;
-      stalled_q <= '0;
-      out_last_valid_q <= 1'b0;
-      promise_valid_q <= 1'b0;
-      popped_q <= '0;
-    end else begin
+  assign out_take = out_valid && out_ready_in;
+
+  // Tracked singles at the lane inputs, the root and the gate output
+  always_comb begin
+    a_enter = 1'b0;
+    b_enter = 1'b0;
+    lane_push_count = '0;
+    for (int lane = 0; lane < LINKS; lane++) begin
+      lane_push_count += 3'(lane_accept[lane] && single_in[lane] && enable_in[lane]);
+      a_enter |= lane_accept[lane] && mark_a_in[lane];
+      b_enter |= lane_accept[lane] && mark_b_in[lane];
+    end
+  end
+  assign pop_a = root_pop && (root_head.crystal == MARK_A);
+  assign pop_b = root_pop && (root_head.crystal == MARK_B);
+  assign out_a = out_take && (out_item.kind == ITEM_SINGLE) && (out_item.single.crystal == MARK_A);
+  assign out_b = out_take && (out_item.kind == ITEM_SINGLE) && (out_item.single.crystal == MARK_B);
+
+  // Order the tracked pair by (time, link, arrival)
+  assign a_before_b = time_before(
+      a_time_q, b_time_q
+  ) || ((a_time_q == b_time_q) && ((a_link_q < b_link_q) || ((a_link_q == b_link_q) && a_first_q)));
+  assign b_before_a = time_before(
+      b_time_q, a_time_q
+  ) ||
+      ((a_time_q == b_time_q) && ((b_link_q < a_link_q) || ((a_link_q == b_link_q) && !a_first_q)));
+
+  // Lane promises, the live-time window, static enables and the frame protocol
+  always_comb begin
+    if (started) begin
+      assume (enable_in == enable_q);
+      if (ALL_ENABLED) begin
+        assume (enable_in == '1);
+      end
+      assume ((mark_a_in & (mark_a_in - 1'b1)) == '0);
+      assume ((mark_b_in & (mark_b_in - 1'b1)) == '0);
+      assume (!(arm_in && busy_q));
       for (int lane = 0; lane < LINKS; lane++) begin
-        stalled_q[lane] <= valid_in[lane] && !lane_ready[lane];
-        stalled_single_q[lane] <= single_in[lane];
-        stalled_offset_q[lane] <= offset_in[lane];
-        if (valid_in[lane] && lane_ready[lane]) begin
-          last_valid_q[lane]  <= 1'b1;
-          last_offset_q[lane] <= offset_in[lane];
-          if (single_in[lane]) begin
-            sent_q[lane] <= sent_q[lane] + 1'b1;
+        if (!enable_in[lane]) begin
+          assume (!valid_in[lane]);
+        end
+        if (mark_a_in[lane] || mark_b_in[lane]) begin
+          assume (valid_in[lane] && single_in[lane]);
+          assume (!(mark_a_in[lane] && mark_b_in[lane]));
+        end
+        if (mark_a_in[lane]) begin
+          assume (!a_entered_q);
+        end
+        if (mark_b_in[lane]) begin
+          assume (!b_entered_q);
+        end
+        if (lane_accept[lane]) begin
+          assume (bx_time_t'(time_in[lane] - reference_q) < bx_time_t'(WINDOW));
+          if (sent_valid_q[lane]) begin
+            assume (!time_before(time_in[lane], sent_time_q[lane]));
           end
         end
       end
-      if (pop) begin
-        received_q[root_lane] <= received_q[root_lane] + 1'b1;
-        out_last_valid_q <= 1'b1;
-        out_last_offset_q <= root_offset;
-        out_last_link_q <= root_head.link;
-        popped_q <= popped_q + 1'b1;
+    end
+  end
+
+  // Harness bookkeeping
+  always_ff @(posedge clk_i) begin
+    enable_q <= enable_in;
+    if (!started) begin
+      sent_valid_q <= '0;
+      busy_q <= 1'b0;
+      last_pop_valid_q <= 1'b0;
+      last_out_valid_q <= 1'b0;
+      a_entered_q <= 1'b0;
+      a_popped_q <= 1'b0;
+      a_emitted_q <= 1'b0;
+      b_entered_q <= 1'b0;
+      b_popped_q <= 1'b0;
+      b_emitted_q <= 1'b0;
+      reference_q <= '1;
+      previous_reference_q <= '1;
+      earlier_reference_q <= '1;
+      inside_q <= '0;
+      age_q <= '0;
+    end else begin
+      if (age_q != 2'd3) begin
+        age_q <= age_q + 1'b1;
       end
-      if (!root_valid && root_floor_valid) begin
-        promise_valid_q <= 1'b1;
-        promise_q <= floor_offset;
+      inside_q <= inside_q + 5'(lane_push_count) - 5'(root_pop);
+      previous_reference_q <= reference_q;
+      earlier_reference_q <= previous_reference_q;
+      // Record lane promises and tracked entries
+      for (int lane = 0; lane < LINKS; lane++) begin
+        if (lane_accept[lane]) begin
+          sent_valid_q[lane] <= 1'b1;
+          sent_time_q[lane]  <= time_in[lane];
+          if (mark_a_in[lane]) begin
+            a_time_q <= time_in[lane];
+            a_link_q <= LINK_W'(lane);
+          end
+          if (mark_b_in[lane]) begin
+            b_time_q <= time_in[lane];
+            b_link_q <= LINK_W'(lane);
+          end
+        end
+      end
+      if (a_enter) begin
+        a_entered_q <= 1'b1;
+        a_first_q   <= !b_entered_q;
+      end
+      if (b_enter) begin
+        b_entered_q <= 1'b1;
+      end
+
+      // Move the window with the root
+      if (root_pop) begin
+        reference_q <= root_head.timestamp;
+        last_pop_valid_q <= 1'b1;
+        last_pop_time_q <= root_head.timestamp;
+        last_pop_link_q <= root_head.link;
+      end
+      a_popped_q  <= a_popped_q || pop_a;
+      b_popped_q  <= b_popped_q || pop_b;
+      a_emitted_q <= a_emitted_q || out_a;
+      b_emitted_q <= b_emitted_q || out_b;
+
+      // Track the frame and the last output within it
+      if (arm_in) begin
+        busy_q <= 1'b1;
+      end else if (frame_close_event) begin
+        busy_q <= 1'b0;
+      end
+      if (out_take && (out_item.kind == ITEM_OPEN)) begin
+        last_out_valid_q <= 1'b0;
+      end else if (out_take && (out_item.kind inside {ITEM_SINGLE, ITEM_MARKER})) begin
+        last_out_valid_q  <= 1'b1;
+        last_out_time_q   <= out_item.single.timestamp;
+        last_out_single_q <= (out_item.kind == ITEM_SINGLE);
+        last_out_link_q   <= out_item.single.link;
       end
     end
   end
 
-  // Order by key, conservation by tag, floors as promises
+  // Root order, floor promises and tracked singles
   always_comb begin
-    if (started && pop) begin
-      assert (root_head.link < LINK_W'(LINKS));
-      assert (root_head.crystal == CRYSTAL_W'(received_q[root_lane]));
-      assert (received_q[root_lane] < sent_q[root_lane]);
-      if (out_last_valid_q) begin
-        assert (root_offset >= out_last_offset_q);
-        if (root_offset == out_last_offset_q) begin
-          assert (root_head.link >= out_last_link_q);
+    if (ORDER_CHECKS && started && root_pop) begin
+      if (last_pop_valid_q) begin
+        RootKeyOrder :
+        assert (!time_before(
+            root_head.timestamp, last_pop_time_q
+        ) && !((root_head.timestamp == last_pop_time_q) && (root_head.link < last_pop_link_q)));
+      end
+      for (int lane = 0; lane < LINKS; lane++) begin
+        if (enable_q[lane]) begin
+          assert (sent_valid_q[lane] && !time_before(sent_time_q[lane], root_head.timestamp) && !(
+                  (sent_time_q[lane] == root_head.timestamp) && (LINK_W'(lane) < root_head.link)));
         end
       end
-      if (promise_valid_q) begin
-        assert (root_offset >= promise_q);
+      RootMarkValid : assert (root_head.crystal != (MARK_A | MARK_B));
+    end
+    if (ORDER_CHECKS && started && pop_a) begin
+      RootOnceA :
+      assert (a_entered_q && !a_popped_q && (root_head.timestamp == a_time_q) &&
+              (root_head.link == a_link_q));
+      if (b_entered_q && !b_popped_q) begin
+        RootPairOrderA : assert (!b_before_a);
       end
     end
-    if (started && !root_valid && root_floor_valid && promise_valid_q) begin
-      assert (floor_offset >= promise_q);
+    if (ORDER_CHECKS && started && pop_b) begin
+      RootOnceB :
+      assert (b_entered_q && !b_popped_q && (root_head.timestamp == b_time_q) &&
+              (root_head.link == b_link_q));
+      if (a_entered_q && !a_popped_q) begin
+        RootPairOrderB : assert (!a_before_b);
+      end
+    end
+    if (ORDER_CHECKS && started && !root_valid && root_floor_valid) begin
+      if (last_pop_valid_q) begin
+        FloorAfterPops : assert (!time_before(root_floor, last_pop_time_q));
+      end
+      for (int lane = 0; lane < LINKS; lane++) begin
+        if (enable_q[lane]) begin
+          assert (sent_valid_q[lane] && !time_before(sent_time_q[lane], root_floor));
+        end
+      end
+    end
+  end
+
+  // Gate conservation and output order
+  always_comb begin
+    if (started) begin
+      GateLeavesOnce :
+      assert (gate_single_done ? ($countones(
+          {gate_emit_single, gate_dropped}
+      ) == 1) : !gate_emit_single && (gate_dropped == '0));
+      GateCountsMerged : assert (gate_merged == gate_emit_single);
+      GateNoOverwrite : assert (!gate_emit || !out_valid || out_ready_in);
+    end
+    if (ORDER_CHECKS && started) begin
+      if (out_a) begin
+        GateOnceA : assert (a_popped_q && !a_emitted_q);
+      end
+      if (out_b) begin
+        GateOnceB : assert (b_popped_q && !b_emitted_q);
+      end
+      if (out_take && (out_item.kind inside {ITEM_SINGLE, ITEM_MARKER}) && last_out_valid_q) begin
+        GateOrder :
+        assert (!time_before(
+            out_item.single.timestamp, last_out_time_q
+        ) && !((out_item.kind == ITEM_SINGLE) && last_out_single_q &&
+               (out_item.single.timestamp == last_out_time_q) &&
+               (out_item.single.link < last_out_link_q)));
+      end
+      if (out_take && (out_item.kind == ITEM_MARKER)) begin
+        for (int lane = 0; lane < LINKS; lane++) begin
+          if (enable_q[lane]) begin
+            assert (sent_valid_q[lane] &&
+                    !time_before(sent_time_q[lane], out_item.single.timestamp));
+          end
+        end
+      end
+    end
+  end
+
+  // Helper invariants for k-induction on the lanes and tree alone
+  if ((FIFO_DEPTH == 0) && !WITH_GATE) begin : g_invariants
+    localparam int unsigned NODES = LINKS - 1;
+
+    logic       [  LINKS-1:0][1:0] lane_count;
+    bx_single_t [  LINKS-1:0][1:0] lane_entry;
+    bx_time_t   [  LINKS-1:0]      lane_floor;
+    logic       [  LINKS-1:0]      lane_floor_valid;
+    logic       [  LINKS-1:0]      lane_enabled;
+    logic       [    NODES:1][1:0] node_count;
+    bx_single_t [    NODES:1][1:0] node_entry;
+    bx_time_t   [    NODES:1]      node_floor;
+    logic       [    NODES:1]      node_floor_valid;
+    logic       [    NODES:1]      node_infinite;
+    logic       [2*LINKS-1:1]      port_valid;
+    bx_single_t [2*LINKS-1:1]      port_head;
+
+    for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_state
+      assign lane_count[lane] = u_tree.g_leaf[lane].g_lane.u_lane.count_q;
+      assign lane_entry[lane] = u_tree.g_leaf[lane].g_lane.u_lane.entry_q;
+      assign lane_floor[lane] = u_tree.g_leaf[lane].g_lane.u_lane.floor_q;
+      assign lane_floor_valid[lane] = u_tree.g_leaf[lane].g_lane.u_lane.floor_valid_q;
+      assign lane_enabled[lane] = u_tree.g_leaf[lane].g_lane.u_lane.enabled_q;
+    end
+    for (genvar node = 1; node <= NODES; node++) begin : g_node_state
+      assign node_count[node] = u_tree.g_node[node].u_node.count_q;
+      assign node_entry[node] = u_tree.g_node[node].u_node.entry_q;
+      assign node_floor[node] = u_tree.g_node[node].u_node.floor_q;
+      assign node_floor_valid[node] = u_tree.g_node[node].u_node.floor_valid_q;
+      assign node_infinite[node] = u_tree.g_node[node].u_node.infinite_q;
+    end
+    assign port_valid = u_tree.port_valid;
+    assign port_head  = u_tree.port_head;
+
+    // Port flags of the previous cycle, from which every node floor was taken
+    logic [2*LINKS-1:1] previous_valid_q;
+    logic [2*LINKS-1:1] previous_bounded_q;
+    logic [2*LINKS-1:1] previous_open_q;
+
+    always_ff @(posedge clk_i) begin
+      previous_valid_q   <= u_tree.port_valid;
+      previous_bounded_q <= u_tree.port_valid | u_tree.port_floor_valid;
+      previous_open_q    <= u_tree.port_infinite & ~u_tree.port_valid;
+    end
+
+    // Distance from the last single popped, which every held single and promise lies within
+    function automatic bx_time_t ahead(bx_time_t value);
+      return value - reference_q;
+    endfunction
+
+    // Distance from the last single popped two cycles ago, which node floors lag behind by at most
+    function automatic bx_time_t since(bx_time_t value);
+      return value - earlier_reference_q;
+    endfunction
+
+    // Key order (time, link) inside the window
+    function automatic logic key_le(bx_time_t first_time, bx_link_t first_link,
+                                    bx_time_t second_time, bx_link_t second_link);
+      return (since(first_time) < since(second_time)) ||
+          ((first_time == second_time) && (first_link <= second_link));
+    endfunction
+
+    // Lanes feeding a node of the four-link heap, leaves numbered from LINKS
+    function automatic logic below(int node, int lane);
+      return ((LINKS + lane) >> ((node == 1) ? 2 : 1)) == node;
+    endfunction
+
+    // Buffer position of a tracked single, smaller nearer the root
+    function automatic int rank_of(bx_crystal_t mark);
+      int rank;
+      rank = 0;
+      for (int node = 1; node <= NODES; node++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if ((slot < node_count[node]) && (node_entry[node][slot].crystal == mark)) begin
+            rank = ((node == 1) ? 0 : 2) + slot;
+          end
+        end
+      end
+      for (int lane = 0; lane < LINKS; lane++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if ((slot < lane_count[lane]) && (lane_entry[lane][slot].crystal == mark)) begin
+            rank = 4 + slot;
+          end
+        end
+      end
+      return rank;
+    endfunction
+
+    int unsigned held;
+    int unsigned held_a;
+    int unsigned held_b;
+
+    always_comb begin
+      held   = 0;
+      held_a = 0;
+      held_b = 0;
+      if (started) begin
+        // Nothing is held in the first cycles out of reset
+        if (age_q == 2'd0) begin
+          assert ((inside_q == '0) && (sent_valid_q == '0) && !last_pop_valid_q && !a_entered_q && !b_entered_q);
+        end
+        if (age_q != 2'd3) begin
+          assert (!last_pop_valid_q && (node_count[1] == 2'd0) && !node_floor_valid[1]);
+        end
+        if (age_q < 2'd2) begin
+          assert ((node_count[2] == 2'd0) && (node_count[3] == 2'd0) && !node_floor_valid[2] && !node_floor_valid[3]);
+        end
+
+        // Lanes hold their own singles in order below their promise
+        for (int lane = 0; lane < LINKS; lane++) begin
+          if (age_q != 2'd0) begin
+            assert (lane_enabled[lane] == enable_q[lane]);
+          end
+          if (!enable_q[lane]) begin
+            assert ((lane_count[lane] == 2'd0) && !lane_floor_valid[lane] && !sent_valid_q[lane]);
+          end
+          assert (lane_count[lane] != 2'd3);
+          assert (lane_floor_valid[lane] == sent_valid_q[lane]);
+          if (last_pop_valid_q && enable_q[lane]) begin
+            assert (sent_valid_q[lane]);
+          end
+          if (sent_valid_q[lane]) begin
+            assert ((lane_floor[lane] == sent_time_q[lane]) && (ahead(sent_time_q[lane]) < WINDOW));
+            if (last_pop_valid_q) begin
+              assert (key_le(last_pop_time_q, last_pop_link_q, sent_time_q[lane], LINK_W'(lane)));
+            end
+          end
+          if (lane_count[lane] != 2'd0) begin
+            assert (sent_valid_q[lane]);
+          end
+          for (int slot = 0; slot < 2; slot++) begin
+            if (slot < lane_count[lane]) begin
+              held += 1;
+              held_a += (lane_entry[lane][slot].crystal == MARK_A) ? 1 : 0;
+              held_b += (lane_entry[lane][slot].crystal == MARK_B) ? 1 : 0;
+              assert (lane_entry[lane][slot].link == LINK_W'(lane));
+              assert (lane_entry[lane][slot].crystal != (MARK_A | MARK_B));
+              if (lane_entry[lane][slot].crystal == MARK_A) begin
+                assert ((lane_entry[lane][slot].timestamp == a_time_q) && (a_link_q == LINK_W'(lane)));
+              end
+              if (lane_entry[lane][slot].crystal == MARK_B) begin
+                assert ((lane_entry[lane][slot].timestamp == b_time_q) && (b_link_q == LINK_W'(lane)));
+              end
+              assert (ahead(lane_entry[lane][slot].timestamp) <= ahead(sent_time_q[lane]));
+              if (last_pop_valid_q) begin
+                assert (key_le(
+                    last_pop_time_q,
+                    last_pop_link_q,
+                    lane_entry[lane][slot].timestamp,
+                    LINK_W'(lane)
+                ));
+              end
+            end
+          end
+          if (lane_count[lane] == 2'd2) begin
+            assert (ahead(lane_entry[lane][0].timestamp) <= ahead(lane_entry[lane][1].timestamp));
+          end
+        end
+
+        // Nodes hold singles of their own lanes in key order, below every head and promise under them
+        for (int node = 1; node <= NODES; node++) begin
+          assert (node_count[node] != 2'd3);
+          if ((age_q == 2'd3) || ((node != 1) && (age_q == 2'd2))) begin
+            assert (node_infinite[node] ==
+                    ((node == 1) ? (enable_q == '0) :
+                     (!enable_q[2*node-LINKS] && !enable_q[2*node+1-LINKS])));
+          end
+          if (node_floor_valid[node]) begin
+            if (node == 1) begin
+              assert (since(node_floor[node]) < 3 * WINDOW);
+            end else begin
+              assert (bx_time_t'(node_floor[node] - previous_reference_q) < 2 * WINDOW);
+            end
+            for (int lane = 0; lane < LINKS; lane++) begin
+              if (below(node, lane) && enable_q[lane]) begin
+                assert (sent_valid_q[lane] &&
+                        (since(node_floor[node]) <= since(sent_time_q[lane])));
+              end
+            end
+            if (last_pop_valid_q) begin
+              assert (since(last_pop_time_q) <= since(node_floor[node]));
+            end
+            for (int side = 0; side < 2; side++) begin
+              if (port_valid[2*node+side]) begin
+                assert (since(node_floor[node]) <= since(port_head[2*node+side].timestamp));
+              end else if (u_tree.port_floor_valid[2*node+side]) begin
+                assert (since(node_floor[node]) <= since(u_tree.port_floor[2*node+side]));
+              end
+            end
+          end
+          if (age_q != 2'd0) begin
+            assert (node_floor_valid[node] ==
+                    (previous_open_q[2*node] ? previous_bounded_q[2*node+1] :
+                     previous_open_q[2*node+1] ? previous_bounded_q[2*node] :
+                     (previous_bounded_q[2*node] && previous_bounded_q[2*node+1])));
+          end
+          if (node_count[node] != 2'd0) begin
+            assert (node_floor_valid[node] && previous_bounded_q[2*node] && previous_bounded_q[2*node+1]);
+          end
+          if ((age_q >= 2'd2) && (node != 1) && !enable_q[2*node-LINKS] && !enable_q[2*node+1-LINKS]) begin
+            assert (!node_floor_valid[node]);
+          end
+          for (int slot = 0; slot < 2; slot++) begin
+            if (slot < node_count[node]) begin
+              held += 1;
+              held_a += (node_entry[node][slot].crystal == MARK_A) ? 1 : 0;
+              held_b += (node_entry[node][slot].crystal == MARK_B) ? 1 : 0;
+              assert (node_entry[node][slot].crystal != (MARK_A | MARK_B));
+              if (node_entry[node][slot].crystal == MARK_A) begin
+                assert ((node_entry[node][slot].timestamp == a_time_q) && (node_entry[node][slot].link == a_link_q));
+              end
+              if (node_entry[node][slot].crystal == MARK_B) begin
+                assert ((node_entry[node][slot].timestamp == b_time_q) && (node_entry[node][slot].link == b_link_q));
+              end
+              assert (below(
+                  node, int'(node_entry[node][slot].link)
+              ) && enable_q[node_entry[node][slot].link]);
+              assert (ahead(node_entry[node][slot].timestamp) < WINDOW);
+              if (last_pop_valid_q) begin
+                assert (key_le(
+                    last_pop_time_q,
+                    last_pop_link_q,
+                    node_entry[node][slot].timestamp,
+                    node_entry[node][slot].link
+                ));
+              end
+              for (int lane = 0; lane < LINKS; lane++) begin
+                if (below(node, lane) && enable_q[lane]) begin
+                  assert (sent_valid_q[lane] && key_le(
+                      node_entry[node][slot].timestamp,
+                      node_entry[node][slot].link,
+                      sent_time_q[lane],
+                      LINK_W'(lane)
+                  ));
+                end
+              end
+              for (int lane = 0; lane < LINKS; lane++) begin
+                for (int lower = 0; lower < 2; lower++) begin
+                  if (below(node, lane) && (lower < lane_count[lane])) begin
+                    assert (key_le(
+                        node_entry[node][slot].timestamp,
+                        node_entry[node][slot].link,
+                        lane_entry[lane][lower].timestamp,
+                        LINK_W'(lane)
+                    ));
+                  end
+                end
+              end
+              for (int child = 2; child <= NODES; child++) begin
+                for (int lower = 0; lower < 2; lower++) begin
+                  if ((node == 1) && (lower < node_count[child])) begin
+                    assert (key_le(
+                        node_entry[node][slot].timestamp,
+                        node_entry[node][slot].link,
+                        node_entry[child][lower].timestamp,
+                        node_entry[child][lower].link
+                    ));
+                  end
+                end
+              end
+              assert (since(node_entry[node][slot].timestamp) <= since(node_floor[node]));
+              for (int child = 2; child <= NODES; child++) begin
+                if ((node == 1) && node_floor_valid[child]) begin
+                  assert (since(node_entry[node][slot].timestamp) <= since(node_floor[child]));
+                end
+              end
+              for (int side = 0; side < 2; side++) begin
+                if (port_valid[2*node+side]) begin
+                  assert (key_le(
+                      node_entry[node][slot].timestamp,
+                      node_entry[node][slot].link,
+                      port_head[2*node+side].timestamp,
+                      port_head[2*node+side].link
+                  ));
+                end
+              end
+            end
+          end
+          if (node_count[node] == 2'd2) begin
+            assert (key_le(
+                node_entry[node][0].timestamp,
+                node_entry[node][0].link,
+                node_entry[node][1].timestamp,
+                node_entry[node][1].link
+            ));
+          end
+        end
+
+        if (last_pop_valid_q) begin
+          assert (reference_q == last_pop_time_q);
+        end
+        assert ((bx_time_t'(reference_q - previous_reference_q) < WINDOW) &&
+                (bx_time_t'(previous_reference_q - earlier_reference_q) < WINDOW));
+
+        // No port below the root is open once the enables have settled
+        if (ALL_ENABLED && (age_q >= 2'd2)) begin
+          assert (u_tree.port_infinite[2*LINKS-1:2] == '0);
+        end
+        if (ALL_ENABLED && (age_q == 2'd3)) begin
+          assert (previous_open_q[2*LINKS-1:2] == '0);
+        end
+
+        // Every port has been bounded since the first single left the root
+        if (ALL_ENABLED && last_pop_valid_q) begin
+          assert ((node_floor_valid == '1) && (previous_bounded_q == '1));
+        end
+
+        // Ports stay bounded once they were
+        for (int port = 1; port < 2 * LINKS; port++) begin
+          if (ALL_ENABLED && (age_q != 2'd0) && previous_bounded_q[port]) begin
+            assert (port_valid[port] || u_tree.port_floor_valid[port]);
+          end
+        end
+
+        // Every single inside is held once, and the tracked pair keeps its arrival order
+        assert ((!a_popped_q || a_entered_q) && (!b_popped_q || b_entered_q));
+        assert (!a_entered_q || b_entered_q || a_first_q);
+        assert (held == int'(inside_q));
+        assert (held_a == ((a_entered_q && !a_popped_q) ? 1 : 0));
+        assert (held_b == ((b_entered_q && !b_popped_q) ? 1 : 0));
+        if (a_entered_q && !a_popped_q) begin
+          assert (enable_q[a_link_q]);
+        end
+        if (b_entered_q && !b_popped_q) begin
+          assert (enable_q[b_link_q]);
+        end
+        if (a_entered_q && !a_popped_q && b_entered_q && !b_popped_q && (a_link_q == b_link_q) &&
+            (a_time_q == b_time_q)) begin
+          assert (a_first_q ?
+                  (rank_of(MARK_A) < rank_of(MARK_B)) : (rank_of(MARK_B) < rank_of(MARK_A)));
+        end
+      end
     end
   end
 
   // Reachability
   always_comb begin
     if (started) begin
-      cover (popped_q == 6'd6);
+      cover (out_b && a_emitted_q && (a_link_q != b_link_q) && (a_time_q == b_time_q));
+      cover (out_a && b_emitted_q && (a_link_q == b_link_q));
+      cover (pop_b && a_popped_q && (b_time_q < a_time_q));
+      cover (lane_ready == '0);
+      cover (u_tree.g_node[1].u_node.count_q == 2'd2 && u_tree.g_node[2].u_node.count_q == 2'd2 &&
+             u_tree.g_node[3].u_node.count_q == 2'd2);
+      cover (out_take && (out_item.kind == ITEM_CLOSE));
+      cover (out_take && (out_item.kind == ITEM_MARKER));
     end
   end
 
