@@ -5,15 +5,34 @@ BUILD ?= build
 MODELS := $(wildcard model/*.m)
 BX_COVERAGE ?= 1
 
-.PHONY: ci lint test elab model mutants formal coverage
+# Scale the parallel checks by the cores, leaving two to the checks that run beside the tests in make ci
+CORES := $(shell nproc)
+TEST_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) - 2 : 1 )))
+MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+FORMAL_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? 3 : 1 )))
+CI_STEPS := lint test elab mutants formal coverage
 
-ci: lint test elab mutants formal coverage
+.PHONY: ci lint test elab model mutants formal coverage $(addprefix ci-,$(CI_STEPS))
+
+# Run lint, elaboration and the proofs beside the tests, and the mutants and coverage after them
+ci:
+	@$(MAKE) --no-print-directory -k -j4 --output-sync=line $(addprefix ci-,$(CI_STEPS))
+
+ci-mutants ci-coverage: ci-test
+
+# Time each step, keeping its exit status
+$(addprefix ci-,$(CI_STEPS)): ci-%:
+	@echo "ci: $* started"; start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory $* || status=$$?; \
+	echo "ci: $* $$( [ $$status -eq 0 ] && echo passed || echo FAILED ) in $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 lint:
 	bash syn/lint.sh
 
 test:
-	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests -q -p no:cacheprovider
+	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests -q -p no:cacheprovider \
+	  -n $(TEST_JOBS) --dist loadscope
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -33,7 +52,7 @@ model:
 
 # Run the mutants of the units whose own tests pass
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --timeout 1500
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --timeout 1500 --jobs $(MUTANT_JOBS)
 
 # Merge the coverage of the last test run made with BX_COVERAGE=1
 coverage:
@@ -41,4 +60,4 @@ coverage:
 
 # Run every SymbiYosys task under formal/
 formal:
-	bash formal/run.sh $(abspath $(BUILD))/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh $(abspath $(BUILD))/formal

@@ -1,6 +1,8 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import fcntl
 import hashlib
+import json
 import os
 import shutil
 import sys
@@ -41,11 +43,22 @@ def coverage_name(testcase, seed):
     return f"coverage.{selection}.s{seed}.dat"
 
 
+def build_key(toplevel, sources, parameters, arguments):
+    """Hash everything a build depends on, so a changed source or option forces a rebuild."""
+    digest = hashlib.sha1()
+    digest.update(json.dumps([toplevel, parameters or {}, list(arguments)], sort_keys=True, default=str).encode())
+    for source in sources:
+        digest.update(str(source).encode())
+        digest.update(Path(source).read_bytes())
+    return digest.hexdigest()
+
+
 def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
-        build_args=(), testcase=None, seed=1, extra_env=None, check=True, no_coverage=None):
+        build_args=(), testcase=None, seed=1, extra_env=None, check=True, no_coverage=None, test_dir=None):
     """Compile sources with toplevel and run test_module from module_dir; fail on any failed test.
 
     no_coverage, when given, is the reason this build is made without coverage even under BX_COVERAGE=1.
+    test_dir, when given, is where this run writes its results, so runs of one build can go side by side.
     """
     build_dir = BUILD / build_name
     covered = COVERAGE and not no_coverage
@@ -71,29 +84,43 @@ def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
     front = [str(module_dir), str(ROOT / "dv" / "common")]
     sys.path[:] = front + [p for p in sys.path if p not in front]
     runner = get_runner("verilator")
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_dir=build_dir,
-        build_args=[
-            "--assert",
-            "--x-assign", "unique",
-            "--x-initial", "unique",
-            "-Wno-fatal",
-            "-Wno-WIDTHTRUNC", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDSIGNAL",
-            "-Wno-UNUSEDPARAM", "-Wno-PINCONNECTEMPTY", "-Wno-GENUNNAMED",
-            "-CFLAGS", "-O1",
-            *(COVERAGE_ARGS if covered else ()),
-            *build_args,
-        ],
-        timescale=("1ns", "1ps"),
-    )
+    arguments = [
+        "--assert",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-Wno-fatal",
+        "-Wno-WIDTHTRUNC", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDSIGNAL",
+        "-Wno-UNUSEDPARAM", "-Wno-PINCONNECTEMPTY", "-Wno-GENUNNAMED",
+        "-CFLAGS", "-O1",
+        *(COVERAGE_ARGS if covered else ()),
+        *build_args,
+    ]
+
+    # Build once per set of inputs, under a lock, because parallel workers share the build folder
+    key = build_key(toplevel, sources, parameters, arguments)
+    stamp = build_dir / "build.stamp"
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        built = stamp.exists() and stamp.read_text() == key and (build_dir / toplevel).exists()
+        if built:
+            print(f"runner: {build_name} is up to date, not rebuilt", flush=True)
+        else:
+            stamp.unlink(missing_ok=True)
+            runner.build(
+                sources=[str(s) for s in sources],
+                hdl_toplevel=toplevel,
+                parameters=parameters or {},
+                build_dir=build_dir,
+                build_args=arguments,
+                timescale=("1ns", "1ps"),
+            )
+            stamp.write_text(key)
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         build_dir=build_dir,
-        test_dir=build_dir,
+        test_dir=test_dir or build_dir,
         testcase=testcase,
         seed=seed,
         extra_env=extra_env or {},

@@ -106,7 +106,7 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--unit", action="append", help="run the rows of this unit")
     parser.add_argument("--all", action="store_true", help="run every row")
-    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=float, default=600, help="wall-clock seconds per row")
     parser.add_argument("--record", action="store_true", help="write each result into the status column")
     args = parser.parse_args()
@@ -132,7 +132,8 @@ def main():
         else:
             todo.append(row)
 
-    # Run the rest in parallel
+    # Run the rest in parallel, the top-level rows first because they take longest
+    todo.sort(key=lambda row: not row["test"].startswith("dv/tests/top/"))
     args.build.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_row, row, args.build, args.timeout) for row in todo]
