@@ -179,11 +179,11 @@ Formal proof
 ``formal/hist/hist.sby`` checks with SymbiYosys that merging never drops or doubles an increment. The harness
 ``hist_formal.sv`` connects bx_hist to an AXI slave that answers reads in any order by ID, answers writes in order and
 independently of reads, holds read data until it is taken, and stalls every channel at will. The checker
-``hist_check.sv`` follows one counter, which the solver chooses, through the ports of the block. It counts the
-increments to that counter accepted in the frame, learns the memory value of the counter from the first read of its
-line, and then follows every write of the line to its response. It also reads the victims that the update stage
-queues for write-back. Because the pipeline never stalls, a victim holds every increment accepted up to three cycles
-before it leaves the update stage.
+``dv/tests/hist/hist_check.sv`` follows one counter, which the solver chooses, through the ports of the block. It
+counts the increments to that counter accepted in the frame, learns the memory value of the counter from the first
+read of its line, and then follows every write of the line to its response. It also reads the victims that the update
+stage queues for write-back. Because the pipeline never stalls, a victim holds every increment accepted up to three
+cycles before it leaves the update stage.
 
 ===================== ========== ================================================================================
 Assertion             Proof      Rule
@@ -236,8 +236,8 @@ The first 17 cycles fill the MSHRs twice (cycle 11) and the three pipeline stage
 second fill of the pending table (cycle 21), a second fill of the write-back queue (cycle 26), two fills of the read
 data register (not reached within 29 cycles), and ``FrameConserves`` at a done after a merge or a saturation, which
 first comes at cycle 18. Each
-further cycle costs about three times the run time. With ``abc pdr`` the conservation assertions did not converge
-within 20 minutes, alone or together with the order assertions.
+further cycle costs about three times the run time. Proved together with the order assertions, the conservation
+assertions did not converge with ``abc pdr`` within 13 minutes.
 
 In simulation, ``dv/tests/hist/tb_hist.sv`` places the same checker on the first counter incremented in each frame,
 where the same assertions are concurrent assertions. The slave rule that the proof assumes for read data of the line

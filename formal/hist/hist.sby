@@ -36,5 +36,5 @@ prep -top hist_formal
 ../../rtl/bx_hist_access.sv
 ../../rtl/bx_hist_write.sv
 ../../rtl/bx_hist.sv
-hist_check.sv
+../../dv/tests/hist/hist_check.sv
 hist_formal.sv
