@@ -151,7 +151,8 @@ def draw_settings(seed):
     map_rings = rings + rng.randrange(0, 3)
     while True:
         tof_bins = rng.randrange(1, TOF_BINS_MAX + 1)
-        radial_bins = rng.randrange(1, n, 2)
+        # favour wide radial ranges, because a narrow one drops most pairs of an off-centre source
+        radial_bins = rng.randrange(n // 2 + 1, n, 2) if rng.random() < 0.7 else rng.randrange(1, n, 2)
         offsets_span = rng.randrange(0, 4 * map_rings)
         planes = offsets_span + 2 * (map_rings - 1) + 1
         if 2 * histogram_counters(n, radial_bins, tof_bins, planes) <= sc.HIST_SPAN:
