@@ -241,7 +241,7 @@ assertions did not converge with ``abc pdr`` within 13 minutes.
 
 In simulation, ``dv/tests/hist/tb_hist.sv`` places the same checker on the first counter incremented in each frame,
 where the same assertions are concurrent assertions. The slave rule that the proof assumes for read data of the line
-(``ReadReturnsMemory``) is asserted on the cocotb memory instead. bx_hist_watch adds three assertions on the deltas of
+(``ReadReturnsMemory``) is asserted on the cocotb memory instead. bx_hist_watch adds three assertions on the merges of
 the first counter incremented after reset.
 
 .. code-block:: text
