@@ -87,10 +87,13 @@ module bx_fifo_ram #(
   end
 
   // Storage
+  // The RAM needs no forwarding or read data copy, because a word is read at the earliest in the cycle after its write
+  // and its data is taken in the cycle after the read.
   bx_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
-      .PREFER_MACRO(PREFER_MACRO)
+      .PREFER_MACRO(PREFER_MACRO),
+      .BARE_MACRO(1'b1)
   ) u_ram (
       .clk_i(clk_i),
       .write_i(ram_write),

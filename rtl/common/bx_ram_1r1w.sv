@@ -8,6 +8,9 @@ module bx_ram_1r1w #(
     // verilator lint_off UNUSEDPARAM
     parameter bit PREFER_MACRO = 1'b0,
     // verilator lint_on UNUSEDPARAM
+    // Leave out the write stage and the read data copy of the macro build. A caller may set it only if it never reads
+    // the word written in the same cycle and takes rdata_o only in the cycle after a read.
+    parameter bit BARE_MACRO = 1'b0,
     localparam int unsigned ADDRESS_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk_i,
@@ -19,7 +22,8 @@ module bx_ram_1r1w #(
     output logic [    WIDTH-1:0] rdata_o
 );
 
-  // A read of the address written in the same cycle returns the old word, and rdata_o holds between reads.
+  // Unless BARE_MACRO is set, a read of the address written in the same cycle returns the old word, and rdata_o holds
+  // between reads.
 
 `ifdef BX_FAKERAM
   // Candidate macros and their area in square micrometres with the 2 um placement halo
@@ -72,9 +76,10 @@ module bx_ram_1r1w #(
 `ifdef BX_FAKERAM
   // Tiled register file macros
   // The macros define neither a read of the word written at the same edge nor the output after an edge without a
-  // read. Every write is therefore staged for one cycle, a read of the staged word takes it from the stage, and the
-  // wrapper keeps its own copy of the read data. The stage and the output select follow the inputs of the previous
-  // cycle, so they need no reset, and rdata_o is undefined only before the first read, as with a plain array.
+  // read. Unless BARE_MACRO is set, every write is therefore staged for one cycle, a read of the staged word takes it
+  // from the stage, and the wrapper keeps its own copy of the read data. The stage and the output select follow the
+  // inputs of the previous cycle, so they need no reset, and rdata_o is undefined only before the first read, as with
+  // a plain array.
   if (USE_MACRO) begin : g_macro
     localparam int unsigned KIND = pick_kind();
     localparam int unsigned MACRO_DEPTH = MACRO_DEPTHS[KIND];
@@ -85,12 +90,9 @@ module bx_ram_1r1w #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
-    logic                                     staged_q;
-    logic [      ADDRESS_W-1:0]               staged_address_q;
-    logic [          WIDTH-1:0]               staged_data_q;
-    logic                                     forward;
-    logic                                     from_macro_q;
-    logic [          WIDTH-1:0]               held_q;
+    logic                                     port_write;
+    logic [      ADDRESS_W-1:0]               port_write_address;
+    logic [          WIDTH-1:0]               port_wdata;
     logic [MACRO_ADDRESS_W-1:0]               macro_read_address;
     logic [MACRO_ADDRESS_W-1:0]               macro_write_address;
     logic [          ROW_W-1:0]               read_row;
@@ -100,33 +102,57 @@ module bx_ram_1r1w #(
     logic [           ROWS-1:0][PADDED_W-1:0] row_rdata;
     logic [          WIDTH-1:0]               macro_rdata;
 
-    // Stage the write
-    always_ff @(posedge clk_i) begin
-      staged_q <= write_i;
-      if (write_i) begin
-        staged_address_q <= write_address_i;
-        staged_data_q <= wdata_i;
+    // Write straight through
+    if (BARE_MACRO) begin : g_bare
+      assign port_write = write_i;
+      assign port_write_address = write_address_i;
+      assign port_wdata = wdata_i;
+      assign rdata_o = macro_rdata;
+    end
+
+    // Stage the write, forward it and hold the read data
+    if (!BARE_MACRO) begin : g_staged
+      logic                 staged_q;
+      logic [ADDRESS_W-1:0] staged_address_q;
+      logic [    WIDTH-1:0] staged_data_q;
+      logic                 forward;
+      logic                 from_macro_q;
+      logic [    WIDTH-1:0] held_q;
+
+      always_ff @(posedge clk_i) begin
+        staged_q <= write_i;
+        if (write_i) begin
+          staged_address_q <= write_address_i;
+          staged_data_q <= wdata_i;
+        end
       end
+
+      assign port_write = staged_q;
+      assign port_write_address = staged_address_q;
+      assign port_wdata = staged_data_q;
+      assign forward = staged_q && (staged_address_q == read_address_i);
+
+      always_ff @(posedge clk_i) begin
+        from_macro_q <= read_i && !forward;
+        if (read_i && forward) begin
+          held_q <= staged_data_q;
+        end else if (from_macro_q) begin
+          held_q <= macro_rdata;
+        end
+      end
+
+      assign rdata_o = from_macro_q ? macro_rdata : held_q;
     end
 
     // Split the addresses
     assign macro_read_address = MACRO_ADDRESS_W'(read_address_i);
-    assign macro_write_address = MACRO_ADDRESS_W'(staged_address_q);
+    assign macro_write_address = MACRO_ADDRESS_W'(port_write_address);
     assign read_row = (ROWS > 1) ? ROW_W'(read_address_i >> MACRO_ADDRESS_W) : '0;
-    assign write_row = (ROWS > 1) ? ROW_W'(staged_address_q >> MACRO_ADDRESS_W) : '0;
-    assign wdata_padded = PADDED_W'(staged_data_q);
+    assign write_row = (ROWS > 1) ? ROW_W'(port_write_address >> MACRO_ADDRESS_W) : '0;
+    assign wdata_padded = PADDED_W'(port_wdata);
 
-    // Forward a read of the staged word
-    assign forward = staged_q && (staged_address_q == read_address_i);
-
-    // Select and hold the read data
+    // Remember the row of the last read
     always_ff @(posedge clk_i) begin
-      from_macro_q <= read_i && !forward;
-      if (read_i && forward) begin
-        held_q <= staged_data_q;
-      end else if (from_macro_q) begin
-        held_q <= macro_rdata;
-      end
       if (read_i) begin
         read_row_q <= read_row;
       end
@@ -140,7 +166,7 @@ module bx_ram_1r1w #(
         logic [MACRO_WIDTH-1:0] tile_rdata;
 
         assign read_enable = read_i && (read_row == ROW_W'(r));
-        assign write_enable = staged_q && (write_row == ROW_W'(r));
+        assign write_enable = port_write && (write_row == ROW_W'(r));
         assign tile_wdata = wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
 
@@ -190,7 +216,6 @@ module bx_ram_1r1w #(
     end
 
     assign macro_rdata = row_rdata[read_row_q][WIDTH-1:0];
-    assign rdata_o = from_macro_q ? macro_rdata : held_q;
   end
 `endif
 
@@ -200,6 +225,10 @@ module bx_ram_1r1w #(
     assert property (@(posedge clk_i) write_i |-> write_address_i <= ADDRESS_W'(DEPTH - 1));
     ReadInRange :
     assert property (@(posedge clk_i) read_i |-> read_address_i <= ADDRESS_W'(DEPTH - 1));
+  end
+  if (BARE_MACRO) begin : g_bare_check
+    BareWriteApart :
+    assert property (@(posedge clk_i) write_i && read_i |-> write_address_i != read_address_i);
   end
 `endif
 

@@ -10,6 +10,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 WIDTH = int(os.environ["BX_WIDTH"])
 DEPTH = int(os.environ["BX_DEPTH"])
+# A bare macro build defines neither a read of the word written in the same cycle nor rdata_o between reads
+BARE = os.environ.get("BX_BARE") == "1"
 PERIOD_NS = 4
 
 
@@ -50,7 +52,7 @@ class RamBench:
             if self.expected is not None:
                 assert rdata == self.expected, f"rdata_o {rdata:#x}, expected {self.expected:#x}"
                 self.checked += 1
-        elif self.held is not None:
+        elif self.held is not None and not BARE:
             assert rdata == self.held, f"rdata_o changed from {self.held:#x} to {rdata:#x} without a read"
         self.held = rdata
 
@@ -89,6 +91,8 @@ class RamBench:
         if follow_rate and self.rng.random() < follow_rate and self.recent:
             read_address = self.rng.choice(self.recent)
         data = self.rng.getrandbits(WIDTH)
+        if BARE and write and read_address == write_address:
+            read = False
         dut.write_i.value = write
         dut.write_address_i.value = write_address
         dut.wdata_i.value = data
@@ -161,4 +165,6 @@ async def tp_hazards(dut):
             await bench.tp_cycle(read_rate, write_rate, same_rate=0.3, follow_rate=0.6, pool=pool)
         dut._log.info("read rate %.1f, write rate %.1f: %d reads, %d checked", read_rate, write_rate, bench.reads,
                       bench.checked)
-    assert bench.checked > 2500, "too few reads checked"
+    # A bare build skips the reads that hit the word being written
+    minimum = 1500 if BARE else 2500
+    assert bench.checked > minimum, f"{bench.checked} reads checked, fewer than {minimum}"

@@ -93,6 +93,18 @@ def test_ram_1r1w(width, depth, prefer, fakeram):
     check_tiles(build_name, width, depth, prefer, fakeram)
 
 
+# Bare macro builds, as the RAM-backed FIFO uses them
+@pytest.mark.parametrize("fakeram", [False, True])
+@pytest.mark.parametrize("width,depth,prefer", [(83, 32, True), (40, 300, False)])
+def test_ram_1r1w_bare(width, depth, prefer, fakeram):
+    build_name = f"common/ram_1r1w_bare_w{width}_d{depth}_{'fakeram' if fakeram else 'array'}"
+    run(build_name, "bx_ram_1r1w", COMMON + (REGFILE_MODELS if fakeram else []),
+        "bench_ram", HERE, parameters={"WIDTH": width, "DEPTH": depth, "PREFER_MACRO": int(prefer), "BARE_MACRO": 1},
+        build_args=["+define+BX_FAKERAM"] if fakeram else [], testcase=["tp_random", "tp_hazards"],
+        extra_env={"BX_WIDTH": str(width), "BX_DEPTH": str(depth), "BX_BARE": "1"})
+    check_tiles(build_name, width, depth, prefer, fakeram)
+
+
 # The lane FIFO shape on 32x46 tiles, a small FIFO of odd depth on flops, and 64 x 70 bits on 64x64 tiles
 FIFO_RAM_SHAPES = [(83, 32, True), (12, 5, False), (70, 64, False)]
 
