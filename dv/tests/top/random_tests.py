@@ -14,7 +14,7 @@ from env import Env, watchdog
 from model import lmode, lor, pipeline, regs, stats, stimulus
 from model import link as lk
 from model.calib import CalibEntry
-from model.timebase import TIME_MASK
+from model.timebase import TIME_MASK, unwrap
 from top_tests import corruptor, frame_records, full_check
 
 IDX = pipeline.STAGE
@@ -34,6 +34,8 @@ HELD_MEAN = 10
 ARRIVAL_SPREAD = stimulus.DISORDER + 200
 # Lag of an accepted single behind the time base: disorder, a 48-cycle packet cut and the largest time offset
 LINK_LAG = stimulus.DISORDER + 48 * 326 + 1024
+# Cycles from a packet's trailer until its last single has moved the lane's newest time
+STALL_LATENCY = 48
 # Time base advance from reset to the first frame start, about 7,000 cycles
 BRING_UP_LSB = 2_300_000
 
@@ -151,7 +153,7 @@ def draw_settings(seed):
     map_rings = rings + rng.randrange(0, 3)
     while True:
         tof_bins = rng.randrange(1, TOF_BINS_MAX + 1)
-        # favour wide radial ranges, because a narrow one drops most pairs of an off-centre source
+        # Favour wide radial ranges, because a narrow one drops most pairs of an off-centre source
         radial_bins = rng.randrange(n // 2 + 1, n, 2) if rng.random() < 0.7 else rng.randrange(1, n, 2)
         offsets_span = rng.randrange(0, 4 * map_rings)
         planes = offsets_span + 2 * (map_rings - 1) + 1
@@ -342,6 +344,7 @@ class RandomBench(sc.Bench):
         g.crystal_map = dict(draw.crystal_map)
         g.ring_diff = dict(draw.ring_diff)
         self.ring = RandomRing(env, draw)
+        self.watchdog_seen = [0] * LINKS
 
     async def program(self):
         await super().program()
@@ -468,15 +471,27 @@ async def check_frame(bench, frame, frame_index):
     for name in ("LOST_PROMPT", "LOST_DELAYED", "LOST_OTHER"):
         check.eq(f"{name} register", await env.read(getattr(regs, name)), stage[IDX[name]])
 
+    # Bound the stalls of each link, which only injected errors can cause
+    stalled = False
+    for l in range(LINKS):
+        low, high = watchdog_bounds(env, l, bench.settings.watchdog_limit)
+        seen = links[l][lk.WATCHDOG]
+        check.true(f"link {l} WATCHDOG {seen} outside the {low} to {high} stalls of its traffic", low <= seen <= high)
+        stalled |= seen != bench.watchdog_seen[l]
+        bench.watchdog_seen[l] = seen
+        if high:
+            env.log.info("link %d: %d stalls, %d to %d from its traffic", l, seen, low, high)
+
     # Compare the interrupt sources raised since the last frame
     expected = regs.IRQ_BUFFER_DONE
+    expected |= regs.IRQ_LINK_WATCHDOG if stalled else 0
     expected |= regs.IRQ_LMODE_LOSS if lost else 0
     expected |= regs.IRQ_LINK_ERROR if bench.draw.link_errors else 0
     expected |= regs.IRQ_SWAP_DONE if bench.swap_time is not None else 0
     watched = regs.IRQ_ALL & ~(regs.IRQ_FRAME_DONE | regs.IRQ_INIT_DONE)
     status = await env.read(regs.INT_STATUS)
     check.eq(f"frame {frame.number} interrupt sources", hex(status & watched), hex(expected))
-    # the sum rule per class, against the model's pair count
+    # Check the sum rule of each class against the model's pair count
     for cls, name in ((0, "PROMPT"), (1, "DELAYED")):
         base = sc.HIST_BASE_PROMPT if cls == 0 else sc.HIST_BASE_DELAYED
         total = sum(bench.histogram(base).values()) - sum(bench.hist_initial[cls].values())
@@ -489,6 +504,34 @@ async def check_frame(bench, frame, frame_index):
                  len(prediction.binned), expect[IDX["RING_DROPS"]], expect[IDX["RADIAL_DROPS"]],
                  expect[IDX["PROMPT_MULTIPLES"]], expect[IDX["PROMPT_REJECTS"]], len(prediction.records))
     return check, prediction, stage, links
+
+
+def watchdog_bounds(env, link, limit):
+    """Fewest and most stalls of one link since reset, replayed from the words it was sent.
+
+    The lane enters a stall when the time base runs more than the limit past N, its newest accepted time, and
+    any accepted single or heartbeat ends it. A gap whose lag at the next accepted packet's trailer is already
+    past the limit is a sure stall. One whose lag stays below the limit even STALL_LATENCY cycles after that
+    trailer is surely none, and one in between may go either way.
+    """
+    rx = lk.LinkRx(link, CRYSTALS_PER_LINK, limit, env.reset_timebase)
+    newest = env.reset_timebase
+    sure = possible = 0
+    for word, last, timebase in env.sent[link]:
+        items = [item for item in rx.feed(word, last, timebase & TIME_MASK)
+                 if isinstance(item, (lk.RxSingle, lk.RxHeartbeat))]
+        if not items:
+            continue
+        lag = timebase - newest
+        if lag > limit:
+            sure += 1
+        elif lag + STALL_LATENCY * 326 > limit:
+            possible += 1
+        newest = unwrap(items[-1].time, timebase)
+    lag = env.timebase.now - newest
+    if lag + STALL_LATENCY * 326 > limit:
+        possible += 1
+    return sure, sure + possible
 
 
 def delayed_by_crystal(bench, event, swap_time):
@@ -569,7 +612,7 @@ async def run_seed(dut, seed):
             if swap:
                 bench.swap_done()
             for l in range(LINKS):
-                for name in ("WATCHDOG", "LATE_SINGLES", "OVERFLOWS"):
+                for name in ("LATE_SINGLES", "OVERFLOWS"):
                     check.eq(f"link {l} {name}", links[l][lk.LINK_COUNTER_NAMES.index(name)], 0)
             await env.write(regs.INT_STATUS, regs.IRQ_ALL & ~regs.IRQ_FRAME_DONE)
         check.true("the phantom gave no binned pair in any frame", binned > 0)

@@ -20,7 +20,7 @@ import runner  # noqa: E402
 
 BUILD_NAME = "random"
 
-# Fixed before the first run; a seed that fails stays and is listed below
+# Seeds fixed before the first run, kept when one fails
 SEEDS = (3, 17, 29, 41, 58, 76)
 
 # Keep the C++ compile to two jobs, because the machine is shared
