@@ -31,6 +31,9 @@ export VERILOG_TOP_PARAMS = CFG bx_pkg::BX_CFG_$(BX_CFG)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = -y $(BX_RTL) -y $(BX_RTL)/common --libext .sv
 export SYNTH_ARGS = -noabc
+# Keep the hierarchy of bx_top through synthesis, so that ABC maps each unit instance on its own and not one flat
+# netlist of millions of cells
+export SYNTH_HIERARCHICAL ?= $(if $(filter bx_top,$(DESIGN_NAME)),1,0)
 export ADDER_MAP_FILE :=
 export SDC_FILE = $(BX_SYN_DIR)/constraint.sdc
 
