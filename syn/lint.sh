@@ -26,13 +26,13 @@ for file in $(grep -l -E '^module bx_' $(find rtl -name '*.sv' ! -name '*_pkg.sv
   check "$top" "$top" "${packages[@]}" "${search[@]}" "$file"
 done
 
-# Check the RAM wrappers on macros and flops
+# Check the RAM wrappers on macros
 for shape in "76 512" "20 3000"; do
   set -- $shape
   check "bx_ram_sp ${1}x${2} on macros" bx_ram_sp +define+BX_FAKERAM -GWIDTH="$1" -GDEPTH="$2" \
     rtl/common/bx_ram_sp.sv syn/models/*.sv
-  check "bx_ram_1r1w ${1}x${2} on flops" bx_ram_1r1w +define+BX_FAKERAM -GWIDTH="$1" -GDEPTH="$2" \
-    rtl/common/bx_ram_1r1w.sv
+  check "bx_ram_1r1w ${1}x${2} on macros" bx_ram_1r1w +define+BX_FAKERAM -GWIDTH="$1" -GDEPTH="$2" \
+    rtl/common/bx_ram_1r1w.sv syn/models/*.sv
 done
 
 # Check the 24-link and 4-link builds
