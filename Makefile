@@ -12,11 +12,15 @@ MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 FORMAL_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? 3 : 1 )))
 CI_STEPS := lint test elab mutants formal coverage
 
+# Start the longest tests first, so no worker picks one up near the end
+TEST_LONGEST := dv/tests/top/test_top24.py dv/tests/top/test_top.py dv/tests/top/test_ranges.py
+TEST_ORDER := $(TEST_LONGEST) $(filter-out dv/tests/top,$(sort $(wildcard dv/tests/*)))
+
 .PHONY: ci lint test elab model mutants formal coverage $(addprefix ci-,$(CI_STEPS))
 
 # Run lint, elaboration and the proofs beside the tests, and the mutants and coverage after them
 ci:
-	@$(MAKE) --no-print-directory -k -j4 --output-sync=line $(addprefix ci-,$(CI_STEPS))
+	@$(MAKE) --no-print-directory -k -j4 $(addprefix ci-,$(CI_STEPS))
 
 ci-mutants ci-coverage: ci-test
 
@@ -31,8 +35,8 @@ lint:
 	bash syn/lint.sh
 
 test:
-	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests -q -p no:cacheprovider \
-	  -n $(TEST_JOBS) --dist loadscope
+	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest $(TEST_ORDER) -q -p no:cacheprovider \
+	  -n $(TEST_JOBS) --dist loadscope --no-loadscope-reorder
 
 elab:
 	mkdir -p $(BUILD)/elab
