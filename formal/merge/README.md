@@ -32,11 +32,11 @@ second exit (`RootOnceA/B`), so the tracked pair covers conservation without cou
 
 | Task | Engine | Scope | Result | Run time |
 |---|---|---|---|---|
-| `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 4 s |
+| `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 4 s alone, 18 s in `make ci` |
 | `tree` | `smtbmc yices`, k-induction depth 2 | lanes and tree only, with the helper invariants | base case passes, induction undecided (known issue) | stopped at 300 s in CI |
-| `bmc` | `abc bmc3` | every property, full harness | passes, depth 10 | see below |
-| `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 7 s |
-| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 6 min |
+| `bmc` | `abc bmc3` | every property, full harness | passes, depth 10 | 6 min in `make ci` |
+| `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 7 s alone, 18 s in `make ci` |
+| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 6 min alone, 8 min in `make ci` |
 
 The helper invariants of the `tree` task are the assertions in the `g_invariants` block. They state the window of
 live times, key order inside every buffer and from every node down to the lanes below it, node floors against heads
@@ -45,9 +45,10 @@ passed and the induction step ran past 5 minutes without an answer. The same pro
 on the full harness at time widths of 6, 4 and 3 bits and on the lanes and tree alone at 3 bits, and none converged
 within 25 minutes. The gate properties, which do not depend on time order, were proved by the same engine.
 
-The bounded check does not fill every buffer twice. Ten cycles reach a first pop at the gate output but cannot drain
-and refill the FIFOs, lane buffers and node buffers, so ordering after a buffer has wrapped around and the late
-effects of backpressure are not covered. The covers show that every FIFO and every node buffer can fill within nine
+The bounded check does not fill every buffer twice. Each further cycle costs about five times the run time (cycle 9
+alone took more than 2 minutes), and filling every FIFO, lane buffer and node buffer twice would take about 25 cycles.
+Ten cycles reach the first singles at the gate output but cannot drain and refill the buffers, so ordering after a
+buffer has wrapped around and the late effects of backpressure are not covered. The covers show that every FIFO and every node buffer can fill within nine
 cycles.
 
 ## Reductions
