@@ -46,7 +46,7 @@ on the full harness at time widths of 6, 4 and 3 bits and on the lanes and tree 
 within 25 minutes. The gate properties, which do not depend on time order, were proved by the same engine.
 
 The bounded check does not fill every buffer twice. Each further cycle costs about five times the run time (cycle 9
-alone took more than 2 minutes), and filling every FIFO, lane buffer and node buffer twice would take about 25 cycles.
+alone took about 2 minutes), and filling every FIFO, lane buffer and node buffer twice would take an estimated 25 cycles.
 Ten cycles reach the first singles at the gate output but cannot drain and refill the buffers, so ordering after a
 buffer has wrapped around and the late effects of backpressure are not covered. The covers show that every FIFO and every node buffer can fill within nine
 cycles.
