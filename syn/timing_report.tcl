@@ -28,21 +28,24 @@ proc logic_depth {pins} {
   return [expr {max(0, [llength [lsort -unique $cells]] - 2)}]
 }
 
-# Count cells and flops
+# Count cells, flops and area
 set cells [get_cells *]
 set flops [all_registers -cells]
 set macros [get_cells -filter "ref_name =~ fakeram*" *]
 puts $report "design $::env(DESIGN_NAME) build $::env(BX_CFG)"
 puts $report "cells [llength $cells] flops [llength $flops] macros [llength $macros]"
+puts $report "area [sta::format_area [rsz::design_area] 0] um2"
 
 # Summarize setup at the slow corner
+# Take both totals before finding paths, because a later search frees the path ends that are held.
 set worst [sta::worst_slack_cmd max]
+set total [sta::total_negative_slack_cmd max]
 set failing [find_timing_paths -path_delay max -corner WC -group_path_count $path_limit \
   -endpoint_path_count 1 -sort_by_slack -slack_max 0]
 puts $report [format "worst setup slack at WC %.0f ps" [expr {$worst * 1e12}]]
 puts $report [format "failing endpoints %d%s" [llength $failing] \
   [expr {[llength $failing] >= $path_limit ? " or more" : ""}]]
-puts $report [format "total negative slack %.0f ps" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
+puts $report [format "total negative slack %.0f ps" [expr {$total * 1e12}]]
 
 # Group failing endpoints by start and end register, or show the worst ones when none fail
 set paths $failing
