@@ -65,3 +65,27 @@ coverage:
 # Run every SymbiYosys task under formal/
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh $(abspath $(BUILD))/formal
+
+.PHONY: synth pnr gates
+
+# Synthesize the 24-link build and time it at the slow corner
+synth:
+	WORK_HOME=$(abspath $(BUILD))/syn bash syn/synth.sh bx_top DEFAULT
+
+# Lay out each unit, smallest first, and check routing, DRC and both corners
+# A unit past 40,000 cells at 24 links is laid out in the 4-link build. bx_lmode and bx_hist do not shrink with the
+# link count, so they stay at the default build.
+PNR_UNITS ?= bx_calib:DEFAULT bx_ctrl:DEFAULT bx_reorder:DEFAULT bx_link_rx:DEFAULT bx_lor:DEFAULT bx_stats:SMALL \
+             bx_coinc:SMALL bx_delay:SMALL bx_merge:SMALL bx_lmode:DEFAULT bx_hist:DEFAULT
+pnr:
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  WORK_HOME=$(abspath $(BUILD))/syn bash syn/pnr.sh $${unit%:*} $${unit#*:} || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED$$failed"; exit 1; fi; \
+	echo "pnr: every unit passes"
+
+# Synthesize the 4-link build and run its netlist in Icarus
+# The run file is not named test_*.py, so make test leaves it out.
+gates:
+	WORK_HOME=$(abspath $(BUILD))/syn bash syn/synth.sh bx_top SMALL
+	BX_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest dv/tests/gates/run_gates.py -q -p no:cacheprovider
