@@ -5,14 +5,17 @@ order
 
 [options]
 bmc: mode bmc
-bmc: depth 17
+# Bound the conservation check at 21 cycles, which bitwuzla finishes in about 4 minutes. Each further cycle doubles
+# the run time, so a second fill of the pending table (cycle 21) and of the write-back queue (cycle 26) and two fills
+# of the read data register are left out.
+bmc: depth 21
 cover: mode cover
 cover: depth 20
 order: mode prove
 multiclock off
 
 [engines]
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 order: abc pdr
 
