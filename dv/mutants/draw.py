@@ -30,7 +30,7 @@ UNITS = [
     ("calib", r"rtl/bx_calib.*\.sv"),
     ("reorder", r"rtl/bx_reorder.*\.sv"),
     ("merge", r"rtl/bx_(merge.*|frame_gate)\.sv"),
-    ("coinc", r"rtl/bx_(coinc.*|window|row_compare|expander)\.sv"),
+    ("coinc", r"rtl/bx_(coinc.*|window|row_compare|expander|engine_tail)\.sv"),
     ("delay", r"rtl/bx_delay.*\.sv"),
     ("lor", r"rtl/bx_lor.*\.sv"),
     ("hist", r"rtl/bx_hist.*\.sv"),
@@ -249,6 +249,9 @@ def test_of(unit, path):
     """Pytest node that should catch a mutant of path."""
     if unit == "common":
         return f"dv/tests/common/test_common.py::test_{Path(path).stem.removeprefix('bx_')}"
+    # Control has no bench of its own, and the top-level tests drive its registers
+    if unit == "ctrl":
+        return "dv/tests/top/test_top.py"
     return f"dv/tests/{unit}/test_{unit}.py"
 
 

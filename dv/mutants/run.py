@@ -80,8 +80,9 @@ def run_row(row, build, timeout):
     if shutil.which("ccache"):
         env.setdefault("CCACHE_DIR", str(build / "ccache"))
         env.setdefault("CCACHE_BASEDIR", str(build))
-    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "--log-level=INFO",
-               "--tb=short", row["test"]]
+    # Stream every log line, because a build made while an earlier test passed is not shown with a later failure
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "-o", "log_cli=true",
+               "--log-cli-level=INFO", "--tb=short", row["test"]]
     process = subprocess.Popen(command, cwd=copy, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, start_new_session=True)
     try:

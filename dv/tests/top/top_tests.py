@@ -576,6 +576,13 @@ async def test_r4_arm_after_reset(dut):
         await env.wait_init_done()
         init_cycles = env.cycle - env.reset_cycle
         env.log.info("INIT_DONE seen %d cycles after reset", init_cycles)
+
+        # Clear INIT_DONE, which is raised once per sweep
+        check.true("INIT_DONE interrupt source not raised", await env.read(regs.INT_STATUS) & regs.IRQ_INIT_DONE)
+        await env.write(regs.INT_STATUS, regs.IRQ_INIT_DONE)
+        await env.wait_cycles(64)
+        check.eq("INIT_DONE interrupt source after clearing it", await env.read(regs.INT_STATUS) & regs.IRQ_INIT_DONE,
+                 0)
         if tb_env.STATS_BUILT:
             # the sweep clears C/8 words of eight counters
             check.true(f"INIT_DONE after {init_cycles} cycles, before the sweep of C/8 cycles", init_cycles >= 8192 // 8)
