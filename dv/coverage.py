@@ -226,6 +226,17 @@ def main():
     print(f"coverage: lines {line_figure:.1f}% branches {branch_figure:.1f}% "
           f"(target {TARGET:.0f}%): {'met' if met else 'MISSED'}")
 
+    # Fail on a missed figure or a cover point never hit
+    missed = sorted(location for location, count in user.items() if count == 0)
+    for location in missed:
+        keys = dict(location)
+        print(f"coverage: cover point not hit: {keys.get('page', '')} {keys.get('o', '')} "
+              f"{Path(keys['f']).name}:{keys.get('l', '?')}")
+    if not met:
+        fail(f"lines {line_figure:.1f}% or branches {branch_figure:.1f}% below {TARGET:.0f}%")
+    if missed:
+        fail(f"{len(missed)} of {len(user)} cover points not hit")
+
 
 if __name__ == "__main__":
     main()

@@ -30,6 +30,8 @@ STATS_SOURCES = [
 SOURCES = STATS_SOURCES[:1] + [
     ROOT / "rtl" / "bx_lmode_pkg.sv",
     ROOT / "rtl" / "common" / "bx_reg_slice.sv",
+    ROOT / "rtl" / "common" / "bx_ram_1r1w.sv",
+    ROOT / "rtl" / "common" / "bx_fifo_ram.sv",
     ROOT / "rtl" / "bx_lmode_format.sv",
     ROOT / "rtl" / "bx_lmode_place.sv",
     ROOT / "rtl" / "bx_lmode_fetch.sv",
@@ -47,7 +49,7 @@ def test_stats(testcase):
 @pytest.mark.parametrize("testcase", ["test_counts_and_dump", "test_reset_mid_dump"])
 def test_stats_fakeram(testcase):
     """The counter RAM on its macro simulation models instead of the behavioural array."""
-    models = sorted((ROOT / "syn" / "models").glob("fakeram7_*.sv"))
+    models = sorted((ROOT / "syn" / "models").glob("fake*.sv"))
     assert models, "no fakeram simulation models in syn/models"
     run("stats/fakeram", "tb_stats", models + SOURCES, "stats_tests", Path(__file__).parent,
         parameters={"LINKS": 4, "CRYSTALS": 256}, build_args=["+define+BX_FAKERAM"], testcase=testcase)
