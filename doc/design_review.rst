@@ -24,7 +24,7 @@ First review
      - critical
      - The lane floor is the earlier of newest less H and the oldest single held or in transit. Floor updates travel
        through the lane FIFO in order with the singles, and no merge node passes a floor beyond an item it holds.
-     - ``dv/tests/merge`` test_r1_heartbeat_releases_held, bounded merge check in ``formal/merge`` (10 cycles)
+     - ``dv/tests/merge`` test_r1_heartbeat_releases_held, merge proofs in ``formal/merge``
    * - R2
      - A histogram line of frame 1 stays valid in the cache, frame 2 with the same base hits it, and the line later
        writes frame 1's counts into the zeroed memory.
@@ -78,8 +78,8 @@ First review
      - major
      - The delayed engine has its own policy register, reset to take-all, and the randoms test uses the count's true
        variance.
-     - ``dv/tests/delay`` test_statistics (each sector pair within 3 sigma of 2W S_a S_b T with the true variance).
-       The top-level randoms test at rated load is not written yet.
+     - ``dv/tests/delay`` test_statistics (each sector pair within 3 sigma of 2W S_a S_b T with the true variance),
+       ``dv/tests/top`` test_randoms_24 (276 sector pairs at 24 links, a listed chance exceedance)
    * - R10
      - bx_lor waits for the delayed engine's floor, which waits on the fork, which waits on bx_coinc, which waits on
        bx_lor.

@@ -193,9 +193,9 @@ NoReadBehindWrite     unbounded  No read of the line is issued while a write of 
 NoWriteDuringRead     unbounded  No write of the line is sent while a read of it is outstanding.
 WritePairsInOrder     unbounded  At most one write address or one write data beat runs ahead of the other.
 FrameSettled          unbounded  At done, no read or write of the line is in flight.
-VictimConserves       17 cycles  A victim of the line holds the memory value plus the increments accepted up to
+VictimConserves       21 cycles  A victim of the line holds the memory value plus the increments accepted up to
                                  three cycles before, saturated at the counter maximum.
-FrameConserves        17 cycles  At done, memory holds the value of the first read plus the increments of the
+FrameConserves        21 cycles  At done, memory holds the value of the first read plus the increments of the
                                  frame, saturated.
 ===================== ========== ================================================================================
 
@@ -220,8 +220,8 @@ merge, two lines of a set evict each other, and two misses exhaust the MSHRs.
 
 The file has three tasks. The ``order`` task proves the five order assertions unbounded with ``abc pdr`` in about
 three minutes. They are proved as one conjunction (``OrderChecks``), because the solver then builds one invariant for
-all of them. The two conservation assertions are checked by the ``bmc`` task for the first 17 cycles after reset with
-yices, in about a minute. The ``cover`` task shows in a few seconds that they are reached with merges and saturation:
+all of them. The two conservation assertions are checked by the ``bmc`` task for the first 21 cycles after reset with
+bitwuzla, in about four minutes. The ``cover`` task shows in a few seconds that they are reached with merges and saturation:
 
 =================================================== =======
 Cover point                                         Cycle
@@ -232,12 +232,13 @@ Done after a frame with a saturated counter         18
 Done after a frame with an increment merged         18
 =================================================== =======
 
-The first 17 cycles fill the MSHRs twice (cycle 11) and the three pipeline stages twice (cycle 13). They leave out a
-second fill of the pending table (cycle 21), a second fill of the write-back queue (cycle 26), two fills of the read
-data register (not reached within 29 cycles), and ``FrameConserves`` at a done after a merge or a saturation, which
-first comes at cycle 18. Each
-further cycle costs about three times the run time. Proved together with the order assertions, the conservation
-assertions did not converge with ``abc pdr`` within 13 minutes.
+The first 21 cycles fill the MSHRs twice (cycle 11) and the three pipeline stages twice (cycle 13), and include
+``FrameConserves`` at a done after a merge or a saturation (cycle 18). They leave out a second fill of the pending table
+(cycle 21, one step past the bound), a second fill of the write-back queue (cycle 26) and two fills of the read data
+register (not reached within 29 cycles). Each further cycle costs about twice the run time with bitwuzla and three
+times with yices or ``abc bmc3``, so 27 cycles would take hours. The conservation assertions did not converge with
+``abc pdr`` within 15 minutes, alone with the order assertions assumed or together with them, and k-induction without
+helper invariants fails its induction step.
 
 In simulation, ``dv/tests/hist/tb_hist.sv`` places the same checker on the first counter incremented in each frame,
 where the same assertions are concurrent assertions. The slave rule that the proof assumes for read data of the line

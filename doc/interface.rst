@@ -726,3 +726,33 @@ Interrupt event and W1C write in one cycle                      the bit stays se
 Swap arm and a single on the swap time                          a single at exactly ``S`` uses the new bank
 Single released during the statistics dump                      not counted: counting stops at the frame's close-out
 =============================================================== ====================================================================
+
+Verification
+============
+
+The behaviour above is checked by simulation against a transaction-level reference model written from this document,
+as the Borax-CP test plan describes. Two parts of the block are also checked with SymbiYosys at small sizes, which
+you reach only through parameters of the harness and the block. The reductions keep every rule of this document that
+the property depends on, and the time comparison stays modular because the harness keeps every live time within half
+of the reduced range.
+
+=========================================== ========================================== =================================
+Property                                    Size of the check                          Result
+=========================================== ========================================== =================================
+Frame gate: every single taken leaves once, 4 links, 4-bit time, lane FIFOs of 2       proved, unbounded
+into the output or one drop counter
+Merge order (key order, lane promises) and  4 links, 4-bit time, 2-bit link, lane      bounded, 10 cycles
+conservation of two tracked singles through FIFOs of 2
+lanes, tree and frame gate
+Histogram line order (one read per line, no 2 sets x 1 way, 2 MSHRs, 2 pending, write  proved, unbounded
+read behind a write, writes in order)       queue of 2, 2-bit counters, 2 per line
+MSHR merging: no increment dropped or       as above                                   bounded, 21 cycles
+doubled for a tracked counter
+=========================================== ========================================== =================================
+
+A bounded check holds only for the cycles after reset that it covers. The merge check at 10 cycles fills every lane
+FIFO and node buffer once but not twice, so ordering after a buffer has wrapped around is left to simulation. The
+histogram check at 21 cycles fills the MSHRs and the pipeline twice but fills the pending table and the write-back
+queue only once. The histogram cache protocol document gives the assertions and cover points of its check in its
+section Formal proof. Each proved property, and the merge order rules, also stand as concurrent assertions in the RTL
+or the testbench, which the simulations check.

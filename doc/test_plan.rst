@@ -4,7 +4,7 @@ Borax-CP test plan
 
 Borax-CP is verified in simulation by one cocotb testbench for each unit and by the top-level testbench at four links,
 both checked against the reference model or an independent model in the test. A second top-level build at 24 links runs
-the rated load. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
+the rated load and the customer's three targets, and four more builds cover the ranges of the build configuration. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
 are checked in every test.
 
 Coverage is measured on the same runs. The target is 90% of the RTL's lines and branches after the exclusions in
@@ -38,12 +38,12 @@ Customer corner cases
      - Cover points
      - Tests
    * - A link silent for a whole frame
-     - ``bx_merge.CoverSilentLaneFrame``, ``bx_link_rx.CoverWatchdogStall``, ``bx_link_rx.CoverStalledMarker``
+     - ``bx_merge.CoverSilentLaneFrame``, ``bx_link_rx_watchdog.CoverWatchdogStall``, ``bx_link_rx_watchdog.CoverStalledMarker``
      - ``top_tests.py::test_link_silent_frame``, ``top_tests.py::test_r8_dead_link_rated_load``,
        ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``merge_tests.py::test_silent_frame``
    * - An epoch rollover inside an open window
-     - ``bx_link_rx.CoverEpochMarker``, ``bx_link_rx.CoverEpochNextInWindow``,
-       ``bx_link_rx.CoverEpochPreviousInWindow``, ``bx_row_compare.CoverEpochInWindow``
+     - ``bx_link_rx_time.CoverEpochMarker``, ``bx_link_rx_time.CoverEpochNextInWindow``,
+       ``bx_link_rx_time.CoverEpochPreviousInWindow``, ``bx_row_compare.CoverEpochInWindow``
      - ``top_tests.py::test_epoch_rollover_in_window``, ``link_rx_tests.py::test_epoch_rollover_in_window``
    * - Identical time stamps on different links
      - ``bx_merge_node.CoverEqualHeads``, ``bx_row_compare.CoverIdenticalStamps``
@@ -53,7 +53,7 @@ Customer corner cases
      - ``bx_row_compare.CoverWindowEdge``, ``bx_row_compare.CoverJustBeyondEdge``
      - ``top_tests.py::test_window_edge``, ``coinc_tests.py::test_window_edge``, ``delay_tests.py::test_window_edge``
    * - Back-to-back increments to one bin
-     - ``bx_hist.CoverBackToBackLine``, ``bx_hist.CoverBackToBackDelta``, ``bx_hist.CoverMissMerged``,
+     - ``bx_hist_access.CoverBackToBackLine``, ``bx_hist_access.CoverBackToBackDelta``, ``bx_hist_lookup.CoverMissMerged``,
        ``bx_stats_bank.CoverBackToBackWord``
      - ``top_tests.py::test_back_to_back_bin``, ``cocotb_hist.py::test_back_to_back_forwarding``,
        ``stats_tests.py::test_back_to_back``
@@ -64,7 +64,7 @@ Customer corner cases
        ``lmode_tests.py::test_close_with_full_ring``
    * - A table bank swap with singles in flight
      - ``bx_calib.CoverSwapWithSinglesInFlight``, ``bx_calib.CoverSwapComplete``, ``bx_calib.CoverLateDrop``,
-       ``bx_calib.CoverLateCheckExpiry``, ``bx_ctrl.CoverSwapArm``
+       ``bx_calib.CoverLateCheckExpiry``, ``bx_ctrl_frame.CoverSwapArm``
      - ``top_tests.py::test_r7_bank_swap_in_flight``, ``calib_tests.py::test_bank_swap_in_flight``,
        ``calib_tests.py::test_swap_expiry``
 
@@ -79,17 +79,17 @@ Features and error cases
      - Cover points
      - Tests
    * - Reset in mid-traffic
-     - ``CoverResetMidTraffic`` in ``bx_link_rx``, ``bx_reorder``, ``bx_merge``, ``bx_calib``, ``bx_coinc``,
+     - ``CoverResetMidTraffic`` in ``bx_link_rx_frame``, ``bx_reorder``, ``bx_merge``, ``bx_calib``, ``bx_coinc``,
        ``bx_delay``, ``bx_lor``, ``bx_hist``, ``bx_lmode`` and ``bx_top``, and ``bx_stats.CoverResetMidDump``
      - ``test_reset_mid_traffic`` in ``link_rx_tests.py``, ``reorder_tests.py``, ``merge_tests.py``,
        ``calib_tests.py``, ``coinc_tests.py``, ``delay_tests.py``, ``lor_tests.py``, ``cocotb_hist.py``,
        ``lmode_tests.py`` and ``top_tests.py``, and ``stats_tests.py::test_reset_mid_dump``
    * - Link receive errors
-     - ``bx_link_rx.CoverCrcError``, ``bx_link_rx.CoverFramingError``, ``bx_link_rx.CoverSequenceGap``,
-       ``bx_link_rx.CoverRangeError``, ``bx_link_rx.CoverTimeError``
+     - ``bx_link_rx_frame.CoverCrcError``, ``bx_link_rx_frame.CoverFramingError``, ``bx_link_rx_frame.CoverSequenceGap``,
+       ``bx_link_rx_time.CoverRangeError``, ``bx_link_rx_time.CoverTimeError``
      - ``link_rx_tests.py::test_error_cases``, ``top_tests.py::test_link_errors_under_traffic``
    * - Link receive buffer full
-     - ``bx_link_rx.CoverBufferFull``
+     - ``bx_link_rx_frame.CoverBufferFull``
      - ``link_rx_tests.py::test_tready_full_backpressure``
    * - Error responses on the memory masters
      - ``bx_hist.CoverReadError``, ``bx_hist.CoverWriteError``, ``bx_hist.CoverUnexpectedReadData``,
@@ -97,19 +97,19 @@ Features and error cases
      - ``cocotb_hist.py::test_error_responses``, ``cocotb_hist.py::test_unexpected_read_data``,
        ``lmode_tests.py::test_error_responses``, ``top_tests.py::test_axi_error_responses``
    * - Error responses on the host port
-     - ``bx_ctrl.CoverWriteSlverr``, ``bx_ctrl.CoverReadSlverr``, ``bx_ctrl.CoverLockedWrite``,
-       ``bx_ctrl.CoverCalibWriteRefused``, ``bx_ctrl.CoverArmRefused``, ``bx_ctrl.CoverInterrupt``
+     - ``bx_ctrl_regs.CoverWriteSlverr``, ``bx_ctrl_regs.CoverReadSlverr``, ``bx_ctrl_regs.CoverLockedWrite``,
+       ``bx_ctrl_tables.CoverCalibWriteRefused``, ``bx_ctrl_frame.CoverArmRefused``, ``bx_ctrl_frame.CoverInterrupt``
      - ``top_tests.py::test_register_access_rules``, ``top_tests.py::test_r4_arm_after_reset``,
        ``top_tests.py::test_table_swap_refused_while_pending``
    * - MSHR exhaustion
-     - ``bx_hist.CoverMshrExhausted``, ``bx_hist_mshr.CoverAllBusy``
+     - ``bx_hist_lookup.CoverMshrExhausted``, ``bx_hist_mshr.CoverAllBusy``
      - ``cocotb_hist.py::test_mshr_exhaustion``, ``top_tests.py::test_r10_memory_stall_no_deadlock``
    * - Write-back pending when a miss to the same line arrives
-     - ``bx_hist.CoverMissOnPendingWriteBack``, ``bx_hist_mshr.CoverAllocateHeld``,
+     - ``bx_hist_lookup.CoverMissOnPendingWriteBack``, ``bx_hist_mshr.CoverAllocateHeld``,
        ``bx_hist_pending.CoverLookupMatch``
      - ``cocotb_hist.py::test_set_thrash_short_latency``
    * - Write-back queue and pending table full
-     - ``bx_hist.CoverWriteCreditStall``, ``bx_hist.CoverPendingCreditStall``, ``bx_hist_pending.CoverPendingFull``,
+     - ``bx_hist_lookup.CoverWriteCreditStall``, ``bx_hist_lookup.CoverPendingCreditStall``, ``bx_hist_pending.CoverPendingFull``,
        ``bx_hist_tags.CoverEvictValid``
      - ``cocotb_hist.py::test_write_backpressure``, ``cocotb_hist.py::test_set_thrash_short_latency``
    * - Histogram saturation and frame flush
@@ -128,7 +128,7 @@ Features and error cases
      - ``reorder_tests.py::test_overflow``, ``reorder_tests.py::test_late_singles``,
        ``reorder_tests.py::test_saturated_backpressure``
    * - Watchdog stall and recovery
-     - ``bx_link_rx.CoverWatchdogStall``, ``bx_link_rx.CoverStalledMarker``, ``bx_link_rx.CoverStallRecovery``
+     - ``bx_link_rx_watchdog.CoverWatchdogStall``, ``bx_link_rx_watchdog.CoverStalledMarker``, ``bx_link_rx_watchdog.CoverStallRecovery``
      - ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``top_tests.py::test_link_silent_frame``
    * - Each multiples policy with a multiple
      - ``bx_expander.CoverTakeAllMultiple``, ``bx_expander.CoverDiscardMultiple``,
@@ -175,7 +175,7 @@ Features and error cases
    * - Statistics dump
      - ``bx_stats.CoverDumpStart``, ``bx_stats.CoverDumpBackpressure``, ``bx_stats.CoverLaneHeld``,
        ``bx_stats_bank.CoverRoomLow``, ``bx_stats_burst.CoverPageSplit``, ``bx_lmode_write.CoverDumpIssue``,
-       ``bx_lmode_write.CoverDumpBesideRecords``, ``bx_ctrl.CoverStatsDumpDone``
+       ``bx_lmode_write.CoverDumpBesideRecords``, ``bx_ctrl_frame.CoverStatsDumpDone``
      - ``stats_tests.py::test_counts_and_dump``, ``stats_tests.py::test_dump_duration``,
        ``lmode_tests.py::test_dump_beside_records``, ``top_tests.py::test_r4_per_crystal_dump``
    * - Frame gate
@@ -187,16 +187,75 @@ Features and error cases
    * - Frame items in the window engines
      - ``bx_coinc.CoverFrameFlush``, ``bx_delay.CoverDelayFrameFlush``, ``bx_delay.CoverOutsideFrame``
      - ``coinc_tests.py::test_frame_open_close``, ``delay_tests.py::test_frames``
+   * - First marker of a frame equal to the last one sent
+     - ``bx_engine_tail.CoverRepeatedFirstMarker``
+     - ``coinc_tests.py::test_first_marker_of_frame``
    * - Link enable reload
      - ``bx_reorder.CoverEnableReload``
      - ``reorder_tests.py::test_enable_reload``
    * - Backpressure and stalls
-     - ``bx_coinc.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
+     - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,
-       ``bx_fifo.CoverFull``, ``bx_fifo.CoverBypass``, ``bx_reg_slice.CoverSkid``
+       ``bx_fifo.CoverFull``, ``bx_fifo.CoverBypass``,
+       ``bx_fifo_ram.CoverStreaming``, ``bx_fifo_ram.CoverTwoEntering``, ``bx_reg_slice.CoverSkid``
      - ``coinc_tests.py::test_backpressure_stall``, ``lor_tests.py::test_backpressure``,
        ``merge_tests.py::test_throughput``, ``merge_tests.py::test_random_lanes``,
-       ``bench_stream.py::random_traffic``
+       ``bench_stream.py::random_traffic``, ``test_common.py::test_fifo_ram``
+
+Targets at 24 links
+===================
+
+The customer's three targets are measured by the 24-link build (``dv/tests/top/top24_tests.py``), each sustained for
+at least 40,000 cycles inside one frame. The settings of each run are chosen in the test and logged as it starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_sustained_singles_24``
+     - Poisson singles at 12 M/s per link, all inside the energy window and within the reorder limit. tready never falls,
+       every loss, overflow, late and watchdog counter stays zero, and ``MERGED``, the per-crystal dump, list mode and
+       both histograms equal the model. The rate into the window engines is logged.
+   * - ``test_sustained_coincidences_24``
+     - Point and line sources with known TOF plus uncorrelated singles, set for 40 M/s prompt plus delayed
+       coincidences within 5%. Both AXI4 masters see 120 cycles of read latency and random backpressure on every
+       channel. List mode and both histograms equal the model, each histogram's sum equals its class's list-mode
+       count, no loss record is written, and the histogram reads in flight are logged (mean and peak).
+   * - ``test_randoms_24``
+     - Uncorrelated singles only, the take-all policy and every sector pair accepted. Each pair of different sectors
+       is compared with 2 tau S_a S_b T, with tau = W + 1 LSB, S measured from the per-crystal dump and the variance
+       E(1 + 2W(S_a + S_b)). The seed was fixed before the first run. The test reports the pairs beyond 2 and 3 sigma
+       beside the number expected by chance.
+
+Configuration ranges
+====================
+
+``dv/tests/top/test_ranges.py`` builds bx_top at the ends and the middle of every range of the build configuration
+(``dv/model/build.py`` holds the table) and runs a register check and a short phantom frame on each against the
+model. The phantom holds a group larger than the window depth, TOF differences beyond both outer bins, a burst that
+fills the smallest delay line and singles on the last crystal of every link.
+
+============ ======= =================== ============= ========== ============
+Build        Links   Crystals per link   Window depth  TOF bins   Delay depth
+============ ======= =================== ============= ========== ============
+``min5``     5       256                 4             1          64
+``ends4``    4       8192                4             41         64
+``mid13``    13      1024                12            21         512
+``max24``    24      8192                32            41         1024
+============ ======= =================== ============= ========== ============
+
+Random tests
+============
+
+``dv/tests/top/test_random.py`` runs six fixed seeds at four links. Each seed draws every run-time setting (window,
+delay, both policies, the sector table, TOF binning, calibration, geometry, ring and buffer sizes) and the memory's
+latency and backpressure, and checks list mode, both histograms, the dump and the counters against the model. One
+seed adds link errors. ``HORIZON`` and ``WATCHDOG_LIMIT`` are drawn from narrower ranges than the registers allow,
+because outside them singles arrive late or lanes stall at moments the model cannot predict. Time tags, saturation,
+window overflows, delay-line drops and memory error responses are not reached by these seeds and are covered by the
+directed tests.
 
 Exclusions
 ==========
@@ -204,7 +263,7 @@ Exclusions
 The exclusions cover code that only runs at elaboration and never in a simulated cycle:
 
 * The width functions of ``bx_pkg`` (``*_bits``), which size ports and fields.
-* The macro choice of the RAM wrapper (``pick_kind`` in ``bx_ram_sp``), which picks the tiling.
+* The macro choice of the RAM wrapper (``pick_kind`` in ``bx_ram_sp`` and ``bx_ram_1r1w``), which picks the tiling.
 
 A rule that no longer matches any coverage point makes the merge fail, so you must remove a rule together with its
 code.

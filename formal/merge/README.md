@@ -1,6 +1,6 @@
 # Merge proofs
 
-The harness `merge_formal.sv` builds the merge at four links as `bx_merge` wires it: one `bx_fifo` per lane, the
+The harness `merge_formal.sv` builds the merge at four links as `bx_merge` wires it: one RAM-backed `bx_fifo_ram` per lane, the
 `bx_merge_tree` of lanes and nodes, and the `bx_frame_gate` at the root. The lanes take singles and markers from free
 inputs, and every other input of the block (lane enables, frame start and stop, arm, output ready) is free within the
 assumptions listed below. You run every task with `make formal`, or one task with `sby -f merge.sby <task>` in this
@@ -63,7 +63,7 @@ cycles.
 | Energy width (`ENERGY_W`) | 10 bits | 1 bit, held at zero |
 | Counter width (`COUNTER_W`) | 32 bits | 3 bits, read only as increments |
 | Stamp width (`STAMP_W`) | 36 bits | 1 bit, not used by the merge |
-| Lane FIFO depth | 32 | 2 (the smallest `bx_fifo`), none in the `tree` task |
+| Lane FIFO depth | 32 | 2, none in the `tree` task |
 | Frame gate | present | left out in the `tree` task, where the root is popped by a free input |
 | Lane enables | set by the registers | held constant after reset, and all enabled in the `tree` task |
 
