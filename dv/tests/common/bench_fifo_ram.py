@@ -1,56 +1,28 @@
 """Random traffic checks of bx_fifo_ram against a Python queue."""
 
-import os
-import random
-from collections import deque
-
 import cocotb
-from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Timer
 
-CAPACITY = int(os.environ["BX_CAPACITY"])
-WIDTH = int(os.environ["BX_WIDTH"])
-PERIOD_NS = 4
+from bench_stream import CAPACITY, PERIOD_NS, WIDTH, StreamBench
+
 # Cycles a held item may wait at an empty output: one RAM read and one prefetch register
 LATENCY = 2
 
 
-class RamFifoBench:
+class RamFifoBench(StreamBench):
     """Drive random traffic, compare every output against a queue and bound the wait at the output."""
 
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.queue = deque()
-        self.offered = None
-        self.pushed = 0
-        self.popped = 0
+        super().__init__(dut, seed)
         self.waiting = 0
         self.longest_wait = 0
-        # Start with reset high and the clock low, and assert reset before the first edge. Reset must fall once for
-        # the asynchronous reset to clear the random initial state before any assertion samples it.
+        # Start with reset high and assert it before the first edge. Reset must fall once for the asynchronous reset
+        # to clear the random initial state before any assertion samples it.
         dut.rst_ni.value = Immediate(1)
-        dut.clk_i.value = Immediate(0)
-        Clock(dut.clk_i, PERIOD_NS, unit="ns").start(start_high=False)
 
-    def drive(self, valid_rate, ready_rate):
-        """Offer an item (held until taken) and set the sink ready, just after an edge."""
-        if self.offered is None and self.rng.random() < valid_rate:
-            self.offered = self.rng.getrandbits(WIDTH)
-        self.dut.in_valid_i.value = self.offered is not None
-        self.dut.in_item_i.value = self.offered if self.offered is not None else self.rng.getrandbits(WIDTH)
-        self.dut.out_ready_i.value = self.rng.random() < ready_rate
-
-    def check(self):
-        """Check the settled outputs of this cycle and apply its transfers to the model; return True on a pop."""
-        dut = self.dut
-        occupancy = len(self.queue)
-        in_ready = int(dut.in_ready_o.value)
-        out_valid = int(dut.out_valid_o.value)
-        count = int(dut.count_o.value)
-        assert count == occupancy, f"count_o {count}, expected {occupancy}"
-        assert in_ready == (occupancy < CAPACITY), f"in_ready_o {in_ready} with {occupancy} items"
+    def check_valid(self, occupancy, out_valid):
+        """Allow the RAM's read latency before an item held shows at the output."""
         assert not out_valid or occupancy > 0, "out_valid_o high with no item held"
         if occupancy and not out_valid:
             self.waiting += 1
@@ -58,47 +30,9 @@ class RamFifoBench:
             assert self.waiting <= LATENCY, f"no item at the output for {self.waiting} cycles with {occupancy} held"
         else:
             self.waiting = 0
-        popped = False
-        if out_valid and int(dut.out_ready_i.value):
-            expected = self.queue.popleft()
-            actual = int(dut.out_item_o.value)
-            assert actual == expected, f"item {actual:#x}, expected {expected:#x}"
-            self.popped += 1
-            popped = True
-        if in_ready and int(dut.in_valid_i.value):
-            self.queue.append(self.offered)
-            self.offered = None
-            self.pushed += 1
-        return popped
-
-    async def cycle(self, valid_rate, ready_rate):
-        self.drive(valid_rate, ready_rate)
-        await ReadOnly()
-        popped = self.check()
-        await RisingEdge(self.dut.clk_i)
-        return popped
-
-    async def run(self, cycles, valid_rate, ready_rate):
-        for _ in range(cycles):
-            await self.cycle(valid_rate, ready_rate)
 
     async def reset(self, cycles=3, mid_cycle=False):
-        """Assert reset (optionally between edges), check the outputs stay low, release after an edge."""
-        dut = self.dut
-        if mid_cycle:
-            self.drive(0.8, 0.5)
-            await Timer(PERIOD_NS // 2, unit="ns")
-        dut.rst_ni.value = 0
-        for _ in range(cycles):
-            await ReadOnly()
-            assert int(dut.in_ready_o.value) == 0, "in_ready_o high in reset"
-            assert int(dut.out_valid_o.value) == 0, "out_valid_o high in reset"
-            assert int(dut.count_o.value) == 0, "count_o not zero in reset"
-            await RisingEdge(dut.clk_i)
-            self.drive(0.8, 0.5)
-        dut.rst_ni.value = 1
-        self.queue.clear()
-        self.offered = None
+        await super().reset(cycles, mid_cycle)
         self.waiting = 0
 
 

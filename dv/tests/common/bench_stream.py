@@ -38,31 +38,39 @@ class StreamBench:
         self.dut.in_item_i.value = self.offered if self.offered is not None else self.rng.getrandbits(WIDTH)
         self.dut.out_ready_i.value = self.rng.random() < ready_rate
 
+    def check_valid(self, occupancy, out_valid):
+        """Check out_valid_o against the items held."""
+        assert out_valid == (occupancy > 0), f"out_valid_o {out_valid} with {occupancy} items"
+
     def check(self):
-        """Check the settled outputs of this cycle and apply its transfers to the model."""
+        """Check the settled outputs of this cycle and apply its transfers to the model; return True on a pop."""
         dut = self.dut
         occupancy = len(self.queue)
         in_ready = int(dut.in_ready_o.value)
         out_valid = int(dut.out_valid_o.value)
-        assert out_valid == (occupancy > 0), f"out_valid_o {out_valid} with {occupancy} items"
+        self.check_valid(occupancy, out_valid)
         assert in_ready == (occupancy < CAPACITY), f"in_ready_o {in_ready} with {occupancy} items"
         if self.has_count:
             assert int(dut.count_o.value) == occupancy, f"count_o {int(dut.count_o.value)}, expected {occupancy}"
+        popped = False
         if out_valid and int(dut.out_ready_i.value):
             expected = self.queue.popleft()
             actual = int(dut.out_item_o.value)
             assert actual == expected, f"item {actual:#x}, expected {expected:#x}"
             self.popped += 1
+            popped = True
         if in_ready and int(dut.in_valid_i.value):
             self.queue.append(self.offered)
             self.offered = None
             self.pushed += 1
+        return popped
 
     async def cycle(self, valid_rate, ready_rate):
         self.drive(valid_rate, ready_rate)
         await ReadOnly()
-        self.check()
+        popped = self.check()
         await RisingEdge(self.dut.clk_i)
+        return popped
 
     async def run(self, cycles, valid_rate, ready_rate):
         for _ in range(cycles):
