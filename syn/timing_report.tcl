@@ -31,7 +31,7 @@ proc logic_depth {pins} {
 # Count cells, flops and area
 set cells [get_cells *]
 set flops [all_registers -cells]
-set macros [get_cells -filter "ref_name =~ fakeram*" *]
+set macros [get_cells -filter "ref_name =~ fake*" *]
 puts $report "design $::env(DESIGN_NAME) build $::env(BX_CFG)"
 puts $report "cells [llength $cells] flops [llength $flops] macros [llength $macros]"
 puts $report "area [sta::format_area [rsz::design_area] 0] um2"
