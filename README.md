@@ -105,8 +105,8 @@ path such as `/tmp`, because the flow's ABC hangs on a long one.
 | MSHR merging keeps every increment | bounded, 21 cycles (bitwuzla) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/bmc`) |
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
-| Synthesis, units alone at the default build, before placement (RTL before the RAM macro change) | bx_link_rx 30,254 cells, +479 ps; bx_calib 6,095 cells and 16 macros, +576 ps; bx_reorder 30,503 cells, +816 ps worst setup slack at WC | `syn/synth.sh UNIT DEFAULT` |
-| Synthesis, bx_link_rx with its receive buffer on the register file macros | 7,063 cells, 1,370 flops, 2 macros, +384 ps worst setup slack at WC | `syn/synth.sh bx_link_rx DEFAULT` |
+| Synthesis, each unit alone at the default build, before placement | every unit positive at WC: bx_link_rx 7,063 cells, 2 macros, +384 ps; bx_calib 6,095 cells, 16 macros, +576 ps; bx_reorder 30,503 cells, +816 ps; bx_merge 89,933 cells, 48 macros, +867 ps; bx_coinc 52,351 cells, +354 ps; bx_delay 54,249 cells, 12 macros, +268 ps; bx_lor 29,891 cells, 10 macros, +486 ps; bx_hist 57,402 cells, 10 macros, +963 ps; bx_lmode 29,152 cells, 6 macros, +236 ps; bx_ctrl 46,160 cells, +733 ps; bx_stats 191,393 cells, 96 macros, +761 ps | `syn/synth.sh UNIT DEFAULT` |
+| Full block estimated from the unit runs (24 lanes of bx_link_rx, bx_calib and bx_reorder, and one of every other unit) | about 1.6 million cells and 614 macros | `syn/synth.sh UNIT DEFAULT`, summed by hand |
 | Synthesis, 4-link bx_top, hierarchical, before placement (RTL before the RAM macro change) | 792,615 cells, 119,543 flops, 102 macros, 400,803 um2; worst setup slack -65.1 ns on the unbuffered synchronized reset net (10,121 pins), -3.2 ns on the calibration output ready net | `make gates` (its synthesis step) |
 | Gate level, 4-link netlist in Icarus (RTL before the RAM macro change) | 2 of 2 pass: every control output known and low in reset from unknown flop values and known for 16 cycles after it, and a register test against the reference register table | `make gates` |
 
@@ -122,7 +122,7 @@ path such as `/tmp`, because the flow's ABC hangs on a long one.
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The random tests draw `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict |
 | `make synth` has not yet finished on the 24-link block | a hierarchical run of the current RTL was started and had not finished synthesis when these results were recorded; Yosys maps every lane instance on its own, and the 4-link run alone took 55 minutes |
-| `make pnr` has not completed a layout of any unit | the first trial (bx_calib) was stopped at global routing after 50 minutes with -236 ps in repair, because `BX_CLOCK_INSERTION` stayed 0 while the clock tree puts 654 ps of latency at the flops and 993 ps at the macros; the port delays must be rerun with the measured insertion |
+| `make pnr` has not completed a layout of any unit | the first trial (bx_calib) was stopped at global routing after 50 minutes with -236 ps in repair, because `BX_CLOCK_INSERTION` stayed 0 while the clock tree puts 654 ps of latency at the flops and 993 ps at the macros. A second trial (bx_link_rx with `BX_CLOCK_INSERTION=650`) stopped in clock tree synthesis when hold repair reached the buffer limit at -467 ps on the counter outputs, so the insertion must be measured for each unit before its port delays are set |
 | The synthesized nets between units (the synchronized reset and each lane's calibration ready) fail setup before placement | both are high-fanout nets that hierarchical synthesis leaves unbuffered; whether they pass after placement buffers them is not yet known |
 | The gate-level run holds only a reset test and a register test, not an end-to-end frame | Icarus runs the 4-link netlist at about one cycle per second |
-| Several units are past 40,000 cells at the 4-link build (bx_hist 185,000, bx_lmode 70,000, bx_merge 69,000, bx_delay 56,000, bx_coinc 54,000, before the RAM macro change) | `make pnr` must lay them out at a reduced size, which is not yet chosen for bx_hist and bx_lmode |
+| Six units are past 40,000 cells at the default build (bx_stats 191,393, bx_merge 89,933, bx_hist 57,402, bx_delay 54,249, bx_coinc 52,351, bx_ctrl 46,160) | `make pnr` must lay them out at a reduced size, which is not yet chosen for bx_hist and bx_ctrl, whose size does not follow the link count |
