@@ -72,8 +72,24 @@ Reset
 The block has one clock domain and one reset. ``rst_ni`` is asserted asynchronously and released synchronously by the
 internal reset synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. While the block is in
 reset every ``tready``, every AXI4-Lite ready and valid, every AXI4 ``awvalid``, ``wvalid``, ``arvalid``, ``bready``
-and ``rready``, and ``irq_o`` are low. The memory and the link sources must be reset together with the block, as AXI
-requires, because a reset abandons every transfer in flight.
+and ``rready``, and ``irq_o`` are low. The host, the memory and the link sources must be reset together with the
+block, as AXI requires, because a reset abandons every transfer in flight. The table gives what a reset leaves behind
+on each interface.
+
+====================== =============================================================================================
+Interface              Transfer in flight when ``rst_ni`` falls
+====================== =============================================================================================
+Link                   A packet not yet checked is discarded and not counted. After reset the first word of each
+                       link is taken as a header, so a source that carries on in the middle of a packet gives a
+                       framing error and the link resyncs after the next ``tlast``.
+AXI4-Lite              The access gets no response. A table write that has not been acknowledged may or may not
+                       have reached its table.
+Histogram master       Reads and write-backs in flight are abandoned, and the histograms in memory are undefined.
+                       You must zero them before the next frame.
+List-mode master       Descriptor reads, record, status and producer writes and the statistics dump are abandoned.
+                       The buffer being filled is never completed. ``RING_PRODUCER``, ``RING_CONSUMER`` and the
+                       block's descriptor index restart at zero, so you must set up the ring again.
+====================== =============================================================================================
 
 A reset returns every register to its reset value, empties every buffer and clears every counter register. Table RAMs
 (calibration, crystal map, ring-difference) keep undefined contents until you load them. After reset the per-crystal
@@ -113,9 +129,9 @@ Bits      Field          Meaning
 ========= ============== ======================================================================================
 
 An epoch packet has one payload word whose bits 11:0 are time bits 47:36 of the module's clock. A heartbeat packet has
-one payload word whose bits 47:0 are a time ``h``, used as it is without extension. The heartbeat promises that the module has sent every single stamped
-before ``h - 8000`` (64 ns of module disorder). The trailer word holds the CRC-32 in bits 31:0, and bits 63:32 are
-ignored.
+one payload word whose bits 47:0 are a time ``h``, used as it is without extension. The heartbeat promises that the
+module has sent every single stamped before ``h - 8000`` (64 ns of module disorder). The trailer word holds the CRC-32
+in bits 31:0, and bits 63:32 are ignored.
 
 The CRC-32 is the IEEE 802.3 CRC (polynomial ``0x04C11DB7``, reflected input and output, initial value
 ``0xFFFFFFFF``, final XOR ``0xFFFFFFFF``) computed over the bytes of the header and payload words, each word sent as
@@ -139,7 +155,7 @@ above 30, epoch or heartbeat count not 1,      ``tlast``
 ``tlast`` before or after the counted trailer
 CRC mismatch                                   packet dropped, count added to lost singles  ``CRC_ERRORS``,
                                                                                             ``LOST_SINGLES``
-Sequence not equal to expected                 packet used; missing = (seq - expected)      ``SEQUENCE_GAPS`` +1,
+Sequence not equal to expected                 packet used, missing = (seq - expected)      ``SEQUENCE_GAPS`` +1,
                                                mod 2^16 packets counted lost                ``LOST_PACKETS`` + missing
 Single of another link                         single dropped                               ``RANGE_ERRORS``
 Extended time too far from the time base       single or heartbeat dropped                  ``TIME_ERRORS``
@@ -219,7 +235,8 @@ interrupt source is raised.
 
 After a lane has completed a swap, a single whose raw time precedes ``S`` is dropped and counted in ``CALIB_LATE``. This
 check expires once ``(timebase - S) mod 2^48`` reaches twice ``WATCHDOG_LIMIT``, and stays off until the next swap is
-armed. Arming a swap also ends the late check of the previous swap. Without the expiry every single would compare as before ``S`` from 2^47 LSB (18.8 minutes) after the swap on.
+armed. Arming a swap also ends the late check of the previous swap. Without the expiry every single would compare as
+before ``S`` from 2^47 LSB (18.8 minutes) after the swap on.
 
 Reorder
 =======
@@ -247,14 +264,14 @@ other enabled lane can still deliver an earlier key, which the lane floors decid
 Frames
 ------
 
-A frame is the interval from ``FRAME_START`` (``S``) to ``FRAME_STOP``, with length ``F = (stop - start) mod 2^48``.
-A time ``t`` is inside the frame when ``(t - S) mod 2^48 < F``. The gate at the merge output passes the singles inside
-the armed frame. Before the first item inside the frame it emits a frame open item, and before the first item whose
-elapsed time ``(t - S) mod 2^48`` is at least ``F`` it emits a frame close item (after frame open). Items here are singles
-and the merge floor, so a silent frame still opens and closes. While a frame is armed and not open, an item whose
-elapsed time is below the previous item's has passed the whole frame, so the gate opens and then closes it. The open and
-close items carry the start and stop times. A disabled lane's items are discarded without counting. Between a frame close and the next open the gate emits
-nothing, and every single is dropped and counted by reason:
+A frame is the interval from ``FRAME_START`` (``S``) to ``FRAME_STOP``, with length ``F = (stop - start) mod 2^48``. A
+time ``t`` is inside the frame when ``(t - S) mod 2^48 < F``. The gate at the merge output passes the singles inside the
+armed frame. Before the first item inside the frame it emits a frame open item, and before the first item whose elapsed
+time ``(t - S) mod 2^48`` is at least ``F`` it emits a frame close item (after frame open). Items here are singles and
+the merge floor, so a silent frame still opens and closes. While a frame is armed and not open, an item whose elapsed
+time is below the previous item's has passed the whole frame, so the gate opens and then closes it. The open and close
+items carry the start and stop times. A disabled lane's items are discarded without counting. Between a frame close and
+the next open the gate emits nothing, and every single is dropped and counted by reason:
 
 ===================== =======================================================================
 Counter               Singles dropped
@@ -338,8 +355,7 @@ leave once both inputs have sent theirs, with the prompt input's event time. Ins
 a marker with the merged floor (the earlier of the two input floors) in a cycle in which no pair leaves and the floor has
 moved. When the delayed input is disabled, its items are accepted and discarded, and it counts as having sent its frame
 open and close. Markers and frame open go to the record stream only. Frame close goes to both streams, as a bin item
-with close set. A host read of the crystal map returns the entry in bits 15:0 and a ring-difference read returns 32
-bits. A write is acknowledged with data zero.
+with close set.
 
 Canonical order
 ---------------
@@ -467,22 +483,28 @@ Bytes      Written by Field
 
 Indices count from zero after reset and wrap modulo 2^32. The block owns descriptor ``i`` while
 ``i - RING_CONSUMER < RING_SIZE`` (modulo 2^32), so after reset it owns every descriptor. You return a buffer by advancing
-``RING_CONSUMER`` past it. The block reads a descriptor as the 32-byte beat that contains it, only while it owns it, and
-may read it before it needs the buffer.
+``RING_CONSUMER`` past it, which hands the next descriptor of the same slot to the block. The block reads a descriptor as
+the 32-byte beat that contains it, only while it owns it, and may read it before it needs the buffer. It can read the
+slot as soon as it sees the ``RING_CONSUMER`` write, so you must write the new descriptor to memory before you advance
+``RING_CONSUMER``.
 
-A buffer is completed when it is full, at frame close (after the frame close record), or when ``IDLE_TIMEOUT`` cycles
-(0 disables) have passed since the last record went into a partly filled buffer. Data are written in INCR bursts of up
-to 16 beats with full strobes, a partly filled last beat padded with zero records. The status word is written only after
-every data write of the buffer has its response. The producer index is written as a 32-bit value at
-``PRODUCER_ADDRESS`` (4-byte aligned, one beat with four strobes) only after the status write has its response, and
-``RING_PRODUCER`` and the ``BUFFER_DONE`` interrupt source move at the same time. The list-mode master uses ID 0.
+A buffer is completed when it is full, at frame close (after the frame close record), or when ``IDLE_TIMEOUT`` cycles (0
+disables) have passed since the last record went into a partly filled buffer. Data are written in INCR bursts of up to
+16 beats with full strobes, a partly filled last beat padded with zero records. The status word is written only after
+every data write of the buffer has its response. The producer index (``i + 1`` after buffer ``i``) is then written as a
+32-bit value at the address in ``PRODUCER_ADDR_LO`` and ``PRODUCER_ADDR_HI`` (4-byte aligned), only after the status
+write has its response. ``RING_PRODUCER`` and the ``BUFFER_DONE`` interrupt source move when the producer write is
+issued. The status word is therefore in memory when you see them, and the producer index in memory can lag until its
+write completes. The list-mode master uses ID 0.
 
 Bytes written counts the 16-byte records of the buffer, not the zero record that pads a partly filled last beat. A
 zero buffer length is taken as 32 bytes. The status and producer writes use the 32-byte beat that contains the word,
-with strobes on the word's four byte lanes. Frame done waits for the producer write's response. At a frame arm,
-descriptors read ahead but not yet used are read again, so ring settings changed between frames take effect. The block reads no descriptor before the first frame arm after reset. While an
-owned descriptor is being read (after reset, after an arm, and after a buffer is returned to a full ring) the input
-waits for that read.
+with strobes on the word's four byte lanes only. Frame done waits for the producer write's response.
+
+The block reads no descriptor before the first frame arm after reset. Between frames it may read owned descriptors with
+the ring settings of the moment. At every arm, descriptors read ahead but not yet used are discarded and read again, so
+ring settings changed between frames take effect. While an owned descriptor is being read (after reset, after an arm,
+and after a buffer is returned to a full ring) the input waits for that read.
 
 A gate tag is written before the first event, stream floor or time tag whose elapsed time is at or after the tag's
 stamp, and at equal elapsed times the time tag goes first. Only edges stamped inside the frame are written. Edges
@@ -495,10 +517,10 @@ Loss
 The list-mode master never waits on the host. A record that finds no owned buffer with free space, or finds the
 64-record queue full, is dropped and counted per class (prompt events, delayed events, other records). When writing
 resumes, the new buffer starts with a loss record holding the counts since the loss began, followed by a gate state
-record with the gate levels after the last edge the stream has passed and the time of the first record written after
-it. A loss record is written only when it, the gate state record and the next record all have room. Time tags and gate tags dropped
-during the loss are counted as other records. A frame close record is never dropped. When no buffer is free at frame
-close, it is held until you return one, and frame done waits for it. The per-frame loss totals are also in
+record with the gate levels after the last edge the stream has passed and the time of the first record written after it.
+A loss record is written only when it, the gate state record and the next record all have room. Time tags and gate tags
+dropped during the loss are counted as other records. A frame close record is never dropped. When no buffer is free at
+frame close, it is held until you return one, and frame done waits for it. The per-frame loss totals are also in
 ``LOST_PROMPT``, ``LOST_DELAYED`` and ``LOST_OTHER``, cleared at frame arm.
 
 Statistics
@@ -519,12 +541,12 @@ Address                              Contents
 The dump uses INCR bursts of up to 16 beats with full strobes. Frame done is raised after the last dump write has its
 response.
 
-The counters of a link are kept in one RAM of C/8 words of 256 bits, eight counters to a word. A lane counts a single
-in the cycle it leaves the reorder buffer when a frame arm has been accepted since the last close-out and its calibrated
+The counters of a link are kept in one RAM of C/8 words of 256 bits, eight counters to a word. A lane counts a single in
+the cycle it leaves the reorder buffer when a frame arm has been accepted since the last close-out and its calibrated
 time is inside the frame. No single is counted before ``STATUS.INIT_DONE`` is set, because an arm before the sweep has
-finished is refused. Each lane queues up to 16 increments and serves one every two cycles. When its queue is short of room, the lane's
-transfer into the merge is held, so a burst of releases is slowed and never loses a count. Two increments to one
-counter always both count.
+finished is refused. Each lane queues up to 16 increments and serves one every two cycles. When its queue is short of
+room, the lane's transfer into the merge is held, so a burst of releases is slowed and never loses a count. Two
+increments to one counter always both count.
 
 The dump starts once the histogram and list mode have finished the frame's close-out and the increment queues are
 empty. Singles released from then on are not counted. The dump writes ``L * C / 8 + 2 * L + 4`` beats in address order,
@@ -537,13 +559,19 @@ initialization sweep then clears every counter. The dump has the lowest priority
 Registers
 =========
 
-The AXI4-Lite slave decodes a 24-bit window (address bits 31:24 are ignored). Every register is 32 bits. A write must
-have all four strobes set. A write is acknowledged only after its target holds it, so a read that follows returns the
-new value. When a read and a write are both pending in one cycle the write is served first.
+The AXI4-Lite slave decodes a 24-bit window (address bits 31:24 are ignored) and serves one access at a time. Every
+register is 32 bits. A write must have all four strobes set. A write is acknowledged only after its target holds it, so
+a read that follows returns the new value.
 
 An access receives SLVERR and changes nothing when it is to an unmapped address, a write to a read-only register, a
 write with partial strobes, a write of a value outside the register's range, a write to a locked register, or a write
 to a calibration shadow bank while a swap is pending. A read that receives SLVERR returns zero.
+
+A value is out of range when it breaks the range in the table or sets a bit above the field of ``FRAME_START_HI``,
+``FRAME_STOP_HI`` and ``FRAME_NUMBER`` (bits 31:16), ``IDLE_TIMEOUT`` (bits 31:24) or an address high word (bits
+31:8). Other unused bits are ignored without an error: ``INT_STATUS`` and ``INT_ENABLE`` above bit 9, ``CONTROL``
+above bit 1, ``POLICY`` outside its two fields, ``LINK_ENABLE`` and ``SECTOR_ACCEPT`` at or above L, the low bits of
+the address low words and ``CRYSTAL_MAP`` bits 31:16.
 
 Configuration registers (marked L) are locked from an accepted frame arm until frame done.
 
@@ -555,22 +583,22 @@ Offset      Name                  Access  Reset         Description
 0x0008      ``STATUS``            RO      0             INIT_DONE 0, ARMED 1, OPEN 2, CLOSING 3, SWAP_PENDING 4
 0x000C      ``INT_STATUS``        W1C     0             interrupt sources (below)
 0x0010      ``INT_ENABLE``        RW      0             interrupt enables, same bits
-0x0014      ``CONTROL``           WO      0             ARM 0, SWAP 1 (with ARM); reads return zero
+0x0014      ``CONTROL``           WO      0             ARM 0, SWAP 1 (ignored without ARM), reads zero
 0x0018      ``ARM_ERROR``         RO      0             reason of the last refused arm (below), cleared by an accepted arm
 0x0020      ``FRAME_START_LO``    RW L    0             frame start bits 31:0
 0x0024      ``FRAME_START_HI``    RW L    0             frame start bits 47:32
 0x0028      ``FRAME_STOP_LO``     RW L    0             frame stop bits 31:0
 0x002C      ``FRAME_STOP_HI``     RW L    0             frame stop bits 47:32
 0x0030      ``FRAME_NUMBER``      RW L    0             frame number 15:0, copied into frame records
-0x0038      ``TIMEBASE_LO``       RO      -             time base bits 31:0; reading it latches bits 47:32
-0x003C      ``TIMEBASE_HI``       RO      -             latched time base bits 47:32
-0x0040      ``LINK_ENABLE``       RW L    all links     one bit per link; bits at or above L read zero
+0x0038      ``TIMEBASE_LO``       RO      -             time base bits 31:0, a read latches bits 47:32
+0x003C      ``TIMEBASE_HI``       RO      0             time base bits 47:32 latched by the last ``TIMEBASE_LO`` read
+0x0040      ``LINK_ENABLE``       RW L    all links     one bit per link, bits at or above L read zero
 0x0044      ``HORIZON``           RW L    10240         reorder horizon, 1 to 2^20 - 1
 0x0048      ``WATCHDOG_LIMIT``    RW L    250000        link watchdog limit, 1 to 500000 (4 us)
 0x004C      ``PROMPT_WINDOW``     RW L    500           window W, 62 to 1000
 0x0050      ``DELAY``             RW L    12500         delay D, 2500 to 125000
 0x0054      ``POLICY``            RW L    0x101         prompt policy 1:0, delayed policy 9:8 (0 discard, 1 take-all,
-                                                        2 highest; 3 is out of range)
+                                                        2 highest, 3 out of range)
 0x0058      ``TRANSAXIAL_COUNT``  RW L    1024          N, even, 2 to 4096
 0x005C      ``RADIAL_BINS``       RW L    511           R, odd, 1 to N - 1
 0x0060      ``TOF_WIDTH``         RW L    40            w, 1 to 1023
@@ -594,7 +622,7 @@ Offset      Name                  Access  Reset         Description
 0x00A8      ``LOST_OTHER``        RO      0             other records lost
 0x00C0      ``LINK_STALLED``      RO      0             one bit per link, set while its watchdog holds it stalled
 0x0100+4l   ``MODULE_BASE[l]``    RW L    0             transaxial base of module l, 0 to 4095
-0x0200+4a   ``SECTOR_ACCEPT[a]``  RW L    see below     bit b set accepts sectors a and b (b >= a; lower bits ignored)
+0x0200+4a   ``SECTOR_ACCEPT[a]``  RW L    see below     bit b accepts sectors a and b for b >= a, lower bits kept unused
 0x0400+4i   ``STAGE_COUNTER[i]``  RO      0             per-stage counter i, cleared by an accepted arm
 0x1000      ``LINK_COUNTER``      RO      0             counter j of link l at 0x1000 + 64 l + 4 j, free running
 0x4000+4d   ``RING_DIFF[d]``      RW L    undefined     512 ring-difference entries
@@ -608,10 +636,14 @@ sectors. Rows and bits at or above L read zero and ignore writes, and so do ``MO
 Offsets beyond entry 23 of either array are unmapped.
 
 A write to a calibration low word is held in a staging register. A write to a high word writes the 64-bit entry made of
-that word and the staged low word into the shadow bank, and is acknowledged once the table holds it. A read of either
-word reads the entry from the shadow bank. Table writes and reads by the host use cycles in which no single needs the
-RAM, and may wait for one. Host reads of the crystal map and ring-difference table wait for cycles in which bx_lor does
-not look them up.
+that word and the staged low word into the shadow bank, and is acknowledged once the table holds it. One staging
+register serves every link and entry, and a high-word write leaves it unchanged, so you must write each entry's low word
+just before its high word. A refused low-word write is not staged. A read of either word reads the entry from the shadow
+bank and never the staged word. Reads are served while a swap is pending. A lane's shadow bank changes when that lane
+completes the swap, so a read returns the incoming bank before then and the outgoing bank after. Table writes and reads
+by the host use cycles in which no single needs the RAM, and may wait for one. A crystal map read returns the entry in
+bits 15:0 and a ring-difference read returns all 32 bits. Host accesses to the crystal map and ring-difference table
+wait for cycles in which bx_lor does not look them up.
 
 Counters
 --------
@@ -632,7 +664,7 @@ Interrupts
 ----------
 
 ``irq_o`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set. A source sets its bit on the event, and writing
-one to the bit clears it. When an event and a clearing write meet in one cycle the bit stays set.
+one to the bit clears it.
 
 ==== =================== ======================================================================
 Bit  Source              Set when
@@ -666,7 +698,7 @@ Bit Reason
 === ==========================================================================================
 
 The arm itself is acknowledged without SLVERR either way. An accepted arm clears the per-stage counters and
-``LOST_*`` and locks the configuration. An arm written in the cycle in which frame done is raised is refused. A frame
+``LOST_*`` and locks the configuration. A frame
 closes in-band: every unit finishes when the frame close item reaches it (the engines decide every open window, the
 histogram writes back and invalidates its cache, list mode writes the frame close record and completes its buffer, and
 statistics dump), and then ``FRAME_DONE`` is raised, ``STATUS.ARMED`` and ``STATUS.CLOSING`` fall and the configuration
@@ -708,24 +740,67 @@ Refused register or table access                SLVERR, nothing changed         
 Meeting requests
 ================
 
-=============================================================== ====================================================================
-Requests                                                        Outcome
-=============================================================== ====================================================================
-Host calibration write and a single reading the same entry      cannot meet: writes go to the shadow bank and are refused while a
-                                                                swap is pending
-Host write of a crystal map, ring-difference or acceptance      cannot meet: those tables are locked while a frame is armed
-entry and a lookup
-Two increments to one histogram counter in flight               both count, saturating at 65,535
-Descriptor status and buffer data                               status is written after every data write has its response
-Producer index and status                                       producer index is written after the status write's response
-AXI4-Lite read after a write                                    the read returns the written value
-AXI4-Lite read and write in one cycle                           the write is served first
-Frame arm and frame close                                       an arm before or in the cycle of frame done is refused
-Interrupt event and W1C write in one cycle                      the bit stays set
-``RING_CONSUMER`` write and a descriptor fetch                  the block uses the value it sees in the cycle it decides
-Swap arm and a single on the swap time                          a single at exactly ``S`` uses the new bank
-Single released during the statistics dump                      not counted: counting stops at the frame's close-out
-=============================================================== ====================================================================
+Where two requests meet on one address or resource, the table gives the outcome.
+
+====================================================== ======================================================================
+Requests                                               Outcome
+====================================================== ======================================================================
+AXI4-Lite read and write pending in one cycle          The write is served first. A write is pending once its address and its
+                                                       data are both valid, so a read presented before the data is served
+                                                       first.
+AXI4-Lite read after a write                           The read returns the written value.
+Register or counter read and an update                 The read returns the value held in the cycle after its read address
+                                                       was accepted.
+``TIMEBASE_LO`` read, then ``TIMEBASE_HI`` read        The two words belong to one time base value, latched by the
+                                                       ``TIMEBASE_LO`` read.
+Configuration write and an accepted frame arm          A write accepted after the arm's write response is refused as locked.
+Configuration write and frame done                     The lock ends in the cycle that sets ``INT_STATUS.FRAME_DONE`` and
+                                                       clears ``STATUS.ARMED``.
+Frame arm and frame done                               An arm is refused with ``ARM_ERROR`` bit 0 when ``STATUS.ARMED`` is
+                                                       still set as the arm is checked, up to and including the cycle that
+                                                       raises frame done. An arm written after you read ``FRAME_DONE`` set
+                                                       or ``STATUS.ARMED`` clear is not refused for that reason.
+Interrupt event and W1C write in one cycle             The bit stays set.
+``CONTROL.SWAP`` written without ``ARM``               Nothing is armed, and the write is acknowledged with OKAY.
+Frame arm while an earlier swap is pending             With ``CONTROL.SWAP`` the arm is refused (``ARM_ERROR`` bit 3).
+                                                       Without it the frame is armed, and the pending swap keeps its own
+                                                       ``S``.
+Accepted arm and a stage counter event in one cycle    The clear wins. Only the gate's drop counters can count in that cycle,
+                                                       for a single dropped before the arm.
+Host calibration access and a single in one cycle      The single reads the table RAM, and the host access waits.
+Host calibration write and a single on the same entry  They cannot meet. Writes go to the shadow bank, which singles read
+                                                       only while a swap is pending, and writes are refused while a swap is
+                                                       pending.
+Two calibration low-word writes before a high word     The high word is written with the last low word, whichever link or
+                                                       entry that was for.
+Table or array write and a lookup                      They cannot meet for the crystal map, ring-difference table,
+                                                       ``MODULE_BASE`` and ``SECTOR_ACCEPT``, because lookups happen only
+                                                       while a frame is armed and writes to them are then refused.
+Crystal map or ring-difference read and a lookup       The lookup goes first, and the host read waits.
+Swap arm and a single on the swap time                 A single at exactly ``S`` uses the new bank.
+Singles with equal times on different links            They leave the merge in link order, and every later stage takes them
+                                                       in that order.
+Prompt and delayed pairs with equal event times        The prompt pair goes first to both outputs.
+Watchdog limit crossed as a single is accepted         A single or heartbeat accepted in that cycle keeps the lane out of the
+                                                       stalled state.
+Two increments to one histogram counter in flight      Both count, saturating at 65,535.
+Frame close and the statistics counters                Counting stops at the close-out, when every single of the frame has
+                                                       left its lane. The dump starts once the increment queues are empty.
+Single released during the statistics dump             It is not counted.
+``RING_CONSUMER`` write and a descriptor read          The block reads the descriptor only once it sees the write, which is
+                                                       no later than the cycle after the write response.
+Ring settings changed between frames                   Descriptors read ahead with the old settings are discarded and read
+                                                       again at the next arm.
+Descriptor status and buffer data                      The status is written after every data write of the buffer has its
+                                                       response.
+Producer index and status                              The producer index is written after the status write's response.
+                                                       ``RING_PRODUCER`` and ``BUFFER_DONE`` move when the producer write is
+                                                       issued.
+``IDLE_TIMEOUT`` expiry and a record in one cycle      The record goes into the buffer, and the idle count starts again.
+List-mode writes and the statistics dump               The dump issues a burst only in a cycle in which no record, status or
+                                                       producer write is issued.
+Reset and a transfer in flight                         The transfer is abandoned, as the table in Reset gives.
+====================================================== ======================================================================
 
 Verification
 ============
