@@ -14,7 +14,7 @@
 #define BX_CONTROL            0x000014u
 #define BX_ARM_ERROR          0x000018u
 
-/* Frame */
+/* Frame and time base */
 #define BX_FRAME_START_LO     0x000020u
 #define BX_FRAME_START_HI     0x000024u
 #define BX_FRAME_STOP_LO      0x000028u
@@ -41,13 +41,17 @@
 #define BX_RING_BASE_LO       0x000078u
 #define BX_RING_BASE_HI       0x00007Cu
 #define BX_RING_SIZE          0x000080u
-#define BX_RING_CONSUMER      0x000084u
-#define BX_RING_PRODUCER      0x000088u
 #define BX_PRODUCER_ADDR_LO   0x00008Cu
 #define BX_PRODUCER_ADDR_HI   0x000090u
 #define BX_IDLE_TIMEOUT       0x000094u
 #define BX_STATS_BASE_LO      0x000098u
 #define BX_STATS_BASE_HI      0x00009Cu
+
+/* Ring indices, never locked */
+#define BX_RING_CONSUMER      0x000084u
+#define BX_RING_PRODUCER      0x000088u
+
+/* Losses and stalls */
 #define BX_LOST_PROMPT        0x0000A0u
 #define BX_LOST_DELAYED       0x0000A4u
 #define BX_LOST_OTHER         0x0000A8u
@@ -62,6 +66,51 @@
 #define BX_CRYSTAL_MAP(k)     (0x008000u + 4u * (uint32_t)(k))
 #define BX_CALIB_LO(l, k)     (0x100000u + 0x10000u * (uint32_t)(l) + 8u * (uint32_t)(k))
 #define BX_CALIB_HI(l, k)     (BX_CALIB_LO(l, k) + 4u)
+
+/* Sizes */
+#define BX_MAX_LINKS          24u
+#define BX_LINK_COUNTERS      16u
+#define BX_STAGE_COUNTERS     32u
+#define BX_RING_DIFF_ENTRIES  512u
+
+/* Reset values other than zero */
+#define BX_ID_VALUE               0xB0AC0100u
+#define BX_HORIZON_RESET          10240u
+#define BX_WATCHDOG_LIMIT_RESET   250000u
+#define BX_PROMPT_WINDOW_RESET    500u
+#define BX_DELAY_RESET            12500u
+#define BX_POLICY_RESET           0x101u
+#define BX_TRANSAXIAL_COUNT_RESET 1024u
+#define BX_RADIAL_BINS_RESET      511u
+#define BX_TOF_WIDTH_RESET        40u
+#define BX_TOF_BINS_RESET         13u
+#define BX_RING_SIZE_RESET        2u
+
+/* Write ranges */
+#define BX_HORIZON_MAX          0xFFFFFu
+#define BX_WATCHDOG_LIMIT_MAX   500000u
+#define BX_PROMPT_WINDOW_MIN    62u
+#define BX_PROMPT_WINDOW_MAX    1000u
+#define BX_DELAY_MIN            2500u
+#define BX_DELAY_MAX            125000u
+#define BX_TRANSAXIAL_COUNT_MAX 4096u
+#define BX_TOF_WIDTH_MAX        1023u
+#define BX_RING_SIZE_MAX        4096u
+#define BX_IDLE_TIMEOUT_MAX     0xFFFFFFu
+#define BX_MODULE_BASE_MAX      4095u
+
+/* Field masks */
+#define BX_TIME_HI_MASK      0xFFFFu
+#define BX_FRAME_NUMBER_MASK 0xFFFFu
+#define BX_ADDR_HI_MASK      0xFFu
+#define BX_ADDR_LO_MASK      0xFFFFFFE0u
+#define BX_PRODUCER_LO_MASK  0xFFFFFFFCu
+
+/* BUILD fields */
+#define BX_BUILD_LINKS(v)          ((uint32_t)(v) & 0x1Fu)
+#define BX_BUILD_LOG2_CRYSTALS(v)  (((uint32_t)(v) >> 8) & 0xFu)
+#define BX_BUILD_WINDOW_DEPTH(v)   (((uint32_t)(v) >> 16) & 0x3Fu)
+#define BX_BUILD_TOF_BINS_MAX(v)   (((uint32_t)(v) >> 24) & 0x3Fu)
 
 /* STATUS bits */
 #define BX_STATUS_INIT_DONE    (1u << 0)
@@ -91,6 +140,7 @@
 #define BX_INT_LMODE_ERROR   (1u << 7)
 #define BX_INT_INIT_DONE     (1u << 8)
 #define BX_INT_BUFFER_DONE   (1u << 9)
+#define BX_INT_ALL           0x3FFu
 
 /* Multiples policies */
 #define BX_POLICY_DISCARD  0u
@@ -98,6 +148,28 @@
 #define BX_POLICY_HIGHEST  2u
 #define BX_POLICY_PROMPT(p)  ((uint32_t)(p) << 0)
 #define BX_POLICY_DELAYED(p) ((uint32_t)(p) << 8)
+
+/* Calibration entry */
+#define BX_CALIB_GAIN_UNITY 1024u
+
+static inline uint64_t bx_calib_entry(int32_t time_offset, uint32_t energy_gain, int32_t energy_offset,
+                                      uint32_t window_low, uint32_t window_high) {
+  return ((uint64_t)((uint32_t)time_offset & 0x7FFu)) |
+         ((uint64_t)(energy_gain & 0xFFFu) << 11) |
+         ((uint64_t)((uint32_t)energy_offset & 0x7FFu) << 23) |
+         ((uint64_t)(window_low & 0x3FFu) << 34) |
+         ((uint64_t)(window_high & 0x3FFu) << 44);
+}
+
+/* Crystal map entry */
+#define BX_MAP_ENTRY(ring, transaxial) \
+  ((((uint32_t)(ring) & 0x7Fu) << 9) | ((uint32_t)(transaxial) & 0x1FFu))
+
+/* Ring-difference entry, indexed by r_b - r_a + 256 */
+#define BX_RING_DIFF_INDEX(delta) ((uint32_t)((int32_t)(delta) + 256))
+#define BX_RING_DIFF_VALID        (1u << 31)
+#define BX_RING_DIFF_ENTRY(plane_offset) \
+  (BX_RING_DIFF_VALID | ((uint32_t)(int32_t)(plane_offset) & 0x3FFFFu))
 
 /* Per-link counters */
 enum bx_link_counter {
@@ -160,6 +232,7 @@ enum bx_stage_counter {
 
 /* Descriptor status word (descriptor bytes 12 to 15) */
 #define BX_DESC_BYTES_MASK 0x00FFFFFFu
+#define BX_DESC_LENGTH_MASK 0x00FFFFFFu
 #define BX_DESC_FRAME_END  (1u << 24)
 #define BX_DESC_IDLE       (1u << 25)
 #define BX_DESC_LOSS       (1u << 26)
