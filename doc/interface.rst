@@ -243,16 +243,15 @@ Reorder
 
 Each lane keeps up to 32 singles sorted by calibrated time, stable for equal times (arrival order). The lane's newest
 time ``T`` is the latest of the calibrated times of its singles and the times of its heartbeats, loaded from the time
-base at reset and link enable. The oldest held single is released once it precedes ``T - HORIZON``. When the buffer is
-full and a single arrives, the oldest is released at once and ``OVERFLOWS`` counts it.
+base at reset and link enable. The oldest held single is released once it precedes ``T - HORIZON``.
 
 The lane floor is the earlier of ``T - HORIZON`` and the oldest single still held or on its way to the merge. It never
-moves backwards. When the buffer is full and a single arrives, the older of that single and the oldest held single is
-released at once, counted in ``OVERFLOWS``, and the lane floor is raised to its time. Floor updates travel through the
-32-entry lane FIFO in order with the singles. The lane sends its floor as a marker in a cycle in which it sends no
-single and the floor differs from the time of the last item it sent. A single whose calibrated time precedes the lane
-floor is late. It is dropped and counted in ``LATE_SINGLES``, so a late single never passes an earlier one.
-``RELEASED`` counts singles sent to the lane FIFO.
+moves backwards. When the buffer is full and a single arrives, the older of that single and the oldest held single (the
+held one at equal times) is released at once, counted in ``OVERFLOWS``, and the lane floor is raised to its time. Floor
+updates travel through the 32-entry lane FIFO in order with the singles. The lane sends its floor as a marker in a cycle
+in which it sends no single and the floor differs from the time of the last item it sent. A single whose calibrated time
+precedes the lane floor is late. It is dropped and counted in ``LATE_SINGLES``, so a late single never passes an earlier
+one. ``RELEASED`` counts singles sent to the lane FIFO.
 
 Merge and frame gate
 ====================
@@ -697,12 +696,11 @@ Bit Reason
 3   ``CONTROL.SWAP`` is set and a previous swap is still pending
 === ==========================================================================================
 
-The arm itself is acknowledged without SLVERR either way. An accepted arm clears the per-stage counters and
-``LOST_*`` and locks the configuration. A frame
-closes in-band: every unit finishes when the frame close item reaches it (the engines decide every open window, the
-histogram writes back and invalidates its cache, list mode writes the frame close record and completes its buffer, and
-statistics dump), and then ``FRAME_DONE`` is raised, ``STATUS.ARMED`` and ``STATUS.CLOSING`` fall and the configuration
-unlocks. Dead time between frames is accepted.
+The arm itself is acknowledged without SLVERR either way. An accepted arm clears the per-stage counters and ``LOST_*``
+and locks the configuration. A frame closes in-band: every unit finishes when the frame close item reaches it (the
+engines decide every open window, the histogram writes back and invalidates its cache, list mode writes the frame close
+record and completes its buffer, and statistics dump), and then ``FRAME_DONE`` is raised, ``STATUS.ARMED`` and
+``STATUS.CLOSING`` fall and the configuration unlocks. Dead time between frames is accepted.
 
 Errors
 ======
@@ -784,6 +782,7 @@ Prompt and delayed pairs with equal event times        The prompt pair goes firs
 Watchdog limit crossed as a single is accepted         A single or heartbeat accepted in that cycle keeps the lane out of the
                                                        stalled state.
 Two increments to one histogram counter in flight      Both count, saturating at 65,535.
+Read of a histogram line with its write-back pending   The read is issued only after the write has its response.
 Frame close and the statistics counters                Counting stops at the close-out, when every single of the frame has
                                                        left its lane. The dump starts once the increment queues are empty.
 Single released during the statistics dump             It is not counted.
