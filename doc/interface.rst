@@ -763,8 +763,7 @@ Interrupt event and W1C write in one cycle             The bit stays set.
 Frame arm while an earlier swap is pending             With ``CONTROL.SWAP`` the arm is refused (``ARM_ERROR`` bit 3).
                                                        Without it the frame is armed, and the pending swap keeps its own
                                                        ``S``.
-Accepted arm and a stage counter event in one cycle    The clear wins. Only the gate's drop counters can count in that cycle,
-                                                       for a single dropped before the arm.
+Accepted arm and a stage counter event in one cycle    The clear wins, so the event is not counted.
 Host calibration access and a single in one cycle      The single reads the table RAM, and the host access waits.
 Host calibration write and a single on the same entry  They cannot meet. Writes go to the shadow bank, which singles read
                                                        only while a swap is pending, and writes are refused while a swap is
