@@ -332,12 +332,13 @@ The delayed engine has its own policy (``POLICY.DELAYED``), reset to take-all, w
 ``2 W S_a S_b`` per sector pair. A full delay line drops the copy (counted) and never stalls the original stream.
 
 The delayed engine's delay line holds up to ``delay_depth`` copies waiting to be decided. A copy is decided once the
-input floor passes ``t' + W``, once the original buffer holds ``window_depth`` of its partners, or at frame close. A copy
-that arrives while the line is full is dropped and counted in ``DELAY_LINE_DROPS``, and its single still serves as a
-partner. For the delayed engine the output floor with no copy held is the input floor plus ``DELAY``. An engine sends no
-marker outside a frame, and sends its first marker of a frame even when it equals the previous frame's last one. A
-single that reaches the delayed engine outside a frame is ignored. Delayed pairs of a frame can carry event times up to
-``DELAY`` after the frame close item that follows them, so bx_lor orders frame items by stream order and never by time.
+input floor passes ``t' + W``, once the original buffer holds ``window_depth`` of its partners, or at frame close. A
+copy that arrives while the line holds ``delay_depth`` copies is dropped, also in a cycle in which a copy leaves. It is
+counted in ``DELAY_LINE_DROPS``, and its single still serves as a partner. For the delayed engine the output floor with
+no copy held is the input floor plus ``DELAY``. An engine sends no marker outside a frame, and sends its first marker of
+a frame even when it equals the previous frame's last one. A single that reaches the delayed engine outside a frame is
+ignored. Delayed pairs of a frame can carry event times up to ``DELAY`` after the frame close item that follows them, so
+bx_lor orders frame items by stream order and never by time.
 
 The merged stream reaches both engines through a fork with an 8-entry FIFO per branch. An item passes only when both
 branches can take it, so a short stall of one engine does not stall the other.
