@@ -27,6 +27,7 @@ module bx_reorder #(
   localparam int unsigned COUNTER_LATE = 0;
   localparam int unsigned COUNTER_OVERFLOW = 1;
   localparam int unsigned COUNTER_RELEASED = 2;
+  localparam bx_time_t FLOOR_AHEAD = {1'b0, {(TIME_W - 1) {1'b1}}};
 
   // Modular order with the equality test beside the subtract
   function automatic logic precedes(bx_time_t a, bx_time_t b);
@@ -156,7 +157,11 @@ module bx_reorder #(
       end
 
       if (!enable_i) begin
-        used_q <= '0;
+        used_q  <= '0;
+
+        // Hold the latest time that still compares as ahead of the time base, because a disabled lane has an
+        // infinite floor and bx_calib must complete a pending bank swap at once.
+        floor_q <= timebase_i + FLOOR_AHEAD;
       end else if (load) begin
         used_q <= '0;
         newest_q <= load_time;

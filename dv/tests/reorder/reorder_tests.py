@@ -366,6 +366,33 @@ async def test_enable_reload(dut):
 
 
 @cocotb.test()
+async def test_disabled_floor_ahead(dut):
+    """A disabled lane's floor is infinite, so it never precedes a time ahead of the time base."""
+    bench = Bench(dut, timebase=0xFFFF_FFF0_0000, ready_rate=1.0, seed=17)
+    await bench.start()
+    await bench.run(10)
+    bench.log.info("disable the lane at time base %#x", bench.timebase)
+    bench.enable = 0
+    await bench.run(4)
+    checked = 0
+    for _ in range(40):
+        await bench.step()
+        floor = int(dut.lane_floor_o.value)
+        for lead in (1, 10_000, 1 << 30, 1 << 46):
+            swap_time = wrap(bench.timebase + lead)
+            assert not precedes(floor, swap_time), (
+                f"cycle {bench.cycle}: disabled lane floor {floor:#x} precedes {swap_time:#x}, "
+                f"{lead} LSB ahead of the time base")
+            checked += 1
+    bench.log.info("floor checked against %d times ahead of the time base, across the 2^48 wrap", checked)
+    bench.enable = 1
+    await bench.step()
+    enable_time = bench.timebase
+    await bench.run(4)
+    assert int(dut.lane_floor_o.value) == wrap(enable_time - HORIZON), "floor not reloaded at the enable"
+
+
+@cocotb.test()
 async def test_saturated_backpressure(dut):
     """Input faster than the output: overflows and late drops, but order and conservation hold."""
     bench = Bench(dut, timebase=0x4000_0000_0000, ready_rate=0.5, seed=16)
