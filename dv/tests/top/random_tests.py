@@ -9,6 +9,7 @@ import numpy as np
 
 import cocotb
 
+import invariants
 import scenario as sc
 from env import Env, watchdog
 from model import lmode, lor, pipeline, regs, stats, stimulus
@@ -22,6 +23,12 @@ LINKS = 4
 CRYSTALS_PER_LINK = 8192
 TOF_BINS_MAX = 41
 LINK_ERROR_SEED = 41
+# Seeds that draw HORIZON and WATCHDOG_LIMIT over their whole register ranges, fixed before their first run. The
+# last two were picked by their draws, a HORIZON below the module disorder and a WATCHDOG_LIMIT above the link lag,
+# because none of the first four makes singles late.
+FULL_RANGE_SEEDS = (7, 64, 93, 121, 133, 152)
+HORIZON_MAX = (1 << 20) - 1
+WATCHDOG_LIMIT_MAX = 500000
 
 # List-mode memory below the prompt histogram
 RING_REGION = 0x0040_0000
@@ -87,10 +94,23 @@ class Draw:
     gate_edges: list
     link_errors: bool
     notes: list = field(default_factory=list)
+    full_range: bool = False
 
 
 def log_uniform(rng, low, high):
     return int(round(math.exp(rng.uniform(math.log(low), math.log(high)))))
+
+
+def full_range(rng, high):
+    """Draw 1 to high, taking the ends and the low decades often enough to reach them in a few seeds."""
+    roll = rng.random()
+    if roll < 0.1:
+        return 1
+    if roll < 0.2:
+        return high
+    if roll < 0.55:
+        return rng.randint(1, high)
+    return log_uniform(rng, 1, high)
 
 
 def draw_calib(rng, locals_):
@@ -230,6 +250,14 @@ def draw_settings(seed):
         link_gap=rng.randrange(0, 25), stalls=stalls, gate_edges=gate_edges, link_errors=seed == LINK_ERROR_SEED)
     if lowest > min(highest, (1 << 20) - 1):
         draw.notes.append(f"rates allow no horizon above the lowest {lowest}, which was taken")
+
+    # Redraw both limits from a generator of their own, so that every other setting stays as the seed draws it
+    if seed in FULL_RANGE_SEEDS:
+        wide = random.Random(seed + 10_000)
+        draw.horizon = full_range(wide, HORIZON_MAX)
+        draw.watchdog_limit = full_range(wide, WATCHDOG_LIMIT_MAX)
+        draw.full_range = True
+        draw.notes = []
     return draw
 
 
@@ -571,7 +599,11 @@ async def run_seed(dut, seed):
         configure_memory(env, draw)
         await bench.bring_up()
         env.log.info("bring-up done at cycle %d after %.0f s", env.cycle, time.monotonic() - wall)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        watch = invariants.CounterWatch(env, LINKS)
+        if draw.full_range:
+            await watch.rebase()
+        else:
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         check = sc.Checker(env.log)
         rng = np.random.default_rng(seed)
         binned = 0
@@ -601,6 +633,16 @@ async def run_seed(dut, seed):
                                           corrupt=corrupt, swap=swap,
                                           done_limit=20000 + 3 * dump + draw.horizon // 300)
             env.log.info("frame %d done after %.0f s", frame.number, time.monotonic() - wall)
+
+            # Check a full-range frame by its invariants, because the model cannot time its late singles and stalls
+            if draw.full_range:
+                sub, stage, events = await invariants.check_frame(bench, frame, watch, swap)
+                check.errors += sub.errors
+                binned += len(events)
+                if swap:
+                    bench.swap_done()
+                continue
+
             sub, prediction, stage, links = await check_frame(bench, frame, index)
             check.errors += sub.errors
             binned += len(prediction.binned)
@@ -615,7 +657,10 @@ async def run_seed(dut, seed):
                 for name in ("LATE_SINGLES", "OVERFLOWS"):
                     check.eq(f"link {l} {name}", links[l][lk.LINK_COUNTER_NAMES.index(name)], 0)
             await env.write(regs.INT_STATUS, regs.IRQ_ALL & ~regs.IRQ_FRAME_DONE)
-        check.true("the phantom gave no binned pair in any frame", binned > 0)
+        if draw.full_range:
+            env.log.info("seed %d: %d events written over %d frames", seed, binned, draw.frames)
+        else:
+            check.true("the phantom gave no binned pair in any frame", binned > 0)
         env.log.info("seed %d: %d cycles, %.0f s of wall time", seed, env.cycle, time.monotonic() - wall)
         check.finish()
 
@@ -656,3 +701,39 @@ async def test_random_seed_58(dut):
 async def test_random_seed_76(dut):
     """Random settings, phantom and memory timing of seed 76."""
     await run_seed(dut, 76)
+
+
+@cocotb.test()
+async def test_random_seed_7(dut):
+    """Full-range HORIZON and WATCHDOG_LIMIT with random settings, phantom and memory timing of seed 7."""
+    await run_seed(dut, 7)
+
+
+@cocotb.test()
+async def test_random_seed_64(dut):
+    """Full-range HORIZON and WATCHDOG_LIMIT with random settings, phantom and memory timing of seed 64."""
+    await run_seed(dut, 64)
+
+
+@cocotb.test()
+async def test_random_seed_93(dut):
+    """Full-range HORIZON and WATCHDOG_LIMIT with random settings, phantom and memory timing of seed 93."""
+    await run_seed(dut, 93)
+
+
+@cocotb.test()
+async def test_random_seed_121(dut):
+    """Full-range HORIZON and WATCHDOG_LIMIT with random settings, phantom and memory timing of seed 121."""
+    await run_seed(dut, 121)
+
+
+@cocotb.test()
+async def test_random_seed_133(dut):
+    """Full-range HORIZON and WATCHDOG_LIMIT with random settings, phantom and memory timing of seed 133."""
+    await run_seed(dut, 133)
+
+
+@cocotb.test()
+async def test_random_seed_152(dut):
+    """Full-range HORIZON and WATCHDOG_LIMIT with random settings, phantom and memory timing of seed 152."""
+    await run_seed(dut, 152)

@@ -20,8 +20,9 @@ import runner  # noqa: E402
 
 BUILD_NAME = "random"
 
-# Seeds fixed before the first run, kept when one fails
-SEEDS = (3, 17, 29, 41, 58, 76)
+# Seeds fixed before the first run, kept when one fails. The last six draw HORIZON and WATCHDOG_LIMIT over their
+# whole ranges and are checked by invariants instead of the model.
+SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152)
 
 # Keep the C++ compile to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -80,6 +81,8 @@ def test_draws_inside_ranges():
     import scenario
 
     assert random_tests.LINK_ERROR_SEED in SEEDS, f"link error seed {random_tests.LINK_ERROR_SEED} not drawn"
+    missing = set(random_tests.FULL_RANGE_SEEDS) - set(SEEDS)
+    assert not missing, f"full-range seeds {sorted(missing)} not run"
     problems = []
     for seed in SEEDS:
         draw = random_tests.draw_settings(seed)

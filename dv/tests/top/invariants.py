@@ -1,0 +1,395 @@
+"""Timing-free frame checks of bx_top"""
+
+from bisect import bisect_left, bisect_right
+from collections import Counter
+
+import scenario as sc
+from model import coinc, lmode, lor, pipeline, regs, stream
+from model import link as lk
+from model.timebase import TIME_MASK, distance, precedes, unwrap
+
+IDX = pipeline.STAGE
+
+# Cycles from a packet's trailer until its last single or heartbeat has passed the time check
+CHECK_LATENCY = 64
+# Cycles the time base seen by the check may lag the one presented with the trailer
+TIMEBASE_LAG = 4
+LSB_PER_CYCLE = 326
+
+LINK_ERROR_COUNTERS = ("CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS", "RANGE_ERRORS", "TIME_ERRORS")
+REPLAYED_COUNTERS = ("SINGLES", "CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS", "LOST_PACKETS", "LOST_SINGLES",
+                     "RANGE_ERRORS")
+CLASS_NAMES = ((coinc.PROMPT, "PROMPT"), (coinc.DELAYED, "DELAYED"))
+
+
+def counter(name):
+    return lk.LINK_COUNTER_NAMES.index(name)
+
+
+class LinkReplay:
+    """One link's traffic since reset, replayed without the time check and without swap completion.
+
+    Every single that the block could accept is kept, calibrated with the bank its raw time selects. A single
+    whose raw time precedes a pending swap's start keeps the old bank, because once the block has completed the
+    swap such a single is either CALIB_LATE or, after the late check has expired, a time error.
+
+    A kept single is sure to reach the merge unless it may fail the time check, may be CALIB_LATE, or lies more
+    than HORIZON before the newest time of the items that may have come before it. The last rule holds only on a
+    lane that neither stalls nor overflows, because both raise its floor past T - HORIZON.
+    """
+
+    def __init__(self, bench, link, limit, horizon):
+        env = bench.env
+        self.link = link
+        self.rx = lk.LinkRx(link, bench.scanner.crystals_per_link, TIME_MASK, env.reset_timebase)
+        banks = bench.banks()[link]
+        banks.complete_swap = lambda timebase=None: None
+        self.singles = []
+        self.unsure = set()
+        newest = None
+        # Count the time errors the block must make and those it may make
+        self.sure = {"single": 0, "heartbeat": 0}
+        self.possible = {"single": 0, "heartbeat": 0}
+        sure_gap = limit + TIMEBASE_LAG * LSB_PER_CYCLE
+        possible_gap = limit - CHECK_LATENCY * LSB_PER_CYCLE
+        mark = bench.marks[link] if bench.marks else 0
+        local_mask = bench.scanner.crystals_per_link - 1
+
+        for index, (word, last, timebase) in enumerate(env.sent[link]):
+            banks.word(index)
+            for item in self.rx.feed(word, last, timebase & TIME_MASK):
+                kind = "heartbeat" if isinstance(item, lk.RxHeartbeat) else "single"
+                gap = distance(item.time, timebase & TIME_MASK)
+                self.sure[kind] += gap > sure_gap
+                self.possible[kind] += gap > possible_gap
+                if gap > sure_gap:
+                    continue
+                if kind == "heartbeat":
+                    newest = max(newest or 0, unwrap(item.time, timebase))
+                    continue
+
+                # Calibrate with the bank the raw time selects
+                entry = banks.entry(item.crystal & local_mask, item.time)
+                t_cal, e_cal, kept = entry.apply(item.time, item.energy)
+                if not kept:
+                    continue
+                raw = unwrap(item.time, timebase)
+                single = stream.Single(unwrap(t_cal, raw), link, item.crystal, e_cal, len(self.singles), raw,
+                                       item.energy)
+                unsure = (gap > possible_gap or (newest is not None and single.time < newest - horizon)
+                          or (banks.swap_time is not None and precedes(item.time, banks.swap_time)))
+                newest = max(newest or 0, single.time)
+                if index >= mark:
+                    self.singles.append(single)
+                    if unsure:
+                        self.unsure.add(id(single))
+
+
+def frame_slice(records, number):
+    """Records from the end of the previous frame through the frame close of frame number."""
+    start = 0
+    for index, record in enumerate(records):
+        if lmode.record_type(record) != lmode.FRAME_CLOSE:
+            continue
+        if lmode.decode(record)["frame"] == number:
+            return records[start:index + 1]
+        start = index + 1
+    return records[start:]
+
+
+async def error_counts(env, links):
+    """WATCHDOG and the link error counters of every link."""
+    names = ("WATCHDOG",) + LINK_ERROR_COUNTERS
+    return [[await env.read(regs.link_counter(l, counter(name))) for name in names] for l in range(links)]
+
+
+class CounterWatch:
+    """Counters carried from frame to frame, and the interrupt sources they must raise.
+
+    The counters are read on both sides of every INT_STATUS read and clear, so that an event landing between
+    two reads is never blamed on the block.
+    """
+
+    def __init__(self, env, links):
+        self.env = env
+        self.links = links
+        self.before = self.after = None
+        self.overflows = [0] * links
+
+    async def rebase(self):
+        self.before = await error_counts(self.env, self.links)
+        await self.env.write(regs.INT_STATUS, regs.IRQ_ALL & ~regs.IRQ_FRAME_DONE)
+        self.after = await error_counts(self.env, self.links)
+
+    @staticmethod
+    def moved(old, new, column):
+        if column is None:
+            return any(a != b for row_old, row_new in zip(old, new) for a, b in zip(row_old[1:], row_new[1:]))
+        return any(row_old[column] != row_new[column] for row_old, row_new in zip(old, new))
+
+    async def check(self, check, number, lost, swap):
+        now = await error_counts(self.env, self.links)
+        status = await self.env.read(regs.INT_STATUS)
+        later = await error_counts(self.env, self.links)
+
+        # Check the sources that follow a counter
+        for bit, name, column in ((regs.IRQ_LINK_WATCHDOG, "LINK_WATCHDOG", 0),
+                                  (regs.IRQ_LINK_ERROR, "LINK_ERROR", None)):
+            raised = bool(status & bit)
+            if self.moved(self.after, now, column):
+                check.true(f"frame {number}: {name} not raised although its counters moved", raised)
+            if raised:
+                check.true(f"frame {number}: {name} raised although no counter moved",
+                           self.moved(self.before, later, column))
+
+        # Check the sources that follow the frame
+        check.true(f"frame {number}: BUFFER_DONE not raised", status & regs.IRQ_BUFFER_DONE)
+        check.eq(f"frame {number}: LMODE_LOSS raised", bool(status & regs.IRQ_LMODE_LOSS), bool(lost))
+        check.eq(f"frame {number}: SWAP_DONE raised", bool(status & regs.IRQ_SWAP_DONE), swap)
+        for bit, name in ((regs.IRQ_ARM_REFUSED, "ARM_REFUSED"), (regs.IRQ_HIST_ERROR, "HIST_ERROR"),
+                          (regs.IRQ_LMODE_ERROR, "LMODE_ERROR")):
+            check.true(f"frame {number}: {name} raised without its cause", not status & bit)
+        self.env.log.info("frame %d: INT_STATUS 0x%03x", number, status)
+
+
+def check_link_conservation(check, replays, links):
+    """Every single of a good packet is released or counted by exactly one drop counter."""
+    for replay, counts in zip(replays, links):
+        l = replay.link
+        for name in REPLAYED_COUNTERS:
+            check.eq(f"link {l} {name} vs its traffic", counts[counter(name)], replay.rx.counters[counter(name)])
+        # TIME_ERRORS also counts heartbeats, so the singles' share is what the other counters leave
+        accounted = sum(counts[counter(name)] for name in ("RANGE_ERRORS", "ENERGY_REJECTS", "CALIB_LATE",
+                                                           "LATE_SINGLES", "RELEASED"))
+        single_errors = counts[counter("SINGLES")] - accounted
+        heartbeat_errors = counts[counter("TIME_ERRORS")] - single_errors
+        check.true(f"link {l}: {single_errors} singles neither released nor counted as dropped, outside the "
+                   f"{replay.sure['single']} to {replay.possible['single']} time errors of its traffic",
+                   replay.sure["single"] <= single_errors <= replay.possible["single"])
+        check.true(f"link {l}: {heartbeat_errors} heartbeat time errors left in TIME_ERRORS, outside the "
+                   f"{replay.sure['heartbeat']} to {replay.possible['heartbeat']} of its traffic",
+                   replay.sure["heartbeat"] <= heartbeat_errors <= replay.possible["heartbeat"])
+
+
+def check_dump(check, dump, stage, links):
+    """Dump copies of the counters against the registers read after frame done."""
+    for index, (seen, now) in enumerate(zip(dump.stage, stage)):
+        if index in (IDX["AFTER_STOP"], IDX["BETWEEN_FRAMES"], IDX["LMODE_ERRORS"]):
+            check.true(f"dump stage counter {index}: {seen} above the later register value {now}", seen <= now)
+        else:
+            check.eq(f"dump stage counter {index}", seen, now)
+    for l, (seen, now) in enumerate(zip(dump.links, links)):
+        for j in range(16):
+            check.true(f"dump link {l} counter {j}: {seen[j]} above the later register value {now[j]}",
+                       seen[j] <= now[j])
+    check.eq("per-crystal dump total vs MERGED", sum(dump.crystals.values()), stage[IDX["MERGED"]])
+
+
+def binned_records(geometry, pairs):
+    """Event records of the pairs that pass binning, with their binned form."""
+    out = []
+    for pair in pairs:
+        item = lor.bin_pair(geometry, pair, [0, 0])
+        if item is not None:
+            out.append((lmode.event_record(item), item))
+    return out
+
+
+def possible_pairs(inside, window, delay, accept):
+    """Every accepted pair the engines could emit from singles that may have reached the merge."""
+    times = [s.time for s in inside]
+    pairs = []
+    for i, opener in enumerate(inside):
+        j = i + 1
+        while j < len(inside) and times[j] - opener.time <= window:
+            if coinc.sector_accepted(accept, opener.link, inside[j].link):
+                pairs.append(coinc.Pair(coinc.PROMPT, opener.time, opener, inside[j]))
+            j += 1
+    for single in inside:
+        copy = stream.Single(single.time + delay, single.link, single.crystal, single.energy, single.arrival)
+        for j in range(bisect_left(times, copy.time), bisect_right(times, copy.time + window)):
+            if coinc.sector_accepted(accept, copy.link, inside[j].link):
+                pairs.append(coinc.Pair(coinc.DELAYED, copy.time, copy, inside[j]))
+    return pairs
+
+
+def settled_pairs(merged, unsettled, settings, delayed):
+    """Pairs of every group whose window holds only singles known to have reached the merge."""
+    times = [s.time for s in merged]
+    pairs, counters = [], [0] * 5
+    depth, window, accept = settings.window_depth, settings.window, settings.sector_accept
+
+    def settled(time):
+        return bisect_left(unsettled, time) == bisect_right(unsettled, time + window)
+
+    for i, opener in enumerate(merged):
+        if not settled(opener.time):
+            continue
+        partners = []
+        j = i + 1
+        while j < len(merged) and times[j] - opener.time <= window:
+            partners.append(merged[j])
+            j += 1
+        coinc._decide(opener, partners, settings.prompt_policy, accept, depth, counters, coinc.PROMPT, pairs)
+    if delayed:
+        for single in merged:
+            copy = stream.Single(single.time + settings.delay, single.link, single.crystal, single.energy,
+                                 single.arrival)
+            if not settled(copy.time):
+                continue
+            partners = merged[bisect_left(times, copy.time):bisect_right(times, copy.time + window)]
+            coinc._decide(copy, partners, settings.delayed_policy, accept, depth, counters, coinc.DELAYED, pairs)
+    return pairs
+
+
+def check_pairs(check, bench, frame, replays, disturbed, dump, stage, events):
+    """List-mode events against the pairs of the singles that reached the merge, as far as the dump tells them."""
+    settings, log = bench.settings, bench.env.log
+    local_mask = bench.scanner.crystals_per_link - 1
+    inside = sorted((s for r in replays for s in r.singles if frame.contains(s.time48)), key=stream.Single.key)
+    unsure = set().union(*(r.unsure for r in replays))
+
+    def crystal(single):
+        return single.link, single.crystal & local_mask
+
+    def sure(single):
+        return id(single) not in unsure and single.link not in disturbed
+
+    # Check each crystal's dump count against its possible and its sure singles
+    possible = Counter(crystal(s) for s in inside)
+    certain = Counter(crystal(s) for s in inside if sure(s))
+    for key in set(possible) | set(dump.crystals):
+        count = dump.crystals.get(key, 0)
+        check.true(f"dump counts {count} singles of crystal {key}, outside the {certain[key]} sure and "
+                   f"{possible[key]} possible to reach the merge", certain[key] <= count <= possible[key])
+
+    # Settle the crystals whose dump count is all their possible singles or exactly their sure ones
+    every = {c for c in possible if dump.crystals.get(c, 0) == possible[c]}
+    only_sure = {c for c in possible if c not in every and dump.crystals.get(c, 0) == certain[c]}
+    merged = [s for s in inside if crystal(s) in every or (crystal(s) in only_sure and sure(s))]
+    unsettled = [s.time for s in inside if crystal(s) not in every | only_sure]
+    line_drops = stage[IDX["DELAY_LINE_DROPS"]]
+    log.info("frame %d: %d singles could reach the merge, %d of them surely, %d unsettled by the dump, %d "
+             "delay-line drops", frame.number, len(inside), sum(certain.values()), len(unsettled), line_drops)
+
+    # Check that every event is an accepted pair inside its window, written at most once
+    candidates = binned_records(settings.geometry, possible_pairs(inside, settings.window, settings.delay,
+                                                                  settings.sector_accept))
+    allowed = Counter(record for record, _ in candidates)
+    binned = dict(candidates)
+    seen = Counter(events)
+    for record, count in seen.items():
+        if count > allowed[record]:
+            check.true(f"event written {count} times, from {allowed[record]} pairs of singles that could reach "
+                       f"the merge: {lmode.decode(record)}", False)
+
+    # Check that every settled group gave its pairs, less the events list mode lost
+    expected = Counter(record for record, _ in binned_records(
+        settings.geometry, settled_pairs(merged, unsettled, settings, delayed=not line_drops)))
+    missing = expected - seen
+    for cls, name in CLASS_NAMES:
+        absent = [r for r in missing.elements() if lmode.decode(r)["pair_class"] == cls]
+        lost = stage[IDX[f"LOST_{name}"]]
+        check.true(f"{name}: {len(absent)} events of settled groups missing with {lost} lost, first "
+                   f"{[lmode.decode(r) for r in absent[:2]]}", len(absent) <= lost)
+    if not unsettled and not line_drops:
+        extra = seen - expected
+        check.true(f"{sum(extra.values())} events beyond the pairs of the merged singles, first "
+                   f"{[lmode.decode(r) for r in list(extra)[:2]]}", not extra)
+    log.info("frame %d: %d events written, %d pairs possible, %d expected from settled groups", frame.number,
+             len(events), len(candidates), sum(expected.values()))
+    return binned
+
+
+def check_histograms(check, bench, stage, events, binned):
+    """Each class's counters hold the events written to list mode, exactly when none was lost or saturated."""
+    for cls, name in CLASS_NAMES:
+        base = sc.HIST_BASE_PROMPT if cls == coinc.PROMPT else sc.HIST_BASE_DELAYED
+        initial = bench.hist_initial[cls]
+        histogram = bench.histogram(base)
+        written = Counter(lor.address(base, binned[r].index) for r in events
+                          if r in binned and binned[r].pair_class == cls)
+        added = {a: histogram.get(a, 0) - initial.get(a, 0) for a in set(histogram) | set(initial)}
+        added = {a: n for a, n in added.items() if n}
+        if not stage[IDX[f"LOST_{name}"]] and not stage[IDX[f"SATURATED_{name}"]]:
+            sc.compare_histogram(check, added, dict(written), f"{name} histogram vs list-mode events")
+        else:
+            short = [hex(a) for a, n in written.items() if histogram.get(a, 0) < min(initial.get(a, 0) + n, 65535)]
+            check.true(f"{name} histogram counters below their list-mode events: {short[:6]}", not short)
+
+
+def check_records(check, frame, records, stage):
+    """Frame records and loss records of one frame."""
+    kinds = Counter(lmode.record_type(r) for r in records)
+    check.eq(f"frame {frame.number} close records", kinds[lmode.FRAME_CLOSE], 1)
+    if not stage[IDX["LOST_OTHER"]]:
+        check.eq(f"frame {frame.number} open records", kinds[lmode.FRAME_OPEN], 1)
+    for record in records:
+        fields = lmode.decode(record)
+        if fields["type"] == "frame_open":
+            check.eq("frame open record", (fields["start"], fields["stop"], fields["frame"]),
+                     (frame.start & TIME_MASK, frame.stop & TIME_MASK, frame.number))
+        if fields["type"] == "frame_close":
+            check.eq("frame close record", (fields["stop"], fields["frame"], fields["lost_prompt"],
+                                            fields["lost_delayed"]),
+                     (frame.stop & TIME_MASK, frame.number, min(stage[IDX["LOST_PROMPT"]], lmode.SAT24),
+                      min(stage[IDX["LOST_DELAYED"]], lmode.SAT24)))
+    losses = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.LOSS]
+    for key, name in (("prompt", "LOST_PROMPT"), ("delayed", "LOST_DELAYED"), ("other", "LOST_OTHER")):
+        check.eq(f"loss records {key} total vs {name}", sum(d[key] for d in losses), stage[IDX[name]])
+    for index, record in enumerate(records):
+        if lmode.record_type(record) == lmode.LOSS:
+            check.true("loss record not followed by a gate state record", index + 1 < len(records)
+                       and lmode.record_type(records[index + 1]) == lmode.GATE_STATE)
+
+
+async def check_frame(bench, frame, watch, swap):
+    """Check one frame by the rules that hold whatever HORIZON, WATCHDOG_LIMIT and the memory timing."""
+    env = bench.env
+    check = sc.Checker(env.log)
+
+    # Read the counters, the dump and the frame's records
+    stage, links = await bench.read_counters()
+    dump = bench.stats_dump()
+    records = frame_slice(bench.ring.records(), frame.number)
+    events = [r for r in records if lmode.record_type(r) == lmode.EVENT]
+    lost = stage[IDX["LOST_PROMPT"]] + stage[IDX["LOST_DELAYED"]] + stage[IDX["LOST_OTHER"]]
+    env.log.info("frame %d: %d merged, %d before start, %d after stop, %d records, %d lost", frame.number,
+                 stage[IDX["MERGED"]], stage[IDX["BEFORE_START"]], stage[IDX["AFTER_STOP"]], len(records), lost)
+    for l, counts in enumerate(links):
+        env.log.info("link %d: %s", l, ", ".join(f"{name} {counts[j]}" for j, name in
+                                                 enumerate(lk.LINK_COUNTER_NAMES) if counts[j]))
+
+    # Check conservation, order, windows, sectors and the histogram sums
+    settings = bench.settings
+    replays = [LinkReplay(bench, l, settings.watchdog_limit, settings.horizon) for l in range(bench.scanner.links)]
+    check_link_conservation(check, replays, links)
+    sc.check_invariants(check, bench, stage, links, records, settings)
+    check_dump(check, dump, stage, links)
+
+    # Trust no lane floor on a link that has ever stalled, or that overflowed since the last frame
+    disturbed = {l for l, counts in enumerate(links) if counts[counter("WATCHDOG")]
+                 or counts[counter("OVERFLOWS")] != watch.overflows[l]}
+    watch.overflows = [counts[counter("OVERFLOWS")] for counts in links]
+
+    # Check the pairs and the histograms behind them
+    binned = check_pairs(check, bench, frame, replays, disturbed, dump, stage, events)
+    check_histograms(check, bench, stage, events, binned)
+
+    # Check the records, the ring and the memory ports
+    check_records(check, frame, records, stage)
+    for problem in bench.ring.status_problems(bench.cfg.idle_timeout) + bench.ring.check_buffers():
+        check.true(problem, False)
+    check.eq("RING_PRODUCER vs producer index in memory", await env.read(regs.RING_PRODUCER),
+             bench.ring.produced())
+    sc.memory_violations(check, env)
+    for name in ("LOST_PROMPT", "LOST_DELAYED", "LOST_OTHER"):
+        check.eq(f"{name} register", await env.read(getattr(regs, name)), stage[IDX[name]])
+
+    # Check that the frame has let go and raised what it owes
+    status = await env.read(regs.STATUS)
+    check.eq(f"frame {frame.number} STATUS ARMED, OPEN and CLOSING",
+             status & (regs.ST_ARMED | regs.ST_OPEN | regs.ST_CLOSING), 0)
+    await watch.check(check, frame.number, lost, swap)
+    await watch.rebase()
+    return check, stage, events
