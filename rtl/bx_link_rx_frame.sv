@@ -154,10 +154,16 @@ module bx_link_rx_frame
   end
 
   // Fold the CRC
+  // Take the restart from the parse state alone, because the seed select sits in front of the
+  // whole XOR tree. In a cycle that updates, the state is PARSE_HEADER only for a header word.
+  logic crc_start;
+
+  assign crc_start = (state_q == PARSE_HEADER);
+
   bx_crc32 u_crc32 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .start_i (in_header),
+      .start_i (crc_start),
       .update_i(in_header || store),
       .data_i  (word_q),
       .crc_o   (crc)
