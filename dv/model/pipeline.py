@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 from . import coinc, lmode, lor, stats, stream
 from .calib import CalibBanks
 from .hist import Histogram
-from .link import CALIB_LATE, ENERGY_REJECTS, RELEASED, LinkRx, RxHeartbeat, RxSingle
+from .link import CALIB_LATE, ENERGY_REJECTS, LATE_SINGLES, OVERFLOWS, RELEASED, LinkRx, RxHeartbeat, RxSingle
 from .timebase import TIME_MASK, unwrap
 
 # Per-stage counter indices
@@ -71,6 +71,7 @@ class LinkModel:
         self.rx = LinkRx(link, settings.crystals_per_link, settings.watchdog_limit, timebase0)
         self.singles = []
         self.counted = []
+        self.arrivals = []
         self.packets_after = []
         self.unbounded_reference = timebase0
 
@@ -82,6 +83,7 @@ class LinkModel:
         for item in self.rx.feed(word, last, timebase & TIME_MASK):
             if isinstance(item, RxHeartbeat):
                 self.banks.observe(item.time, timebase)
+                self.arrivals.append(unwrap(item.time, timebase))
                 continue
             if not isinstance(item, RxSingle):
                 continue
@@ -101,6 +103,7 @@ class LinkModel:
             single = stream.Single(unwrap(t_cal, raw), self.link, item.crystal, e_cal, len(self.singles), raw,
                                    item.energy)
             self.singles.append(single)
+            self.arrivals.append(single)
             if counted:
                 self.counted.append(single)
 
@@ -127,10 +130,17 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
                 model.packets_after.append(model.rx.counters[0])
         models.append(model)
 
-    lanes = [m.singles for m in models]
     at_risk = []
-    for lane in lanes:
-        at_risk += stream.lane_order_check(lane, settings.horizon)
+    for model in models:
+        late, overflows, risk = stream.reorder(model.arrivals, settings.horizon)
+        at_risk += risk
+        if late:
+            gone = {id(s) for s in late}
+            model.singles = [s for s in model.singles if id(s) not in gone]
+            model.counted = [s for s in model.counted if id(s) not in gone]
+        model.rx._count(LATE_SINGLES, len(late))
+        model.rx._count(OVERFLOWS, overflows)
+    lanes = [m.singles for m in models]
     for link in range(settings.links):
         at_risk += banks[link].at_risk
     for model in models:

@@ -48,6 +48,7 @@ STATS_BASE_HI = 0x009C
 LOST_PROMPT = 0x00A0
 LOST_DELAYED = 0x00A4
 LOST_OTHER = 0x00A8
+LINK_STALLED = 0x00C0
 
 # STATUS bits
 ST_INIT_DONE = 1 << 0
@@ -118,8 +119,15 @@ class Reg:
     access: str          # RO, RW, WO, W1C
     reset: int
     locked: bool = False
-    valid: object = None  # value -> bool for writes
+    valid: object = None  # (value, current) -> bool for writes, current maps offsets to held values
     read_mask: int = 0xFFFFFFFF
+    field: int = 0xFFFFFFFF  # a write that sets a bit outside it is refused
+
+    def accepts(self, value, current):
+        """Whether a full-strobe write of value is in range while the registers hold current."""
+        if value & ~self.field:
+            return False
+        return self.valid is None or bool(self.valid(value, current))
 
 
 def register_table(links=4, crystals=8192, window_depth=32, tof_bins_max=41):
@@ -127,59 +135,72 @@ def register_table(links=4, crystals=8192, window_depth=32, tof_bins_max=41):
     build = links | (crystals.bit_length() - 1) << 8 | window_depth << 16 | tof_bins_max << 24
     all_links = (1 << links) - 1
 
-    def policy_ok(v):
+    def policy_ok(v, current):
         return (v & 3) != 3 and ((v >> 8) & 3) != 3
+
+    # R is checked against the N held when R is written, and a later N write does not check R again
+    def radial_ok(v, current):
+        return v % 2 == 1 and 1 <= v <= current[TRANSAXIAL_COUNT] - 1
 
     table = {
         ID: Reg("ID", "RO", ID_VALUE),
         BUILD: Reg("BUILD", "RO", build),
         STATUS: Reg("STATUS", "RO", 0),
-        INT_STATUS: Reg("INT_STATUS", "W1C", 0),
+        INT_STATUS: Reg("INT_STATUS", "W1C", 0, read_mask=IRQ_ALL),
         INT_ENABLE: Reg("INT_ENABLE", "RW", 0, read_mask=IRQ_ALL),
-        CONTROL: Reg("CONTROL", "WO", 0),
+        CONTROL: Reg("CONTROL", "WO", 0, read_mask=0),
         ARM_ERROR: Reg("ARM_ERROR", "RO", 0),
         FRAME_START_LO: Reg("FRAME_START_LO", "RW", 0, True),
-        FRAME_START_HI: Reg("FRAME_START_HI", "RW", 0, True, read_mask=0xFFFF),
+        FRAME_START_HI: Reg("FRAME_START_HI", "RW", 0, True, read_mask=0xFFFF, field=0xFFFF),
         FRAME_STOP_LO: Reg("FRAME_STOP_LO", "RW", 0, True),
-        FRAME_STOP_HI: Reg("FRAME_STOP_HI", "RW", 0, True, read_mask=0xFFFF),
-        FRAME_NUMBER: Reg("FRAME_NUMBER", "RW", 0, True, read_mask=0xFFFF),
+        FRAME_STOP_HI: Reg("FRAME_STOP_HI", "RW", 0, True, read_mask=0xFFFF, field=0xFFFF),
+        FRAME_NUMBER: Reg("FRAME_NUMBER", "RW", 0, True, read_mask=0xFFFF, field=0xFFFF),
         TIMEBASE_LO: Reg("TIMEBASE_LO", "RO", None),
-        TIMEBASE_HI: Reg("TIMEBASE_HI", "RO", None),
+        TIMEBASE_HI: Reg("TIMEBASE_HI", "RO", 0, read_mask=0xFFFF),
         LINK_ENABLE: Reg("LINK_ENABLE", "RW", all_links, True, read_mask=all_links),
-        HORIZON: Reg("HORIZON", "RW", 10240, True, lambda v: 1 <= v < 1 << 20),
-        WATCHDOG_LIMIT: Reg("WATCHDOG_LIMIT", "RW", 250000, True, lambda v: 1 <= v <= 500000),
-        PROMPT_WINDOW: Reg("PROMPT_WINDOW", "RW", 500, True, lambda v: 62 <= v <= 1000),
-        DELAY: Reg("DELAY", "RW", 12500, True, lambda v: 2500 <= v <= 125000),
-        POLICY: Reg("POLICY", "RW", 0x101, True, policy_ok),
-        TRANSAXIAL_COUNT: Reg("TRANSAXIAL_COUNT", "RW", 1024, True, lambda v: 2 <= v <= 4096 and v % 2 == 0),
-        RADIAL_BINS: Reg("RADIAL_BINS", "RW", 511, True),
-        TOF_WIDTH: Reg("TOF_WIDTH", "RW", 40, True, lambda v: 1 <= v <= 1023),
-        TOF_BINS: Reg("TOF_BINS", "RW", 13, True, lambda v: 1 <= v <= tof_bins_max),
+        HORIZON: Reg("HORIZON", "RW", 10240, True, lambda v, current: 1 <= v < 1 << 20),
+        WATCHDOG_LIMIT: Reg("WATCHDOG_LIMIT", "RW", 250000, True, lambda v, current: 1 <= v <= 500000),
+        PROMPT_WINDOW: Reg("PROMPT_WINDOW", "RW", 500, True, lambda v, current: 62 <= v <= 1000),
+        DELAY: Reg("DELAY", "RW", 12500, True, lambda v, current: 2500 <= v <= 125000),
+        POLICY: Reg("POLICY", "RW", 0x101, True, policy_ok, read_mask=0x303),
+        TRANSAXIAL_COUNT: Reg("TRANSAXIAL_COUNT", "RW", 1024, True,
+                              lambda v, current: 2 <= v <= 4096 and v % 2 == 0),
+        RADIAL_BINS: Reg("RADIAL_BINS", "RW", 511, True, radial_ok),
+        TOF_WIDTH: Reg("TOF_WIDTH", "RW", 40, True, lambda v, current: 1 <= v <= 1023),
+        TOF_BINS: Reg("TOF_BINS", "RW", 13, True, lambda v, current: 1 <= v <= tof_bins_max),
         HIST_BASE_P_LO: Reg("HIST_BASE_P_LO", "RW", 0, True, read_mask=0xFFFFFFE0),
-        HIST_BASE_P_HI: Reg("HIST_BASE_P_HI", "RW", 0, True, read_mask=0xFF),
+        HIST_BASE_P_HI: Reg("HIST_BASE_P_HI", "RW", 0, True, read_mask=0xFF, field=0xFF),
         HIST_BASE_D_LO: Reg("HIST_BASE_D_LO", "RW", 0, True, read_mask=0xFFFFFFE0),
-        HIST_BASE_D_HI: Reg("HIST_BASE_D_HI", "RW", 0, True, read_mask=0xFF),
+        HIST_BASE_D_HI: Reg("HIST_BASE_D_HI", "RW", 0, True, read_mask=0xFF, field=0xFF),
         RING_BASE_LO: Reg("RING_BASE_LO", "RW", 0, True, read_mask=0xFFFFFFE0),
-        RING_BASE_HI: Reg("RING_BASE_HI", "RW", 0, True, read_mask=0xFF),
-        RING_SIZE: Reg("RING_SIZE", "RW", 2, True, lambda v: 2 <= v <= 4096 and _power_of_two(v)),
+        RING_BASE_HI: Reg("RING_BASE_HI", "RW", 0, True, read_mask=0xFF, field=0xFF),
+        RING_SIZE: Reg("RING_SIZE", "RW", 2, True, lambda v, current: 2 <= v <= 4096 and _power_of_two(v)),
         RING_CONSUMER: Reg("RING_CONSUMER", "RW", 0),
         RING_PRODUCER: Reg("RING_PRODUCER", "RO", 0),
         PRODUCER_ADDR_LO: Reg("PRODUCER_ADDR_LO", "RW", 0, True, read_mask=0xFFFFFFFC),
-        PRODUCER_ADDR_HI: Reg("PRODUCER_ADDR_HI", "RW", 0, True, read_mask=0xFF),
-        IDLE_TIMEOUT: Reg("IDLE_TIMEOUT", "RW", 0, True, lambda v: v < 1 << 24),
+        PRODUCER_ADDR_HI: Reg("PRODUCER_ADDR_HI", "RW", 0, True, read_mask=0xFF, field=0xFF),
+        IDLE_TIMEOUT: Reg("IDLE_TIMEOUT", "RW", 0, True, field=0xFFFFFF),
         STATS_BASE_LO: Reg("STATS_BASE_LO", "RW", 0, True, read_mask=0xFFFFFFE0),
-        STATS_BASE_HI: Reg("STATS_BASE_HI", "RW", 0, True, read_mask=0xFF),
+        STATS_BASE_HI: Reg("STATS_BASE_HI", "RW", 0, True, read_mask=0xFF, field=0xFF),
         LOST_PROMPT: Reg("LOST_PROMPT", "RO", 0),
         LOST_DELAYED: Reg("LOST_DELAYED", "RO", 0),
         LOST_OTHER: Reg("LOST_OTHER", "RO", 0),
+        LINK_STALLED: Reg("LINK_STALLED", "RO", 0, read_mask=all_links),
     }
-    for link in range(links):
-        table[module_base(link)] = Reg(f"MODULE_BASE[{link}]", "RW", 0, True, lambda v: v <= 4095)
+
+    # Map all 24 array entries
+    # Entries at or above L read zero and drop an accepted write, but an out-of-range value is still refused.
+    for link in range(24):
+        table[module_base(link)] = Reg(f"MODULE_BASE[{link}]", "RW", 0, True, lambda v, current: v <= 4095,
+                                       read_mask=0xFFFFFFFF if link < links else 0)
     for row in range(24):
-        reset = (((1 << links) - 1) & ~((1 << (row + 1)) - 1)) if row < links else 0
-        table[sector_accept(row)] = Reg(f"SECTOR_ACCEPT[{row}]", "RW", reset, True)
+        reset = all_links & ~((1 << (row + 1)) - 1) if row < links else 0
+        table[sector_accept(row)] = Reg(f"SECTOR_ACCEPT[{row}]", "RW", reset, True,
+                                        read_mask=all_links if row < links else 0)
+
+    # Add the counters
     for index in range(32):
-        table[stage_counter(index)] = Reg(f"STAGE_COUNTER[{index}]", "RO", 0)
+        table[stage_counter(index)] = Reg(f"STAGE_COUNTER[{index}]", "RO", 0, read_mask=0xFFFFFFFF if index < 26 else 0)
     for link in range(links):
         for index in range(16):
             table[link_counter(link, index)] = Reg(f"LINK_COUNTER[{link}][{index}]", "RO", 0)
@@ -188,4 +209,5 @@ def register_table(links=4, crystals=8192, window_depth=32, tof_bins_max=41):
 
 def unmapped_offsets():
     """Offsets that no register or table decodes."""
-    return [0x001C, 0x0034, 0x00AC, 0x00B0, 0x00FC, 0x0180, 0x0300, 0x0480, 0x0800, 0x4800, 0x7FFC]
+    return [0x001C, 0x0034, 0x00AC, 0x00B0, 0x00FC, 0x0180, 0x0300, 0x0480, 0x0800, 0x4800, 0x7FFC,
+            0x00BC, 0x00C4, 0x0160, 0x0260]

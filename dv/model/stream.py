@@ -1,5 +1,6 @@
 """Reorder, merge and frame gate"""
 
+from collections import deque
 from dataclasses import dataclass
 
 from .timebase import TIME_MASK, TIME_MOD, precedes
@@ -29,26 +30,65 @@ class Single:
         return (self.time, self.link, self.arrival)
 
 
-def lane_order_check(singles, horizon, depth=32):
-    """Return the singles of one lane that could be late or stuck behind a full buffer.
+# Lag of a lane floor behind T - HORIZON while the lane's singles wait for the merge, in LSB. A single further
+# behind than this is late whatever the timing.
+LATE_MARGIN = 60000
+# Arrivals, and advance of T in LSB, within which a single that T - HORIZON has passed may still be held
+RELEASE_ARRIVALS = 4
+RELEASE_LSB = 4000
 
-    A single is at risk when its calibrated time is more than the horizon before the newest time seen, because
-    the lane may already have sent a floor past it, or when it arrives with depth singles still held (within the
-    horizon of the newest time), because the buffer may overflow. Test stimulus keeps this list empty so that the
-    merged stream does not depend on timing.
+
+def reorder(arrivals, horizon, depth=32, margin=LATE_MARGIN):
+    """Return (late, overflows, at_risk) of one lane.
+
+    arrivals holds the lane's singles (Single) and heartbeat times (unbounded int) in arrival order. A single is
+    late when it precedes T - HORIZON by more than margin, or precedes a floor raised by an overflow. A single
+    that meets a full buffer releases the older of itself and the oldest held single, which raises the floor.
+    Singles whose outcome depends on timing go to at_risk: those behind the newest single's time - HORIZON by up
+    to margin, and those that meet a buffer whose count depends on releases still under way. Test stimulus keeps
+    this list empty so that the merged stream does not depend on timing.
     """
-    at_risk = []
-    newest = None
+    late, at_risk = [], []
+    overflows = 0
+    newest = newest_single = raised = None
+    recent = deque(maxlen=RELEASE_ARRIVALS)
     held = []
-    for single in singles:
-        if newest is not None and single.time < newest - horizon:
-            at_risk.append(single)
-        newest = single.time if newest is None else max(newest, single.time)
-        held = [t for t in held if t >= newest - horizon]
-        if len(held) >= depth:
-            at_risk.append(single)
-        held.append(single.time)
-    return at_risk
+    for item in arrivals:
+        recent.append(newest)
+        if not isinstance(item, Single):
+            newest = item if newest is None else max(newest, item)
+            continue
+        time = item.time
+        if (newest is not None and time < newest - horizon - margin) or (raised is not None and time < raised):
+            late.append(item)
+            continue
+        if newest_single is not None and time < newest_single - horizon:
+            at_risk.append(item)
+        newest = time if newest is None else max(newest, time)
+        newest_single = time if newest_single is None else max(newest_single, time)
+
+        # Keep the singles that may still be held, and count those surely held
+        earlier = recent[0] if recent[0] is not None else newest
+        held = [t for t in held if t >= max(earlier, newest - RELEASE_LSB) - horizon]
+        surely = [t for t in held if t >= newest - horizon]
+        if len(held) >= depth and len(surely) != len(held):
+            at_risk.append(item)
+        if len(surely) < depth:
+            held.append(time)
+            continue
+
+        # Release the older of the new single and the oldest held one
+        overflows += 1
+        oldest = min(surely)
+        held = surely
+        if time < oldest:
+            released = time
+        else:
+            held.remove(oldest)
+            held.append(time)
+            released = oldest
+        raised = released if raised is None else max(raised, released)
+    return late, overflows, at_risk
 
 
 def merge(lanes):

@@ -1,0 +1,699 @@
+"""Borax-CP feature tests"""
+
+import numpy as np
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import scenario as sc
+from env import Env, watchdog
+from model import lmode, pipeline, regs
+from model import link as lk
+from top_tests import frame_records, full_check, point_and_line
+
+IDX = pipeline.STAGE
+
+
+@cocotb.test()
+async def test_link_stalled_register(dut):
+    """A silent link sets its LINK_STALLED bit and counts one WATCHDOG entry, and a heartbeat clears the bit."""
+    env = Env(dut, seed=41)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(watchdog_limit=60000))
+        await bench.bring_up(swap_frame=False)
+        check = sc.Checker(env.log)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        check.eq("LINK_STALLED with every link sending", await env.read(regs.LINK_STALLED), 0)
+        before = await env.read(regs.link_counter(2, lk.WATCHDOG))
+
+        # Silence link 2 for three watchdog limits
+        env.auto_heartbeat[2] = False
+        env.log.info("link 2 falls silent at cycle %d", env.cycle)
+        await env.wait_cycles(3 * 60000 // 325 + 100)
+        check.eq("LINK_STALLED while link 2 is silent", await env.read(regs.LINK_STALLED), 0x4)
+        check.eq("link 2 WATCHDOG entries", await env.read(regs.link_counter(2, lk.WATCHDOG)) - before, 1)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LINK_WATCHDOG not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_WATCHDOG)
+        for link in (0, 1, 3):
+            check.eq(f"link {link} WATCHDOG", await env.read(regs.link_counter(link, lk.WATCHDOG)), 0)
+
+        # Resume heartbeats
+        env.auto_heartbeat[2] = True
+        env.wake_lanes()
+        await env.wait_cycles(200)
+        env.log.info("link 2 sends again from cycle %d", env.cycle - 200)
+        check.eq("LINK_STALLED after link 2 resumed", await env.read(regs.LINK_STALLED), 0)
+        check.eq("link 2 WATCHDOG entries after the stall", await env.read(regs.link_counter(2, lk.WATCHDOG)) - before,
+                 1)
+        check.finish()
+
+    await watchdog(body(), 15000, "test_link_stalled_register")
+
+
+def framing_garbage(link):
+    """Replace every packet of one link with a packet of a wrong sync word."""
+
+    def corrupt(target, words, kind):
+        if target != link:
+            return None
+        return [(words[0][0] ^ (1 << 60), 0)] + list(words[1:])
+
+    return corrupt
+
+
+@cocotb.test()
+async def test_link_disable_and_enable(dut):
+    """A disabled link keeps tready high, counts nothing and never holds the merge; re-enabled, it is exact."""
+    env = Env(dut, seed=42)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(42)
+
+        # Disable link 3 and send it singles and bad packets through a whole frame
+        await env.write(regs.LINK_ENABLE, 0x7)
+        bench.settings.link_enable = 0x7
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        frozen = await env.link_counters(3)
+        env.tready_low = [0] * 4
+        env.tready_low_watch = True
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000,
+                                      corrupt=framing_garbage(3))
+        env.tready_low_watch = False
+        sub, prediction, stage, links = await full_check(bench, frame, exact_links=[0, 1, 2])
+        check.errors += sub.errors
+        check.eq("disabled link counters", links[3], frozen)
+        check.eq("tready low cycles of the disabled link", env.tready_low[3], 0)
+        check.eq("LINK_STALLED with link 3 disabled", await env.read(regs.LINK_STALLED), 0)
+        status = await env.read(regs.INT_STATUS)
+        check.eq(f"LINK_ERROR and LINK_WATCHDOG from the disabled link (INT_STATUS 0x{status:x})",
+                 status & (regs.IRQ_LINK_ERROR | regs.IRQ_LINK_WATCHDOG), 0)
+        sent = sum(1 for e in bench.last_events if e.crystal // bench.scanner.crystals_per_link == 3)
+        check.true(f"too few singles sent on the disabled link ({sent})", sent >= 50)
+        env.log.info("frame %d: %d singles sent on disabled link 3, its counters frozen", frame.number, sent)
+
+        # Enable link 3 while it is quiet, so its first word after the enable is a header
+        env.auto_heartbeat[3] = False
+        await env.wait_until(lambda: env.lanes[3].ptr >= len(env.lanes[3].words) and not env.lanes[3].valid, 2000,
+                             "link 3 quiet")
+        await env.wait_cycles(8)
+        await env.write(regs.LINK_ENABLE, 0xF)
+        bench.settings.link_enable = 0xF
+        first_word = len(env.sent[3])
+        before = await env.link_counters(3)
+        env.auto_heartbeat[3] = True
+        env.wake_lanes()
+        env.log.info("link 3 enabled at cycle %d after %d words", env.cycle, first_word)
+        bench.zero_histograms()
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+
+        # Predict link 3 from its first word after the enable
+        env.sent[3] = env.sent[3][first_word:]
+        bench.marks[3] -= first_word
+        sub, prediction, stage, links = await full_check(bench, frame, exact_links=[0, 1, 2])
+        check.errors += sub.errors
+        for name in sc.LINK_CHECKED:
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"re-enabled link 3 counter {name} since the enable", (links[3][j] - before[j]) & 0xFFFFFFFF,
+                     prediction.link_counters[3][j])
+        merged = sum(1 for s in prediction.inside if s.link == 3)
+        check.true(f"too few singles of link 3 inside the frame ({merged})", merged >= 20)
+        env.log.info("frame %d: %d singles of link 3 merged after the enable", frame.number, merged)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_link_disable_and_enable")
+
+
+def quiet_around(events, cpl, link, times, span):
+    """Drop the phantom singles of one link within span of the given times."""
+    return [e for e in events if e.crystal // cpl != link or all(abs(e.time - t) > span for t in times)]
+
+
+@cocotb.test()
+async def test_late_singles_and_reorder_overflow(dut):
+    """Singles far behind their lane floor are dropped as late, and a burst of 40 singles on one link overflows
+    its reorder buffer and a window group."""
+    env = Env(dut, seed=43)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        rng = np.random.default_rng(43)
+        cpl = bench.scanner.crystals_per_link
+        lag = 150000
+        burst_link, burst_local, burst_size = 1, 21, 40
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 100000, 6e6, 2e6)
+            burst_at = start + 300000
+            events = quiet_around(events, cpl, burst_link, [burst_at], 40000)
+            return events
+
+        def forced(start, stop):
+            out = []
+
+            # Send singles stamped well before the lane floor
+            for link in range(4):
+                for n in range(3):
+                    delivery = start + 120000 + 200000 * n + 5000 * link
+                    local = 3 * n + link
+                    out.append((delivery, sc.stimulus.Event(delivery - lag, link * cpl + local, 420)))
+
+            # Send a burst on one crystal in time order, so the buffer releases its oldest single each time
+            burst_at = start + 300000
+            for n in range(burst_size):
+                stamp = bench.raw_for(burst_link, burst_local, burst_at + 10 * n)
+                out.append((burst_at + 9000, sc.stimulus.Event(stamp, burst_link * cpl + burst_local, 430)))
+            return out
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=3500, forced=forced)
+        check, prediction, stage, links = await full_check(bench, frame)
+        for link in range(4):
+            late = prediction.link_counters[link][lk.LATE_SINGLES]
+            check.true(f"model has no late single on link {link}", late >= 3)
+            check.eq(f"link {link} OVERFLOWS", links[link][lk.OVERFLOWS], prediction.link_counters[link][lk.OVERFLOWS])
+        overflows = prediction.link_counters[burst_link][lk.OVERFLOWS]
+        check.true(f"model burst overflowed the reorder buffer {overflows} times, expected at least 8", overflows >= 8)
+        check.true("model burst did not overflow a prompt group", prediction.stage[IDX["PROMPT_OVERFLOWS"]] > 0)
+        env.log.info("late singles per link %s, reorder overflows %d, prompt group overflows %d",
+                     [links[l][lk.LATE_SINGLES] for l in range(4)], links[burst_link][lk.OVERFLOWS],
+                     stage[IDX["PROMPT_OVERFLOWS"]])
+        check.finish()
+
+    await watchdog(body(), 40000, "test_late_singles_and_reorder_overflow")
+
+
+def raw_energy_for(entry, target):
+    """Raw energy that calibrates to target with one entry, or None."""
+    for raw in range(1024):
+        if entry.apply(0, raw)[1] == target:
+            return raw
+    return None
+
+
+def common_energy(entries, near):
+    """Lowest calibrated energy from near on that every entry can give."""
+    reachable = [{entry.apply(0, raw)[1] for raw in range(1024)} for entry in entries]
+    return next(e for e in range(near, 1024) if all(e in values for values in reachable))
+
+
+class Clusters:
+    """Directed singles at calibrated times, kept clear of the phantom."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.cpl = bench.scanner.crystals_per_link
+        self.events = []
+        self.times = []
+
+    def add(self, link, local, time, energy, exact=False):
+        """Add a single of calibrated time and calibrated energy (exact when exact is set); return its crystal."""
+        entry = self.bench.calib[link][local]
+        raw = raw_energy_for(entry, energy)
+        if raw is None and not exact:
+            raw = raw_energy_for(entry, energy + 1)
+        assert raw is not None, f"link {link} crystal {local} cannot reach calibrated energy {energy}"
+        self.events.append(sc.stimulus.Event(self.bench.raw_for(link, local, time), link * self.cpl + local, raw))
+        self.times.append(time)
+        return link * self.cpl + local
+
+    def clear_of(self, events, span):
+        return [e for e in events if all(abs(e.time - t) > span for t in self.times)]
+
+
+@cocotb.test()
+async def test_policies_sectors_and_delay(dut):
+    """Discard and highest on both engines with directed multiples and a tie, a sparse sector table, and two
+    DELAY and PROMPT_WINDOW settings."""
+    env = Env(dut, seed=44)
+
+    # Accept 0-1, 0-2, 1-1, 1-3 and 2-3, and refuse 0-0, 0-3, 1-2, 2-2 and 3-3
+    accept = [0b0110, 0b1010, 0b1000, 0b0000]
+    frames = [
+        dict(prompt=sc.coinc.DISCARD, delayed=sc.coinc.HIGHEST, delay=4000, window=500),
+        dict(prompt=sc.coinc.HIGHEST, delayed=sc.coinc.DISCARD, delay=125000, window=300),
+    ]
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(sector_accept=accept))
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(44)
+        for number, setting in enumerate(frames):
+            await env.write(regs.POLICY, setting["prompt"] | setting["delayed"] << 8)
+            await env.write(regs.DELAY, setting["delay"])
+            await env.write(regs.PROMPT_WINDOW, setting["window"])
+            s = bench.settings
+            s.prompt_policy, s.delayed_policy = setting["prompt"], setting["delayed"]
+            s.delay, s.window = setting["delay"], setting["window"]
+            env.log.info("frame settings %s", setting)
+            bench.zero_histograms()
+            ties = []
+
+            def make(start, stop, first_time, setting=setting, ties=ties):
+                events, _ = bench.phantom(rng, first_time, stop + 150000, 4e6, 1e6)
+                clusters = Clusters(bench)
+                delay, window = setting["delay"], setting["window"]
+                t = start + 30000
+                for n in range(12):
+                    # Build a multiple with its opener on link 0 and partners on links 1 to 3
+                    tie = common_energy([bench.calib[1][n + 16], bench.calib[2][n + 32]], 450)
+                    a = clusters.add(0, n, t, 430)
+                    b = clusters.add(1, n + 16, t + 60, tie, exact=True)
+                    c = clusters.add(2, n + 32, t + 120, tie if n % 2 else tie + 20, exact=n % 2)
+                    clusters.add(3, n + 48, t + window - n, 400)
+                    if n % 2:
+                        ties.append((a, b, c))
+
+                    # Add a single whose delayed copy lands just before the multiple
+                    clusters.add(1 + n % 3, n + 20, t - delay - 40, 420)
+                    t += delay + 3 * window + 20000
+                return clusters.clear_of(events, 2 * window + 9000) + clusters.events
+
+            frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000 if number == 0 else 7000)
+            sub, prediction, stage, _ = await full_check(bench, frame)
+            check.errors += sub.errors
+            expect = prediction.stage
+            for name in ("PROMPT_MULTIPLES", "DELAYED_MULTIPLES", "PROMPT_REJECTS", "DELAYED_REJECTS"):
+                check.true(f"frame {frame.number}: model has no {name}", expect[IDX[name]] > 0)
+            if setting["prompt"] == sc.coinc.HIGHEST:
+                chosen = {(p.first.crystal, p.second.crystal) for p in prediction.prompt_pairs}
+                won = sum(1 for a, b, c in ties if (a, b) in chosen and (a, c) not in chosen)
+                check.eq(f"frame {frame.number}: ties won by the earlier partner in the model", won, len(ties))
+            env.log.info("frame %d: prompt %d pairs of %d multiples, delayed %d pairs of %d multiples, rejects %d and "
+                         "%d", frame.number, stage[IDX["PROMPT_PAIRS"]], stage[IDX["PROMPT_MULTIPLES"]],
+                         stage[IDX["DELAYED_PAIRS"]], stage[IDX["DELAYED_MULTIPLES"]], stage[IDX["PROMPT_REJECTS"]],
+                         stage[IDX["DELAYED_REJECTS"]])
+        check.finish()
+
+    await watchdog(body(), 60000, "test_policies_sectors_and_delay")
+
+
+@cocotb.test()
+async def test_lor_binning_cases(dut):
+    """Directed pairs for canonical order, TOF sign, both outer TOF bins and bin edges, the view wrap, and ring
+    and radial drops, at an even TOF bin count."""
+    env = Env(dut, seed=45)
+
+    # (opener link, column, ring), (partner link, column, ring), partner time after the opener
+    cases = [
+        ((0, 5, 1), (2, 5, 1), 30),
+        ((2, 5, 1), (0, 5, 1), 30),
+        ((0, 6, 0), (2, 7, 2), 400),
+        ((2, 7, 2), (0, 6, 0), 400),
+        ((0, 9, 1), (2, 8, 1), 74),
+        ((0, 9, 1), (2, 8, 1), 75),
+        ((2, 8, 1), (0, 9, 1), 75),
+        ((2, 8, 1), (0, 9, 1), 76),
+        ((0, 5, 0), (2, 5, 3), 20),
+        ((0, 14, 1), (1, 1, 1), 20),
+        ((1, 4, 1), (3, 2, 1), 20),
+        ((3, 2, 2), (1, 4, 1), 200),
+    ]
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(tof_width=25, tof_bins=8, radial_bins=31))
+        await bench.bring_up()
+        rng = np.random.default_rng(45)
+        columns = bench.scanner.columns
+        cpl = bench.scanner.crystals_per_link
+
+        def make(start, stop, first_time):
+            clusters = Clusters(bench)
+            t = start + 20000
+            for repeat in range(3):
+                for (la, ca, ra), (lb, cb, rb), gap in cases:
+                    clusters.add(la, ra * columns + ca, t, 420 + repeat)
+                    clusters.add(lb, rb * columns + cb, t + gap, 410)
+                    t += 9000
+            return clusters.events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2000)
+        check, prediction, stage, _ = await full_check(bench, frame)
+        binned = prediction.binned
+        bins = {b.tof_bin for b in binned}
+        check.true(f"model TOF bins {sorted(bins)} miss an outer bin", {0, 7} <= bins)
+        check.true("model has no negative TOF", any(b.tof < 0 for b in binned))
+        check.true("model has no positive TOF", any(b.tof > 0 for b in binned))
+        swapped = sum(1 for p in prediction.prompt_pairs if p.second.crystal < p.first.crystal)
+        check.true("model has no pair whose opener is the higher crystal", swapped > 0)
+        views = {b.view for b in binned}
+        check.true(f"model views {sorted(views)} miss the wrapped view 3", 3 in views)
+        for name in ("RING_DROPS", "RADIAL_DROPS"):
+            check.true(f"model has no {name}", prediction.stage[IDX[name]] > 0)
+        check.eq("prompt pairs of the directed cases", stage[IDX["PROMPT_PAIRS"]], 3 * len(cases))
+        env.log.info("%d pairs binned, TOF bins %s, %d ring and %d radial drops, cpl %d", len(binned), sorted(bins),
+                     stage[IDX["RING_DROPS"]], stage[IDX["RADIAL_DROPS"]], cpl)
+        check.finish()
+
+    await watchdog(body(), 30000, "test_lor_binning_cases")
+
+
+@cocotb.test()
+async def test_time_tags(dut):
+    """A frame longer than 1 ms gets its time tag at S + 125,000,000; the time base jumps across the quiet
+    middle of the frame."""
+    env = Env(dut, seed=46)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(46)
+        tag_period = lmode.TAG_PERIOD
+
+        # Arm a frame that holds one tag, with traffic near its start
+        start = env.timebase_of_cycle(env.cycle + 900)
+        stop = start + tag_period + 1_600_000
+        number = bench.frame_number
+        bench.frame_number += 1
+        bench.released_at_arm = await bench.released()
+        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+        await bench.arm(start, stop, number)
+        bench.marks = env.marks()
+        events, _ = bench.phantom(rng, env.timebase.now + 20000, start + 500_000, 6e6, 2e6)
+        bench.plan(events, rng, env.cycle + 2, env.cycle + 3000)
+        await env.wait_until(env.links_idle, 6000, "end of the first traffic")
+
+        # Quiet every link, then jump the time base to shortly before the tag
+        for link in range(4):
+            env.auto_heartbeat[link] = False
+        await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes),
+                             2000, "links quiet")
+        await env.wait_cycles(100)
+        jump = start + tag_period - 400_000 - env.timebase.now
+        env.jump_timebase(jump)
+        env.log.info("time base jumped by %d LSB at cycle %d", jump, env.cycle)
+        for link in range(4):
+            env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_cycles(300)
+
+        # Send traffic across the tag and the stop
+        more, _ = bench.phantom(rng, env.timebase.now + 20000, stop + 150_000, 6e6, 2e6)
+        bench.plan(more, rng, env.cycle + 2, env.cycle + 7000)
+        bench.last_events = events + more
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 30000)
+        env.log.info("frame %d done at cycle %d", number, env.cycle)
+        await env.wait_until(env.links_idle, 20000, "end of link traffic")
+        await env.wait_cycles(400)
+        await bench.ring.poll()
+        frame = sc.stream.Frame(start, stop, number)
+
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+        records = frame_records(bench, frame)
+        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.TIME_TAG]
+        check.eq("time tags written", len(tags), 1)
+        for tag in tags:
+            check.eq("time tag time", tag["time"], (start + tag_period) & sc.TIME_MASK)
+            check.eq("time tag index", tag["index"], 1)
+            check.eq("time tag frame number", tag["frame"], number)
+        before = sum(1 for s in prediction.inside if s.time < start + tag_period)
+        after = len(prediction.inside) - before
+        check.true(f"model singles around the tag: {before} before, {after} after", before > 20 and after > 20)
+        env.log.info("%d singles before and %d after the tag, %d records", before, after, len(records))
+        check.finish()
+
+    await watchdog(body(), 40000, "test_time_tags")
+
+
+@cocotb.test()
+async def test_idle_completion(dut):
+    """Sparse events in long buffers: buffers are completed by IDLE_TIMEOUT with the idle bit, each raising
+    BUFFER_DONE, and the last by the frame close with the frame end bit."""
+    env = Env(dut, seed=47)
+    timeout = 200
+    # Record times lag their buffer writes by the module disorder, the packet cut and the reorder horizon
+    slack = 150
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(idle_timeout=timeout, ring_size=4, buffer_length=8192))
+        await bench.bring_up()
+        rng = np.random.default_rng(47)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        produced = await env.read(regs.RING_PRODUCER)
+        frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=1.5e6, single_rate=0.2e6), rng,
+                                      lead_cycles=900, frame_cycles=6000)
+        check, prediction, stage, _ = await full_check(bench, frame)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"BUFFER_DONE not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_BUFFER_DONE)
+
+        # Split the frame's buffers by how they were completed
+        buffers = [b for b in bench.ring.buffers if b.index >= produced]
+        idle = [b for b in buffers if b.status & lmode.STATUS_IDLE]
+        check.true(f"too few buffers completed by the idle timeout ({len(idle)})", len(idle) >= 2)
+        last = buffers[-1] if buffers else None
+        check.true("last buffer of the frame lacks the frame end bit",
+                   last is not None and last.status & lmode.STATUS_FRAME_END)
+        for b in buffers:
+            check.true(f"buffer {b.index} of {b.bytes_written} bytes filled up", b.bytes_written < b.length)
+            check.true(f"buffer {b.index} has both the idle and the frame end bit",
+                       not (b.status & lmode.STATUS_IDLE and b.status & lmode.STATUS_FRAME_END))
+
+        # Compare the gaps between record times with the timeout
+        lsb = 325.5
+        for b, following in zip(buffers, buffers[1:]):
+            times = [lmode.record_time(r) for r in b.records if r and lmode.record_time(r) is not None]
+            after = [lmode.record_time(r) for r in following.records if r and lmode.record_time(r) is not None]
+            for x, y in zip(times, times[1:]):
+                check.true(f"buffer {b.index}: a gap of {(y - x) / lsb:.0f} cycles inside one buffer",
+                           (y - x) & sc.TIME_MASK <= (timeout + slack) * lsb)
+            if b.status & lmode.STATUS_IDLE and times and after:
+                gap = (after[0] - times[-1]) & sc.TIME_MASK
+                check.true(f"buffer {b.index}: completed idle before a gap of only {gap / lsb:.0f} cycles",
+                           gap >= (timeout - slack) * lsb)
+        env.log.info("%d buffers in the frame, %d completed idle, %d events", len(buffers), len(idle),
+                     stage[IDX["RECORDS_PROMPT"]] + stage[IDX["RECORDS_DELAYED"]])
+        check.finish()
+
+    await watchdog(body(), 35000, "test_idle_completion")
+
+
+@cocotb.test()
+async def test_between_frames_and_silent_frame(dut):
+    """Singles before the first arm count as BETWEEN_FRAMES, and a frame of a few cycles with no single in it
+    still opens, closes, dumps and raises FRAME_DONE."""
+    env = Env(dut, seed=48)
+
+    async def body():
+        bench = sc.Bench(env)
+        bench.ring.install()
+        await env.reset()
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        await bench.program()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(48)
+
+        # Send singles with no frame armed since reset
+        events, _ = bench.phantom(rng, env.timebase.now + 20000, env.timebase.now + 900_000, 6e6, 2e6)
+        bench.plan(events, rng, env.cycle + 2, env.cycle + 2800)
+        await env.wait_until(env.links_idle, 6000, "end of traffic")
+        await env.wait_cycles(300)
+        stage, links = await bench.read_counters()
+        released = sum(c[lk.RELEASED] for c in links)
+        env.log.info("%d singles released and %d counted between frames", released, stage[IDX["BETWEEN_FRAMES"]])
+        check.true("no single reached the merge before the first arm", stage[IDX["BETWEEN_FRAMES"]] > 0)
+        check.eq("BETWEEN_FRAMES vs RELEASED summed over the links", stage[IDX["BETWEEN_FRAMES"]], released)
+        for name in ("BEFORE_START", "AFTER_STOP", "MERGED"):
+            check.eq(f"{name} before the first arm", stage[IDX[name]], 0)
+        for link in range(4):
+            receiver = lk.LinkRx(link, bench.scanner.crystals_per_link, bench.cfg.watchdog_limit,
+                                 env.sent[link][0][2] if env.sent[link] else 0)
+            for word, last, timebase in env.sent[link]:
+                receiver.feed(word, last, timebase & sc.TIME_MASK)
+            check.eq(f"link {link} SINGLES before the first arm", links[link][lk.SINGLES],
+                     receiver.counters[lk.SINGLES])
+
+        # Arm a silent frame of 2,000 LSB between two heartbeats
+        await env.wait_init_done()
+        env.ring_task = cocotb.start_soon(bench.ring.service())
+        await bench.swap_frame()
+        frame = await bench.run_frame([], rng, lead_cycles=900, frame_cycles=6)
+
+        # Leave the link counters out, because the singles before the swap met an undefined active bank
+        sub, prediction, stage, _ = await full_check(bench, frame, exact_links=[])
+        check.errors += sub.errors
+        records = frame_records(bench, frame)
+        check.eq("records of the silent frame", [lmode.decode(r)["type"] for r in records],
+                 ["frame_open", "frame_close"])
+        check.eq("MERGED of the silent frame", stage[IDX["MERGED"]], 0)
+        check.finish()
+
+    await watchdog(body(), 30000, "test_between_frames_and_silent_frame")
+
+
+def first_cycle_access(env, write_address, write_value, read_address, seen):
+    """Return a host_first coroutine that presents a write and a read in the first cycle out of reset."""
+
+    async def access():
+        env.host.init_write(write_address, write_value.to_bytes(4, "little"))
+        seen["read"] = env.host.init_read(read_address, 4)
+        await RisingEdge(env.dut.clk)
+        await RisingEdge(env.dut.clk)
+        dut = env.dut
+        for channel in ("aw", "w", "ar"):
+            valid = int(getattr(dut, f"s_axil_{channel}valid").value)
+            ready = int(getattr(dut, f"s_axil_{channel}ready").value)
+            seen[channel] = (valid, ready)
+        seen["tready"] = int(dut.s_link_tready.value)
+
+    return access
+
+
+def check_first_cycle(check, seen):
+    check.eq("first cycle after reset: write address valid and ready", seen["aw"], (1, 1))
+    check.eq("first cycle after reset: write data valid and ready", seen["w"], (1, 1))
+    check.eq("first cycle after reset: read address valid", seen["ar"][0], 1)
+    check.eq("first cycle after reset: link tready", seen["tready"], 0xF)
+
+
+async def restart(bench, check):
+    """Set up the ring again, program the block, wait for the sweep and run the swap frame; check its dump."""
+    env = bench.env
+    bench.ring = sc.RingHost(env, bench.cfg.ring_size, bench.cfg.buffer_length)
+    bench.ring.install()
+    bench.zero_histograms()
+    await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+    await bench.program()
+    await env.wait_init_done()
+    env.ring_task = cocotb.start_soon(bench.ring.service())
+    await bench.swap_frame()
+    dump = bench.stats_dump()
+    check.eq("per-crystal counters dumped by the swap frame after reset", dump.crystals, {})
+
+
+@cocotb.test()
+async def test_reset_alone_first_access(dut):
+    """A reset with no traffic after a frame: a write and a read of one register in the first cycle, every
+    register back at its reset value, then a frame exact against the model."""
+    env = Env(dut, seed=49)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(horizon=20000))
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(49)
+        check.eq("HORIZON before the reset", await env.read(regs.HORIZON), 20000)
+
+        # Reset the idle block and write and read HORIZON in the first cycle
+        env.ring_task.cancel()
+        seen = {}
+        await env.reset(host_first=first_cycle_access(env, regs.HORIZON, 12345, regs.HORIZON, seen))
+        check.true("an output was active while rst_n was low", not env.quiet_error())
+        check_first_cycle(check, seen)
+        await seen["read"].wait()
+        check.eq("HORIZON read beside the first-cycle write", int.from_bytes(seen["read"].data.data, "little"), 12345)
+
+        # Read every register back
+        for address, reg in sorted(regs.register_table().items()):
+            if reg.reset is None or address in (regs.STATUS, regs.HORIZON):
+                continue
+            if reg.name.startswith("LINK_COUNTER") and address & 0x3F in (4 * lk.PACKETS, 4 * lk.TREADY_LOW):
+                continue
+            value = await env.read(address)
+            if address == regs.INT_STATUS:
+                value &= ~regs.IRQ_INIT_DONE
+            check.eq(f"{reg.name} after reset", value, 0 if reg.access == "WO" else reg.reset & reg.read_mask)
+        check.eq("STATUS after reset", await env.read(regs.STATUS) & ~regs.ST_INIT_DONE, 0)
+        check.eq("LINK_STALLED after reset", await env.read(regs.LINK_STALLED), 0)
+        env.log.info("registers read back after the reset")
+
+        # Run a frame on the restarted block
+        await restart(bench, check)
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+        sub, _, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        check.finish()
+
+    await watchdog(body(), 40000, "test_reset_alone_first_access")
+
+
+@cocotb.test()
+async def test_reset_during_dump(dut):
+    """A reset while the statistics dump runs: the sweep clears every counter, so the next dumps hold only their
+    own frames."""
+    env = Env(dut, seed=50)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(50)
+        cpl = bench.scanner.crystals_per_link
+        total = sc.stats.dump_beats(4, cpl)
+        region = (sc.STATS_BASE >> 5, (sc.STATS_BASE >> 5) + total)
+
+        # Run traffic through a frame and wait for its dump to start
+        start = env.timebase_of_cycle(env.cycle + 900)
+        stop = start + 3000 * 325
+        await bench.arm(start, stop, 0x60)
+        arm_cycle = env.cycle
+        events = point_and_line(bench, rng)(start, stop, env.timebase.now + 20000)
+        bench.plan(events, rng, env.cycle + 2, env.cycle + 5000)
+
+        def dump_beats():
+            return sum(1 for cycle, _, line, _ in env.lmode.write_log
+                       if cycle > arm_cycle and region[0] <= line < region[1])
+
+        await env.wait_until(lambda: dump_beats() > 0, 20000, "start of the statistics dump", step=16)
+        await env.wait_cycles(600)
+        written = dump_beats()
+        env.log.info("reset after %d of %d dump beats at cycle %d", written, total, env.cycle)
+        check.true(f"dump not in progress at the reset ({written} of {total} beats)", 0 < written < total)
+        check.eq("FRAME_DONE before the dump finished", await env.read(regs.INT_STATUS) & regs.IRQ_FRAME_DONE, 0)
+
+        # Reset and write and read INT_ENABLE in the first cycle
+        env.ring_task.cancel()
+        seen = {}
+        await env.reset(host_first=first_cycle_access(env, regs.INT_ENABLE, 0x3FF, regs.INT_ENABLE, seen))
+        check.true("an output was active while rst_n was low", not env.quiet_error())
+        check_first_cycle(check, seen)
+        await seen["read"].wait()
+        check.eq("INT_ENABLE read beside the first-cycle write", int.from_bytes(seen["read"].data.data, "little"),
+                 0x3FF)
+        check.eq("stage counters after reset", await env.stage_counters(), [0] * 32)
+
+        # Restart, and check the next frame and its dump exactly
+        await restart(bench, check)
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+        sub, _, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        check.finish()
+
+    await watchdog(body(), 50000, "test_reset_during_dump")
+
+
+@cocotb.test()
+async def test_time_wrap_frame(dut):
+    """A frame across the wrap of the 48-bit time base, with pairs whose windows straddle it."""
+    env = Env(dut, seed=51, timebase=sc.TIME_MASK + 1 - 5_000_000)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        rng = np.random.default_rng(51)
+        wrap = sc.TIME_MASK + 1
+        start_time = wrap - 600_000
+        await env.wait_until(lambda: env.timebase.now >= start_time - 400_000, 20000, "time before the wrap")
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 100000, 6e6, 2e6)
+            clusters = Clusters(bench)
+            for n, offset in enumerate((-300, -1, 0, -450, -20)):
+                clusters.add(0, n, wrap + offset, 430)
+                clusters.add(2, n + 32, wrap + offset + 350, 440)
+            return clusters.clear_of(events, 2000) + clusters.events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=0, frame_cycles=4000, start_time=start_time)
+        check, prediction, _, _ = await full_check(bench, frame)
+        across = [b for b in prediction.binned if b.event_time < wrap <= b.event_time + abs(b.tof)]
+        check.true(f"only {len(across)} model pairs straddle the wrap", len(across) >= 3)
+        env.log.info("%d pairs straddle the wrap, frame from 0x%012x to 0x%012x", len(across),
+                     frame.start & sc.TIME_MASK, frame.stop & sc.TIME_MASK)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_time_wrap_frame")

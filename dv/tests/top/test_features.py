@@ -1,0 +1,79 @@
+"""Feature tests of bx_top at 4 links"""
+
+import sys
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+# the cocotb runner hands sys.path to the simulator as its PYTHONPATH
+for path in (ROOT / "dv" / "common", ROOT / "dv", HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cocotb_tools.runner  # noqa: E402
+
+import runner  # noqa: E402
+
+BUILD_NAME = "features"
+
+TESTS = (
+    "test_link_stalled_register",
+    "test_link_disable_and_enable",
+    "test_late_singles_and_reorder_overflow",
+    "test_policies_sectors_and_delay",
+    "test_lor_binning_cases",
+    "test_time_tags",
+    "test_idle_completion",
+    "test_between_frames_and_silent_frame",
+    "test_reset_alone_first_access",
+    "test_reset_during_dump",
+    "test_time_wrap_frame",
+)
+
+# Keep the C++ compile to two jobs, because the machine is shared
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+# Known issues: test name -> the defect that makes it fail
+KNOWN_ISSUES = {}
+
+
+def run_one(name):
+    """Build once, run one test in its own simulator invocation and folder, and return its outcome."""
+    folder = runner.BUILD / BUILD_NAME / name
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in folder.glob("*.result.xml"):
+        stale.unlink()
+    xml_path = None
+    error = None
+    started = time.monotonic()
+    print(f"features: running {name}", flush=True)
+    try:
+        xml_path = runner.run(BUILD_NAME, "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"],
+                              "feature_tests", HERE, testcase=name, build_args=("--build-jobs", "2", "--timing"),
+                              check=False, test_dir=folder)
+    except (AssertionError, RuntimeError, SystemExit) as exc:
+        # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
+        error = exc
+        xml_path = next(folder.glob("*.result.xml"), None)
+    print(f"features: {name} build and run took {time.monotonic() - started:.0f} s", flush=True)
+    outcome = {}
+    if xml_path is not None and Path(xml_path).exists():
+        for case in ET.parse(xml_path).getroot().iter("testcase"):
+            failure = case.find("failure")
+            if failure is None:
+                failure = case.find("error")
+            outcome[case.get("name")] = None if failure is None else (failure.get("message") or "failed")
+    return outcome, error
+
+
+@pytest.mark.parametrize("name", [
+    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
+    for n in TESTS])
+def test_feature(name):
+    outcome, error = run_one(name)
+    assert name in outcome, f"{name} did not run ({error})"
+    assert outcome[name] is None, f"{name} failed: {outcome[name]}"
