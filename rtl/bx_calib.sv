@@ -70,8 +70,11 @@ module bx_calib
   logic     late_expired;
 
   assign swap_complete = pending_q && !time_before(floor_q, swap_time_q);
-  assign late_expired = elapsed_valid_q &&
-      ((elapsed_q[TIME_W-1:LIMIT_W+1] != '0) || (elapsed_q[LIMIT_W:0] >= double_limit_q));
+
+  // End the late check only once the time base is past the swap time, because a lane floor ahead of the time base
+  // can complete the swap before it.
+  assign late_expired = elapsed_valid_q && !elapsed_q[TIME_W-1] &&
+      ((elapsed_q[TIME_W-2:LIMIT_W+1] != '0) || (elapsed_q[LIMIT_W:0] >= double_limit_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -86,7 +86,9 @@ class CalibModel:
             self.late_check = True
 
     def timebase(self, timebase, limit):
-        if self.late_check and ((timebase - self.swap_time) & MASK48) >= 2 * limit:
+        # A time base still before S is not past it, so only an elapsed time below 2^47 ends the check
+        elapsed = (timebase - self.swap_time) & MASK48
+        if self.late_check and 2 * limit <= elapsed < HALF48:
             self.late_check = False
 
     # Singles

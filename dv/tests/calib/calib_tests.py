@@ -219,6 +219,55 @@ async def test_swap_expiry(dut):
 
 
 @cocotb.test(**TIMEOUT)
+async def test_swap_completed_before_time_base(dut):
+    """A lane floor ahead of the time base completes the swap before S, and the late check lasts until S + 2 limit."""
+    limit = 100_000
+    bench = CalibBench(dut, seed=26, timebase=0x0DEF_0000_0000, limit=limit)
+    await bench.start()
+    indices = random_indices(bench, 16)
+    await bench.load_banks(indices, bench.timebase + 1000)
+    rng = bench.rng
+
+    # Hold the time base 20,000 LSB short of S and raise the floor to S, as a short horizon with positive time
+    # offsets can
+    bench.timebase_step = 0
+    swap_time = (bench.timebase + 20_000) & MASK48
+    await bench.arm(swap_time)
+    await bench.run(4)
+    bench.floor = swap_time
+    await bench.run(4)
+    bench.model.floor(bench.floor)
+    assert int(dut.swap_pending.value) == 0 and not bench.model.pending, "swap not completed at the floor"
+    dut._log.info("cycle %d: swap completed with the time base %d LSB before S", bench.cycle,
+                  (swap_time - bench.timebase) & MASK48)
+
+    async def send(count):
+        for _ in range(count):
+            bench.inputs.append(bench.single(bench.timebase - rng.randrange(0, 5_000), rng.choice(indices)))
+        await bench.settle()
+
+    # Singles before S stay late while the time base is before S and until it is twice the limit past S
+    await send(30)
+    assert bench.model.counters[CALIB_LATE] == 30, "model kept a single before S"
+    bench.timebase = (swap_time + 2 * limit - 1) & MASK48
+    await bench.run(6)
+    bench.inputs.append(bench.single(swap_time - 1, indices[0]))
+    await bench.settle()
+    assert bench.model.counters[CALIB_LATE] == 31
+
+    # Twice the limit past S the check has expired
+    bench.timebase = (swap_time + 2 * limit) & MASK48
+    await bench.run(6)
+    assert not bench.model.late_check
+    bench.inputs.append(bench.single(swap_time - 1, indices[0]))
+    bench.inputs.append(bench.single(swap_time - 3_000, indices[1]))
+    await bench.settle()
+    bench.check_outputs()
+    bench.check_counters()
+    assert bench.model.counters[CALIB_LATE] == 31
+
+
+@cocotb.test(**TIMEOUT)
 async def test_reset_mid_traffic(dut):
     """Reset with singles and a table request in flight, then both in the first cycle after reset."""
     bench = CalibBench(dut, seed=25, timebase=0x0333_0000_0000)

@@ -18,6 +18,7 @@ TESTS = [
     "test_energy_window_edges",
     "test_bank_swap_in_flight",
     "test_swap_expiry",
+    "test_swap_completed_before_time_base",
     "test_reset_mid_traffic",
 ]
 
