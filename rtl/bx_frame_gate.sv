@@ -12,6 +12,8 @@ module bx_frame_gate #(
     input  bx_pkg::bx_single_t            in_head_i,
     input  bx_pkg::bx_time_t              in_floor_i,
     input  logic                          in_floor_valid_i,
+    // Tie low where every lane of the tree is known to be enabled
+    input  logic                          in_infinite_i = 1'b0,
     output logic                          in_pop_o,
     // Only the start and stop times are used, and they are valid when the arm pulse is
     // verilator lint_off UNUSEDSIGNAL
@@ -52,6 +54,7 @@ module bx_frame_gate #(
   // Stage holding one single or one floor with its elapsed time
   logic                  stage_valid_q;
   logic                  stage_single_q;
+  logic                  stage_infinite_q;
   bx_time_t              stage_time_q;
   bx_single_t            stage_head_q;
   bx_time_t              stage_elapsed_q;
@@ -59,6 +62,7 @@ module bx_frame_gate #(
   logic                  take_slot;
   logic                  take_single;
   logic                  take_floor;
+  logic                  take_infinite;
   bx_time_t              take_time;
   bx_time_t              last_floor_q;
   logic                  last_floor_valid_q;
@@ -75,9 +79,9 @@ module bx_frame_gate #(
   logic            [3:0] count_up;
   bx_counter_t     [3:0] counter_q;
 
-  // Elapsed-time tests
-  assign in_frame = (stage_elapsed_q < length_q);
-  assign wrapped  = previous_valid_q && (stage_elapsed_q < previous_q);
+  // Test the elapsed time, taking an infinite floor as past the frame
+  assign in_frame = !stage_infinite_q && (stage_elapsed_q < length_q);
+  assign wrapped  = stage_infinite_q || (previous_valid_q && (stage_elapsed_q < previous_q));
   assign out_free = !out_valid_q || out_ready_i;
 
   // Decide the staged item
@@ -141,6 +145,8 @@ module bx_frame_gate #(
   assign take_single = take_slot && in_valid_i;
   assign take_floor = take_slot && !in_valid_i && in_floor_valid_i &&
       (!last_floor_valid_q || (in_floor_i != last_floor_q));
+  assign take_infinite = take_slot && !in_valid_i && in_infinite_i &&
+      (state_q inside {GATE_ARMED, GATE_OPEN});
   assign take_time = in_valid_i ? in_head_i.timestamp : in_floor_i;
   assign in_pop_o = take_single;
 
@@ -155,6 +161,7 @@ module bx_frame_gate #(
       previous_valid_q <= 1'b0;
       stage_valid_q <= 1'b0;
       stage_single_q <= 1'b0;
+      stage_infinite_q <= 1'b0;
       last_floor_q <= '0;
       last_floor_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
@@ -177,9 +184,10 @@ module bx_frame_gate #(
       end
 
       // Stage
-      if (take_single || take_floor) begin
-        stage_valid_q  <= 1'b1;
+      if (take_single || take_floor || take_infinite) begin
+        stage_valid_q <= 1'b1;
         stage_single_q <= take_single;
+        stage_infinite_q <= take_infinite;
       end else if (stage_done) begin
         stage_valid_q <= 1'b0;
       end
@@ -270,6 +278,8 @@ module bx_frame_gate #(
       count_up[COUNTER_MERGED] == (emit && (emit_item.kind == ITEM_SINGLE)));
   EmitIntoFreeOutput :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> out_free);
+  InfiniteWithoutFloor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_infinite_i |-> !in_floor_valid_i);
 
   // Cover points
   CoverFrameOpen :
@@ -282,6 +292,8 @@ module bx_frame_gate #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_BEFORE_START]);
   CoverSingleAfterStop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_AFTER_STOP]);
+  CoverFrameWithoutLanes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit && (emit_item.kind == ITEM_CLOSE) && stage_infinite_q);
   CoverSingleBetweenFrames :
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_BETWEEN_FRAMES]);
 `endif

@@ -33,10 +33,8 @@ module bx_merge #(
   bx_single_t                  root_head;
   bx_time_t                    root_floor;
   logic                        root_floor_valid;
-  // The gate needs no infinite flag, because an all-disabled tree never has a valid floor
-  // verilator lint_off UNUSEDSIGNAL
   logic                        root_infinite;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                        no_lane;
   logic                        root_pop;
 
   // Lane FIFOs
@@ -81,6 +79,10 @@ module bx_merge #(
   );
 
   // Frame gate
+  // Take the tree as infinite only while no lane is enabled, because a lane enabled a moment ago still reports an
+  // infinite floor until its flag has climbed the tree.
+  assign no_lane = root_infinite && (lane_enable_i == '0);
+
   bx_frame_gate #(
       .CFG(CFG)
   ) u_gate (
@@ -90,6 +92,7 @@ module bx_merge #(
       .in_head_i(root_head),
       .in_floor_i(root_floor),
       .in_floor_valid_i(root_floor_valid),
+      .in_infinite_i(no_lane),
       .in_pop_o(root_pop),
       .frame_ctl_i(frame_ctl_i),
       .arm_i(arm_i),

@@ -358,6 +358,41 @@ async def test_frame_between_floors(dut):
 
 
 @cocotb.test()
+async def test_all_lanes_disabled(dut):
+    """With every lane disabled the merge floor is infinite, so an armed frame opens and closes at once."""
+    bench = MergeBench(dut, seed=33, ready_rate=0.7, valid_rate=0.8)
+    await bench.start()
+    base = 0x0000_A000_0000
+    bench.enable = 0
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+        bench.push(lane, ITEM_SINGLE, base + 25000 + lane, lane)
+    await bench.run(20)
+    start, stop = base + 20000, base + 30000
+    bench.log.info("arm a frame with every lane disabled")
+    bench.arm(start, stop)
+    await bench.drain()
+    kinds = [KIND_NAMES[o[1]] for o in bench.outputs]
+    assert kinds == [KIND_NAMES[ITEM_OPEN], KIND_NAMES[ITEM_CLOSE]], f"frame with no lane gave {kinds}"
+    assert bench.outputs[0][2] == wrap(start) and bench.outputs[1][2] == wrap(stop)
+    assert bench.counters() == [0, 0, 0, 0], f"counters {bench.counters()}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+
+    # Enable the lanes again and run an ordinary frame
+    bench.log.info("enable every lane and run a second frame")
+    bench.enable = (1 << LINKS) - 1
+    await bench.run(20)
+    first = len(bench.outputs)
+    model = MergeModel(base + 40000)
+    start2, stop2 = base + 60000, base + 90000
+    bench.arm(start2, stop2)
+    load(bench, model, random_lanes(random.Random(34), base + 50000, 50000, 20))
+    await bench.drain()
+    check_frame_stream(bench, model, start2, stop2, bench.outputs[first:])
+    assert len(bench.close_events) == 2
+
+
+@cocotb.test()
 async def test_long_frame_near_wrap(dut):
     """A frame longer than 2^47 LSB that starts just before the time wraps."""
     bench = MergeBench(dut, seed=27, ready_rate=0.8, valid_rate=0.8)
