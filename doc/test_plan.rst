@@ -202,6 +202,192 @@ Features and error cases
        ``merge_tests.py::test_throughput``, ``merge_tests.py::test_random_lanes``,
        ``bench_stream.py::random_traffic``, ``test_common.py::test_fifo_ram``
 
+Features at the top level
+=========================
+
+The features of the specification are driven through the ports of bx_top at four links and checked against the
+model by the top-level tests in the table, and the features that have no top-level test follow it. A test named ``feature_tests.py::<test>`` lies in
+``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test named ``top_tests.py::<test>`` is run
+by ``test_top.py``. Each feature test runs in its own simulator invocation on the build ``features``, and the eleven
+together take about 3 minutes of simulation::
+
+    BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 2
+
+A frame check compares list mode, both histograms, the per-crystal dump and the per-link and per-stage counters with
+the model, and it fails when the stimulus leaves a single whose outcome depends on timing. The model takes a single
+that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and a single that meets a full reorder buffer as an
+overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
+dependent, so a test that needs late singles or overflows places them well clear of those limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Feature
+     - Section
+     - Top-level tests
+   * - Reset values, SLVERR cases, address masks, W1C and ``irq_o``
+     - Registers, Interrupts
+     - ``top_tests.py::test_register_access_rules``, ``feature_tests.py::test_reset_alone_first_access``
+   * - Configuration lock until frame done, ``RING_CONSUMER`` never locked
+     - Registers
+     - ``top_tests.py::test_register_access_rules``
+   * - Shadow bank writes refused while a swap is pending
+     - Registers, Bank selection
+     - ``top_tests.py::test_table_swap_refused_while_pending``, ``top_tests.py::test_r4_arm_after_reset``
+   * - A read and a write of one register pending in one cycle
+     - Registers
+     - ``feature_tests.py::test_reset_alone_first_access``, ``feature_tests.py::test_reset_during_dump``
+   * - ``TIMEBASE_LO`` and the latched ``TIMEBASE_HI``
+     - Registers
+     - ``top_tests.py::test_register_access_rules``
+   * - ``LINK_STALLED``
+     - Registers, Link watchdog
+     - ``feature_tests.py::test_link_stalled_register``
+   * - Frame arm refusals (every ``ARM_ERROR`` bit)
+     - Frame arm
+     - ``top_tests.py::test_r4_arm_after_reset``, ``top_tests.py::test_table_swap_refused_while_pending``
+   * - ``FRAME_DONE``, ``ARM_REFUSED`` and ``INIT_DONE``
+     - Interrupts
+     - ``top_tests.py::test_r4_arm_after_reset``, ``top_tests.py::test_register_access_rules``
+   * - ``SWAP_DONE``
+     - Interrupts
+     - ``top_tests.py::test_r7_bank_swap_in_flight``, ``top_tests.py::test_table_swap_refused_while_pending``
+   * - ``LINK_WATCHDOG`` and ``WATCHDOG``
+     - Interrupts, Link watchdog
+     - ``feature_tests.py::test_link_stalled_register``, ``top_tests.py::test_link_silent_frame``,
+       ``top_tests.py::test_r8_dead_link_rated_load``
+   * - ``LINK_ERROR``
+     - Interrupts
+     - ``top_tests.py::test_link_errors_under_traffic``
+   * - ``HIST_ERROR`` and ``LMODE_ERROR``
+     - Interrupts
+     - ``top_tests.py::test_axi_error_responses``
+   * - ``LMODE_LOSS``
+     - Interrupts
+     - ``top_tests.py::test_ring_fills_mid_frame``
+   * - ``BUFFER_DONE``
+     - Interrupts
+     - ``feature_tests.py::test_idle_completion``
+   * - Per-link counters other than ``TREADY_LOW`` and ``WATCHDOG``, and every per-stage counter
+     - Counters
+     - every frame check in ``top_tests.py`` and ``feature_tests.py``
+   * - CRC, framing, sequence, range and time errors
+     - Receive checks
+     - ``top_tests.py::test_link_errors_under_traffic``
+   * - Epoch packets and time extension
+     - Time extension
+     - ``top_tests.py::test_epoch_rollover_in_window``
+   * - Time wrap at 2^48
+     - Time extension
+     - ``feature_tests.py::test_time_wrap_frame``
+   * - A disabled link, and its first header after the enable
+     - Receive checks
+     - ``feature_tests.py::test_link_disable_and_enable``
+   * - Heartbeats, watchdog stall and recovery
+     - Link watchdog
+     - ``feature_tests.py::test_link_stalled_register``, ``top_tests.py::test_link_silent_frame``,
+       ``feature_tests.py::test_time_tags``
+   * - Calibration and the energy window
+     - Calibration
+     - ``top_tests.py::test_e2e_point_and_line``, ``ENERGY_REJECTS`` in every frame check
+   * - Bank swap and ``CALIB_LATE``
+     - Bank selection
+     - ``top_tests.py::test_r7_bank_swap_in_flight``
+   * - Late singles and reorder overflow
+     - Reorder
+     - ``feature_tests.py::test_late_singles_and_reorder_overflow``
+   * - Merge order at equal times
+     - Merge and frame gate
+     - ``top_tests.py::test_identical_stamps``
+   * - Frame start and stop, ``BEFORE_START`` and ``AFTER_STOP``
+     - Frames
+     - ``top_tests.py::test_r4_per_crystal_dump``
+   * - ``BETWEEN_FRAMES``, and a frame that no single reaches
+     - Frames
+     - ``feature_tests.py::test_between_frames_and_silent_frame``
+   * - Take-all
+     - Coincidence engines
+     - ``top_tests.py::test_e2e_point_and_line``
+   * - Discard and highest on both engines, and a tie under highest
+     - Coincidence engines
+     - ``feature_tests.py::test_policies_sectors_and_delay``
+   * - Window edge
+     - Coincidence engines
+     - ``top_tests.py::test_window_edge``
+   * - Window group overflow
+     - Coincidence engines
+     - ``feature_tests.py::test_late_singles_and_reorder_overflow``, ``test_ranges.py::test_range_build``
+   * - Sector acceptance table
+     - Coincidence engines
+     - ``feature_tests.py::test_policies_sectors_and_delay``
+   * - Delayed window at ``DELAY`` 4,000 and 125,000, ``PROMPT_WINDOW`` 300 and 500
+     - Coincidence engines
+     - ``feature_tests.py::test_policies_sectors_and_delay``
+   * - Delay line full
+     - Coincidence engines
+     - ``test_ranges.py::test_range_build`` (``min5`` and ``ends4``)
+   * - Canonical order, TOF sign, view wrap, ring and radial drops, both outer TOF bins and the bin edges at 8 bins
+     - Binning
+     - ``feature_tests.py::test_lor_binning_cases``
+   * - 1 and 41 TOF bins
+     - Binning
+     - ``test_ranges.py::test_range_build``
+   * - Histogram saturation and ``SATURATED_PROMPT``
+     - Histogram
+     - ``top_tests.py::test_back_to_back_bin``
+   * - Two frames on one histogram base
+     - Histogram
+     - ``top_tests.py::test_r2_two_frames_same_base``
+   * - Event, frame open and frame close records
+     - Records
+     - every frame check
+   * - Time tag
+     - Records
+     - ``feature_tests.py::test_time_tags``
+   * - Gate tags
+     - Records
+     - ``top_tests.py::test_gate_tags``
+   * - Loss and gate state records, ``LOST_*``
+     - Loss
+     - ``top_tests.py::test_ring_fills_mid_frame``
+   * - Buffers completed when full and at frame close, status and producer index
+     - Descriptor ring
+     - ``top_tests.py::test_ring_fills_mid_frame``, every frame check
+   * - Buffers completed by ``IDLE_TIMEOUT``
+     - Descriptor ring
+     - ``feature_tests.py::test_idle_completion``
+   * - Statistics dump
+     - Statistics
+     - ``top_tests.py::test_r4_per_crystal_dump``
+   * - A reset with no traffic
+     - Reset
+     - ``feature_tests.py::test_reset_alone_first_access``
+   * - A reset in mid-traffic
+     - Reset
+     - ``top_tests.py::test_reset_mid_traffic``
+   * - A reset during the statistics dump, and the sweep clearing every counter
+     - Reset, Statistics
+     - ``feature_tests.py::test_reset_during_dump``
+   * - An access in the first cycle after reset
+     - Reset
+     - ``feature_tests.py::test_reset_alone_first_access``, ``feature_tests.py::test_reset_during_dump``,
+       ``top_tests.py::test_reset_mid_traffic``, ``top_tests.py::test_r4_arm_after_reset``
+
+These features have no top-level test:
+
+* ``TREADY_LOW`` above zero and a full receive buffer, because no top-level setting holds a link back long enough
+  without also stalling its watchdog. ``link_rx_tests.py::test_tready_full_backpressure`` covers them.
+* An interrupt event and a W1C write in the same cycle, because the host cannot time its write to an event that the
+  block raises.
+* Read data with no read outstanding on the histogram master, because the bench memory answers only the reads it
+  was given. ``cocotb_hist.py::test_unexpected_read_data`` covers it.
+* A full gate-edge FIFO and a frame close record held for a free buffer, which ``lmode_tests.py::test_gate_edge_burst``
+  and ``lmode_tests.py::test_close_with_full_ring`` cover.
+* A zero descriptor length, which the random tests draw for about one descriptor in twenty but no directed test
+  places.
+* Counters wrapping at 2^32, because that takes 2^32 events.
+
 Targets at 24 links
 ===================
 
@@ -249,13 +435,49 @@ Build        Links   Crystals per link   Window depth  TOF bins   Delay depth
 Random tests
 ============
 
-``dv/tests/top/test_random.py`` runs six fixed seeds at four links. Each seed draws every run-time setting (window,
+``dv/tests/top/test_random.py`` runs twelve fixed seeds at four links. Each seed draws every run-time setting (window,
 delay, both policies, the sector table, TOF binning, calibration, geometry, ring and buffer sizes) and the memory's
-latency and backpressure, and checks list mode, both histograms, the dump and the counters against the model. One
-seed adds link errors. ``HORIZON`` and ``WATCHDOG_LIMIT`` are drawn from narrower ranges than the registers allow,
-because outside them singles arrive late or lanes stall at moments the model cannot predict. Time tags, saturation,
-window overflows, delay-line drops and memory error responses are not reached by these seeds and are covered by the
-directed tests.
+latency and backpressure. Seeds 3, 17, 29, 41, 58 and 76 draw ``HORIZON`` and ``WATCHDOG_LIMIT`` from narrower ranges
+than the registers allow, because outside them singles arrive late or lanes stall at moments the model cannot predict.
+They check list mode, both histograms, the dump and the counters against the model, and seed 41 adds link errors.
+Time tags, saturation, window overflows, delay-line drops and memory error responses are not reached by these seeds
+and are covered by the directed tests.
+
+Seeds 7, 64, 93, 121, 133 and 152 draw both limits over their full register ranges and are checked by rules that hold
+whatever the timing (``dv/tests/top/invariants.py``). Seeds 133 and 152 were picked by their draws before their first
+run, because none of the first four makes a single late. The testbench replays each link's traffic to find every
+single that could reach the merge, and the ones that surely do. A single surely does unless it may fail the time
+check, may be counted in ``CALIB_LATE``, or lies more than ``HORIZON`` behind the newest earlier item of a lane that
+has never stalled and did not overflow in the frame. A time error is taken as certain beyond ``WATCHDOG_LIMIT`` plus 4
+cycles from the time base at the packet's trailer, and as possible beyond ``WATCHDOG_LIMIT`` less 64 cycles. Every
+frame must then meet these rules:
+
+* Every single of a good packet is released or counted once in ``RANGE_ERRORS``, ``TIME_ERRORS``,
+  ``ENERGY_REJECTS``, ``CALIB_LATE`` or ``LATE_SINGLES``, with the time errors of singles and of heartbeats each
+  between their certain and possible counts. The singles released since the arm equal ``MERGED`` plus the three gate
+  drop counters, and the per-crystal dump adds up to ``MERGED``.
+* Each crystal's dump count lies between its sure and its possible singles. A crystal is settled when the count
+  equals either, because its merged singles are then known.
+* Every event is an accepted pair within the window of singles that could reach the merge, written no more often
+  than such pairs exist. Every group whose window holds only settled singles gives the model's pairs, less the events
+  lost. When every crystal is settled and the delay line dropped no copy, list mode holds no other event.
+* Events are in time order, and the histogram sum rule holds for each class. With no loss and no saturation, each
+  histogram equals the bins of its class's events.
+* The frame closes within the cycle budget with its open and close records, ``STATUS.ARMED``, ``OPEN`` and
+  ``CLOSING`` are low after frame done, and the loss records add up to ``LOST_*``.
+* ``LINK_WATCHDOG`` and ``LINK_ERROR`` are raised exactly when their counters moved, ``BUFFER_DONE`` in every frame,
+  ``LMODE_LOSS`` when a record was lost and ``SWAP_DONE`` with a swap. No other source is raised.
+
+====== ========= ================ ========================================================================
+Seed   HORIZON   WATCHDOG_LIMIT   What the draw reaches
+====== ========= ================ ========================================================================
+7      302,050   500,000          both limits high, 29 events in two frames
+64     375,420   298,471          one reorder overflow, 124 events in two frames
+93     1         633              every single and heartbeat a time error, every lane stalled, no event
+121    98,613    26,096           51 to 65 watchdog stalls per link, 13 events in two frames
+133    2,472     75,937           17 late singles, 15 events in two frames
+152    1         333,577          55 late singles, 89 events in two frames
+====== ========= ================ ========================================================================
 
 Exclusions
 ==========
