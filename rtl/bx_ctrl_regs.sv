@@ -117,13 +117,9 @@ module bx_ctrl_regs
     StateReadResponse
   } state_e;
 
-
-  typedef enum logic [2:0] {
+  typedef enum logic {
     ReadRegister,
-    ReadLinkCounter,
-    ReadStageCounter,
-    ReadTableLow,
-    ReadTableHigh
+    ReadLinkCounter
   } read_source_e;
 
   state_e state_q;
@@ -330,7 +326,7 @@ module bx_ctrl_regs
     return readable;
   endfunction
 
-  // Sector acceptance reset value: every pair of different sectors
+  // Accept every pair of different sectors after reset
   function automatic logic [MAX_LINKS-1:0][MAX_LINKS-1:0] accept_reset();
     logic [MAX_LINKS-1:0][MAX_LINKS-1:0] rows;
     rows = '0;
@@ -578,19 +574,24 @@ module bx_ctrl_regs
 
 `ifndef SYNTHESIS
   // Host port protocol
+  WriteResponseHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lite_rsp_o.b_valid && !lite_req_i.b_ready |=> lite_rsp_o.b_valid);
+  ReadResponseHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lite_rsp_o.r_valid && !lite_req_i.r_ready |=> lite_rsp_o.r_valid
                    && $stable(
       lite_rsp_o.r_data
   ));
+  OneResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(lite_rsp_o.b_valid && lite_rsp_o.r_valid));
+  AcceptWhenIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (lite_rsp_o.aw_ready || lite_rsp_o.ar_ready) |-> (state_q == StateIdle));
 
   // Configuration holds while a frame is busy
+  ConfigurationLocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_busy_i && $past(
       frame_busy_i
   ) |-> $stable(
@@ -598,7 +599,9 @@ module bx_ctrl_regs
   ) && $stable(
       frame_stop_q
   ) && $stable(
-      settings_q.prompt_window
+      frame_number_q
+  ) && $stable(
+      settings_q
   ));
 
   // Cover points

@@ -351,7 +351,7 @@ module bx_hist #(
   assign counters_o = counters_q;
   assign error_event_o = error_event_q;
 
-  // Frame close: drain the MSHRs, sweep every slot, wait for every response
+  // Drain the MSHRs, sweep every slot and wait for every response at frame close
   assign pipeline_busy = lookup_busy || (access_kind != RAM_NONE) || (update_kind != RAM_NONE);
   assign finished = !pipeline_busy
       && !write_valid && (pending_count == '0) && !response_valid_q && !excess_valid_q && !partial_valid_q

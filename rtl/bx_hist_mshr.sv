@@ -11,7 +11,7 @@ module bx_hist_mshr #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Lookup: parallel compare against every busy entry
+    // Lookup against every busy entry in parallel
     input  logic [ LINE_W-1:0] lookup_line_i,
     output logic               match_o,
     output logic [ MSHR_W-1:0] match_index_o,

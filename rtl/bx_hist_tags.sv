@@ -87,7 +87,7 @@ module bx_hist_tags #(
     end
   end
 
-  // Walk the tree: each node bit points at the colder half
+  // Walk the tree, whose node bits point at the colder half
   always_comb begin
     int unsigned node;
     node = 1;

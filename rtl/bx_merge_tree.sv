@@ -20,7 +20,7 @@ module bx_merge_tree #(
 
   import bx_pkg::*;
 
-  // Heap numbering: node n feeds from 2n and 2n+1, leaves start at LEAVES
+  // Number the nodes as a heap, so node n feeds from 2n and 2n+1 and the leaves start at LEAVES
   localparam int unsigned LEVELS = (LINKS > 1) ? $clog2(LINKS) : 1;
   localparam int unsigned LEAVES = 2 ** LEVELS;
   localparam int unsigned PORTS = 2 * LEAVES;

@@ -20,12 +20,12 @@ module bx_fork #(
     output item_t b_item_o
 );
 
-  localparam int unsigned CountW = $clog2(DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic a_in_ready;
   logic b_in_ready;
-  logic [CountW-1:0] a_count;
-  logic [CountW-1:0] b_count;
+  logic [COUNT_W-1:0] a_count;
+  logic [COUNT_W-1:0] b_count;
 
   // Transfer only when both branches can take the item
   assign in_ready_o = a_in_ready && b_in_ready;
@@ -62,12 +62,15 @@ module bx_fork #(
 
 `ifndef SYNTHESIS
   // Both branches see every item
+  BothBranchesTake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (in_valid_i && in_ready_o) |-> (a_in_ready && b_in_ready));
+  InputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       in_item_i
   ));
+  CountsInRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (32'(a_count) <= DEPTH) && (32'(b_count) <= DEPTH));
 `endif
