@@ -279,6 +279,8 @@ async def test_policies_sectors_and_delay(dut):
             expect = prediction.stage
             for name in ("PROMPT_MULTIPLES", "DELAYED_MULTIPLES", "PROMPT_REJECTS", "DELAYED_REJECTS"):
                 check.true(f"frame {frame.number}: model has no {name}", expect[IDX[name]] > 0)
+            rejected = sum(counters[lk.ENERGY_REJECTS] for counters in prediction.link_counters)
+            check.true(f"frame {frame.number}: model has no single outside the energy window", rejected > 0)
             if setting["prompt"] == sc.coinc.HIGHEST:
                 chosen = {(p.first.crystal, p.second.crystal) for p in prediction.prompt_pairs}
                 won = sum(1 for a, b, c in ties if (a, b) in chosen and (a, c) not in chosen)
@@ -295,7 +297,7 @@ async def test_policies_sectors_and_delay(dut):
 @cocotb.test()
 async def test_lor_binning_cases(dut):
     """Directed pairs for canonical order, TOF sign, both outer TOF bins and bin edges, the view wrap, and ring
-    and radial drops, at an even TOF bin count."""
+    and radial drops, at an even TOF bin count, and delayed pairs into a counter near saturation."""
     env = Env(dut, seed=45)
 
     # (opener link, column, ring), (partner link, column, ring), partner time after the opener
@@ -320,6 +322,15 @@ async def test_lor_binning_cases(dut):
         rng = np.random.default_rng(45)
         columns = bench.scanner.columns
         cpl = bench.scanner.crystals_per_link
+        delay = bench.settings.delay
+
+        # Load a delayed counter three increments short of saturation
+        first = sc.stream.Single(0, 0, columns + 5, 420, 0)
+        second = sc.stream.Single(10, 2, 2 * cpl + columns + 5, 420, 0)
+        index = sc.lor.bin_pair(bench.settings.geometry, sc.coinc.Pair(1, 0, first, second), [0, 0]).index
+        near = sc.lor.address(sc.HIST_BASE_DELAYED, index)
+        env.memory.write(near, (65532).to_bytes(2, "little"))
+        bench.hist_initial = {0: {}, 1: {near: 65532}}
 
         def make(start, stop, first_time):
             clusters = Clusters(bench)
@@ -329,9 +340,15 @@ async def test_lor_binning_cases(dut):
                     clusters.add(la, ra * columns + ca, t, 420 + repeat)
                     clusters.add(lb, rb * columns + cb, t + gap, 410)
                     t += 9000
+
+            # Pair delayed copies of link 0 with link 2 singles 10 LSB later
+            for _ in range(8):
+                clusters.add(0, columns + 5, t, 420)
+                clusters.add(2, columns + 5, t + delay + 10, 420)
+                t += 20000
             return clusters.events
 
-        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2000)
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2500)
         check, prediction, stage, _ = await full_check(bench, frame)
         binned = prediction.binned
         bins = {b.tof_bin for b in binned}
@@ -345,8 +362,11 @@ async def test_lor_binning_cases(dut):
         for name in ("RING_DROPS", "RADIAL_DROPS"):
             check.true(f"model has no {name}", prediction.stage[IDX[name]] > 0)
         check.eq("prompt pairs of the directed cases", stage[IDX["PROMPT_PAIRS"]], 3 * len(cases))
-        env.log.info("%d pairs binned, TOF bins %s, %d ring and %d radial drops, cpl %d", len(binned), sorted(bins),
-                     stage[IDX["RING_DROPS"]], stage[IDX["RADIAL_DROPS"]], cpl)
+        check.eq("model SATURATED_DELAYED", prediction.stage[IDX["SATURATED_DELAYED"]], 5)
+        check.eq("delayed counter near saturation", int.from_bytes(env.memory.read(near, 2), "little"), 65535)
+        env.log.info("%d pairs binned, TOF bins %s, %d ring and %d radial drops, %d delayed increments saturated",
+                     len(binned), sorted(bins), stage[IDX["RING_DROPS"]], stage[IDX["RADIAL_DROPS"]],
+                     stage[IDX["SATURATED_DELAYED"]])
         check.finish()
 
     await watchdog(body(), 30000, "test_lor_binning_cases")
