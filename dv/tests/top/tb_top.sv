@@ -292,11 +292,14 @@ module tb_top #(
   // applies the asynchronous reset, because a reset that starts low gives the flops no edge to act on.
   logic power_on;
   initial begin
-    reset_gate = 1'b0;
-    power_on   = 1'b1;
+    power_on = 1'b1;
     #1 power_on = 1'b0;
   end
-  always_ff @(posedge clk) begin
+
+  // Open the gate at the first clock edge
+  initial begin
+    reset_gate = 1'b0;
+    @(posedge clk);
     reset_gate <= 1'b1;
   end
   assign dut_rst_n = power_on || (rst_n && reset_gate);
