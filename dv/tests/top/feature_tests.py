@@ -1,5 +1,7 @@
 """Borax-CP feature tests"""
 
+import dataclasses
+
 import numpy as np
 
 import cocotb
@@ -717,3 +719,63 @@ async def test_time_wrap_frame(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_time_wrap_frame")
+
+
+class MixedRing(sc.RingHost):
+    """Ring whose descriptors carry their own lengths, zero among them."""
+
+    def __init__(self, env, lengths):
+        super().__init__(env, len(lengths), max(lengths))
+        self.lengths = lengths
+
+    def descriptor(self, index):
+        return lmode.descriptor(self.buffer_address(index), self.lengths[index % self.size])
+
+    def install(self):
+        for i in range(self.size):
+            self.env.memory.write(sc.RING_BASE + 16 * i, self.descriptor(i))
+        self.env.memory.write(sc.PRODUCER_ADDRESS, bytes(4))
+
+    async def poll(self):
+        memory = self.env.memory
+        produced = self.produced()
+        while self.consumed != produced:
+            self.buffers.append(lmode.read_buffer(memory.read, sc.RING_BASE, self.size, self.consumed))
+            memory.write(sc.RING_BASE + 16 * (self.consumed % self.size), self.descriptor(self.consumed))
+            self.consumed = (self.consumed + 1) & 0xFFFFFFFF
+            if self.consumed == produced and self.returning:
+                await self.give_back()
+
+    def check_buffers(self):
+        # Check a zero length as the 32 bytes the block takes it for
+        saved = self.buffers
+        self.buffers = [dataclasses.replace(b, length=b.length or 32) for b in saved]
+        problems = super().check_buffers()
+        self.buffers = saved
+        return problems
+
+
+@cocotb.test()
+async def test_zero_length_descriptor(dut):
+    """Descriptors of zero length are filled as 32-byte buffers of two records, and the frame stays exact."""
+    env = Env(dut, seed=52)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(ring_size=4, buffer_length=256))
+        bench.ring = MixedRing(env, [256, 0, 256, 0])
+        await bench.bring_up()
+        rng = np.random.default_rng(52)
+        produced = await env.read(regs.RING_PRODUCER)
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+        check, _, _, _ = await full_check(bench, frame)
+        buffers = [b for b in bench.ring.buffers if b.index >= produced]
+        short = [b for b in buffers if b.length == 0]
+        check.true(f"only {len(short)} zero-length descriptors used in the frame", len(short) >= 2)
+        for b in short:
+            check.true(f"buffer {b.index} of zero length holds {b.bytes_written} bytes",
+                       0 < b.bytes_written <= 32)
+        env.log.info("%d buffers in the frame, %d of zero length holding %s bytes", len(buffers), len(short),
+                     [b.bytes_written for b in short])
+        check.finish()
+
+    await watchdog(body(), 35000, "test_zero_length_descriptor")

@@ -32,6 +32,7 @@ TESTS = (
     "test_reset_alone_first_access",
     "test_reset_during_dump",
     "test_time_wrap_frame",
+    "test_zero_length_descriptor",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
