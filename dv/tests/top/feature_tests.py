@@ -779,3 +779,60 @@ async def test_zero_length_descriptor(dut):
         check.finish()
 
     await watchdog(body(), 35000, "test_zero_length_descriptor")
+
+
+@cocotb.test()
+async def test_tready_low_on_full_buffer(dut):
+    """A burst on link 0 while link 1 holds the merge back fills the lane, the reorder buffer and the receive
+    buffer; tready falls, TREADY_LOW counts exactly the low cycles seen at the port, and no single is lost."""
+    env = Env(dut, seed=53)
+    burst_size = 200
+    silence_cycles = 800
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(watchdog_limit=500000))
+        await bench.bring_up()
+        rng = np.random.default_rng(53)
+        cpl = bench.scanner.crystals_per_link
+        seen = {}
+
+        def forced(start, stop):
+            # Send the burst in time order within one horizon, so each single past 32 overflows the buffer
+            delivery = start + 200000
+            seen["delivery"] = delivery
+            return [(delivery, sc.stimulus.Event(bench.raw_for(0, 5, delivery - 12000 + 50 * n), 5, 420))
+                    for n in range(burst_size)]
+
+        async def hold_link_1():
+            await env.wait_until(lambda: "delivery" in seen and env.timebase.now >= seen["delivery"] - 30000, 5000,
+                                 "time of the burst", step=4)
+            seen["before"] = await env.read(regs.link_counter(0, lk.TREADY_LOW))
+            env.tready_low = [0] * 4
+            env.tready_low_watch = True
+            env.auto_heartbeat[1] = False
+            env.log.info("link 1 holds the merge from cycle %d", env.cycle)
+            await env.wait_cycles(silence_cycles)
+            env.auto_heartbeat[1] = True
+            env.wake_lanes()
+            env.log.info("link 1 sends again from cycle %d", env.cycle)
+            await env.wait_cycles(1000)
+            env.tready_low_watch = False
+            seen["after"] = await env.read(regs.link_counter(0, lk.TREADY_LOW))
+
+        holder = cocotb.start_soon(hold_link_1())
+        frame = await bench.run_frame([], rng, lead_cycles=900, frame_cycles=3000, forced=forced, traffic_links=[0])
+        await holder
+        check, prediction, stage, links = await full_check(bench, frame)
+        low = env.tready_low[0]
+        check.true("tready of link 0 never fell", low > 0)
+        check.eq("link 0 TREADY_LOW over the burst vs low cycles seen", seen["after"] - seen["before"], low)
+        check.eq("tready low cycles of the other links", env.tready_low[1:], [0, 0, 0])
+        overflows = prediction.link_counters[0][lk.OVERFLOWS]
+        check.eq("model reorder overflows of the burst", overflows, burst_size - 32)
+        check.eq("link 0 OVERFLOWS", links[0][lk.OVERFLOWS], overflows)
+        check.eq("link 1 WATCHDOG", links[1][lk.WATCHDOG], 0)
+        env.log.info("tready of link 0 low for %d cycles, %d reorder overflows, %d singles merged", low,
+                     links[0][lk.OVERFLOWS], stage[IDX["MERGED"]])
+        check.finish()
+
+    await watchdog(body(), 35000, "test_tready_low_on_full_buffer")

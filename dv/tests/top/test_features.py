@@ -33,6 +33,7 @@ TESTS = (
     "test_reset_during_dump",
     "test_time_wrap_frame",
     "test_zero_length_descriptor",
+    "test_tready_low_on_full_buffer",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
