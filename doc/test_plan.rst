@@ -206,10 +206,10 @@ Features at the top level
 =========================
 
 The features of the specification are driven through the ports of bx_top at four links and checked against the
-model by the top-level tests in the table, and the features that have no top-level test follow it. A test named ``feature_tests.py::<test>`` lies in
-``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test named ``top_tests.py::<test>`` is run
-by ``test_top.py``. Each feature test runs in its own simulator invocation on the build ``features``, and the eleven
-together take about 3 minutes of simulation::
+model by the top-level tests in the table, and the features that have no top-level test follow it. A test named
+``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
+named ``top_tests.py::<test>`` is run by ``test_top.py``. Each feature test runs in its own simulator invocation on the
+build ``features``, and the thirteen together take about 3.5 minutes of simulation::
 
     BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 2
 
@@ -272,6 +272,9 @@ dependent, so a test that needs late singles or overflows places them well clear
    * - Per-link counters other than ``TREADY_LOW`` and ``WATCHDOG``, and every per-stage counter
      - Counters
      - every frame check in ``top_tests.py`` and ``feature_tests.py``
+   * - A full receive buffer, ``tready`` low and ``TREADY_LOW``
+     - Receive checks
+     - ``feature_tests.py::test_tready_low_on_full_buffer``
    * - CRC, framing, sequence, range and time errors
      - Receive checks
      - ``top_tests.py::test_link_errors_under_traffic``
@@ -290,13 +293,14 @@ dependent, so a test that needs late singles or overflows places them well clear
        ``feature_tests.py::test_time_tags``
    * - Calibration and the energy window
      - Calibration
-     - ``top_tests.py::test_e2e_point_and_line``, ``ENERGY_REJECTS`` in every frame check
+     - ``feature_tests.py::test_policies_sectors_and_delay``, ``ENERGY_REJECTS`` in every frame check
    * - Bank swap and ``CALIB_LATE``
      - Bank selection
      - ``top_tests.py::test_r7_bank_swap_in_flight``
    * - Late singles and reorder overflow
      - Reorder
-     - ``feature_tests.py::test_late_singles_and_reorder_overflow``
+     - ``feature_tests.py::test_late_singles_and_reorder_overflow``,
+       ``feature_tests.py::test_tready_low_on_full_buffer``
    * - Merge order at equal times
      - Merge and frame gate
      - ``top_tests.py::test_identical_stamps``
@@ -333,9 +337,9 @@ dependent, so a test that needs late singles or overflows places them well clear
    * - 1 and 41 TOF bins
      - Binning
      - ``test_ranges.py::test_range_build``
-   * - Histogram saturation and ``SATURATED_PROMPT``
+   * - Histogram saturation, ``SATURATED_PROMPT`` and ``SATURATED_DELAYED``
      - Histogram
-     - ``top_tests.py::test_back_to_back_bin``
+     - ``top_tests.py::test_back_to_back_bin``, ``feature_tests.py::test_lor_binning_cases``
    * - Two frames on one histogram base
      - Histogram
      - ``top_tests.py::test_r2_two_frames_same_base``
@@ -357,6 +361,9 @@ dependent, so a test that needs late singles or overflows places them well clear
    * - Buffers completed by ``IDLE_TIMEOUT``
      - Descriptor ring
      - ``feature_tests.py::test_idle_completion``
+   * - A descriptor of zero length taken as 32 bytes
+     - Descriptor ring
+     - ``feature_tests.py::test_zero_length_descriptor``
    * - Statistics dump
      - Statistics
      - ``top_tests.py::test_r4_per_crystal_dump``
@@ -376,16 +383,12 @@ dependent, so a test that needs late singles or overflows places them well clear
 
 These features have no top-level test:
 
-* ``TREADY_LOW`` above zero and a full receive buffer, because no top-level setting holds a link back long enough
-  without also stalling its watchdog. ``link_rx_tests.py::test_tready_full_backpressure`` covers them.
-* An interrupt event and a W1C write in the same cycle, because the host cannot time its write to an event that the
-  block raises.
+* An interrupt event and a W1C write in the same cycle, and an arm written in the cycle of frame done, because the
+  host cannot time its write to an event that the block raises.
 * Read data with no read outstanding on the histogram master, because the bench memory answers only the reads it
   was given. ``cocotb_hist.py::test_unexpected_read_data`` covers it.
 * A full gate-edge FIFO and a frame close record held for a free buffer, which ``lmode_tests.py::test_gate_edge_burst``
   and ``lmode_tests.py::test_close_with_full_ring`` cover.
-* A zero descriptor length, which the random tests draw for about one descriptor in twenty but no directed test
-  places.
 * Counters wrapping at 2^32, because that takes 2^32 events.
 
 Targets at 24 links
