@@ -78,11 +78,11 @@ module bx_merge #(
       .out_pop_i(root_pop)
   );
 
-  // Frame gate
   // Take the tree as infinite only while no lane is enabled, because a lane enabled a moment ago still reports an
   // infinite floor until its flag has climbed the tree.
   assign no_lane = root_infinite && (lane_enable_i == '0);
 
+  // Frame gate
   bx_frame_gate #(
       .CFG(CFG)
   ) u_gate (
