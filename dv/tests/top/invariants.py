@@ -55,13 +55,17 @@ class LinkReplay:
         mark = bench.marks[link] if bench.marks else 0
         local_mask = bench.scanner.crystals_per_link - 1
 
+        # Bound the time errors by the words sent around the counter read, because heartbeats still arrive
+        before, after = bench.packet_spans[link]
+        settled = env.sent[link][before - 1][2] - CHECK_LATENCY * LSB_PER_CYCLE if before else None
+
         for index, (word, last, timebase) in enumerate(env.sent[link]):
             banks.word(index)
             for item in self.rx.feed(word, last, timebase & TIME_MASK):
                 kind = "heartbeat" if isinstance(item, lk.RxHeartbeat) else "single"
                 gap = distance(item.time, timebase & TIME_MASK)
-                self.sure[kind] += gap > sure_gap
-                self.possible[kind] += gap > possible_gap
+                self.sure[kind] += gap > sure_gap and settled is not None and timebase <= settled
+                self.possible[kind] += gap > possible_gap and index < after
                 if gap > sure_gap:
                     continue
                 if kind == "heartbeat":
@@ -163,6 +167,9 @@ def check_link_conservation(check, replays, links):
                                                            "LATE_SINGLES", "RELEASED"))
         single_errors = counts[counter("SINGLES")] - accounted
         heartbeat_errors = counts[counter("TIME_ERRORS")] - single_errors
+        check.log.info("link %d: time errors of %d singles (%d to %d from its traffic) and %d heartbeats (%d to %d)",
+                       l, single_errors, replay.sure["single"], replay.possible["single"], heartbeat_errors,
+                       replay.sure["heartbeat"], replay.possible["heartbeat"])
         check.true(f"link {l}: {single_errors} singles neither released nor counted as dropped, outside the "
                    f"{replay.sure['single']} to {replay.possible['single']} time errors of its traffic",
                    replay.sure["single"] <= single_errors <= replay.possible["single"])
