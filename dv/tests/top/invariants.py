@@ -46,7 +46,7 @@ class LinkReplay:
         banks.complete_swap = lambda timebase=None: None
         self.singles = []
         self.unsure = set()
-        newest = None
+        newest = env.reset_timebase
         # Count the time errors the block must make and those it may make
         self.sure = {"single": 0, "heartbeat": 0}
         self.possible = {"single": 0, "heartbeat": 0}
@@ -69,7 +69,7 @@ class LinkReplay:
                 if gap > sure_gap:
                     continue
                 if kind == "heartbeat":
-                    newest = max(newest or 0, unwrap(item.time, timebase))
+                    newest = max(newest, unwrap(item.time, timebase))
                     continue
 
                 # Calibrate with the bank the raw time selects
@@ -80,9 +80,9 @@ class LinkReplay:
                 raw = unwrap(item.time, timebase)
                 single = stream.Single(unwrap(t_cal, raw), link, item.crystal, e_cal, len(self.singles), raw,
                                        item.energy)
-                unsure = (gap > possible_gap or (newest is not None and single.time < newest - horizon)
+                unsure = (gap > possible_gap or single.time < newest - horizon
                           or (banks.swap_time is not None and precedes(item.time, banks.swap_time)))
-                newest = max(newest or 0, single.time)
+                newest = max(newest, single.time)
                 if index >= mark:
                     self.singles.append(single)
                     if unsure:
