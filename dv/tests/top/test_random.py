@@ -122,5 +122,20 @@ def test_draws_inside_ranges():
     assert not problems, "; ".join(problems[:10])
 
 
+def test_full_range_keeps_other_draws(monkeypatch):
+    """A full-range seed draws every setting but HORIZON and WATCHDOG_LIMIT as it would without the wide ranges."""
+    from dataclasses import asdict
+
+    import random_tests
+
+    wide = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.FULL_RANGE_SEEDS}
+    monkeypatch.setattr(random_tests, "FULL_RANGE_SEEDS", ())
+    for seed, settings in wide.items():
+        narrow = asdict(random_tests.draw_settings(seed))
+        changed = sorted(name for name in settings if settings[name] != narrow[name])
+        print(f"seed {seed}: {', '.join(changed)} changed by the full ranges")
+        assert set(changed) <= {"horizon", "watchdog_limit", "full_range", "notes"}, f"seed {seed}: {changed}"
+
+
 def calib_fields(entry):
     return (entry.time_offset, entry.energy_gain, entry.energy_offset, entry.window_low, entry.window_high)
