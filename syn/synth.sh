@@ -3,9 +3,10 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
-# Pick bx_top or a unit, and the 24-link (DEFAULT) or 4-link (SMALL) build
-top=${1:?usage: syn/synth.sh TOP [DEFAULT|SMALL]}
+# Pick bx_top or a unit, the 24-link (DEFAULT) or 4-link (SMALL) build, and whether to synthesize first
+top=${1:?usage: syn/synth.sh TOP [DEFAULT|SMALL] [timing]}
 build=${2:-DEFAULT}
+only_timing=${3:-}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 
 work=${WORK_HOME:-$PWD/build/syn}
@@ -18,15 +19,48 @@ reports=$work/reports/asap7/$nickname/base
 logs=$work/logs/asap7/$nickname/base
 
 # Synthesize
-echo "synth: $top ($build build)"
-start=$SECONDS
-# ABC reads standard input, so keep it away from a caller's input
-"${flow[@]}" synth < /dev/null
-echo "synth: $top synthesized in $((SECONDS - start)) s"
+if [[ $only_timing != timing ]]; then
+  echo "synth: $top ($build build)"
+  start=$SECONDS
+  # ABC reads standard input, so keep it away from a caller's input
+  "${flow[@]}" synth < /dev/null
+  echo "synth: $top synthesized in $((SECONDS - start)) s"
+fi
 
 # Time at the slow corner
 echo "synth: timing $top at WC"
-rm -f "$reports/timing_wc.txt"
-"${flow[@]}" run RUN_SCRIPT="$PWD/syn/timing_report.tcl" RUN_LOG_NAME_STEM=timing_wc < /dev/null > /dev/null
+start=$SECONDS
+rm -f "$reports"/timing_wc.txt "$reports"/timing_wc_paths.txt "$reports"/timing_wc_ports.txt
+"${flow[@]}" run RUN_SCRIPT="$PWD/syn/timing_report.tcl" RUN_LOG_NAME_STEM=timing_wc < /dev/null |
+  { grep --line-buffered '^timing_report:' || true; }
+echo "synth: $top timed in $((SECONDS - start)) s"
+
+# Fail on a missing report or section
+sections=(
+  "^cells [0-9]+ flops [0-9]+ macros [0-9]+$"
+  "^area [0-9.]+ um2$"
+  "^largest fanout nets as synthesized$"
+  "^worst setup slack at WC as synthesized -?[0-9]+ ps$"
+  "^failing endpoints as synthesized [0-9]+$"
+  "^total negative slack as synthesized -?[0-9]+ ps$"
+  "^buffering before timing$"
+  "^worst setup slack at WC after buffering -?[0-9]+ ps$"
+  "^failing endpoints after buffering [0-9]+$"
+  "^total negative slack after buffering -?[0-9]+ ps$"
+  "by start and end register"
+  "^combinational paths from input ports to output ports$"
+)
+for file in timing_wc.txt timing_wc_paths.txt timing_wc_ports.txt; do
+  if [[ ! -s $reports/$file ]]; then
+    echo "synth: $reports/$file is missing or empty, see $logs/timing_wc.log" >&2
+    exit 1
+  fi
+done
+for section in "${sections[@]}"; do
+  if ! grep -Eq "$section" "$reports/timing_wc.txt"; then
+    echo "synth: no line matching '$section' in $reports/timing_wc.txt" >&2
+    exit 1
+  fi
+done
 cat "$reports/timing_wc.txt"
-echo "synth: paths in $reports/timing_wc_paths.txt, log in $logs"
+echo "synth: paths in $reports/timing_wc_paths.txt and $reports/timing_wc_ports.txt, log in $logs"
