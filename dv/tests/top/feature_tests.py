@@ -836,3 +836,60 @@ async def test_tready_low_on_full_buffer(dut):
         check.finish()
 
     await watchdog(body(), 35000, "test_tready_low_on_full_buffer")
+
+
+@cocotb.test()
+async def test_swap_at_exact_start(dut):
+    """Singles at raw times S - 1, S and S + 1 of a swap frame: the one at exactly S and the one after it use the
+    new bank."""
+    env = Env(dut, seed=54)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        rng = np.random.default_rng(54)
+        cpl = bench.scanner.crystals_per_link
+        old = bench.calib
+
+        # Load a new bank whose gains tell the banks apart by energy
+        new = [{k: dataclasses.replace(e, energy_gain=e.energy_gain + 150, window_high=900) for k, e in entries.items()}
+               for entries in old]
+        await bench.load_shadow(new)
+        bench.shadow = new
+
+        # Pick probe crystals whose time offsets keep them inside the frame that starts at S
+        probes = [(link, next(k for k in sorted(old[link]) if old[link][k].time_offset > 50), offset)
+                  for link, offset in ((0, -1), (1, 0), (3, 1))]
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 100000, 4e6, 1e6)
+            events = [e for e in events if abs(e.time - start) > 12000]
+            # Give each probe a partner on link 2, 100 LSB later after calibration in either bank
+            for n, (link, local, offset) in enumerate(probes):
+                events.append(sc.stimulus.Event(start + offset, link * cpl + local, 430))
+                calibrated = start + offset + old[link][local].time_offset
+                partner = calibrated + 100 - old[2][40 + n].time_offset
+                events.append(sc.stimulus.Event(partner, 2 * cpl + 40 + n, 430))
+            return events
+
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=3000, swap=True)
+        check, prediction, _, _ = await full_check(bench, frame)
+        for link, local, offset in probes:
+            crystal = link * cpl + local
+            bank = new if offset >= 0 else old
+            other = old if offset >= 0 else new
+            expected = bank[link][local].apply(0, 430)[1]
+            check.true(f"raw energy 430 gives {expected} in both banks on link {link}",
+                       expected != other[link][local].apply(0, 430)[1])
+            seen = {s.energy for s in prediction.merged if s.crystal == crystal and s.raw_time == frame.start + offset}
+            check.eq(f"model energy of the single at S {offset:+d} on link {link}", seen, {expected})
+        at_start = {(l * cpl + k, frame.start + offset) for l, k, offset in probes}
+        swapped = sum(1 for p in prediction.prompt_pairs
+                      if {(p.first.crystal, p.first.raw_time), (p.second.crystal, p.second.raw_time)} & at_start)
+        check.true(f"only {swapped} model pairs hold a probe single", swapped >= len(probes))
+        env.log.info("%d model pairs hold a single at S - 1, S or S + 1", swapped)
+        bench.swap_done()
+        check.finish()
+
+    await watchdog(body(), 30000, "test_swap_at_exact_start")

@@ -34,6 +34,7 @@ TESTS = (
     "test_time_wrap_frame",
     "test_zero_length_descriptor",
     "test_tready_low_on_full_buffer",
+    "test_swap_at_exact_start",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
