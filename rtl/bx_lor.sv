@@ -17,10 +17,7 @@ module bx_lor
     output logic          delayed_ready_o,
     input  bx_pair_item_t delayed_item_i,
 
-    // Only the binning fields of the shared settings struct are used here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input bx_settings_t settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic          map_valid_i,
     output logic          map_ready_o,
@@ -60,6 +57,31 @@ module bx_lor
     CounterRingDrops   = 0,
     CounterRadialDrops = 1
   } counter_e;
+
+  // Register the binning settings
+  // The copy is sampled in reset too and has no reset. The settings are locked during a frame,
+  // and a change of TOF width holds the pairs until the new reciprocal is ready.
+  // Only the binning fields are used, and the rest of the copy is removed in synthesis.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bx_settings_t settings_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    settings_q <= settings_i;
+  end
+
+  // Register the delayed input enable
+  // The enable reaches the whole merge decision, so it is taken a cycle late. It is meant to
+  // change only between frames, and bx_top ties it high.
+  logic delayed_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delayed_enable_q <= 1'b1;
+    end else begin
+      delayed_enable_q <= delayed_enable_i;
+    end
+  end
 
   // Register the inputs
   logic          prompt_valid;
@@ -105,7 +127,7 @@ module bx_lor
   ) u_recip (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .width_i(settings_i.tof_width),
+      .width_i(settings_q.tof_width),
       .ready_o(reciprocal_ready),
       .reciprocal_o(reciprocal)
   );
@@ -121,7 +143,7 @@ module bx_lor
       .prompt_valid_i(prompt_valid),
       .prompt_ready_o(prompt_ready),
       .prompt_item_i(prompt_item),
-      .delayed_enable_i(delayed_enable_i),
+      .delayed_enable_i(delayed_enable_q),
       .delayed_valid_i(delayed_valid),
       .delayed_ready_o(delayed_ready),
       .delayed_item_i(delayed_item),
@@ -184,11 +206,11 @@ module bx_lor
       .advance_i(advance),
       .in_valid_i(merged_valid),
       .in_item_i(merged_item),
-      .transaxial_count_i(settings_i.transaxial_count),
-      .radial_bins_i(settings_i.radial_bins),
-      .module_base_i(settings_i.module_base),
-      .tof_width_i(settings_i.tof_width),
-      .tof_bins_i(settings_i.tof_bins),
+      .transaxial_count_i(settings_q.transaxial_count),
+      .radial_bins_i(settings_q.radial_bins),
+      .module_base_i(settings_q.module_base),
+      .tof_width_i(settings_q.tof_width),
+      .tof_bins_i(settings_q.tof_bins),
       .reciprocal_i(reciprocal),
       .map_lookup_o(map_lookup),
       .map_first_address_o(map_first_address),
@@ -220,10 +242,10 @@ module bx_lor
       .in_record_i(geometry_record),
       .in_plane_view_i(geometry_plane_view),
       .in_radial_i(geometry_radial),
-      .radial_bins_i(settings_i.radial_bins),
-      .tof_bins_i(settings_i.tof_bins),
-      .hist_base_prompt_i(settings_i.hist_base_prompt),
-      .hist_base_delayed_i(settings_i.hist_base_delayed),
+      .radial_bins_i(settings_q.radial_bins),
+      .tof_bins_i(settings_q.tof_bins),
+      .hist_base_prompt_i(settings_q.hist_base_prompt),
+      .hist_base_delayed_i(settings_q.hist_base_delayed),
       .out_valid_o(indexed_valid),
       .out_record_o(indexed_record),
       .out_address_o(indexed_address)
@@ -285,7 +307,21 @@ module bx_lor
   );
 
   // Count the drops
+  // The drops are counted a cycle late, because they settle behind the output readies. A drop
+  // in the cycle of a clear is lost, as it would be without the register.
   bx_counter_t [1:0] counters_q;
+  logic              ring_drop_q;
+  logic              radial_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_drop_q   <= 1'b0;
+      radial_drop_q <= 1'b0;
+    end else begin
+      ring_drop_q   <= ring_drop && !counter_clear_i;
+      radial_drop_q <= radial_drop && !counter_clear_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,8 +329,8 @@ module bx_lor
     end else if (counter_clear_i) begin
       counters_q <= '0;
     end else begin
-      counters_q[CounterRingDrops]   <= counters_q[CounterRingDrops] + COUNTER_W'(ring_drop);
-      counters_q[CounterRadialDrops] <= counters_q[CounterRadialDrops] + COUNTER_W'(radial_drop);
+      counters_q[CounterRingDrops]   <= counters_q[CounterRingDrops] + COUNTER_W'(ring_drop_q);
+      counters_q[CounterRadialDrops] <= counters_q[CounterRadialDrops] + COUNTER_W'(radial_drop_q);
     end
   end
 
