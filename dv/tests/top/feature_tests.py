@@ -226,10 +226,33 @@ class Clusters:
         return [e for e in events if all(abs(e.time - t) > span for t in self.times)]
 
 
+async def host_table_traffic(bench, check, delay_cycles):
+    """Read the crystal map and ring-difference table, and write and read shadow calibration entries, while
+    singles and pairs use the tables."""
+    env = bench.env
+    geometry = bench.settings.geometry
+    await env.wait_cycles(delay_cycles)
+    started = env.cycle
+    for k, (ring, transaxial) in geometry.crystal_map.items():
+        check.eq(f"crystal map entry {k} read under traffic", await env.read(regs.crystal_map(k)),
+                 sc.lor.map_entry(ring, transaxial))
+    for index, entry in geometry.ring_diff.items():
+        value = await env.read(regs.ring_diff(index))
+        check.eq(f"ring-difference entry {index} read under traffic", value & 0x8003FFFF, entry)
+    for k in range(0, 64, 4):
+        value = dataclasses.replace(bench.calib[1][k], energy_gain=900 + k).pack()
+        await env.write(regs.calib(1, k), value & 0xFFFFFFFF)
+        await env.write(regs.calib(1, k, True), value >> 32)
+        low = await env.read(regs.calib(1, k))
+        high = await env.read(regs.calib(1, k, True))
+        check.eq(f"shadow entry {k} of link 1 written under traffic", high << 32 | low, value)
+    env.log.info("host table accesses ran from cycle %d to %d", started, env.cycle)
+
+
 @cocotb.test()
 async def test_policies_sectors_and_delay(dut):
-    """Discard and highest on both engines with directed multiples and a tie, a sparse sector table, and two
-    DELAY and PROMPT_WINDOW settings."""
+    """Discard and highest on both engines with directed multiples and a tie, a sparse sector table, two DELAY
+    and PROMPT_WINDOW settings, and host table accesses under traffic."""
     env = Env(dut, seed=44)
 
     # Accept 0-1, 0-2, 1-1, 1-3 and 2-3, and refuse 0-0, 0-3, 1-2, 2-2 and 3-3
@@ -275,7 +298,10 @@ async def test_policies_sectors_and_delay(dut):
                     t += delay + 3 * window + 20000
                 return clusters.clear_of(events, 2 * window + 9000) + clusters.events
 
+            host = cocotb.start_soon(host_table_traffic(bench, check, 1200)) if number == 0 else None
             frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000 if number == 0 else 7000)
+            if host is not None:
+                await host
             sub, prediction, stage, _ = await full_check(bench, frame)
             check.errors += sub.errors
             expect = prediction.stage
