@@ -241,6 +241,9 @@ dependent, so a test that needs late singles or overflows places them well clear
    * - ``TIMEBASE_LO`` and the latched ``TIMEBASE_HI``
      - Registers
      - ``top_tests.py::test_register_access_rules``
+   * - Table reads and shadow calibration writes while singles and pairs use the tables
+     - Registers
+     - ``feature_tests.py::test_policies_sectors_and_delay``
    * - ``LINK_STALLED``
      - Registers, Link watchdog
      - ``feature_tests.py::test_link_stalled_register``
