@@ -209,7 +209,7 @@ The features of the specification are driven through the ports of bx_top at four
 model by the top-level tests in the table, and the features that have no top-level test follow it. A test named
 ``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
 named ``top_tests.py::<test>`` is run by ``test_top.py``. Each feature test runs in its own simulator invocation on the
-build ``features``, and the fourteen together take between 2 and 3 minutes of simulation::
+build ``features``, and the fourteen together take between 2 and 3 minutes of simulation. You run them with::
 
     BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 2
 
