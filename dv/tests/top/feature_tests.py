@@ -469,10 +469,66 @@ async def test_time_tags(dut):
     await watchdog(body(), 40000, "test_time_tags")
 
 
+class WriteOrder:
+    """Record the list-mode write handshakes at the ports, to check that each buffer's status follows its data
+    responses and the producer index follows the status response."""
+
+    def __init__(self, env):
+        self.env = env
+        self.addresses = []
+        self.strobes = []
+        self.responses = []
+        self.running = True
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        beats = 0
+        while self.running:
+            await RisingEdge(dut.clk)
+            fire = int(dut.mem_fire.value) >> 5
+            if fire & 1:
+                self.addresses.append((self.env.cycle, int(dut.m_axi_lmode_awaddr.value)))
+            if fire & 2:
+                # The first beat of each burst tells a status word from its neighbour
+                if beats == 0:
+                    self.strobes.append(int(dut.m_axi_lmode_wstrb.value))
+                beats = 0 if int(dut.m_axi_lmode_wlast.value) else beats + 1
+            if fire & 8:
+                self.responses.append(self.env.cycle)
+
+    def problems(self, ring):
+        """Check every completed write against the ring's buffer and descriptor addresses."""
+        out = []
+        ring_end = sc.RING_BASE + 16 * ring.size
+        pending = {}
+        status_response = None
+        statuses = producers = 0
+        writes = list(zip(self.addresses, self.strobes, self.responses))
+        for index, ((cycle, address), strobe, _) in enumerate(writes):
+            if sc.BUFFER_BASE <= address < sc.BUFFER_BASE + ring.size * ring.length:
+                pending.setdefault((address - sc.BUFFER_BASE) // ring.length, []).append(index)
+            elif sc.RING_BASE <= address < ring_end:
+                slot = (address - sc.RING_BASE) // 16 + (1 if strobe >> 16 else 0)
+                late = [i for i in pending.pop(slot, []) if writes[i][2] >= cycle]
+                if late:
+                    out.append(f"status of slot {slot} written at cycle {cycle} before the data responses at "
+                               f"{[writes[i][2] for i in late]}")
+                status_response = writes[index][2]
+                statuses += 1
+            elif address == sc.PRODUCER_ADDRESS & ~31:
+                producers += 1
+                if status_response is None or status_response >= cycle:
+                    out.append(f"producer index written at cycle {cycle} before the status response at "
+                               f"{status_response}")
+        return out, statuses, producers
+
+
 @cocotb.test()
 async def test_idle_completion(dut):
     """Sparse events in long buffers: buffers are completed by IDLE_TIMEOUT with the idle bit, each raising
-    BUFFER_DONE, and the last by the frame close with the frame end bit."""
+    BUFFER_DONE, and the last by the frame close with the frame end bit. Each status write follows its data
+    responses, and each producer write follows its status response."""
     env = Env(dut, seed=47)
     timeout = 200
     # Record times lag their buffer writes by the module disorder, the packet cut and the reorder horizon
@@ -484,9 +540,14 @@ async def test_idle_completion(dut):
         rng = np.random.default_rng(47)
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         produced = await env.read(regs.RING_PRODUCER)
+        order = WriteOrder(env)
         frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=1.5e6, single_rate=0.2e6), rng,
                                       lead_cycles=900, frame_cycles=6000)
+        order.running = False
         check, prediction, stage, _ = await full_check(bench, frame)
+        problems, statuses, producers = order.problems(bench.ring)
+        for problem in problems:
+            check.true(problem, False)
         status = await env.read(regs.INT_STATUS)
         check.true(f"BUFFER_DONE not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_BUFFER_DONE)
 
@@ -514,8 +575,11 @@ async def test_idle_completion(dut):
                 gap = (after[0] - times[-1]) & sc.TIME_MASK
                 check.true(f"buffer {b.index}: completed idle before a gap of only {gap / lsb:.0f} cycles",
                            gap >= (timeout - slack) * lsb)
-        env.log.info("%d buffers in the frame, %d completed idle, %d events", len(buffers), len(idle),
-                     stage[IDX["RECORDS_PROMPT"]] + stage[IDX["RECORDS_DELAYED"]])
+        check.eq("status writes seen at the port", statuses, len(buffers))
+        check.eq("producer index writes seen at the port", producers, len(buffers))
+        env.log.info("%d buffers in the frame, %d completed idle, %d events, %d status and %d producer writes in "
+                     "order", len(buffers), len(idle), stage[IDX["RECORDS_PROMPT"]] + stage[IDX["RECORDS_DELAYED"]],
+                     statuses, producers)
         check.finish()
 
     await watchdog(body(), 35000, "test_idle_completion")
