@@ -364,7 +364,7 @@ dependent, so a test that needs late singles or overflows places them well clear
    * - Buffers completed when full and at frame close, status and producer index
      - Descriptor ring
      - ``top_tests.py::test_ring_fills_mid_frame``, every frame check
-   * - Buffers completed by ``IDLE_TIMEOUT``
+   * - Buffers completed by ``IDLE_TIMEOUT``, and the order of data, status and producer writes
      - Descriptor ring
      - ``feature_tests.py::test_idle_completion``
    * - A descriptor of zero length taken as 32 bytes
