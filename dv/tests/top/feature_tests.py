@@ -426,7 +426,8 @@ async def test_time_tags(dut):
         bench.plan(events, rng, env.cycle + 2, env.cycle + 3000)
         await env.wait_until(env.links_idle, 6000, "end of the first traffic")
 
-        # Quiet every link, then jump the time base to shortly before the tag
+        # Jump the time base to shortly before the tag instead of running the 384,000 cycles of 1 ms. The links are
+        # quiet first, so that no packet is checked against the time base across the jump.
         for link in range(4):
             env.auto_heartbeat[link] = False
         await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes),
