@@ -88,6 +88,15 @@ module bx_coinc #(
   logic floor_out_valid;
   logic frame_write;
 
+  // Register the window setting
+  // The copy is sampled in reset too and has no reset. The window register is locked during a
+  // frame, so the cycle it adds is never seen by a single.
+  logic [WindowWidth-1:0] window_q;
+
+  always_ff @(posedge clk_i) begin
+    window_q <= window_i;
+  end
+
   // Register the input
   bx_reg_slice #(
       .item_t(bx_single_item_t)
@@ -142,9 +151,9 @@ module bx_coinc #(
   // The flags are a cycle old, which is safe because a closed window stays closed.
   assign floor_effective = (staged_single || staged_marker) ? staged_item.single.timestamp : floor_q;
   assign floor_effective_valid = staged_single || staged_marker || floor_known_q;
-  assign head_beyond = beyond_window(entries[decide_q].timestamp, floor_effective, window_i);
+  assign head_beyond = beyond_window(entries[decide_q].timestamp, floor_effective, window_q);
   assign next_beyond = beyond_window(
-      entries[next_index(decide_q)].timestamp, floor_effective, window_i
+      entries[next_index(decide_q)].timestamp, floor_effective, window_q
   );
   assign all_pending_full = full && (pending_q == CountWidth'(Depth));
 
@@ -216,7 +225,7 @@ module bx_coinc #(
       .floor_i        (floor_out),
       .floor_valid_i  (floor_out_valid),
       .drop_event_i   (1'b0),
-      .window_i       (window_i),
+      .window_i       (window_q),
       .policy_i       (policy_i),
       .sector_accept_i(sector_accept_i),
       .out_valid_o    (out_valid_o),

@@ -111,6 +111,17 @@ module bx_delay #(
   logic bound_valid_q;
   logic frame_write;
 
+  // Register the window and delay settings
+  // The copies are sampled in reset too and have no reset. Both registers are locked during a
+  // frame, so the cycle they add is never seen by a single.
+  logic [WindowWidth-1:0] window_q;
+  logic [16:0] delay_q;
+
+  always_ff @(posedge clk_i) begin
+    window_q <= window_i;
+    delay_q  <= delay_i;
+  end
+
   // Register the input
   bx_reg_slice #(
       .item_t(bx_single_item_t)
@@ -164,7 +175,7 @@ module bx_delay #(
         floor_q <= staged_item.single.timestamp;
         floor_known_q <= 1'b1;
       end
-      floor_delayed_q <= floor_q + TIME_W'(delay_i);
+      floor_delayed_q <= floor_q + TIME_W'(delay_q);
       floor_delayed_known_q <= floor_known_q;
     end
   end
@@ -177,7 +188,7 @@ module bx_delay #(
       .rst_ni        (rst_ni),
       .write_i       (push),
       .write_single_i(staged_item.single),
-      .delay_i       (delay_i),
+      .delay_i       (delay_q),
       .drop_o        (line_drop),
       .head_valid_o  (line_head_valid),
       .head_copy_o   (line_head),
@@ -199,10 +210,10 @@ module bx_delay #(
       close_tag_q  <= '0;
     end else begin
       close_head_q <= floor_known_q && line_head_valid && beyond_window(
-          line_head.timestamp, floor_q, window_i
+          line_head.timestamp, floor_q, window_q
       );
       close_next_q <= floor_known_q && line_next_valid && beyond_window(
-          line_next_time, floor_q, window_i
+          line_next_time, floor_q, window_q
       );
       overflow_q <= full && line_head_valid && !time_before(
           entries[head].timestamp, line_head.timestamp
@@ -306,7 +317,7 @@ module bx_delay #(
       .floor_i        (bound_q),
       .floor_valid_i  (bound_valid_q),
       .drop_event_i   (line_drop),
-      .window_i       (window_i),
+      .window_i       (window_q),
       .policy_i       (policy_i),
       .sector_accept_i(sector_accept_i),
       .out_valid_o    (out_valid_o),

@@ -66,10 +66,10 @@ module bx_engine_tail #(
   logic pair_valid;
   logic pair_ready;
   bx_pair_item_t pair_item;
-  logic group_event;
-  logic multiple_event;
-  logic overflow_event;
-  logic [CountWidth-1:0] reject_count;
+  logic group_found;
+  logic multiple_found;
+  logic overflow_found;
+  logic [CountWidth-1:0] rejects_found;
 
   // Frame items and markers
   logic staged_frame;
@@ -87,6 +87,11 @@ module bx_engine_tail #(
   logic queue_ready;
   bx_pair_item_t queue_item;
   logic [1:0] queue_count;
+  logic pair_sent;
+  logic group_event;
+  logic multiple_event;
+  logic overflow_event;
+  logic [CountWidth-1:0] reject_count;
   logic pair_out;
   bx_counter_t [GroupCounters-1:0] counters_q;
 
@@ -139,10 +144,10 @@ module bx_engine_tail #(
       .pair_ready_i       (pair_ready),
       .pair_item_o        (pair_item),
       .retire_o           (retire_o),
-      .group_event_o      (group_event),
-      .multiple_event_o   (multiple_event),
-      .overflow_event_o   (overflow_event),
-      .reject_count_o     (reject_count)
+      .group_event_o      (group_found),
+      .multiple_event_o   (multiple_found),
+      .overflow_event_o   (overflow_found),
+      .reject_count_o     (rejects_found)
   );
 
   assign staged_frame = staged_valid_i && ((staged_item_i.kind == ITEM_OPEN) ||
@@ -236,9 +241,34 @@ module bx_engine_tail #(
       .count_o    (queue_count)
   );
 
-  // Count group outcomes and pairs sent
-  assign pair_out = out_valid_o && out_ready_i && (out_item_o.kind == ITEM_SINGLE);
+  // Register the counted events
+  // The events settle late behind the output queue ready and out_ready_i, so they are counted a
+  // cycle later. An event in the cycle of a clear is dropped, as it would be without the register.
+  assign pair_sent = out_valid_o && out_ready_i && (out_item_o.kind == ITEM_SINGLE);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_event <= 1'b0;
+      pair_out <= 1'b0;
+      multiple_event <= 1'b0;
+      reject_count <= '0;
+      overflow_event <= 1'b0;
+    end else if (counter_clear_i) begin
+      group_event <= 1'b0;
+      pair_out <= 1'b0;
+      multiple_event <= 1'b0;
+      reject_count <= '0;
+      overflow_event <= 1'b0;
+    end else begin
+      group_event <= group_found;
+      pair_out <= pair_sent;
+      multiple_event <= multiple_found;
+      reject_count <= rejects_found;
+      overflow_event <= overflow_found;
+    end
+  end
+
+  // Count group outcomes and pairs sent
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counters_q <= '0;
