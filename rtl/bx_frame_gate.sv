@@ -66,6 +66,8 @@ module bx_frame_gate #(
   bx_time_t              take_time;
   bx_time_t              last_floor_q;
   logic                  last_floor_valid_q;
+  bx_time_t              last_time_q;
+  logic                  last_time_valid_q;
 
   logic                  in_frame;
   logic                  wrapped;
@@ -79,9 +81,12 @@ module bx_frame_gate #(
   logic            [3:0] count_up;
   bx_counter_t     [3:0] counter_q;
 
-  // Test the elapsed time, taking an infinite floor as past the frame
+  // Test the elapsed time. An item has passed the whole frame when it is an infinite floor, or when its elapsed time
+  // is below the previous item's and below 2^47. The second bound keeps a small step back, as a lane enabled just
+  // before the arm can make, from reading as a wrap.
   assign in_frame = !stage_infinite_q && (stage_elapsed_q < length_q);
-  assign wrapped  = stage_infinite_q || (previous_valid_q && (stage_elapsed_q < previous_q));
+  assign wrapped  = stage_infinite_q ||
+      (previous_valid_q && (stage_elapsed_q < previous_q) && !stage_elapsed_q[TIME_W-1]);
   assign out_free = !out_valid_q || out_ready_i;
 
   // Decide the staged item
@@ -164,6 +169,8 @@ module bx_frame_gate #(
       stage_infinite_q <= 1'b0;
       last_floor_q <= '0;
       last_floor_valid_q <= 1'b0;
+      last_time_q <= '0;
+      last_time_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
       open_q <= 1'b0;
       close_event_q <= 1'b0;
@@ -174,7 +181,11 @@ module bx_frame_gate #(
         start_q <= frame_ctl_i.frame_start;
         stop_q <= frame_ctl_i.frame_stop;
         length_q <= frame_ctl_i.frame_stop - frame_ctl_i.frame_start;
-        previous_valid_q <= 1'b0;
+
+        // Measure the next item against the last one taken before the arm, because the next may already be past
+        // the stop.
+        previous_q <= last_time_q - frame_ctl_i.frame_start;
+        previous_valid_q <= last_time_valid_q;
       end else begin
         state_q <= state_d;
         if (stage_valid_q && stage_done && (state_q == GATE_ARMED)) begin
@@ -194,6 +205,10 @@ module bx_frame_gate #(
       if (take_floor) begin
         last_floor_q <= in_floor_i;
         last_floor_valid_q <= 1'b1;
+      end
+      if (take_single || take_floor) begin
+        last_time_q <= take_time;
+        last_time_valid_q <= 1'b1;
       end
 
       // Output register and frame status

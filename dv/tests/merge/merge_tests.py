@@ -393,6 +393,63 @@ async def test_all_lanes_disabled(dut):
 
 
 @cocotb.test()
+async def test_first_item_past_stop(dut):
+    """A frame whose first item after the arm is already past the stop opens and closes at that item."""
+    bench = MergeBench(dut, seed=35, ready_rate=0.7, valid_rate=0.8)
+    await bench.start()
+    base = 0x0000_B000_0000
+    model = MergeModel(base - 1000)
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    await bench.drain()
+    start, stop = base + 20000, base + 20100
+    bench.log.info("arm a frame of %d LSB that the next floor step jumps over", stop - start)
+    bench.arm(start, stop)
+    await bench.run(4)
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base + 30000)
+        if lane % 2 == 1:
+            tag = lane * 10
+            bench.push(lane, ITEM_SINGLE, base + 31000 + lane, tag)
+            model.single(lane, base + 31000 + lane, tag)
+        bench.push(lane, ITEM_MARKER, base + 40000)
+    await bench.drain()
+    kinds = [KIND_NAMES[o[1]] for o in bench.outputs]
+    assert kinds == [KIND_NAMES[ITEM_OPEN], KIND_NAMES[ITEM_CLOSE]], f"frame jumped over gave {kinds}"
+    before, inside, after = model.gate(start, stop)
+    assert not before and not inside and after
+    assert bench.counters() == [0, len(after), 0, 0], f"counters {bench.counters()}, model {[0, len(after), 0, 0]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+
+
+@cocotb.test()
+async def test_enable_before_arm(dut):
+    """A lane enabled before the arm may start below the last merge floor, and the frame still runs normally."""
+    bench = MergeBench(dut, seed=36, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    base = 0x0000_C000_0000
+    last = LINKS - 1
+    bench.enable = (1 << last) - 1
+    for lane in range(last):
+        bench.push(lane, ITEM_MARKER, base + 10000)
+    await bench.drain()
+    bench.log.info("enable lane %d and arm at once, with its first floor below the merge floor", last)
+    model = MergeModel(base)
+    start, stop = base + 20000, base + 40000
+    bench.enable = (1 << LINKS) - 1
+    bench.arm(start, stop)
+    await bench.run(3)
+    bench.push(last, ITEM_MARKER, base + 5000)
+    await bench.run(20)
+    load(bench, model, random_lanes(random.Random(37), base + 15000, 30000, 10))
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert inside, "no single inside the frame"
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], f"counters {bench.counters()}"
+
+
+@cocotb.test()
 async def test_long_frame_near_wrap(dut):
     """A frame longer than 2^47 LSB that starts just before the time wraps."""
     bench = MergeBench(dut, seed=27, ready_rate=0.8, valid_rate=0.8)
