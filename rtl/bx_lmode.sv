@@ -110,6 +110,31 @@ module bx_lmode
   // Drop prefetched descriptors at an arm, so ring settings changed between frames take effect.
   assign flush = counter_clear_i && !place_open;
 
+  // Register the ring settings and the consumer index
+  // The ownership test sits deep in the input and loss logic, so it takes the settings a cycle
+  // after they are written. A returned buffer is then seen a cycle late, and never early.
+  bx_addr_t        ring_base_q;
+  logic     [15:0] ring_size_q;
+  bx_addr_t        producer_address_q;
+  logic     [23:0] idle_timeout_q;
+  logic     [31:0] consumer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_base_q <= '0;
+      ring_size_q <= 16'd2;
+      producer_address_q <= '0;
+      idle_timeout_q <= '0;
+      consumer_q <= '0;
+    end else begin
+      ring_base_q <= settings_i.ring_base;
+      ring_size_q <= settings_i.ring_size;
+      producer_address_q <= settings_i.producer_address;
+      idle_timeout_q <= settings_i.idle_timeout;
+      consumer_q <= consumer_i;
+    end
+  end
+
   // Read no descriptor before the first frame arm, because the ring is not programmed until then
   logic fetch_enable_q;
 
@@ -126,9 +151,9 @@ module bx_lmode
   ) u_fetch (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .ring_base_i          (settings_i.ring_base),
-      .ring_size_i          (settings_i.ring_size),
-      .consumer_i           (consumer_i),
+      .ring_base_i          (ring_base_q),
+      .ring_size_i          (ring_size_q),
+      .consumer_i           (consumer_q),
       .enable_i             (fetch_enable_q),
       .flush_i              (flush),
       .flush_index_i        (next_index),
@@ -180,7 +205,7 @@ module bx_lmode
       .in_levels_i          (record_levels),
       .gate_drop_i          (gate_drop),
       .frame_number_i       (frame_ctl_i.frame_number),
-      .idle_timeout_i       (settings_i.idle_timeout),
+      .idle_timeout_i       (idle_timeout_q),
       .arm_i                (counter_clear_i),
       .descriptor_valid_i   (descriptor_valid),
       .descriptor_ready_o   (descriptor_ready),
@@ -235,26 +260,54 @@ module bx_lmode
       .count_o    (cmd_count)
   );
 
+  // Register the dump commands
+  // The write engine takes a command in the cycle it wins the address channel, so the slice
+  // keeps its ready away from the dump command port.
+  typedef struct packed {
+    bx_addr_t   address;
+    logic [3:0] len;
+    logic       final_burst;
+  } dump_cmd_t;
+
+  logic      dump_cmd_valid;
+  logic      dump_cmd_ready;
+  dump_cmd_t dump_cmd;
+
+  bx_reg_slice #(
+      .item_t(dump_cmd_t)
+  ) u_dump_cmd_slice (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(dump_cmd_valid_i),
+      .in_ready_o(dump_cmd_ready_o),
+      .in_item_i(
+      '{address: dump_cmd_address_i, len: dump_cmd_len_i, final_burst: dump_cmd_final_i}
+      ),
+      .out_valid_o(dump_cmd_valid),
+      .out_ready_i(dump_cmd_ready),
+      .out_item_o(dump_cmd)
+  );
+
   // Write engine
   logic write_error;
 
   bx_lmode_write u_write (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .ring_base_i       (settings_i.ring_base),
-      .ring_size_i       (settings_i.ring_size),
-      .producer_address_i(settings_i.producer_address),
+      .ring_base_i       (ring_base_q),
+      .ring_size_i       (ring_size_q),
+      .producer_address_i(producer_address_q),
       .cmd_valid_i       (cmd_valid),
       .cmd_ready_o       (cmd_ready),
       .cmd_i             (cmd),
       .beat_valid_i      (beat_valid),
       .beat_ready_o      (beat_ready),
       .beat_i            (beat),
-      .dump_cmd_valid_i  (dump_cmd_valid_i),
-      .dump_cmd_ready_o  (dump_cmd_ready_o),
-      .dump_cmd_address_i(dump_cmd_address_i),
-      .dump_cmd_len_i    (dump_cmd_len_i),
-      .dump_cmd_final_i  (dump_cmd_final_i),
+      .dump_cmd_valid_i  (dump_cmd_valid),
+      .dump_cmd_ready_o  (dump_cmd_ready),
+      .dump_cmd_address_i(dump_cmd.address),
+      .dump_cmd_len_i    (dump_cmd.len),
+      .dump_cmd_final_i  (dump_cmd.final_burst),
       .dump_beat_valid_i (dump_beat_valid_i),
       .dump_beat_ready_o (dump_beat_ready_o),
       .dump_beat_data_i  (dump_beat_data_i),
@@ -278,14 +331,27 @@ module bx_lmode
 
   // Counters
   bx_counter_t [5:0]      counters_q;
-  logic        [5:0][1:0] increments;
+  logic        [5:0][1:0] events;
+  logic        [5:0][1:0] increments_q;
 
-  assign increments[COUNTER_RECORDS_PROMPT] = 2'(record_prompt);
-  assign increments[COUNTER_RECORDS_DELAYED] = 2'(record_delayed);
-  assign increments[COUNTER_LOST_PROMPT] = 2'(lost_prompt);
-  assign increments[COUNTER_LOST_DELAYED] = 2'(lost_delayed);
-  assign increments[COUNTER_LOST_OTHER] = lost_other;
-  assign increments[COUNTER_ERRORS] = 2'(fetch_error) + 2'(write_error);
+  assign events[COUNTER_RECORDS_PROMPT] = 2'(record_prompt);
+  assign events[COUNTER_RECORDS_DELAYED] = 2'(record_delayed);
+  assign events[COUNTER_LOST_PROMPT] = 2'(lost_prompt);
+  assign events[COUNTER_LOST_DELAYED] = 2'(lost_delayed);
+  assign events[COUNTER_LOST_OTHER] = lost_other;
+  assign events[COUNTER_ERRORS] = 2'(fetch_error) + 2'(write_error);
+
+  // Count the events a cycle late, because the error events come straight from the response
+  // ports. An event in the cycle of a clear is dropped, as it would be without the register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      increments_q <= '0;
+    end else if (counter_clear_i) begin
+      increments_q <= '0;
+    end else begin
+      increments_q <= events;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,7 +361,7 @@ module bx_lmode
         if (counter_clear_i) begin
           counters_q[index] <= '0;
         end else begin
-          counters_q[index] <= counters_q[index] + bx_counter_t'(increments[index]);
+          counters_q[index] <= counters_q[index] + bx_counter_t'(increments_q[index]);
         end
       end
     end

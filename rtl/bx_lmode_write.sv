@@ -308,7 +308,23 @@ module bx_lmode_write
     end
   end
 
-  assign producer_o = producer_q;
+  // Register the done pulse and the index shown outside
+  // The pulse would be combinational from aw_ready_i, so both are delayed by one cycle, and
+  // RING_PRODUCER and the BUFFER_DONE source still move in the same cycle.
+  logic [31:0] producer_shown_q;
+  logic        buffer_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      producer_shown_q <= '0;
+      buffer_done_q <= 1'b0;
+    end else begin
+      producer_shown_q <= producer_q;
+      buffer_done_q <= issue_producer;
+    end
+  end
+
+  assign producer_o = producer_shown_q;
 
   // Dump done once the final dump burst has its response
   logic      dump_pending_q;
@@ -329,7 +345,7 @@ module bx_lmode_write
   end
 
   assign dump_done_o = dump_pending_q && acknowledged(b_count_q, dump_target_q);
-  assign buffer_done_o = issue_producer;
+  assign buffer_done_o = buffer_done_q;
   assign done_o = done_pending_q && acknowledged(b_count_q, done_target_q);
 
   // Write data
