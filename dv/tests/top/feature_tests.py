@@ -984,3 +984,308 @@ async def test_swap_at_exact_start(dut):
         check.finish()
 
     await watchdog(body(), 30000, "test_swap_at_exact_start")
+
+
+def with_records(prediction, records, **stage_changes):
+    """Return the prediction with other records and with some stage counters replaced."""
+    stage = list(prediction.stage)
+    for name, value in stage_changes.items():
+        stage[IDX[name]] = value
+    return dataclasses.replace(prediction, records=records, stage=stage)
+
+
+def lost_tail(prediction, frame, capacity, levels):
+    """Split the model's records at the ring capacity; return the records written with the frame close held, and
+    the losses by class."""
+    records = prediction.records
+    dropped = records[capacity:-1]
+    lost = [sum(1 for r in dropped if lmode.record_type(r) == lmode.EVENT and lmode.decode(r)["pair_class"] == cls)
+            for cls in (0, 1)]
+    other = sum(1 for r in dropped if lmode.record_type(r) != lmode.EVENT)
+    tail = [lmode.loss_record(lost[0], lost[1], other, frame.number), lmode.gate_state_record(frame.stop, levels),
+            lmode.frame_close_record(frame.stop, frame.number, lost[0], lost[1])]
+    return records[:capacity] + tail, lost, other
+
+
+@cocotb.test()
+async def test_close_held_for_free_buffer(dut):
+    """The host returns no buffer during a frame, so the ring is full at frame close. The records past the ring
+    are lost and counted, the frame close record waits for the one buffer then returned, and FRAME_DONE follows
+    it."""
+    env = Env(dut, seed=55)
+    ring_size, length = 4, 128
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(ring_size=ring_size, buffer_length=length))
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(55)
+        capacity = ring_size * length // lmode.RECORD_BYTES
+
+        # Take every buffer back, then stop returning them
+        await bench.ring.poll()
+        first = await env.read(regs.RING_PRODUCER)
+        check.eq("RING_CONSUMER before the frame", await env.read(regs.RING_CONSUMER), first)
+        check.eq("buffers taken by the host before the frame", bench.ring.consumed, first)
+        bench.ring.returning = False
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        env.log.info("host holds every buffer from index %d at cycle %d", first, env.cycle)
+
+        # Arm a frame with more records than the ring holds
+        start = env.timebase_of_cycle(env.cycle + 900)
+        stop = start + int(3000 * 325.5)
+        number = bench.frame_number
+        bench.frame_number += 1
+        bench.released_at_arm = await bench.released()
+        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+        await bench.arm(start, stop, number)
+        arm_cycle = env.cycle
+        bench.marks = env.marks()
+        events = point_and_line(bench, rng, pair_rate=16e6)(start, stop, env.timebase_of_cycle(env.cycle + 52))
+        bench.last_events = events
+        bench.plan(events, rng, env.cycle + 2, env.cycle + 4500)
+        frame = sc.stream.Frame(start, stop, number)
+
+        # Wait well past the close with the ring full
+        await env.wait_until(env.links_idle, 20000, "end of link traffic")
+        await env.wait_cycles(4000)
+        await bench.ring.poll()
+        status = await env.read(regs.INT_STATUS)
+        block = await env.read(regs.STATUS)
+        env.log.info("ring full at cycle %d: STATUS 0x%x, INT_STATUS 0x%x", env.cycle, block, status)
+        check.eq("FRAME_DONE while the frame close record waits", status & regs.IRQ_FRAME_DONE, 0)
+        check.true(f"LMODE_LOSS not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LMODE_LOSS)
+        check.eq("irq while the frame close record waits", int(dut.irq.value), 0)
+        check.true(f"STATUS.ARMED fell before frame done (STATUS 0x{block:x})", block & regs.ST_ARMED)
+        check.eq("RING_PRODUCER with the ring full", await env.read(regs.RING_PRODUCER), first + ring_size)
+        check.eq("buffers completed with the ring full", bench.ring.consumed - first, ring_size)
+        held_lost = [await env.read(address) for address in (regs.LOST_PROMPT, regs.LOST_DELAYED, regs.LOST_OTHER)]
+        region = (sc.STATS_BASE >> 5, (sc.STATS_BASE >> 5) + sc.stats.dump_beats(4, bench.scanner.crystals_per_link))
+        early = [cycle for cycle, _, line, _ in env.lmode.write_log
+                 if cycle > arm_cycle and region[0] <= line < region[1]]
+        check.eq("statistics dump beats before the buffer return", len(early), 0)
+
+        # Return one buffer and time FRAME_DONE against it
+        returned_at = env.cycle
+        await env.write(regs.RING_CONSUMER, first + 1)
+        env.log.info("buffer %d returned at cycle %d", first, returned_at)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000 + 2 * sc.stats.dump_beats(4, bench.scanner.crystals_per_link))
+        done_at = env.cycle
+        env.log.info("frame %d done at cycle %d, %d cycles after the return", number, done_at, done_at - returned_at)
+        producer_writes = [cycle for cycle, address, _, _ in env.lmode.write_log
+                           if cycle > returned_at and address == sc.PRODUCER_ADDRESS & ~31]
+        check.eq("producer writes after the return", len(producer_writes), 1)
+        check.true(f"FRAME_DONE seen at cycle {done_at} before the producer write at {producer_writes}",
+                   all(cycle < done_at for cycle in producer_writes))
+        dump = [cycle for cycle, _, line, _ in env.lmode.write_log if region[0] <= line < region[1]]
+        check.true("statistics dump not written after the return",
+                   dump and all(returned_at < cycle < done_at for cycle in dump[-10:]))
+        await env.wait_cycles(300)
+        await bench.ring.poll()
+        check.eq("RING_PRODUCER after frame done", await env.read(regs.RING_PRODUCER), first + ring_size + 1)
+
+        # Compare with the model cut at the ring capacity
+        frame_check, prediction, stage, links = await full_check(bench, frame, exact=False)
+        check.errors += frame_check.errors
+        expected, lost, other = lost_tail(prediction, frame, capacity, 0)
+        events_total = sum(1 for r in prediction.records if lmode.record_type(r) == lmode.EVENT)
+        check.true(f"model has {events_total} events, too few to fill {capacity} records", events_total > capacity + 8)
+        adjusted = with_records(prediction, expected, LOST_PROMPT=lost[0], LOST_DELAYED=lost[1], LOST_OTHER=other,
+                                RECORDS_PROMPT=prediction.stage[IDX["RECORDS_PROMPT"]] - lost[0],
+                                RECORDS_DELAYED=prediction.stage[IDX["RECORDS_DELAYED"]] - lost[1])
+        sc.check_exact(check, bench, adjusted, stage, links, frame_records(bench, frame))
+        check.eq("LOST_PROMPT, LOST_DELAYED and LOST_OTHER while the close was held", held_lost,
+                 [lost[0], lost[1], other])
+        check.eq("LOST_PROMPT, LOST_DELAYED and LOST_OTHER after frame done",
+                 [await env.read(address) for address in (regs.LOST_PROMPT, regs.LOST_DELAYED, regs.LOST_OTHER)],
+                 [lost[0], lost[1], other])
+
+        # Check the ring indices and the buffer status words
+        buffers = [b for b in bench.ring.buffers if b.index >= first]
+        check.eq("buffer indices of the frame", [b.index for b in buffers], list(range(first, first + ring_size + 1)))
+        for b in buffers[:ring_size]:
+            check.eq(f"buffer {b.index} bytes written", b.bytes_written, length)
+            check.eq(f"buffer {b.index} frame end, idle and loss bits", b.status & 0x7 << 24, 0)
+        if len(buffers) > ring_size:
+            last = buffers[ring_size]
+            check.eq("held buffer bytes written", last.bytes_written, 3 * lmode.RECORD_BYTES)
+            check.eq("held buffer frame end, idle and loss bits", last.status & 0x7 << 24,
+                     lmode.STATUS_FRAME_END | lmode.STATUS_LOSS)
+        env.log.info("%d records written of %d, lost %d prompt, %d delayed and %d other", capacity + 3,
+                     len(prediction.records), lost[0], lost[1], other)
+
+        # Return the rest of the ring
+        bench.ring.returning = True
+        await bench.ring.give_back()
+        check.finish()
+
+    await watchdog(body(), 40000, "test_close_held_for_free_buffer")
+
+
+@cocotb.test()
+async def test_gate_edge_fifo_full(dut):
+    """A burst of 40 gate edges on consecutive cycles inside a frame: the 16-entry gate-edge FIFO keeps the first
+    16, the other 24 are dropped and counted in LOST_OTHER, and the edges after the burst are written again."""
+    env = Env(dut, seed=56)
+    burst = 40
+    depth = 16
+
+    async def body():
+        # Hold the stream floor about 90 cycles behind the time base, so no edge leaves the FIFO during the burst
+        bench = sc.Bench(env, sc.Config(horizon=30000))
+        await bench.bring_up()
+        rng = np.random.default_rng(56)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Plan the burst and four spaced edges inside the frame
+        base = env.cycle + 2400
+        levels = [(n * 7 + 1) & 0xF for n in range(burst)]
+        for n, value in enumerate(levels):
+            env.plan_gate(base + n, value)
+        for n, value in enumerate((0x0, 0x6, 0xE, 0x3)):
+            env.plan_gate(base + 500 + 400 * n, value)
+        frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=4e6), rng, lead_cycles=900,
+                                      frame_cycles=4000)
+        check, prediction, stage, links = await full_check(bench, frame, exact=False)
+
+        # Drop the burst edges past the FIFO depth from the model's records
+        edges = lmode.gate_edges(env.gate_samples)
+        check.eq("gate edges presented", len(edges), burst + 4)
+        check.true("a gate edge falls outside the frame",
+                   all(frame.contains(e.stamp & sc.TIME_MASK) for e in edges))
+        kept = edges[:depth] + edges[burst:]
+        dropped = burst - depth
+        expected = lmode.frame_records(frame, prediction.binned, edges=kept)
+        adjusted = with_records(prediction, expected, LOST_OTHER=dropped)
+        records = frame_records(bench, frame)
+
+        # Check a loss record in the stream, but neither require nor forbid it
+        # The specification places loss records at the start of a buffer after a ring or queue loss, and does not
+        # say whether a gate-edge FIFO drop writes one into the running buffer.
+        losses = [i for i, r in enumerate(records) if lmode.record_type(r) == lmode.LOSS]
+        check.true(f"{len(losses)} loss records after one burst", len(losses) <= 1)
+        for i in losses:
+            check.eq("loss record after the burst", lmode.decode(records[i]),
+                     dict(type="loss", prompt=0, delayed=0, other=dropped, frame=frame.number))
+            if check.true("loss record not followed by a gate state and another record", i + 2 < len(records) and
+                          lmode.record_type(records[i + 1]) == lmode.GATE_STATE):
+                time = records[i + 2] & sc.TIME_MASK
+                state = lmode.decode(records[i + 1])
+                check.eq("gate state time vs the next record", state["time"], time)
+                when = sc.unbounded(env, time)
+                levels = {lmode.gate_levels_at(kept, when), lmode.gate_levels_at(edges, when)}
+                check.true(f"gate state levels {state['levels']:x} after the loss, expected one of {levels}",
+                           state["levels"] in levels)
+            place = next(((b.index, b.records.index(records[i])) for b in bench.ring.buffers
+                          if records[i] in b.records), None)
+            env.log.info("loss record written in the stream at frame record %d (buffer, position %s)", i, place)
+        records = [r for j, r in enumerate(records) if not any(j in (i, i + 1) for i in losses)]
+        sc.check_exact(check, bench, adjusted, stage, links, records)
+        check.eq("LOST_OTHER register", await env.read(regs.LOST_OTHER), dropped)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LMODE_LOSS not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LMODE_LOSS)
+        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.GATE_TAG]
+        env.log.info("%d gate edges, %d gate tags written, LOST_OTHER %d", len(edges), len(tags),
+                     stage[IDX["LOST_OTHER"]])
+        check.finish()
+
+    await watchdog(body(), 35000, "test_gate_edge_fifo_full")
+
+
+def range_values(address, reg, held):
+    """Values to write to one register: its field, the field + 1, all ones and the specification's range ends."""
+    values = [0, 1, reg.field, 0xFFFFFFFF]
+    if reg.field != 0xFFFFFFFF:
+        values.append(reg.field + 1)
+    ends = {
+        regs.INT_ENABLE: [regs.IRQ_ALL, regs.IRQ_ALL + 1],
+        regs.LINK_ENABLE: [0xF, 0x10],
+        regs.HORIZON: [(1 << 20) - 1, 1 << 20],
+        regs.WATCHDOG_LIMIT: [500000, 500001],
+        regs.PROMPT_WINDOW: [61, 62, 1000, 1001],
+        regs.DELAY: [2499, 2500, 125000, 125001],
+        regs.POLICY: [0x2, 0x3, 0x200, 0x300, 0x202, 0x303, 0xFCFC],
+        regs.TRANSAXIAL_COUNT: [2, 3, 4095, 4096, 4097, 4098],
+        regs.RADIAL_BINS: [2, 3, held[regs.TRANSAXIAL_COUNT] - 2, held[regs.TRANSAXIAL_COUNT] - 1,
+                           held[regs.TRANSAXIAL_COUNT], held[regs.TRANSAXIAL_COUNT] + 1],
+        regs.TOF_WIDTH: [1023, 1024],
+        regs.TOF_BINS: [41, 42],
+        regs.RING_SIZE: [2, 3, 4, 2048, 4095, 4096, 4097, 8192, 1 << 31],
+        regs.IDLE_TIMEOUT: [(1 << 24) - 1, 1 << 24],
+    }
+    if reg.name.startswith("MODULE_BASE"):
+        values += [4095, 4096]
+    elif reg.name.startswith("SECTOR_ACCEPT"):
+        values += [0xF, 0x10]
+    elif reg.name.endswith("_LO") and reg.read_mask != 0xFFFFFFFF:
+        values += [0x1F, 0x20]
+    values += ends.get(address, [])
+    return list(dict.fromkeys(values))
+
+
+@cocotb.test()
+async def test_register_range_walk(dut):
+    """Every writable register takes its field value, the field + 1, all ones and its range ends; the response and
+    the read-back follow the register model."""
+    env = Env(dut, seed=57)
+
+    async def body():
+        check = sc.Checker(env.log)
+        await env.reset()
+        await env.wait_init_done()
+        table = regs.register_table()
+        held = {address: reg.reset for address, reg in table.items()}
+        accesses = 0
+
+        # Clear interrupt sources by W1C, one of them raised by a refused arm
+        await env.write(regs.CONTROL, regs.CTRL_ARM)
+        before = await env.read(regs.INT_STATUS)
+        check.true(f"ARM_REFUSED not raised by an arm of a zero-length frame (INT_STATUS 0x{before:x})",
+                   before & regs.IRQ_ARM_REFUSED)
+        for value in (0, 1 << 10, regs.IRQ_ARM_REFUSED, 0xFFFFFFFF):
+            check.eq(f"INT_STATUS write 0x{value:x} response", await env.write_resp(regs.INT_STATUS, value), regs.OKAY)
+            seen, response = await env.read_resp(regs.INT_STATUS)
+            check.eq(f"INT_STATUS read response after writing 0x{value:x}", response, regs.OKAY)
+            check.eq(f"INT_STATUS after writing 0x{value:x}", seen, before & ~value & regs.IRQ_ALL)
+            before = seen
+            accesses += 2
+        env.log.info("INT_STATUS walked")
+
+        # Walk the writable registers in address order
+        writable = [(address, reg) for address, reg in sorted(table.items()) if reg.access == "RW"]
+        for address, reg in writable:
+            for value in range_values(address, reg, held):
+                accepted = reg.accepts(value, held)
+                response = await env.write_resp(address, value)
+                check.eq(f"{reg.name} write 0x{value:x} response", response, regs.OKAY if accepted else regs.SLVERR)
+                if accepted:
+                    held[address] = value
+                seen, read_response = await env.read_resp(address)
+                check.eq(f"{reg.name} read response after writing 0x{value:x}", read_response, regs.OKAY)
+                check.eq(f"{reg.name} read after writing 0x{value:x}", seen, held[address] & reg.read_mask)
+                accesses += 2
+
+            # Put the reset value back
+            check.eq(f"{reg.name} reset value write", await env.write_resp(address, reg.reset), regs.OKAY)
+            held[address] = reg.reset
+            accesses += 1
+        env.log.info("%d registers walked in %d accesses", len(writable) + 1, accesses)
+
+        # Walk RADIAL_BINS again at a small N
+        for count in (6, 2):
+            await env.write(regs.TRANSAXIAL_COUNT, count)
+            held[regs.TRANSAXIAL_COUNT] = count
+            reg = table[regs.RADIAL_BINS]
+            for value in range(0, count + 3):
+                accepted = reg.accepts(value, held)
+                check.eq(f"RADIAL_BINS write {value} at N {count} response",
+                         await env.write_resp(regs.RADIAL_BINS, value), regs.OKAY if accepted else regs.SLVERR)
+                if accepted:
+                    held[regs.RADIAL_BINS] = value
+                check.eq(f"RADIAL_BINS read after writing {value} at N {count}", await env.read(regs.RADIAL_BINS),
+                         held[regs.RADIAL_BINS])
+                accesses += 2
+        env.log.info("RADIAL_BINS walked at N 6 and 2, %d accesses in all", accesses)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_register_range_walk")

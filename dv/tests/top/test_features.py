@@ -35,6 +35,9 @@ TESTS = (
     "test_zero_length_descriptor",
     "test_tready_low_on_full_buffer",
     "test_swap_at_exact_start",
+    "test_close_held_for_free_buffer",
+    "test_gate_edge_fifo_full",
+    "test_register_range_walk",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
