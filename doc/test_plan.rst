@@ -209,7 +209,8 @@ The features of the specification are driven through the ports of bx_top at four
 model by the top-level tests in the table, and the features that have no top-level test follow it. A test named
 ``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
 named ``top_tests.py::<test>`` is run by ``test_top.py``. Each feature test runs in its own simulator invocation on the
-build ``features``, and the fourteen together take between 2 and 3 minutes of simulation. You run them with::
+build ``features``, and the seventeen together take about 3.5 minutes of simulation, or under 2 minutes with two
+workers. You run them with::
 
     BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 2
 
@@ -218,6 +219,10 @@ the model, and it fails when the stimulus leaves a single whose outcome depends 
 that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and a single that meets a full reorder buffer as an
 overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
 dependent, so a test that needs late singles or overflows places them well clear of those limits.
+
+The specification does not say whether a full gate-edge FIFO also writes a loss record and a gate state record into
+the running buffer. ``feature_tests.py::test_gate_edge_fifo_full`` therefore accepts that pair after the burst and
+checks its counts, and compares every other record with the model.
 
 .. list-table::
    :header-rows: 1
@@ -229,6 +234,9 @@ dependent, so a test that needs late singles or overflows places them well clear
    * - Reset values, SLVERR cases, address masks, W1C and ``irq_o``
      - Registers, Interrupts
      - ``top_tests.py::test_register_access_rules``, ``feature_tests.py::test_reset_alone_first_access``
+   * - Every writable register at its field value, the field + 1, all ones and the ends of its range
+     - Registers
+     - ``feature_tests.py::test_register_range_walk``
    * - Configuration lock until frame done, ``RING_CONSUMER`` never locked
      - Registers
      - ``top_tests.py::test_register_access_rules``
@@ -358,9 +366,15 @@ dependent, so a test that needs late singles or overflows places them well clear
    * - Gate tags
      - Records
      - ``top_tests.py::test_gate_tags``
+   * - A full gate-edge FIFO and its dropped edges in ``LOST_OTHER``
+     - Records, Descriptor ring
+     - ``feature_tests.py::test_gate_edge_fifo_full``
    * - Loss and gate state records, ``LOST_*``
      - Loss
      - ``top_tests.py::test_ring_fills_mid_frame``
+   * - A frame close record held for a free buffer, and ``FRAME_DONE`` after the buffer is returned
+     - Loss
+     - ``feature_tests.py::test_close_held_for_free_buffer``
    * - Buffers completed when full and at frame close, status and producer index
      - Descriptor ring
      - ``top_tests.py::test_ring_fills_mid_frame``, every frame check
@@ -393,8 +407,6 @@ These features have no top-level test:
   host cannot time its write to an event that the block raises.
 * Read data with no read outstanding on the histogram master, because the bench memory answers only the reads it
   was given. ``cocotb_hist.py::test_unexpected_read_data`` covers it.
-* A full gate-edge FIFO and a frame close record held for a free buffer, which ``lmode_tests.py::test_gate_edge_burst``
-  and ``lmode_tests.py::test_close_with_full_ring`` cover.
 * Counters wrapping at 2^32, because that takes 2^32 events.
 
 Targets at 24 links
