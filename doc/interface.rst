@@ -392,6 +392,9 @@ the canonical singles, ``R`` = ``RADIAL_BINS`` (odd) and ``h = (R - 1) / 2``:
 A pair whose ring-difference entry has its valid bit clear is dropped and counted in ``RING_DROPS``. Otherwise a pair
 with ``|q| > h`` is dropped and counted in ``RADIAL_DROPS``. A dropped pair reaches neither output.
 
+The same rules hold when R is at or above N. Because ``|q|`` is at most V and h is then at least V, no pair is dropped
+for its radial position, and the radial bins below ``h - V`` and above ``h + V`` stay empty.
+
 The ring-difference entry is 32 bits: bit 31 valid and bits 17:0 the signed plane offset. You load it for the chosen
 span and maximum ring difference.
 
@@ -573,6 +576,9 @@ A value is out of range when it breaks the range in the table or sets a bit abov
 above bit 1, ``POLICY`` outside its two fields, ``LINK_ENABLE`` and ``SECTOR_ACCEPT`` at or above L, the low bits of
 the address low words and ``CRYSTAL_MAP`` bits 31:16.
 
+``RADIAL_BINS`` is checked against the ``TRANSAXIAL_COUNT`` held when it is written. A later ``TRANSAXIAL_COUNT`` write
+is checked against its own range only and can leave R at or above N, which the binner accepts (see Geometry).
+
 Configuration registers (marked L) are locked from an accepted frame arm until frame done.
 
 =========== ===================== ======= ============= ======================================================================
@@ -633,7 +639,8 @@ Offset      Name                  Access  Reset         Description
 
 ``SECTOR_ACCEPT[a]`` resets to every bit above ``a`` set and bit ``a`` clear, which accepts every pair of different
 sectors. Rows and bits at or above L read zero and ignore writes, and so do ``MODULE_BASE`` entries at or above L.
-Offsets beyond entry 23 of either array are unmapped.
+Such a write still gets the checks of every other write, so a ``MODULE_BASE`` value above 4095 at or above L receives
+SLVERR, while a value in range is acknowledged and ignored. Offsets beyond entry 23 of either array are unmapped.
 
 A write to a calibration low word is held in a staging register. A write to a high word writes the 64-bit entry made of
 that word and the staged low word into the shadow bank, and is acknowledged once the table holds it. One staging
