@@ -73,11 +73,12 @@ formal:
 synth:
 	WORK_HOME=$(abspath $(BUILD))/syn bash syn/synth.sh bx_top DEFAULT
 
-# Lay out each unit, smallest first, and check routing, DRC and both corners
-# A unit past 40,000 cells at 24 links is laid out in the 4-link build. bx_lmode and bx_hist do not shrink with the
-# link count, so they stay at the default build.
-PNR_UNITS ?= bx_calib:DEFAULT bx_ctrl:DEFAULT bx_reorder:DEFAULT bx_link_rx:DEFAULT bx_lor:DEFAULT bx_stats:SMALL \
-             bx_coinc:SMALL bx_delay:SMALL bx_merge:SMALL bx_lmode:DEFAULT bx_hist:DEFAULT
+# Lay out each unit, and check routing, DRC and both corners
+# A unit past 40,000 cells at the default build is laid out smaller. bx_ctrl, bx_stats and bx_merge shrink with the
+# link count and take the 4-link build. bx_coinc and bx_delay follow the window and delay depths and take the shallow
+# build. bx_hist has no build parameter, so it stays at the default build.
+PNR_UNITS ?= bx_link_rx:DEFAULT bx_calib:DEFAULT bx_reorder:DEFAULT bx_lor:DEFAULT bx_lmode:DEFAULT bx_ctrl:SMALL \
+             bx_coinc:SHALLOW bx_delay:SHALLOW bx_stats:SMALL bx_merge:SMALL bx_hist:DEFAULT
 pnr:
 	@failed=""; for unit in $(PNR_UNITS); do \
 	  WORK_HOME=$(abspath $(BUILD))/syn bash syn/pnr.sh $${unit%:*} $${unit#*:} || failed="$$failed $$unit"; \

@@ -27,6 +27,14 @@ package bx_pkg;
       delay_depth: 1024
   };
 
+  localparam bx_cfg_t BX_CFG_SHALLOW = '{
+      links: 4,
+      crystals_per_link: 8192,
+      window_depth: 4,
+      tof_bins_max: 41,
+      delay_depth: 128
+  };
+
   // Build limits
   localparam int unsigned MAX_LINKS = 24;
   localparam int unsigned MAX_CRYSTALS_PER_LINK = 8192;
