@@ -1,6 +1,6 @@
 # Borax-CP on ASAP7 for the OpenROAD flow
 
-BX_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+export BX_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 BX_ROOT := $(patsubst %/,%,$(dir $(BX_SYN_DIR)))
 BX_RTL := $(BX_ROOT)/rtl
 
@@ -11,9 +11,6 @@ export DESIGN_NAME ?= bx_top
 export BX_CFG ?= DEFAULT
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(shell echo $(BX_CFG) | tr A-Z a-z)
 export WORK_HOME ?= $(BX_ROOT)/build/syn
-
-# Expected clock insertion delay in picoseconds, used by the port constraints
-export BX_CLOCK_INSERTION ?= 0
 
 # Sources
 # Packages and common cells come from the .f lists, and submodules missing from them are found by name in rtl/.
@@ -59,5 +56,10 @@ export TNS_END_PERCENT ?= 100
 
 # Time the reset's recovery and removal checks from clock tree synthesis on, once repair_design has buffered it
 export PRE_CTS_TCL = $(BX_SYN_DIR)/reset_timing.tcl
+
+# Time the ports from the unit's own clock tree, then repair setup and hold
+# The flow's repair after clock tree synthesis would run on ports with no insertion delay, so the hook runs it instead.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(BX_SYN_DIR)/clock_latency.tcl
 
 export NUM_CORES ?= $(shell nproc)

@@ -15,11 +15,19 @@ set report_file $::env(REPORTS_DIR)/layout.txt
 set report [open $report_file w]
 puts $report "design $::env(DESIGN_NAME) build $::env(BX_CFG)"
 
-# Count cells and area
+# Count cells and macros, leaving out fill and tap cells
 set block [ord::get_db_block]
-set instances [$block getInsts]
-set macros [get_cells -quiet -filter "ref_name =~ fakeram*" *]
-puts $report [format "cells %d macros %d" [llength $instances] [llength $macros]]
+set cells 0
+set macros 0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {![$master isFiller] && [$master getType] ni {CORE_WELLTAP ENDCAP}} {
+    incr cells
+  }
+}
+puts $report [format "cells %d macros %d" $cells $macros]
 puts $report [format "area %.0f um2" [expr {[rsz::design_area] * 1e12}]]
 
 # Count signal nets that have pins but no routed wire
