@@ -154,15 +154,51 @@ module bx_lor
   );
 
   // Look up the tables
-  logic                      map_lookup;
-  logic [       LOCAL_W-1:0] map_first_address;
-  logic [       LOCAL_W-1:0] map_second_address;
-  logic [         MAP_W-1:0] map_first;
-  logic [         MAP_W-1:0] map_second;
-  logic                      ring_lookup;
-  logic [RING_ADDRESS_W-1:0] ring_address;
-  logic                      ring_valid;
-  logic [       PLANE_W-1:0] ring_plane_offset;
+  logic                               map_lookup;
+  logic          [       LOCAL_W-1:0] map_first_address;
+  logic          [       LOCAL_W-1:0] map_second_address;
+  logic          [         MAP_W-1:0] map_first;
+  logic          [         MAP_W-1:0] map_second;
+  logic                               ring_lookup;
+  logic          [RING_ADDRESS_W-1:0] ring_address;
+  logic                               ring_valid;
+  logic          [       PLANE_W-1:0] ring_plane_offset;
+
+  // Register the host table requests
+  // A host access waits for a cycle without a lookup, and the lookup follows the output readies,
+  // so the slices keep those readies away from the host ports.
+  logic                               map_host_valid;
+  logic                               map_host_ready;
+  bx_table_req_t                      map_host_req;
+  logic                               ring_host_valid;
+  logic                               ring_host_ready;
+  bx_table_req_t                      ring_host_req;
+
+  bx_reg_slice #(
+      .item_t(bx_table_req_t)
+  ) u_map_slice (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(map_valid_i),
+      .in_ready_o(map_ready_o),
+      .in_item_i(map_req_i),
+      .out_valid_o(map_host_valid),
+      .out_ready_i(map_host_ready),
+      .out_item_o(map_host_req)
+  );
+
+  bx_reg_slice #(
+      .item_t(bx_table_req_t)
+  ) u_ring_slice (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(ring_valid_i),
+      .in_ready_o(ring_ready_o),
+      .in_item_i(ring_req_i),
+      .out_valid_o(ring_host_valid),
+      .out_ready_i(ring_host_ready),
+      .out_item_o(ring_host_req)
+  );
 
   bx_lor_tables #(
       .CFG(CFG)
@@ -178,14 +214,14 @@ module bx_lor
       .ring_address_i(ring_address),
       .ring_valid_o(ring_valid),
       .ring_plane_offset_o(ring_plane_offset),
-      .map_valid_i(map_valid_i),
-      .map_ready_o(map_ready_o),
-      .map_req_i(map_req_i),
+      .map_valid_i(map_host_valid),
+      .map_ready_o(map_host_ready),
+      .map_req_i(map_host_req),
       .map_rsp_valid_o(map_rsp_valid_o),
       .map_rsp_o(map_rsp_o),
-      .ring_valid_i(ring_valid_i),
-      .ring_ready_o(ring_ready_o),
-      .ring_req_i(ring_req_i),
+      .ring_valid_i(ring_host_valid),
+      .ring_ready_o(ring_host_ready),
+      .ring_req_i(ring_host_req),
       .ring_rsp_valid_o(ring_rsp_valid_o),
       .ring_rsp_o(ring_rsp_o)
   );
