@@ -1,11 +1,16 @@
 """Borax-CP gate-level tests"""
 
+import time
+
+import numpy as np
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
 import scenario as sc
 from env import Env, watchdog
-from model import regs
+from model import regs, stimulus
+from top_tests import full_check
 
 CONTROL_OUTPUTS = [
     "s_link_tready",
@@ -103,3 +108,68 @@ async def test_register_smoke(dut):
         check.finish()
 
     await watchdog(body(), 3000, "test_register_smoke")
+
+
+def keep_tables(bench, pairs):
+    """Drop every calibration, crystal map and ring-difference entry that the crystal pairs do not need."""
+    geometry = bench.settings.geometry
+    crystals = {end for pair in pairs for end in pair[:2]}
+    for link, entries in enumerate(bench.calib):
+        for local in [k for k in entries if (link, k) not in crystals]:
+            del entries[local]
+    locals_used = {local for _, local in crystals}
+    for local in [k for k in geometry.crystal_map if k not in locals_used]:
+        del geometry.crystal_map[local]
+    deltas = set()
+    for (_, local_a), (_, local_b), _ in pairs:
+        ring_a, ring_b = geometry.crystal_map[local_a][0], geometry.crystal_map[local_b][0]
+        deltas |= {ring_a - ring_b, ring_b - ring_a}
+    for index in [i for i in geometry.ring_diff if i - 256 not in deltas]:
+        del geometry.ring_diff[index]
+
+
+@cocotb.test()
+async def test_e2e_pairs(dut):
+    """Back-to-back pairs between six crystals through one frame, checked exactly against the reference model."""
+    env = Env(dut, seed=41)
+    # (link, local crystal) of each end and the second end's offset in time LSBs
+    pairs = [((0, 5), (2, 37), 10), ((1, 9), (3, 25), 90), ((0, 50), (2, 18), -70)]
+    rounds = 4
+
+    async def body():
+        started = time.monotonic()
+
+        # Load only the table entries of the six crystals
+        bench = sc.Bench(env)
+        keep_tables(bench, pairs)
+        env.log.info("loading %d calibration, %d crystal map and %d ring-difference entries",
+                     sum(len(entries) for entries in bench.calib), len(bench.settings.geometry.crystal_map),
+                     len(bench.settings.geometry.ring_diff))
+        await bench.bring_up()
+        env.log.info("brought up at cycle %d", env.cycle)
+        rng = np.random.default_rng(41)
+        cpl = bench.scanner.crystals_per_link
+        window = bench.cfg.window
+
+        # Send each pair four times
+        def make(start, stop, first_time):
+            events = []
+            moment = start + 10000
+            for _ in range(rounds):
+                for (link_a, local_a), (link_b, local_b), offset in pairs:
+                    events.append(stimulus.Event(bench.raw_for(link_a, local_a, moment), link_a * cpl + local_a, 420))
+                    events.append(stimulus.Event(bench.raw_for(link_b, local_b, moment + offset),
+                                                 link_b * cpl + local_b, 420))
+                    # Keep every pair out of the windows of its neighbours
+                    moment += 2 * window
+            return events
+
+        # Run one frame and compare it with the model
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=1500)
+        check, prediction, stage, _ = await full_check(bench, frame)
+        check.eq("prompt pairs binned by the model", len(prediction.binned), rounds * len(pairs))
+        elapsed = time.monotonic() - started
+        env.log.info("%d cycles in %.0f s, %.0f cycles per second", env.cycle, elapsed, env.cycle / elapsed)
+        check.finish()
+
+    await watchdog(body(), 45000, "test_e2e_pairs")
