@@ -117,39 +117,43 @@ module bx_link_rx_frame
       packet_count_q <= '0;
       packet_kind_q <= KIND_SINGLE;
       packet_sequence_q <= '0;
-    end else if (word_valid_q) begin
-      if (!enable_i) begin
+    end else if (!enable_i) begin
+      // Drop an open packet at the disable, so the first word after the enable is a header.
+      // Words sent while disabled still move the parser to the next tlast.
+      if (word_valid_q) begin
         state_q <= word_last_q ? PARSE_HEADER : PARSE_SKIP;
-      end else begin
-        unique case (state_q)
-          PARSE_HEADER: begin
-            if (header_ok) begin
-              state_q <= PARSE_BODY;
-              remaining_q <= COUNT_W'(header.count);
-              packet_count_q <= COUNT_W'(header.count);
-              packet_kind_q <= bx_rx_kind_e'(header.packet_type[1:0]);
-              packet_sequence_q <= header.sequence_number;
-            end else begin
-              state_q <= word_last_q ? PARSE_HEADER : PARSE_SKIP;
-            end
+      end else if (state_q == PARSE_BODY) begin
+        state_q <= PARSE_HEADER;
+      end
+    end else if (word_valid_q) begin
+      unique case (state_q)
+        PARSE_HEADER: begin
+          if (header_ok) begin
+            state_q <= PARSE_BODY;
+            remaining_q <= COUNT_W'(header.count);
+            packet_count_q <= COUNT_W'(header.count);
+            packet_kind_q <= bx_rx_kind_e'(header.packet_type[1:0]);
+            packet_sequence_q <= header.sequence_number;
+          end else begin
+            state_q <= word_last_q ? PARSE_HEADER : PARSE_SKIP;
           end
-          PARSE_BODY: begin
-            if (remaining_q != '0) begin
-              remaining_q <= remaining_q - COUNT_W'(1);
-              if (word_last_q) begin
-                state_q <= PARSE_HEADER;
-              end
-            end else begin
-              state_q <= word_last_q ? PARSE_HEADER : PARSE_SKIP;
-            end
-          end
-          default: begin
+        end
+        PARSE_BODY: begin
+          if (remaining_q != '0) begin
+            remaining_q <= remaining_q - COUNT_W'(1);
             if (word_last_q) begin
               state_q <= PARSE_HEADER;
             end
+          end else begin
+            state_q <= word_last_q ? PARSE_HEADER : PARSE_SKIP;
           end
-        endcase
-      end
+        end
+        default: begin
+          if (word_last_q) begin
+            state_q <= PARSE_HEADER;
+          end
+        end
+      endcase
     end
   end
 
@@ -211,6 +215,12 @@ module bx_link_rx_frame
   cover property (@(posedge clk_i) disable iff (!rst_ni) enable_i && link_req_i.tvalid && !link_ready);
   CoverResetMidTraffic :
   cover property (@(posedge clk_i) rst_ni && link_req_i.tvalid ##1 !rst_ni);
+  CoverDisableMidPacket :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !enable_i && (state_q == PARSE_BODY));
+
+  // Assertions
+  DisableClosesPacket :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> state_q != PARSE_BODY);
 `endif
 
 endmodule

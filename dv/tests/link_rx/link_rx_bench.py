@@ -41,6 +41,7 @@ class LinkRxBench:
         self.cycle = 0
         self.in_reset = False
         self.enable = 1
+        self.transferred = False
         self.sequence = self.rng.randrange(1 << 16)
         self.history = deque(maxlen=len(SYNTH_LAG))
         self.clear_observations()
@@ -151,6 +152,7 @@ class LinkRxBench:
             self.outputs.append((self.cycle, item, synthetic))
 
         # Link side
+        self.transferred = False
         if not self.pending and self.source is not None:
             packet = self.source()
             if packet:
@@ -162,14 +164,32 @@ class LinkRxBench:
             dut.link_tlast.value = int(last)
             if tready:
                 self.pending.popleft()
-                self.model.word(data, last, self.timebase)
-                self.payload_accepted += int(payload)
+                self.transferred = True
+                if self.enable:
+                    self.model.word(data, last, self.timebase)
+                    self.payload_accepted += int(payload)
+                else:
+                    self.model.disabled_word(last)
         else:
             dut.link_tvalid.value = 0
 
         if self.enable and not tready:
             self.tready_low += 1
-        self.model.watchdog(self.timebase)
+        if self.enable:
+            self.model.watchdog(self.timebase)
+        else:
+            self.model.load_timebase(self.timebase)
+
+    async def set_enable(self, enable):
+        """Change the link enable at a falling edge, ahead of any word sent in this cycle."""
+        await FallingEdge(self.dut.clk_i)
+        # The word taken in the cycle before is parsed under the new enable, which the model cannot follow
+        assert not self.transferred, "enable changed right after a link transfer"
+        self.enable = int(enable)
+        self.dut.enable.value = self.enable
+        if not self.enable:
+            self.model.disable()
+        await self.step(edge=False)
 
     async def run(self, cycles):
         for _ in range(cycles):

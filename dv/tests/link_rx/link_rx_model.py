@@ -111,6 +111,25 @@ class LinkRxModel:
         self.items = []
         self.errors = 0
 
+    # Link enable
+
+    def disable(self):
+        """Drop the unchecked packet and forget the expected sequence number."""
+        if self.state == "body":
+            self.state = "header"
+        self.packet = None
+        self.expected = None
+
+    def disabled_word(self, last):
+        """Drop a word without counting, keeping track of the packet end."""
+        self.state = "header" if last else "skip"
+
+    def load_timebase(self, timebase):
+        """Follow the time base while the link is disabled."""
+        self.reference = timebase & MASK48
+        self.newest = timebase & MASK48
+        self.stalled = False
+
     # Framing
 
     def word(self, data, last, timebase):

@@ -4,8 +4,8 @@ import cocotb
 
 from link_rx_bench import LINK_INDEX, LOCAL_BITS, LinkRxBench
 from link_rx_model import (CRC_ERRORS, FRAMING_ERRORS, ITEM_SINGLE, LOST_PACKETS, LOST_SINGLES,
-                           MASK36, MASK48, RANGE_ERRORS, SEQUENCE_GAPS, SINGLES, TIME_ERRORS, TYPE_EPOCH,
-                           TYPE_HEARTBEAT, TYPE_SINGLES, WATCHDOG, build_packet, single_word)
+                           MASK36, MASK48, PACKETS, RANGE_ERRORS, SEQUENCE_GAPS, SINGLES, TIME_ERRORS,
+                           TYPE_EPOCH, TYPE_HEARTBEAT, TYPE_SINGLES, WATCHDOG, build_packet, single_word)
 
 TIMEOUT = {"timeout_time": 20, "timeout_unit": "ms"}
 
@@ -375,3 +375,93 @@ async def test_back_to_back_full_packets(dut):
     assert bench.tready_low == 0, "tready fell with the output always ready"
     # The last packet's 30 singles leave only after its trailer, and 16 cycles cover the pipeline
     assert last <= words + 30 + 16, f"last single out after {last} cycles for {words} link words"
+
+
+def crystal_packet(bench, crystals):
+    """A good singles packet of the given local crystals."""
+    payload = [single_word((LINK_INDEX << LOCAL_BITS) | crystal, bench.rng.randrange(1024),
+                           bench.module_time() & MASK36) for crystal in crystals]
+    return build_packet(TYPE_SINGLES, bench.next_sequence(), payload)
+
+
+def local_crystals(bench):
+    mask = (1 << LOCAL_BITS) - 1
+    return [item.crystal & mask for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE]
+
+
+@cocotb.test(**TIMEOUT)
+async def test_disable_mid_packet(dut):
+    """A disable between two payload words drops the packet, and the rest after the enable is a framing error."""
+    bench = LinkRxBench(dut, seed=19, timebase=0x0555_0000_0000)
+    await bench.start()
+
+    # Send a good packet and the first half of a 4-single packet
+    bench.send(crystal_packet(bench, [1]))
+    await bench.drain(idle_cycles=20)
+    split = crystal_packet(bench, [10, 11, 12, 13])
+    bench.send(split[:3])
+    await bench.drain(idle_cycles=8)
+
+    # Toggle the enable while the source is quiet
+    dut._log.info("cycle %d: link disabled after the header and 2 payload words", bench.cycle)
+    await bench.set_enable(0)
+    await bench.run(6)
+    await bench.set_enable(1)
+    await bench.run(6)
+    dut._log.info("cycle %d: link enabled, sending the rest of the packet", bench.cycle)
+
+    # Finish the old packet and send one more
+    bench.send(split[3:])
+    bench.send(crystal_packet(bench, [50]))
+    await bench.drain()
+
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()
+    crystals = local_crystals(bench)
+    dut._log.info("crystals out %s", crystals)
+    assert crystals == [1, 50], f"crystals out {crystals}, expected [1, 50]"
+    counters = bench.read_counters()
+    assert counters[PACKETS] == 2 and counters[SINGLES] == 2, \
+        f"PACKETS {counters[PACKETS]} SINGLES {counters[SINGLES]}, expected 2 and 2"
+    assert counters[FRAMING_ERRORS] == 1, f"FRAMING_ERRORS {counters[FRAMING_ERRORS]}, expected 1"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_disable_with_source_running(dut):
+    """Words sent while the link is disabled are dropped without a count, up to and including tlast."""
+    bench = LinkRxBench(dut, seed=20, timebase=0x0666_0000_0000)
+    await bench.start()
+
+    # Send a good packet and the first half of a 4-single packet
+    bench.send(crystal_packet(bench, [1]))
+    await bench.drain(idle_cycles=20)
+    split = crystal_packet(bench, [10, 11, 12, 13])
+    bench.send(split[:3])
+    await bench.drain(idle_cycles=8)
+
+    # Finish the packet while disabled
+    await bench.set_enable(0)
+    dut._log.info("cycle %d: link disabled, sending the rest of the packet", bench.cycle)
+    bench.send(split[3:])
+    await bench.drain(idle_cycles=8)
+    await bench.set_enable(1)
+    await bench.run(6)
+
+    # Send one more packet with a sequence gap, which the first packet after the enable never counts
+    bench.sequence = (bench.sequence + 7) & 0xFFFF
+    dut._log.info("cycle %d: link enabled, sending the next packet", bench.cycle)
+    bench.send(crystal_packet(bench, [50]))
+    await bench.drain()
+
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()
+    crystals = local_crystals(bench)
+    dut._log.info("crystals out %s", crystals)
+    assert crystals == [1, 50], f"crystals out {crystals}, expected [1, 50]"
+    counters = bench.read_counters()
+    assert counters[PACKETS] == 2 and counters[SINGLES] == 2, \
+        f"PACKETS {counters[PACKETS]} SINGLES {counters[SINGLES]}, expected 2 and 2"
+    for name, index in (("FRAMING_ERRORS", FRAMING_ERRORS), ("SEQUENCE_GAPS", SEQUENCE_GAPS)):
+        assert counters[index] == 0, f"{name} {counters[index]}, expected 0"

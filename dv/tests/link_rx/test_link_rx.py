@@ -23,6 +23,8 @@ TESTS = [
     "test_tready_full_backpressure",
     "test_reset_mid_traffic",
     "test_back_to_back_full_packets",
+    "test_disable_mid_packet",
+    "test_disable_with_source_running",
 ]
 
 
