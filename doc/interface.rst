@@ -512,7 +512,8 @@ and after a buffer is returned to a full ring) the input waits for that read.
 A gate tag is written before the first event, stream floor or time tag whose elapsed time is at or after the tag's
 stamp, and at equal elapsed times the time tag goes first. Only edges stamped inside the frame are written. Edges
 stamped before the start or at or after the stop only update the gate levels. A full gate-edge FIFO drops the edge and
-counts it as an other record lost.
+counts it as an other record lost. An edge that arrives while earlier dropped edges are still waiting to be reported is
+dropped as well, even when the FIFO has room.
 
 Loss
 ----
@@ -525,6 +526,14 @@ A loss record is written only when it, the gate state record and the next record
 dropped during the loss are counted as other records. A frame close record is never dropped. When no buffer is free at
 frame close, it is held until you return one, and frame done waits for it. The per-frame loss totals are also in
 ``LOST_PROMPT``, ``LOST_DELAYED`` and ``LOST_OTHER``, cleared at frame arm.
+
+Dropped gate edges are reported where they fall in the stream, so the gate levels you hold are right again from the
+last of them. The block keeps their count, the stamp of the last one and the gate levels after it. When the stream
+passes that stamp, in the place a gate tag of that edge would take, it writes a loss record with the count as other
+records lost, followed by a gate state record with that stamp and those levels. Records lost just before it are counted
+in the same loss record. The two records need room for three records like any loss record, and otherwise the count is
+carried into the next loss record. When the last dropped edge is stamped outside the frame, no record is written and
+only the gate levels are updated.
 
 Statistics
 ==========

@@ -71,29 +71,33 @@ module bx_lmode
   } counter_e;
 
   // Record formatter
-  logic                   record_valid;
-  logic                   record_ready;
-  bx_record_t             record;
-  bx_record_class_e       record_class;
-  logic             [3:0] record_levels;
-  logic                   gate_drop;
+  logic                    record_valid;
+  logic                    record_ready;
+  bx_record_t              record;
+  bx_record_class_e        record_class;
+  logic             [ 3:0] record_levels;
+  logic                    record_gate_loss;
+  logic             [31:0] record_lost;
+  logic                    gate_drop;
 
   bx_lmode_format u_format (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_valid_i  (in_valid_i),
-      .in_ready_o  (in_ready_o),
-      .in_item_i   (in_item_i),
-      .frame_ctl_i (frame_ctl_i),
-      .arm_i       (counter_clear_i),
-      .gate_i      (gate_i),
-      .timebase_i  (timebase_i),
-      .out_valid_o (record_valid),
-      .out_ready_i (record_ready),
-      .out_record_o(record),
-      .out_class_o (record_class),
-      .out_levels_o(record_levels),
-      .gate_drop_o (gate_drop)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (in_valid_i),
+      .in_ready_o     (in_ready_o),
+      .in_item_i      (in_item_i),
+      .frame_ctl_i    (frame_ctl_i),
+      .arm_i          (counter_clear_i),
+      .gate_i         (gate_i),
+      .timebase_i     (timebase_i),
+      .out_valid_o    (record_valid),
+      .out_ready_i    (record_ready),
+      .out_record_o   (record),
+      .out_class_o    (record_class),
+      .out_levels_o   (record_levels),
+      .out_gate_loss_o(record_gate_loss),
+      .out_lost_o     (record_lost),
+      .gate_drop_o    (gate_drop)
   );
 
   // Descriptor fetch
@@ -203,6 +207,8 @@ module bx_lmode
       .in_record_i          (record),
       .in_class_i           (record_class),
       .in_levels_i          (record_levels),
+      .in_gate_loss_i       (record_gate_loss),
+      .in_lost_i            (record_lost),
       .gate_drop_i          (gate_drop),
       .frame_number_i       (frame_ctl_i.frame_number),
       .idle_timeout_i       (idle_timeout_q),

@@ -24,11 +24,13 @@ module bx_lmode_format
     input logic     [3:0] gate_i,
     input bx_time_t       timebase_i,
 
-    output logic                   out_valid_o,
-    input  logic                   out_ready_i,
-    output bx_record_t             out_record_o,
-    output bx_record_class_e       out_class_o,
-    output logic             [3:0] out_levels_o,
+    output logic                    out_valid_o,
+    input  logic                    out_ready_i,
+    output bx_record_t              out_record_o,
+    output bx_record_class_e        out_class_o,
+    output logic             [ 3:0] out_levels_o,
+    output logic                    out_gate_loss_o,
+    output logic             [31:0] out_lost_o,
 
     output logic gate_drop_o
 );
@@ -49,6 +51,7 @@ module bx_lmode_format
 
   frame_state_e frame_state_q;
   bx_time_t     frame_length_q;
+  logic         dropped_valid_q;
 
   // Input stage
   staged_item_t staged_in;
@@ -76,18 +79,25 @@ module bx_lmode_format
   logic                             gate_primed_q;
   logic          [             3:0] gate_previous_q;
   logic                             gate_edge;
+  logic                             gate_push;
   logic                             gate_push_ready;
   bx_gate_edge_t                    gate_edge_in;
+  logic                             fifo_head_valid;
+  logic                             fifo_pop;
+  bx_gate_edge_t                    fifo_head;
   logic                             gate_head_valid;
+  logic                             gate_head_dropped;
   logic                             gate_pop;
   bx_gate_edge_t                    gate_head;
   logic          [GATE_COUNT_W-1:0] gate_count;
 
+  // Drop edges behind earlier dropped ones as well, so the dropped edges stay one entry at the tail.
   assign gate_edge = gate_primed_q && (gate_i != gate_previous_q);
   assign gate_edge_in.stamp = timebase_i;
   assign gate_edge_in.levels = gate_i;
   assign gate_edge_in.changed = gate_i ^ gate_previous_q;
-  assign gate_drop_o = gate_edge && !gate_push_ready;
+  assign gate_drop_o = gate_edge && (!gate_push_ready || dropped_valid_q);
+  assign gate_push = gate_edge && !gate_drop_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,14 +115,47 @@ module bx_lmode_format
   ) u_gate_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (gate_edge),
+      .in_valid_i (gate_push),
       .in_ready_o (gate_push_ready),
       .in_item_i  (gate_edge_in),
-      .out_valid_o(gate_head_valid),
-      .out_ready_i(gate_pop),
-      .out_item_o (gate_head),
+      .out_valid_o(fifo_head_valid),
+      .out_ready_i(fifo_pop),
+      .out_item_o (fifo_head),
       .count_o    (gate_count)
   );
+
+  // Dropped edges behind the FIFO
+  // The entry keeps the count, the stamp of the last dropped edge and the levels after it. An edge
+  // dropped in the cycle the entry leaves starts a new entry.
+  logic                 dropped_pop;
+  logic          [31:0] dropped_count_q;
+  bx_gate_edge_t        dropped_edge_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_valid_q <= 1'b0;
+      dropped_count_q <= '0;
+    end else if (gate_drop_o) begin
+      dropped_valid_q <= 1'b1;
+      dropped_count_q <= dropped_pop ? 32'd1 : dropped_count_q + 32'd1;
+    end else if (dropped_pop) begin
+      dropped_valid_q <= 1'b0;
+      dropped_count_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gate_drop_o) begin
+      dropped_edge_q <= gate_edge_in;
+    end
+  end
+
+  // Take the FIFO head first
+  assign gate_head_valid = fifo_head_valid || dropped_valid_q;
+  assign gate_head_dropped = !fifo_head_valid;
+  assign gate_head = fifo_head_valid ? fifo_head : dropped_edge_q;
+  assign fifo_pop = gate_pop && fifo_head_valid;
+  assign dropped_pop = gate_pop && !fifo_head_valid;
 
   // Gate head elapsed time, valid one cycle after the head settles
   bx_time_t gate_elapsed_q;
@@ -126,6 +169,10 @@ module bx_lmode_format
       gate_settled_q <= 1'b0;
     end else begin
       gate_settled_q <= gate_head_valid && !gate_pop && !arm_i;
+      // A drop moves the stamp of the dropped entry, so unsettle the head when that entry is the head.
+      if (gate_drop_o && gate_head_dropped) begin
+        gate_settled_q <= 1'b0;
+      end
     end
   end
 
@@ -240,13 +287,14 @@ module bx_lmode_format
   end
 
   // Build records
-  bx_event_record_t    event_record;
-  bx_time_tag_record_t tag_record;
-  bx_gate_tag_record_t gate_record;
-  bx_open_record_t     open_record;
-  bx_close_record_t    close_record;
-  bx_record_t          item_record;
-  bx_record_class_e    item_class;
+  bx_event_record_t      event_record;
+  bx_time_tag_record_t   tag_record;
+  bx_gate_tag_record_t   gate_record;
+  bx_gate_state_record_t dropped_record;
+  bx_open_record_t       open_record;
+  bx_close_record_t      close_record;
+  bx_record_t            item_record;
+  bx_record_class_e      item_class;
 
   always_comb begin
     event_record = '0;
@@ -271,6 +319,11 @@ module bx_lmode_format
     gate_record.changed = gate_head.changed;
     gate_record.levels = gate_head.levels;
     gate_record.stamp = gate_head.stamp;
+
+    dropped_record = '0;
+    dropped_record.record_type = RECORD_GATE_STATE;
+    dropped_record.levels = gate_head.levels;
+    dropped_record.state_time = gate_head.stamp;
 
     open_record = '0;
     open_record.record_type = RECORD_FRAME_OPEN;
@@ -302,11 +355,13 @@ module bx_lmode_format
   end
 
   // Output register
-  logic                   out_valid_q;
-  bx_record_t             out_record_q;
-  bx_record_class_e       out_class_q;
-  logic             [3:0] out_levels_q;
-  logic                   load_record;
+  logic                    out_valid_q;
+  bx_record_t              out_record_q;
+  bx_record_class_e        out_class_q;
+  logic             [ 3:0] out_levels_q;
+  logic                    out_gate_loss_q;
+  logic             [31:0] out_lost_q;
+  logic                    load_record;
 
   assign load_record = emit_tag || emit_gate || (take_item && (kind != ITEM_MARKER));
 
@@ -320,8 +375,10 @@ module bx_lmode_format
 
   always_ff @(posedge clk_i) begin
     if (advance && load_record) begin
+      out_gate_loss_q <= emit_gate && gate_head_dropped;
+      out_lost_q <= (emit_gate && gate_head_dropped) ? dropped_count_q : '0;
       if (emit_gate) begin
-        out_record_q <= gate_record;
+        out_record_q <= gate_head_dropped ? dropped_record : gate_record;
         out_class_q  <= RECORD_CLASS_OTHER;
         out_levels_q <= gate_head.levels;
       end else if (emit_tag) begin
@@ -336,10 +393,12 @@ module bx_lmode_format
     end
   end
 
-  assign out_valid_o  = out_valid_q;
+  assign out_valid_o = out_valid_q;
   assign out_record_o = out_record_q;
-  assign out_class_o  = out_class_q;
+  assign out_class_o = out_class_q;
   assign out_levels_o = out_levels_q;
+  assign out_gate_loss_o = out_gate_loss_q;
+  assign out_lost_o = out_lost_q;
 
 `ifndef SYNTHESIS
   OutputHeld :
@@ -356,7 +415,12 @@ module bx_lmode_format
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_count <= GATE_COUNT_W'(GATE_DEPTH));
   DropOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gate_drop_o |-> gate_count == GATE_COUNT_W'(GATE_DEPTH));
+      gate_drop_o |-> gate_count == GATE_COUNT_W'(GATE_DEPTH) || dropped_valid_q);
+  DroppedEntryCounted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_valid_q == (dropped_count_q != '0));
+  GateLossCarriesCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_gate_loss_o |-> out_lost_o != '0);
   TagInsideFrame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_tag |-> tag_elapsed_q < frame_length_q);
   GateDiscardNotEmitted :
@@ -367,6 +431,10 @@ module bx_lmode_format
   cover property (@(posedge clk_i) disable iff (!rst_ni) gate_edge);
   CoverGateDrop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) gate_drop_o);
+  CoverDropWithRoom :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_drop_o && gate_push_ready);
+  CoverDroppedEdgesReported :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit_gate && gate_head_dropped);
   CoverTimeTag :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_tag);
   CoverGateRecord :

@@ -17,11 +17,13 @@ module bx_lmode_place
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input  logic                   in_valid_i,
-    output logic                   in_ready_o,
-    input  bx_record_t             in_record_i,
-    input  bx_record_class_e       in_class_i,
-    input  logic             [3:0] in_levels_i,
+    input  logic                    in_valid_i,
+    output logic                    in_ready_o,
+    input  bx_record_t              in_record_i,
+    input  bx_record_class_e        in_class_i,
+    input  logic             [ 3:0] in_levels_i,
+    input  logic                    in_gate_loss_i,
+    input  logic             [31:0] in_lost_i,
 
     input logic        gate_drop_i,
     input logic [15:0] frame_number_i,
@@ -76,22 +78,27 @@ module bx_lmode_place
   logic          [               31:0] since_prompt_q;
   logic          [               31:0] since_delayed_q;
   logic          [               31:0] since_other_q;
+  logic          [               31:0] since_other_lost;
+  logic          [               31:0] since_other_one;
   logic          [               23:0] frame_lost_prompt_q;
   logic          [               23:0] frame_lost_delayed_q;
 
+  assign since_other_lost = since_other_q + in_lost_i;
+  assign since_other_one  = since_other_q + 32'd1;
+
   // Room checks
-  logic          [    QUEUE_COUNT_W:0] queue_free;
-  logic                                queue_room_one;
-  logic                                queue_room_three;
-  logic                                buffer_room_one;
-  logic                                buffer_room_three;
-  logic                                cmd_room_one;
-  logic                                cmd_room_three;
-  logic                                room_one;
-  logic                                room_three;
-  logic                                wait_one;
-  logic                                wait_three;
-  logic          [  BUFFER_BEAT_W-1:0] head_beats;
+  logic [  QUEUE_COUNT_W:0] queue_free;
+  logic                     queue_room_one;
+  logic                     queue_room_three;
+  logic                     buffer_room_one;
+  logic                     buffer_room_three;
+  logic                     cmd_room_one;
+  logic                     cmd_room_three;
+  logic                     room_one;
+  logic                     room_three;
+  logic                     wait_one;
+  logic                     wait_three;
+  logic [BUFFER_BEAT_W-1:0] head_beats;
 
   assign head_beats = (descriptor_i.beats == '0) ? BUFFER_BEAT_W'(1) : descriptor_i.beats;
   assign queue_free = (QUEUE_COUNT_W + 1)'(QUEUE_BEATS) - beat_count_i - half_valid_q;
@@ -113,7 +120,10 @@ module bx_lmode_place
       descriptor_expected_i;
 
   // Choose between the input, a loss record and a gate state record
+  // Dropped gate edges arrive as a gate state record that needs a loss record in front of it, and
+  // that record is then placed as the gate state record of the loss.
   logic                  is_close;
+  logic                  loss_due;
   logic                  place_gate_state;
   logic                  place_loss;
   logic                  place_input;
@@ -125,19 +135,20 @@ module bx_lmode_place
   bx_close_record_t      close_record;
 
   assign is_close = (in_class_i == RECORD_CLASS_CLOSE);
+  assign loss_due = loss_pending_q || in_gate_loss_i;
   assign place_gate_state = in_valid_i && gate_state_pending_q && room_one;
-  assign place_loss = in_valid_i && !gate_state_pending_q && loss_pending_q && room_three;
-  assign place_input = in_valid_i && !gate_state_pending_q && !loss_pending_q && room_one;
+  assign place_loss = in_valid_i && !gate_state_pending_q && loss_due && room_three;
+  assign place_input = in_valid_i && !gate_state_pending_q && !loss_due && room_one;
   assign drop_input = in_valid_i && !gate_state_pending_q && !is_close &&
-      (loss_pending_q ? (!room_three && !wait_three) : (!room_one && !wait_one));
+      (loss_due ? (!room_three && !wait_three) : (!room_one && !wait_one));
   assign place_valid = place_gate_state || place_loss || place_input;
-  assign in_ready_o = place_input || drop_input;
+  assign in_ready_o = place_input || drop_input || (place_gate_state && in_gate_loss_i);
 
   always_comb begin
     loss_record = '0;
     loss_record.record_type = RECORD_LOSS;
     loss_record.frame_number = frame_number_i;
-    loss_record.lost_other = since_other_q;
+    loss_record.lost_other = since_other_lost;
     loss_record.lost_delayed = since_delayed_q;
     loss_record.lost_prompt = since_prompt_q;
 
@@ -294,15 +305,33 @@ module bx_lmode_place
   end
 
   // Loss accounting
-  logic       drop_prompt;
-  logic       drop_delayed;
-  logic       drop_other;
-  logic [1:0] other_drops;
+  // Gate edges are counted when the FIFO drops them. Their report carries the count down the stream
+  // and adds it to the loss record, so dropping the report counts nothing again.
+  logic        drop_prompt;
+  logic        drop_delayed;
+  logic        drop_other;
+  logic        drop_gate_loss;
+  logic [ 1:0] other_drops;
+  logic [31:0] since_other_next;
 
-  assign drop_prompt  = drop_input && (in_class_i == RECORD_CLASS_PROMPT);
+  assign drop_prompt = drop_input && (in_class_i == RECORD_CLASS_PROMPT);
   assign drop_delayed = drop_input && (in_class_i == RECORD_CLASS_DELAYED);
-  assign drop_other   = drop_input && (in_class_i == RECORD_CLASS_OTHER);
-  assign other_drops  = 2'(drop_other) + 2'(gate_drop_i);
+  assign drop_other = drop_input && (in_class_i == RECORD_CLASS_OTHER) && !in_gate_loss_i;
+  assign drop_gate_loss = drop_input && in_gate_loss_i;
+  assign other_drops = 2'(drop_other) + 2'(gate_drop_i);
+
+  // Add both counts from flops, so the drop decision only selects
+  always_comb begin
+    if (place_loss) begin
+      since_other_next = '0;
+    end else if (drop_gate_loss) begin
+      since_other_next = since_other_lost;
+    end else if (drop_other) begin
+      since_other_next = since_other_one;
+    end else begin
+      since_other_next = since_other_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -314,11 +343,11 @@ module bx_lmode_place
       frame_lost_prompt_q <= '0;
       frame_lost_delayed_q <= '0;
     end else begin
-      loss_pending_q <= (loss_pending_q && !place_loss) || drop_input || gate_drop_i;
+      loss_pending_q <= (loss_pending_q && !place_loss) || drop_input;
       gate_state_pending_q <= place_loss || (gate_state_pending_q && !place_gate_state);
       since_prompt_q <= (place_loss ? '0 : since_prompt_q) + 32'(drop_prompt);
       since_delayed_q <= (place_loss ? '0 : since_delayed_q) + 32'(drop_delayed);
-      since_other_q <= (place_loss ? '0 : since_other_q) + 32'(other_drops);
+      since_other_q <= since_other_next;
       if (arm_i) begin
         frame_lost_prompt_q  <= '0;
         frame_lost_delayed_q <= '0;
@@ -339,7 +368,7 @@ module bx_lmode_place
   assign lost_prompt_o = drop_prompt;
   assign lost_delayed_o = drop_delayed;
   assign lost_other_o = other_drops;
-  assign loss_event_o = drop_input || gate_drop_i;
+  assign loss_event_o = (drop_input && !in_gate_loss_i) || gate_drop_i;
   assign open_o = open_q;
   assign next_index_o = next_index_q;
 
@@ -362,6 +391,9 @@ module bx_lmode_place
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_beats_q < 5'(MAX_BURST_BEATS));
   GateStateAfterLoss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) place_loss |=> gate_state_pending_q);
+  LostOnlyWithGateLoss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_gate_loss_i |-> in_lost_i == '0);
 
   // Cover points
   CoverDescriptorWait :
@@ -370,6 +402,10 @@ module bx_lmode_place
   cover property (@(posedge clk_i) disable iff (!rst_ni) drop_input);
   CoverLossRecord :
   cover property (@(posedge clk_i) disable iff (!rst_ni) place_loss);
+  CoverGateLossRecord :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) place_loss && in_gate_loss_i);
+  CoverGateLossDropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_gate_loss);
   CoverIdleCompletion :
   cover property (@(posedge clk_i) disable iff (!rst_ni) idle_close);
   // A loss record is placed only with room for three records, and the input that follows it is held, so the gate

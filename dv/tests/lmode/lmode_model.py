@@ -15,7 +15,7 @@ REC_OPEN = 5
 REC_CLOSE = 6
 REC_GATE_STATE = 7
 
-CLASS_PROMPT, CLASS_DELAYED, CLASS_OTHER = range(3)
+CLASS_PROMPT, CLASS_DELAYED, CLASS_OTHER, CLASS_UNCOUNTED = range(4)
 
 
 @dataclass
@@ -123,14 +123,15 @@ class Model:
     records: list = field(default_factory=list)
 
     def run(self, items, frame, edges):
-        """items: Item list; edges: (stamp, levels, changed) in stamp order, all stamped after the arm."""
+        """items: Item list; edges: (stamp, levels, changed) or (stamp, levels, changed, dropped) in stamp order,
+        all stamped after the arm."""
         levels = self.initial_levels
         pending = []
-        for stamp, edge_levels, changed in edges:
+        for stamp, edge_levels, changed, dropped in fold_dropped(edges):
             if precedes(stamp, frame.start):
                 levels = edge_levels
             else:
-                pending.append((stamp, edge_levels, changed))
+                pending.append((stamp, edge_levels, changed, dropped))
         length = elapsed(frame.stop, frame.start)
         is_open = False
         tag = 1
@@ -149,9 +150,16 @@ class Model:
                     gate_elapsed = elapsed(pending[0][0], frame.start)
                     gate_ok = gate_elapsed < length and (limit is None or gate_elapsed <= limit)
                 if gate_ok and (not tag_ok or gate_elapsed < tag_elapsed):
-                    stamp, edge_levels, changed = pending.pop(0)
-                    levels = edge_levels
-                    emit(gate_tag_record(stamp, edge_levels, changed))
+                    stamp, edge_levels, changed, dropped = pending.pop(0)
+                    if dropped:
+                        # Stand the dropped tags in front of the gate state record that reports them
+                        for record in dropped:
+                            emit(record)
+                        levels = edge_levels
+                        emit(gate_state_record(stamp, edge_levels), CLASS_UNCOUNTED)
+                    else:
+                        levels = edge_levels
+                        emit(gate_tag_record(stamp, edge_levels, changed))
                 elif tag_ok:
                     emit(time_tag_record((frame.start + tag_elapsed) & TIME_MASK, frame.number, tag))
                     tag += 1
@@ -177,11 +185,32 @@ class Model:
         return self.records
 
 
+def fold_dropped(edges):
+    """Merge each run of dropped edges into one entry at the last of them, holding the gate tags they lose."""
+    folded = []
+    run = []
+    for edge in edges:
+        stamp, levels, changed = edge[:3]
+        if len(edge) > 3 and edge[3]:
+            run.append(gate_tag_record(stamp, levels, changed))
+            last = (stamp, levels)
+            continue
+        if run:
+            folded.append((*last, 0, run))
+            run = []
+        folded.append((stamp, levels, changed, []))
+    if run:
+        folded.append((*last, 0, run))
+    return folded
+
+
 def check_stream(actual, expected, frame_number_of=None):
     """Match written records against the lossless expectation.
 
     A loss record must account for the run of expected records missing just before the next written
-    one, by class, and be followed by a gate state record with that record's time and gate levels.
+    one, by class, and be followed by a gate state record with that record's time and gate levels. The
+    gate state record of dropped gate edges is uncounted: it is either the one written after the loss
+    record or dropped with the records around it.
     Returns (written events by class, lost by class, loss records seen)."""
     position = 0
     lost = [0, 0, 0]
@@ -194,15 +223,14 @@ def check_stream(actual, expected, frame_number_of=None):
         kind = record_type(value)
         if kind == REC_LOSS:
             counts = [field_of(value, 0, 32), field_of(value, 32, 32), field_of(value, 64, 32)]
-            run = expected[position:position + sum(counts)]
-            assert len(run) == sum(counts), f"loss record {counts} runs past the expected stream"
-            seen = [0, 0, 0]
-            for entry in run:
-                seen[entry.record_class] += 1
-            assert seen == counts, f"loss record counts {counts}, dropped run holds {seen}"
+            seen = [0, 0, 0, 0]
+            while sum(seen[:3]) < sum(counts):
+                assert position < len(expected), f"loss record {counts} runs past the expected stream"
+                seen[expected[position].record_class] += 1
+                position += 1
+            assert seen[:3] == counts, f"loss record counts {counts}, dropped run holds {seen[:3]}"
             if frame_number_of is not None:
                 assert field_of(value, 96, 16) == frame_number_of, "loss record frame number"
-            position += sum(counts)
             for k in range(3):
                 lost[k] += counts[k]
             frame_lost[0] += counts[0]
@@ -214,8 +242,14 @@ def check_stream(actual, expected, frame_number_of=None):
             assert record_type(state) == REC_GATE_STATE, f"record after loss is type {record_type(state)}"
             assert position < len(expected), "gate state record after the end of the stream"
             following = expected[position]
+            if following.record_class == CLASS_UNCOUNTED and state != following.value:
+                position += 1
+                assert position < len(expected), "gate state record after the end of the stream"
+                following = expected[position]
             assert state == gate_state_record(record_time(following.value), following.levels), \
                 f"gate state {state:032x}, expected time {record_time(following.value):x} levels {following.levels}"
+            if following.record_class == CLASS_UNCOUNTED:
+                position += 1
             index += 1
             continue
         assert position < len(expected), f"record {value:032x} beyond the expected stream"

@@ -10,7 +10,7 @@ from cocotbext.axi import AxiBus, AxiRam
 
 from lmode_model import (CLASS_DELAYED, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE,
                          REC_CLOSE, REC_GATE_TAG, REC_LOSS, TAG_PERIOD, TIME_MASK, Frame, Item, Model,
-                         check_stream, gate_state_record, loss_record, precedes, record_time, record_type)
+                         check_stream, gate_state_record, loss_record, precedes, record_type)
 
 RING_BASE = 0x10000
 PRODUCER_ADDRESS = 0x20014
@@ -619,7 +619,8 @@ async def test_two_frames_new_ring(dut):
 
 @cocotb.test()
 async def test_gate_edge_burst(dut):
-    """Twenty gate edges in twenty cycles overrun the 16-entry edge FIFO: four are dropped and counted."""
+    """Twenty gate edges in twenty cycles overrun the 16-entry edge FIFO, and the four dropped are reported at the
+    last of them by a loss record and a gate state record with the levels after it."""
     env = Env(dut, seed=89, ring_size=8, buffer_bytes=1024)
     await env.start()
     cocotb.start_soon(env.host())
@@ -634,34 +635,49 @@ async def test_gate_edge_burst(dut):
         env.timebase = (env.timebase + 1) & TIME_MASK
         dut.timebase.value = env.timebase
         new_levels = (env.levels + 1 + index % 3) & 0xF
-        if index < depth:
-            env.edges.append((env.timebase, new_levels, new_levels ^ env.levels))
+        env.edges.append((env.timebase, new_levels, new_levels ^ env.levels, index >= depth))
         env.levels = new_levels
         dut.gate.value = new_levels
         await RisingEdge(dut.clk)
     env.log.info("%d gate edges sent in %d cycles, %d kept", burst, burst, depth)
-    await env.drive(items[sent:])
+
+    # Send one more edge once the FIFO has room but the dropped edges still wait, so it is dropped too
+    fifo = dut.u_dut.u_format
+    late = None
+    while sent < len(items):
+        sent += await env.drive(items[sent:sent + 1])
+        if late is None and int(fifo.gate_count.value) < depth and fifo.dropped_valid_q.value:
+            env.timebase = (env.timebase + 1) & TIME_MASK
+            dut.timebase.value = env.timebase
+            late = env.levels ^ 0x5
+            env.edges.append((env.timebase, late, late ^ env.levels, True))
+            env.levels = late
+            dut.gate.value = late
+            await RisingEdge(dut.clk)
+            env.log.info("late edge sent with %d edges in the FIFO", int(fifo.gate_count.value))
+    assert late is not None, "the FIFO never had room while dropped edges waited"
+    dropped = burst - depth + 1
+    last_stamp, last_levels = env.edges[-1][:2]
     await finish_frame(env)
 
-    # The model writes the kept edges; one loss record and its gate state record stand for the rest
+    # Expect the loss and gate state records where a gate tag of the last dropped edge would go
     expected = Model().run(items, frame, env.edges)
-    losses = [k for k, r in enumerate(env.records) if record_type(r) == REC_LOSS]
-    assert len(losses) == 1, f"{len(losses)} loss records"
-    position = losses[0]
-    assert env.records[position] == loss_record(0, 0, burst - depth, frame.number), \
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    positions = [k for k, r in enumerate(env.records) if record_type(r) == REC_LOSS]
+    assert losses == 1 and len(positions) == 1, f"{len(positions)} loss records"
+    position = positions[0]
+    assert env.records[position] == loss_record(0, 0, dropped, frame.number), \
         f"loss record {env.records[position]:032x}"
-    following = expected[position]
-    assert env.records[position + 1] == gate_state_record(record_time(following.value), following.levels), \
+    assert env.records[position + 1] == gate_state_record(last_stamp, last_levels), \
         f"gate state record {env.records[position + 1]:032x}"
-    rest = env.records[:position] + env.records[position + 2:]
-    written, lost, _ = check_stream(rest, expected, frame.number)
-    gates = sum(1 for r in rest if record_type(r) == REC_GATE_TAG)
+    gates = sum(1 for r in env.records if record_type(r) == REC_GATE_TAG)
     assert gates == depth, f"{gates} gate tags written, {depth} kept"
+    assert lost == [0, 0, dropped], f"lost {lost}"
     counts = env.counters()
     assert counts[0:2] == expected_events(items) == written, f"record counters {counts[0:2]}"
-    assert counts[2:5] == [0, 0, burst - depth], f"loss counters {counts[2:5]}"
-    assert env.loss_pulses == burst - depth, f"{env.loss_pulses} loss pulses"
-    env.log.info("%d records checked with %d gate tags and one loss record", len(env.records), gates)
+    assert counts[2:5] == [0, 0, dropped], f"loss counters {counts[2:5]}"
+    assert env.loss_pulses == dropped, f"{env.loss_pulses} loss pulses"
+    env.log.info("%d records checked with %d gate tags, loss record at %d", len(env.records), gates, position)
 
 
 def dump_bursts(address, beats, longest=16):
