@@ -680,6 +680,54 @@ async def test_gate_edge_burst(dut):
     env.log.info("%d records checked with %d gate tags, loss record at %d", len(env.records), gates, position)
 
 
+@cocotb.test()
+async def test_gate_edge_burst_ring_full(dut):
+    """Dropped gate edges reach placement while the ring is full, so their count is carried into the loss record
+    written when the host returns buffers, and its gate state record has the levels after them."""
+    env = Env(dut, seed=91, ring_size=4, buffer_bytes=256)
+    await env.start()
+    env.auto_return = False
+    cocotb.start_soon(env.host())
+    frame = Frame(start=11_000_000, stop=11_000_000 + 150_000_000, number=14)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=200, markers=False, before=0)
+    sent = await env.drive(items, stop_at=120)
+    await env.wait_for(lambda: env.produced == 4, 5000, "four buffers")
+    assert env.loss_pulses > 0, "ring full without loss"
+
+    # Overrun the edge FIFO ahead of the stream
+    burst, depth = 20, 16
+    for index in range(burst):
+        env.timebase = (env.timebase + 1) & TIME_MASK
+        dut.timebase.value = env.timebase
+        new_levels = (env.levels + 1 + index % 3) & 0xF
+        env.edges.append((env.timebase, new_levels, new_levels ^ env.levels, index >= depth))
+        env.levels = new_levels
+        dut.gate.value = new_levels
+        await RisingEdge(dut.clk)
+    last_stamp, last_levels = env.edges[-1][:2]
+
+    # Pass the burst stamps with the ring still full, then return the buffers
+    sent += await env.drive(items[sent:sent + 20])
+    await ClockCycles(dut.clk, 200)
+    env.log.info("burst passed with the ring full, %d losses so far; returning buffers", env.loss_pulses)
+    env.return_buffers()
+    env.auto_return = True
+    await env.drive(items[sent:])
+    await finish_frame(env)
+
+    # Expect the dropped edges inside one loss record, with no report of their own
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    env.log.info("written %s, lost %s in %d loss records", written, lost, losses)
+    assert gate_state_record(last_stamp, last_levels) not in env.records, "dropped edges reported into a full ring"
+    assert lost[2] >= burst, f"{lost[2]} other records lost, the burst alone loses {burst}"
+    counts = env.counters()
+    assert counts[0:2] == written, f"record counters {counts[0:2]}, written {written}"
+    assert counts[2:5] == lost, f"loss counters {counts[2:5]}, loss records {lost}"
+    assert env.loss_pulses == sum(lost), f"{env.loss_pulses} loss pulses"
+
+
 def dump_bursts(address, beats, longest=16):
     """Split a dump into bursts of up to longest beats that never cross 4 KiB."""
     bursts = []

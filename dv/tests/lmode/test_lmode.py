@@ -19,6 +19,7 @@ TESTS = [
     "test_two_frames_new_ring",
     "test_dump_beside_records",
     "test_gate_edge_burst",
+    "test_gate_edge_burst_ring_full",
 ]
 
 SOURCES = [
