@@ -55,6 +55,7 @@ module bx_frame_gate #(
   logic                  stage_valid_q;
   logic                  stage_single_q;
   logic                  stage_infinite_q;
+  logic                  stage_forward_q;
   bx_time_t              stage_time_q;
   bx_single_t            stage_head_q;
   bx_time_t              stage_elapsed_q;
@@ -64,6 +65,7 @@ module bx_frame_gate #(
   logic                  take_floor;
   logic                  take_infinite;
   bx_time_t              take_time;
+  bx_time_t              take_step;
   bx_time_t              last_floor_q;
   logic                  last_floor_valid_q;
   bx_time_t              last_time_q;
@@ -71,6 +73,7 @@ module bx_frame_gate #(
 
   logic                  in_frame;
   logic                  wrapped;
+  logic                  crossed;
   logic                  emit;
   bx_single_item_t       emit_item;
   logic                  out_valid_q;
@@ -87,6 +90,10 @@ module bx_frame_gate #(
   assign in_frame = !stage_infinite_q && (stage_elapsed_q < length_q);
   assign wrapped  = stage_infinite_q ||
       (previous_valid_q && (stage_elapsed_q < previous_q) && !stage_elapsed_q[TIME_W-1]);
+
+  // Open and close at once when the last item before the arm was already inside the frame and the next one steps
+  // past the stop, because neither test above fires there and the gate would wait until the time wraps.
+  assign crossed = previous_valid_q && (previous_q < length_q) && stage_forward_q;
   assign out_free = !out_valid_q || out_ready_i;
 
   // Decide the staged item
@@ -99,7 +106,7 @@ module bx_frame_gate #(
     count_up = '0;
     unique case (state_q)
       GATE_ARMED: begin
-        if (in_frame || wrapped) begin
+        if (in_frame || wrapped || crossed) begin
           // Open first, then decide the same item in the open frame
           emit = out_free;
           emit_item.kind = ITEM_OPEN;
@@ -153,6 +160,7 @@ module bx_frame_gate #(
   assign take_infinite = take_slot && !in_valid_i && in_infinite_i &&
       (state_q inside {GATE_ARMED, GATE_OPEN});
   assign take_time = in_valid_i ? in_head_i.timestamp : in_floor_i;
+  assign take_step = take_time - last_time_q;
   assign in_pop_o = take_single;
 
   // Gate control state
@@ -232,6 +240,7 @@ module bx_frame_gate #(
       stage_time_q <= take_time;
       stage_head_q <= in_head_i;
       stage_elapsed_q <= take_time - start_q;
+      stage_forward_q <= !take_step[TIME_W-1];
     end
     if (emit) begin
       out_item_q <= emit_item;
@@ -303,6 +312,9 @@ module bx_frame_gate #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit && (emit_item.kind == ITEM_CLOSE));
   CoverOpenPastStop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == GATE_ARMED) && stage_valid_q && wrapped && !in_frame);
+  CoverOpenFromInside :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == GATE_ARMED) && stage_valid_q && crossed && !in_frame && !wrapped);
   CoverSingleBeforeStart :
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_BEFORE_START]);
   CoverSingleAfterStop :

@@ -423,6 +423,70 @@ async def test_first_item_past_stop(dut):
 
 
 @cocotb.test()
+async def test_last_item_inside_frame(dut):
+    """A frame whose last item before the arm is already inside it, and whose next item is past the stop, still
+    opens and closes, and a step back to before the start after such an arm leaves the frame open for later singles."""
+    bench = MergeBench(dut, seed=38, ready_rate=0.7, valid_rate=0.8)
+    await bench.start()
+    base = 0x0000_D000_0000
+
+    # Move the merge floor inside the next frame before it is armed
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base + 20050)
+    await bench.drain()
+    model = MergeModel(base)
+    start, stop = base + 20000, base + 20100
+    bench.log.info("arm a frame of %d LSB with the merge floor %d LSB inside it", stop - start, 50)
+    bench.arm(start, stop)
+    await bench.run(4)
+
+    # Jump every floor past the stop
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base + 30000)
+        if lane % 2 == 0:
+            tag = lane * 10
+            bench.push(lane, ITEM_SINGLE, base + 31000 + lane, tag)
+            model.single(lane, base + 31000 + lane, tag)
+        bench.push(lane, ITEM_MARKER, base + 40000)
+    await bench.drain()
+    kinds = [KIND_NAMES[o[1]] for o in bench.outputs]
+    assert kinds == [KIND_NAMES[ITEM_OPEN], KIND_NAMES[ITEM_CLOSE]], f"frame armed with the floor inside gave {kinds}"
+    assert bench.outputs[0][2] == wrap(start) and bench.outputs[1][2] == wrap(stop)
+    before, inside, after = model.gate(start, stop)
+    assert not before and not inside and after
+    assert bench.counters() == [0, len(after), 0, 0], f"counters {bench.counters()}, model {[0, len(after), 0, 0]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+
+    # Arm inside the floor again, then enable a lane whose first floor is before the start
+    last = LINKS - 1
+    bench.enable = (1 << last) - 1
+    for lane in range(last):
+        bench.push(lane, ITEM_MARKER, base + 60050)
+    await bench.drain()
+    first = len(bench.outputs)
+    model = MergeModel(base + 50000)
+    start, stop = base + 60000, base + 70000
+    bench.log.info("arm a frame with the merge floor inside it and enable lane %d below its start", last)
+    bench.enable = (1 << LINKS) - 1
+    bench.arm(start, stop)
+    await bench.run(3)
+    bench.push(last, ITEM_MARKER, base + 59000)
+    await bench.run(20)
+    for lane in range(LINKS):
+        for index in range(3):
+            t = base + 60100 + 2000 * index + lane
+            bench.push(lane, ITEM_SINGLE, t, lane * 10 + index)
+            model.single(lane, t, lane * 10 + index)
+        bench.push(lane, ITEM_MARKER, base + 80000)
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs[first:])
+    before, inside, after = model.gate(start, stop)
+    assert len(inside) == 3 * LINKS and not before and not after
+    assert bench.counters() == [0, 0, 0, len(inside)], f"counters {bench.counters()}"
+    assert len(bench.close_events) == 2 and bench.open_levels[-1] == 0
+
+
+@cocotb.test()
 async def test_enable_before_arm(dut):
     """A lane enabled before the arm may start below the last merge floor, and the frame still runs normally."""
     bench = MergeBench(dut, seed=36, ready_rate=0.8, valid_rate=0.8)
