@@ -267,10 +267,9 @@ A frame is the interval from ``FRAME_START`` (``S``) to ``FRAME_STOP``, with len
 time ``t`` is inside the frame when ``(t - S) mod 2^48 < F``. The gate at the merge output passes the singles inside the
 armed frame. Before the first item inside the frame it emits a frame open item, and before the first item whose elapsed
 time ``(t - S) mod 2^48`` is at least ``F`` it emits a frame close item (after frame open). Items here are singles and
-the merge floor, so a silent frame still opens and closes. While a frame is armed and not open, an item whose elapsed
-time is below the previous item's has passed the whole frame, so the gate opens and then closes it. The open and close
-items carry the start and stop times. A disabled lane's items are discarded without counting. Between a frame close and
-the next open the gate emits nothing, and every single is dropped and counted by reason:
+the merge floor, so a silent frame still opens and closes. The open and close items carry the start and stop times. A
+disabled lane's items are discarded without counting. Between a frame close and the next open the gate emits nothing,
+and every single is dropped and counted by reason:
 
 ===================== =======================================================================
 Counter               Singles dropped
@@ -282,6 +281,17 @@ Counter               Singles dropped
 
 ``MERGED`` counts singles passed inside the frame. Inside the frame the merge emits a marker carrying its floor in a cycle
 in which it emits no single and the floor has moved.
+
+A frame can also pass with no item inside it. While the frame is armed and not open, the gate opens and at once closes
+it at the first item past the stop that has passed the whole frame. This is the case when:
+
+- its elapsed time is below the previous item's and below 2^47 (the items have wrapped past the stop), or
+- the previous item was inside the frame and the item does not precede it.
+
+For the first item after the arm, the previous item is the last item taken before the arm. It can already be inside the
+frame when the merge floor leads the time base. A step back with an elapsed time of 2^47 or more, which a link enabled
+just before the arm can cause, is not taken as a wrap. If you arm a frame while no link is enabled, it opens and closes
+at once.
 
 Coincidence engines
 ===================
