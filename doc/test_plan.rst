@@ -91,6 +91,10 @@ Features and error cases
    * - Link receive buffer full
      - ``bx_link_rx_frame.CoverBufferFull``
      - ``link_rx_tests.py::test_tready_full_backpressure``
+   * - Link disabled in the middle of a packet
+     - ``bx_link_rx_frame.CoverDisableMidPacket``
+     - ``link_rx_tests.py::test_disable_mid_packet``, ``link_rx_tests.py::test_disable_with_source_running``,
+       ``feature_tests.py::test_link_disable_and_enable``
    * - Error responses on the memory masters
      - ``bx_hist.CoverReadError``, ``bx_hist.CoverWriteError``, ``bx_hist.CoverUnexpectedReadData``,
        ``bx_lmode_fetch.CoverFetchError``, ``bx_lmode_write.CoverWriteError``
