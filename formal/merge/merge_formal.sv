@@ -170,6 +170,7 @@ module merge_formal #(
         .in_head_i(root_head),
         .in_floor_i(root_floor),
         .in_floor_valid_i(root_floor_valid),
+        .in_infinite_i(root_infinite && (enable_in == '0)),
         .in_pop_o(root_pop),
         .frame_ctl_i('{frame_start: start_in, frame_stop: stop_in, default: '0}),
         .arm_i(arm_in),
