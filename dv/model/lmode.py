@@ -109,6 +109,12 @@ class GateEdge:
     stamp: int       # time base sampled with the new levels (unbounded)
     levels: int      # gate levels after the edge
     changed: int     # gates that changed
+    lost: int = 0    # edges dropped by the full gate-edge FIFO that this entry reports, 0 for a kept edge
+
+
+def dropped_edges(edges):
+    """Return the entry that reports a run of dropped edges: their count at the stamp and levels of the last."""
+    return GateEdge(edges[-1].stamp, edges[-1].levels, 0, len(edges))
 
 
 def gate_edges(samples, initial=0):
@@ -136,6 +142,7 @@ def frame_records(frame, binned, extra_lost=(0, 0), edges=()):
 
     Frame open, then events, time tags and the gate tags of edges stamped inside the frame in order of elapsed
     time from the start (a time tag before a gate tag before an event at equal elapsed times), then frame close.
+    An entry of dropped edges takes the place of a gate tag with a loss record and a gate state record.
     """
     length = frame.length
     keyed = []
@@ -147,7 +154,10 @@ def frame_records(frame, binned, extra_lost=(0, 0), edges=()):
         k += 1
     for edge in edges:
         elapsed = (edge.stamp - frame.start) & TIME_MASK
-        if elapsed < length:
+        if elapsed < length and edge.lost:
+            keyed.append((elapsed, 1, loss_record(0, 0, edge.lost, frame.number)))
+            keyed.append((elapsed, 1, gate_state_record(edge.stamp, edge.levels)))
+        elif elapsed < length:
             keyed.append((elapsed, 1, gate_tag_record(edge.stamp, edge.levels, edge.changed)))
     keyed.sort(key=lambda x: (x[0], x[1]))
     records = [frame_open_record(frame.start, frame.number, frame.stop)]

@@ -1125,7 +1125,8 @@ async def test_close_held_for_free_buffer(dut):
 @cocotb.test()
 async def test_gate_edge_fifo_full(dut):
     """A burst of 40 gate edges on consecutive cycles inside a frame: the 16-entry gate-edge FIFO keeps the first
-    16, the other 24 are dropped and counted in LOST_OTHER, and the edges after the burst are written again."""
+    16, the other 24 are dropped and counted in LOST_OTHER and reported at the last of them by a loss record and a
+    gate state record, and the edges after the burst are written again."""
     env = Env(dut, seed=56)
     burst = 40
     depth = 16
@@ -1148,38 +1149,28 @@ async def test_gate_edge_fifo_full(dut):
                                       frame_cycles=4000)
         check, prediction, stage, links = await full_check(bench, frame, exact=False)
 
-        # Drop the burst edges past the FIFO depth from the model's records
+        # Report the burst edges past the FIFO depth at the last of them
         edges = lmode.gate_edges(env.gate_samples)
         check.eq("gate edges presented", len(edges), burst + 4)
         check.true("a gate edge falls outside the frame",
                    all(frame.contains(e.stamp & sc.TIME_MASK) for e in edges))
-        kept = edges[:depth] + edges[burst:]
         dropped = burst - depth
-        expected = lmode.frame_records(frame, prediction.binned, edges=kept)
+        reported = edges[:depth] + [lmode.dropped_edges(edges[depth:burst])] + edges[burst:]
+        expected = lmode.frame_records(frame, prediction.binned, edges=reported)
         adjusted = with_records(prediction, expected, LOST_OTHER=dropped)
         records = frame_records(bench, frame)
 
-        # Check a loss record in the stream, but neither require nor forbid it
-        # The specification places loss records at the start of a buffer after a ring or queue loss, and does not
-        # say whether a gate-edge FIFO drop writes one into the running buffer.
+        # Require one loss record and its gate state record with the levels after the last dropped edge
         losses = [i for i, r in enumerate(records) if lmode.record_type(r) == lmode.LOSS]
-        check.true(f"{len(losses)} loss records after one burst", len(losses) <= 1)
-        for i in losses:
+        if check.eq("loss records after one burst", len(losses), 1):
+            i = losses[0]
             check.eq("loss record after the burst", lmode.decode(records[i]),
                      dict(type="loss", prompt=0, delayed=0, other=dropped, frame=frame.number))
-            if check.true("loss record not followed by a gate state and another record", i + 2 < len(records) and
-                          lmode.record_type(records[i + 1]) == lmode.GATE_STATE):
-                time = records[i + 2] & sc.TIME_MASK
-                state = lmode.decode(records[i + 1])
-                check.eq("gate state time vs the next record", state["time"], time)
-                when = sc.unbounded(env, time)
-                levels = {lmode.gate_levels_at(kept, when), lmode.gate_levels_at(edges, when)}
-                check.true(f"gate state levels {state['levels']:x} after the loss, expected one of {levels}",
-                           state["levels"] in levels)
-            place = next(((b.index, b.records.index(records[i])) for b in bench.ring.buffers
-                          if records[i] in b.records), None)
-            env.log.info("loss record written in the stream at frame record %d (buffer, position %s)", i, place)
-        records = [r for j, r in enumerate(records) if not any(j in (i, i + 1) for i in losses)]
+            if check.true("loss record is the last record", i + 1 < len(records)):
+                check.eq("gate state record after the loss", lmode.decode(records[i + 1]),
+                         dict(type="gate_state", time=edges[burst - 1].stamp & sc.TIME_MASK,
+                              levels=edges[burst - 1].levels))
+            env.log.info("loss record written at frame record %d of %d", i, len(records))
         sc.check_exact(check, bench, adjusted, stage, links, records)
         check.eq("LOST_OTHER register", await env.read(regs.LOST_OTHER), dropped)
         status = await env.read(regs.INT_STATUS)
