@@ -1,7 +1,8 @@
 # Merge proofs
 
 The harness `merge_formal.sv` builds the merge at four links as `bx_merge` wires it: one RAM-backed `bx_fifo_ram` per lane, the
-`bx_merge_tree` of lanes and nodes, and the `bx_frame_gate` at the root. The lanes take singles and markers from free
+`bx_merge_tree` of lanes and nodes, and the `bx_frame_gate` at the root, whose no-lane input is driven as `bx_merge`
+drives it (root infinite and no lane enabled). The lanes take singles and markers from free
 inputs, and every other input of the block (lane enables, frame start and stop, arm, output ready) is free within the
 assumptions listed below. You run every task with `make formal`, or one task with `sby -f merge.sby <task>` in this
 folder.
