@@ -128,19 +128,33 @@ module bx_lmode_format
   // The entry keeps the count, the stamp of the last dropped edge and the levels after it. An edge
   // dropped in the cycle the entry leaves starts a new entry.
   logic                 dropped_pop;
+  logic                 drop_q;
   logic          [31:0] dropped_count_q;
   bx_gate_edge_t        dropped_edge_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dropped_valid_q <= 1'b0;
-      dropped_count_q <= '0;
     end else if (gate_drop_o) begin
       dropped_valid_q <= 1'b1;
-      dropped_count_q <= dropped_pop ? 32'd1 : dropped_count_q + 32'd1;
     end else if (dropped_pop) begin
       dropped_valid_q <= 1'b0;
+    end
+  end
+
+  // Count each drop a cycle late to keep the adder off the gate input path. The entry is never taken
+  // in the cycle after a drop, because the drop unsettles it or it is not yet the head.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
       dropped_count_q <= '0;
+    end else begin
+      drop_q <= gate_drop_o;
+      if (dropped_pop) begin
+        dropped_count_q <= '0;
+      end else if (drop_q) begin
+        dropped_count_q <= dropped_count_q + 32'd1;
+      end
     end
   end
 
@@ -417,7 +431,10 @@ module bx_lmode_format
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       gate_drop_o |-> gate_count == GATE_COUNT_W'(GATE_DEPTH) || dropped_valid_q);
   DroppedEntryCounted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_valid_q == (dropped_count_q != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dropped_valid_q == ((dropped_count_q != '0) || drop_q));
+  DroppedCountSettled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_pop |-> !drop_q);
   GateLossCarriesCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_gate_loss_o |-> out_lost_o != '0);
