@@ -47,7 +47,7 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 KNOWN_ISSUES = {}
 
 
-def run_one(name):
+def run_one(name, test_module="feature_tests", label="features"):
     """Build once, run one test in its own simulator invocation and folder, and return its outcome."""
     folder = runner.BUILD / BUILD_NAME / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -56,16 +56,16 @@ def run_one(name):
     xml_path = None
     error = None
     started = time.monotonic()
-    print(f"features: running {name}", flush=True)
+    print(f"{label}: running {name}", flush=True)
     try:
         xml_path = runner.run(BUILD_NAME, "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"],
-                              "feature_tests", HERE, testcase=name, build_args=("--build-jobs", "2", "--timing"),
+                              test_module, HERE, testcase=name, build_args=("--build-jobs", "2", "--timing"),
                               check=False, test_dir=folder)
     except (AssertionError, RuntimeError, SystemExit) as exc:
         # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
         error = exc
         xml_path = next(folder.glob("*.result.xml"), None)
-    print(f"features: {name} build and run took {time.monotonic() - started:.0f} s", flush=True)
+    print(f"{label}: {name} build and run took {time.monotonic() - started:.0f} s", flush=True)
     outcome = {}
     if xml_path is not None and Path(xml_path).exists():
         for case in ET.parse(xml_path).getroot().iter("testcase"):
