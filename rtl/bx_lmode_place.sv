@@ -83,22 +83,19 @@ module bx_lmode_place
   logic          [               23:0] frame_lost_prompt_q;
   logic          [               23:0] frame_lost_delayed_q;
 
-  assign since_other_lost = since_other_q + in_lost_i;
-  assign since_other_one  = since_other_q + 32'd1;
-
   // Room checks
-  logic [  QUEUE_COUNT_W:0] queue_free;
-  logic                     queue_room_one;
-  logic                     queue_room_three;
-  logic                     buffer_room_one;
-  logic                     buffer_room_three;
-  logic                     cmd_room_one;
-  logic                     cmd_room_three;
-  logic                     room_one;
-  logic                     room_three;
-  logic                     wait_one;
-  logic                     wait_three;
-  logic [BUFFER_BEAT_W-1:0] head_beats;
+  logic          [    QUEUE_COUNT_W:0] queue_free;
+  logic                                queue_room_one;
+  logic                                queue_room_three;
+  logic                                buffer_room_one;
+  logic                                buffer_room_three;
+  logic                                cmd_room_one;
+  logic                                cmd_room_three;
+  logic                                room_one;
+  logic                                room_three;
+  logic                                wait_one;
+  logic                                wait_three;
+  logic          [  BUFFER_BEAT_W-1:0] head_beats;
 
   assign head_beats = (descriptor_i.beats == '0) ? BUFFER_BEAT_W'(1) : descriptor_i.beats;
   assign queue_free = (QUEUE_COUNT_W + 1)'(QUEUE_BEATS) - beat_count_i - half_valid_q;
@@ -321,6 +318,9 @@ module bx_lmode_place
   assign other_drops = 2'(drop_other) + 2'(gate_drop_i);
 
   // Add both counts from flops, so the drop decision only selects
+  assign since_other_lost = since_other_q + in_lost_i;
+  assign since_other_one = since_other_q + 32'd1;
+
   always_comb begin
     if (place_loss) begin
       since_other_next = '0;
