@@ -382,14 +382,15 @@ module bx_lmode_format
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_gate_loss_q <= 1'b0;
     end else if (advance) begin
       out_valid_q <= load_record;
+      out_gate_loss_q <= emit_gate && gate_head_dropped;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance && load_record) begin
-      out_gate_loss_q <= emit_gate && gate_head_dropped;
       out_lost_q <= (emit_gate && gate_head_dropped) ? dropped_count_q : '0;
       if (emit_gate) begin
         out_record_q <= gate_head_dropped ? dropped_record : gate_record;
