@@ -8,12 +8,12 @@ import re
 import subprocess
 from pathlib import Path
 
-# RVT libraries at the typical corner, whose functions are the same at every corner
+# RVT libraries at the typical corner
 LIBRARIES = ("SIMPLE", "INVBUF", "AO", "OA", "SEQ")
 
 ATTRIBUTE = re.compile(r'^\s*(\w+)\s*:\s*"?([^";]*)"?\s*;')
 GROUP = re.compile(r"^\s*(\w+)\s*\(([^)]*)\)\s*\{")
-EXPRESSION = re.compile(r"^[A-Za-z0-9_!*+^()' ]+$")
+EXPRESSION = re.compile(r"^[A-Za-z0-9_!*+^() ]+$")
 SEQUENTIAL_STEPS = 400
 
 
@@ -66,7 +66,6 @@ def read_cells(path):
 def verilog_expression(function):
     """Translate a liberty function into a SystemVerilog expression."""
     assert EXPRESSION.match(function), f"unsupported liberty function {function!r}"
-    assert "'" not in function, f"postfix negation not handled in {function!r}"
     text = function.replace("!", "~").replace("*", "&").replace("+", "|")
     # Two operands side by side mean AND in liberty
     text = re.sub(r"(\w|\))\s+(?=[\w(~])", r"\1 & ", text)
@@ -230,9 +229,7 @@ def check_models(flow_home, work):
     work = Path(work)
     work.mkdir(parents=True, exist_ok=True)
     suffix = "_two_state"
-    cells = {}
-    for path in library_files(flow_home):
-        cells.update(read_cells(path))
+    cells = read_library(flow_home)
     names = sorted(name for name, cell in cells.items() if cell_module(name, cell))
     models = work / "cell_models_check.sv"
     models.write_text("\n".join(cell_module(name, cells[name], suffix) for name in names))
