@@ -59,6 +59,6 @@ come from two runs under different loads.
 | Step | Time | Peak memory |
 |---|---|---|
 | Icarus compile | 88 to 172 s | 5.4 GB |
-| Icarus simulation | 3 to 4 cycles per second | |
+| Icarus simulation | 3 to 5 cycles per second | |
 | Verilator build | 38 minutes (25 to verilate, 12 to compile) | 4.6 GB |
 | Verilator simulation of `test_e2e_pairs` | 13,240 cycles in 16 to 36 s (370 to 810 cycles per second) | |
