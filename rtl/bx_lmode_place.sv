@@ -308,6 +308,7 @@ module bx_lmode_place
   logic        drop_delayed;
   logic        drop_other;
   logic        drop_gate_loss;
+  logic        drop_record;
   logic [ 1:0] other_drops;
   logic [31:0] since_other_next;
 
@@ -315,6 +316,11 @@ module bx_lmode_place
   assign drop_delayed = drop_input && (in_class_i == RECORD_CLASS_DELAYED);
   assign drop_other = drop_input && (in_class_i == RECORD_CLASS_OTHER) && !in_gate_loss_i;
   assign drop_gate_loss = drop_input && in_gate_loss_i;
+
+  // Repeat the drop test for every record but a report of dropped edges, where the loss state is the
+  // pending loss alone, so the loss event output stays shallow.
+  assign drop_record = in_valid_i && !gate_state_pending_q && !is_close && !in_gate_loss_i &&
+      (loss_pending_q ? (!room_three && !wait_three) : (!room_one && !wait_one));
   assign other_drops = 2'(drop_other) + 2'(gate_drop_i);
 
   // Add both counts from flops, so the drop decision only selects
@@ -368,7 +374,7 @@ module bx_lmode_place
   assign lost_prompt_o = drop_prompt;
   assign lost_delayed_o = drop_delayed;
   assign lost_other_o = other_drops;
-  assign loss_event_o = (drop_input && !in_gate_loss_i) || gate_drop_i;
+  assign loss_event_o = drop_record || gate_drop_i;
   assign open_o = open_q;
   assign next_index_o = next_index_q;
 
@@ -391,6 +397,9 @@ module bx_lmode_place
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_beats_q < 5'(MAX_BURST_BEATS));
   GateStateAfterLoss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) place_loss |=> gate_state_pending_q);
+  DropRecordMatches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_record == (drop_input && !in_gate_loss_i));
   LostOnlyWithGateLoss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && !in_gate_loss_i |-> in_lost_i == '0);
