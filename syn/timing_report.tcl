@@ -12,6 +12,7 @@ set net_limit 5
 set buffer_above 64
 set buffer_fanout 16
 set buffer_cell BUFx4f_ASAP7_75t_R
+set port_bit_limit 8192
 set report [open $report_file w]
 
 # Strip the bit index and the Yosys cell suffix from a flop or port name
@@ -197,9 +198,15 @@ foreach key [lrange $order 0 [expr {$family_limit - 1}]] {
 }
 
 # Gather the ports by name without bit indices
-puts "timing_report: timing the port paths"
-foreach port [all_inputs -no_clocks] {
-  lappend input_ports([family_name [get_full_name $port]]) $port
+# Every search from the ports seeds every input, which takes more than half an hour past about ten thousand input bits
+# (bx_stats and bx_ctrl with their counter buses). Such designs are reported as not timed at the ports.
+set input_bits [llength [all_inputs -no_clocks]]
+set time_ports [expr {$input_bits <= $port_bit_limit}]
+if {$time_ports} {
+  puts "timing_report: timing the port paths"
+  foreach port [all_inputs -no_clocks] {
+    lappend input_ports([family_name [get_full_name $port]]) $port
+  }
 }
 set outputs [all_outputs]
 set output_count [llength $outputs]
@@ -243,21 +250,26 @@ foreach input [lsort [array names input_ports]] {
 unset_path_exceptions -to $outputs
 
 # Time the registers to every output family
-set_false_path -from [all_inputs -no_clocks]
-foreach path_end [find_timing_paths -path_delay max -corner WC -to $outputs \
-                    -group_path_count $output_count -endpoint_path_count 1] {
-  set path [$path_end path]
-  set output [family_name [get_full_name [$path pin]]]
-  set delay [expr {[$path arrival] - [$path_end target_clk_delay]}]
-  if {![info exists from_delay($output)] || $delay > $from_delay($output)} {
-    set from_delay($output) $delay
-    set from_start($output) [get_full_name [[$path start_path] pin]]
+if {$time_ports} {
+  set_false_path -from [all_inputs -no_clocks]
+  foreach path_end [find_timing_paths -path_delay max -corner WC -to $outputs \
+                      -group_path_count $output_count -endpoint_path_count 1] {
+    set path [$path_end path]
+    set output [family_name [get_full_name [$path pin]]]
+    set delay [expr {[$path arrival] - [$path_end target_clk_delay]}]
+    if {![info exists from_delay($output)] || $delay > $from_delay($output)} {
+      set from_delay($output) $delay
+      set from_start($output) [get_full_name [[$path start_path] pin]]
+    }
   }
+  unset_path_exceptions -from [all_inputs -no_clocks]
 }
-unset_path_exceptions -from [all_inputs -no_clocks]
 
 # Write the port report
 set ports [open $ports_file w]
+if {!$time_ports} {
+  puts $ports "ports not timed, $input_bits input bits exceed the limit of $port_bit_limit\n"
+}
 puts $ports "combinational paths from input ports to output ports, from the input pin"
 puts $ports [format "%-8s %-6s %s" delay_ps depth path]
 set through {}
@@ -287,7 +299,9 @@ foreach entry [lsort -real -decreasing -index 0 $from] {
 close $ports
 
 puts $report "\ncombinational paths from input ports to output ports"
-if {[llength $through] == 0} {
+if {!$time_ports} {
+  puts $report "not timed, $input_bits input bits exceed the limit of $port_bit_limit"
+} elseif {[llength $through] == 0} {
   puts $report "none"
 } else {
   lassign [lindex [lsort -real -decreasing -index 0 $through] 0] delay key
