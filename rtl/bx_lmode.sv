@@ -195,6 +195,7 @@ module bx_lmode
   logic                              lost_prompt;
   logic                              lost_delayed;
   logic          [              1:0] lost_other;
+  logic                              loss_event;
 
   bx_lmode_place #(
       .DESCRIPTOR_DEPTH(DESCRIPTOR_DEPTH),
@@ -231,7 +232,7 @@ module bx_lmode
       .lost_prompt_o        (lost_prompt),
       .lost_delayed_o       (lost_delayed),
       .lost_other_o         (lost_other),
-      .loss_event_o         (loss_event_o)
+      .loss_event_o         (loss_event)
   );
 
   // Record queue
@@ -374,6 +375,21 @@ module bx_lmode
   end
 
   assign counters_o = counters_q;
+
+  // Raise the loss event a cycle late with the counted events
+  // Its drop test runs from the reset-gated readies, so the register keeps that path out of the
+  // interrupt logic.
+  logic loss_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_event_q <= 1'b0;
+    end else begin
+      loss_event_q <= loss_event;
+    end
+  end
+
+  assign loss_event_o = loss_event_q;
 
 `ifndef SYNTHESIS
   InputHeld :
