@@ -62,4 +62,9 @@ export PRE_CTS_TCL = $(BX_SYN_DIR)/reset_timing.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(BX_SYN_DIR)/clock_latency.tcl
 
+# Repair to 20 ps past zero slack
+# Repair runs on global route parasitics, and the extracted layout moved a macro write data hold path by 6 ps.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+
 export NUM_CORES ?= $(shell nproc)
