@@ -407,11 +407,20 @@ def test_bank_swap_modular_expiry():
 
 
 # Reorder capacity
-def test_lane_overflow_is_at_risk():
+def test_lane_overflow_and_late():
     lane = [_s(1000 + i, 0, arrival=i) for i in range(40)]
-    risky = stream.lane_order_check(lane, 10240, depth=32)
-    assert [s.arrival for s in risky] == list(range(32, 40))
-    assert stream.lane_order_check(lane[:32], 10240, depth=32) == []
+    assert stream.reorder(lane, 10240, depth=32) == ([], 8, [])
+    assert stream.reorder(lane[:32], 10240, depth=32) == ([], 0, [])
+
+    # A single behind the newest time by more than HORIZON and the margin is late
+    behind = _s(1000 + 39 - 10240 - stream.LATE_MARGIN - 1, 0, arrival=40)
+    late, overflows, at_risk = stream.reorder(lane[32:] + [behind], 10240, depth=32)
+    assert late == [behind] and overflows == 0 and at_risk == []
+
+    # An overflow raises the floor, so a later single before the released one is late
+    raised = _s(1000, 0, arrival=41)
+    late, overflows, at_risk = stream.reorder(lane + [raised], 10240, depth=32)
+    assert overflows == 8 and late == [raised]
 
 
 # Gate tags
