@@ -164,7 +164,8 @@ Features and error cases
    * - List-mode loss
      - ``bx_lmode_place.CoverRingFullDrop``, ``bx_lmode_place.CoverLossRecord``, ``bx_lmode_format.CoverGateDrop``
      - ``lmode_tests.py::test_ring_full_mid_frame``, ``lmode_tests.py::test_close_with_full_ring``,
-       ``lmode_tests.py::test_gate_edge_burst``, ``top_tests.py::test_ring_fills_mid_frame``
+       ``lmode_tests.py::test_gate_edge_burst``, ``lmode_tests.py::test_gate_edge_burst_ring_full``,
+       ``top_tests.py::test_ring_fills_mid_frame``
    * - Descriptor idle completion
      - ``bx_lmode_place.CoverIdleCompletion``
      - ``lmode_tests.py::test_idle_completion``
@@ -224,9 +225,9 @@ that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and a single that
 overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
 dependent, so a test that needs late singles or overflows places them well clear of those limits.
 
-The specification does not say whether a full gate-edge FIFO also writes a loss record and a gate state record into
-the running buffer. ``feature_tests.py::test_gate_edge_fifo_full`` therefore accepts that pair after the burst and
-checks its counts, and compares every other record with the model.
+Gate edges dropped by a full gate-edge FIFO are reported by a loss record and a gate state record at the stamp of the
+last of them, and ``feature_tests.py::test_gate_edge_fifo_full`` compares the whole record stream, that pair included,
+with the model.
 
 .. list-table::
    :header-rows: 1
