@@ -6,7 +6,7 @@ BX_RTL := $(BX_ROOT)/rtl
 
 export PLATFORM = asap7
 
-# Pick bx_top or a unit, and the 24-link (DEFAULT) or 4-link (SMALL) build
+# Pick bx_top or a unit, and a build of bx_pkg
 export DESIGN_NAME ?= bx_top
 export BX_CFG ?= DEFAULT
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(shell echo $(BX_CFG) | tr A-Z a-z)

@@ -3,8 +3,8 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
-# Pick bx_top or a unit, and the 24-link (DEFAULT) or 4-link (SMALL) build
-top=${1:?usage: syn/pnr.sh TOP [DEFAULT|SMALL]}
+# Pick bx_top or a unit, and a build of bx_pkg
+top=${1:?usage: syn/pnr.sh TOP [DEFAULT|SMALL|SHALLOW]}
 build=${2:-DEFAULT}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 

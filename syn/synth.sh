@@ -3,8 +3,8 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
-# Pick bx_top or a unit, the 24-link (DEFAULT) or 4-link (SMALL) build, and whether to synthesize first
-top=${1:?usage: syn/synth.sh TOP [DEFAULT|SMALL] [timing]}
+# Pick bx_top or a unit, a build of bx_pkg, and whether to synthesize first
+top=${1:?usage: syn/synth.sh TOP [DEFAULT|SMALL|SHALLOW] [timing]}
 build=${2:-DEFAULT}
 only_timing=${3:-}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
