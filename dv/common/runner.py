@@ -6,6 +6,8 @@ import json
 import os
 import shutil
 import sys
+import time
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -134,3 +136,33 @@ def run(build_name, toplevel, sources, test_module, module_dir, parameters=None,
     assert failures == 0, f"{toplevel}: {failures} of {tests} tests failed"
     if covered:
         assert coverage_file.exists(), f"{toplevel}: simulation wrote no {coverage_file.name}"
+
+
+def read_outcomes(results_files):
+    """Return each test's name with None when it passed, or its failure message."""
+    outcome = {}
+    for results_file in results_files:
+        for case in ET.parse(results_file).getroot().iter("testcase"):
+            failure = case.find("failure")
+            if failure is None:
+                failure = case.find("error")
+            outcome[case.get("name")] = None if failure is None else (failure.get("message") or "failed")
+    return outcome
+
+
+def run_top(build_name, test_module, module_dir, testcase, folder, label, build_jobs="2"):
+    """Run tests of the bx_top bench in their own folder of a shared build, and return (outcomes, error)."""
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in folder.glob("*.result.xml"):
+        stale.unlink()
+    error = None
+    started = time.monotonic()
+    print(f"{label}: running {testcase}", flush=True)
+    try:
+        run(build_name, "tb_top", read_filelist("bx_top.f") + [module_dir / "tb_top.sv"], test_module, module_dir,
+            testcase=testcase, build_args=("--build-jobs", build_jobs, "--timing"), check=False, test_dir=folder)
+    except (AssertionError, RuntimeError, SystemExit) as exc:
+        # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
+        error = exc
+    print(f"{label}: build and run took {time.monotonic() - started:.0f} s", flush=True)
+    return read_outcomes(folder.glob("*.result.xml")), error

@@ -1,8 +1,6 @@
 """Constrained-random top-level tests of bx_top at 4 links"""
 
 import sys
-import time
-import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
@@ -37,32 +35,8 @@ def cocotb_name(seed):
 
 def run_seed(seed):
     """Build once, run one seed in its own simulator invocation and folder, and return its outcome."""
-    name = cocotb_name(seed)
-    folder = runner.BUILD / BUILD_NAME / f"seed{seed}"
-    folder.mkdir(parents=True, exist_ok=True)
-    for stale in folder.glob("*.result.xml"):
-        stale.unlink()
-    xml_path = None
-    error = None
-    started = time.monotonic()
-    print(f"random: running {name}", flush=True)
-    try:
-        xml_path = runner.run(BUILD_NAME, "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"],
-                              "random_tests", HERE, testcase=name, build_args=("--build-jobs", "2", "--timing"),
-                              check=False, test_dir=folder)
-    except (AssertionError, RuntimeError, SystemExit) as exc:
-        # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
-        error = exc
-        xml_path = next(folder.glob("*.result.xml"), None)
-    print(f"random: {name} build and run took {time.monotonic() - started:.0f} s", flush=True)
-    outcome = {}
-    if xml_path is not None and Path(xml_path).exists():
-        for case in ET.parse(xml_path).getroot().iter("testcase"):
-            failure = case.find("failure")
-            if failure is None:
-                failure = case.find("error")
-            outcome[case.get("name")] = None if failure is None else (failure.get("message") or "failed")
-    return outcome, error
+    return runner.run_top(BUILD_NAME, "random_tests", HERE, cocotb_name(seed), runner.BUILD / BUILD_NAME / f"seed{seed}",
+                          "random")
 
 
 @pytest.mark.parametrize("seed", [

@@ -2,7 +2,6 @@
 
 import os
 import sys
-import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
@@ -65,27 +64,8 @@ def run_part(index):
     chosen = os.environ.get("BX_TOP_TESTS")
     if chosen:
         names = [name for name in names if name in chosen.split(",")]
-    folder = runner.BUILD / BUILD_NAME / f"part{index + 1}"
-    folder.mkdir(parents=True, exist_ok=True)
-    for stale in folder.glob("*.result.xml"):
-        stale.unlink()
-    xml_path = None
-    error = None
-    try:
-        xml_path = runner.run(BUILD_NAME, "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"],
-                              "top_tests", HERE, testcase=names, build_args=("--build-jobs", "0", "--timing"),
-                              check=False, test_dir=folder)
-    except (AssertionError, RuntimeError, SystemExit) as exc:
-        # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
-        error = exc
-        xml_path = next(folder.glob("*.result.xml"), None)
-    outcome = {}
-    if xml_path is not None and Path(xml_path).exists():
-        for case in ET.parse(xml_path).getroot().iter("testcase"):
-            failure = case.find("failure")
-            if failure is None:
-                failure = case.find("error")
-            outcome[case.get("name")] = None if failure is None else (failure.get("message") or "failed")
+    outcome, error = runner.run_top(BUILD_NAME, "top_tests", HERE, names, runner.BUILD / BUILD_NAME / f"part{index + 1}",
+                                    f"top part {index + 1}", build_jobs="0")
     outcomes[index] = (outcome, error)
     return outcomes[index]
 

@@ -2,7 +2,6 @@
 
 import os
 import sys
-import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
@@ -49,14 +48,7 @@ def results():
     except (AssertionError, RuntimeError, SystemExit) as exc:
         # Under pytest the cocotb runner exits on a failed test, after it has written the results file
         error = exc
-    outcome = {}
-    for results_file in build.glob("*result*.xml"):
-        for case in ET.parse(results_file).getroot().iter("testcase"):
-            failure = case.find("failure")
-            if failure is None:
-                failure = case.find("error")
-            outcome[case.get("name")] = None if failure is None else (failure.get("message") or "failed")
-    return outcome, error
+    return runner.read_outcomes(build.glob("*result*.xml")), error
 
 
 @pytest.mark.parametrize("name", [
