@@ -79,36 +79,68 @@ path such as `/tmp`, because the flow's ABC hangs on a long one.
 |---|---|
 | `make model` | the Murphi models of the histogram protocol in `model/` (Debian package rumur) |
 | `make synth` | synthesizes the 24-link bx_top with the stock OpenROAD flow on ASAP7 (`syn/config.mk`, `syn/constraint.sdc`) and times its data pins at the slow corner |
-| `make pnr` | lays out every unit with the same config and SDC and checks routing, DRC and setup and hold at WC and BC (`syn/check_layout.py`) |
-| `make gates` | synthesizes the 4-link build and runs its netlist in Icarus |
+| `make pnr` | lays out every unit with the same config and SDC, the larger units at a reduced build (`PNR_UNITS` in the Makefile), times the ports against the unit's own clock tree after clock tree synthesis (`syn/clock_latency.tcl`), and checks routing, DRC and setup and hold at WC and BC (`syn/check_layout.py`) |
+| `make gates` | synthesizes the 4-link build and runs its netlist in Icarus and Verilator (`dv/tests/gates/README.md`) |
 
-`syn/synth.sh UNIT [DEFAULT|SMALL]` synthesizes and times one unit alone.
+`syn/synth.sh UNIT [BUILD] [timing]` synthesizes and times one unit alone at a build of `rtl/bx_pkg.sv` (`DEFAULT`,
+`SMALL` or `SHALLOW`), and with `timing` only times a netlist already synthesized.
 
 ## Results
+
+Simulation, proofs and CI:
 
 | Figure | Result | Measured by |
 |---|---|---|
 | Top-level tests, 4 links | 20 of 20 pass, with histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
-| Constrained-random tests, 4 links | 6 of 6 fixed seeds pass against the model, every run-time setting drawn | `make test` (`dv/tests/top/test_random.py`) |
+| Feature tests, 4 links | 19 of 19 pass, each driving one feature of the specification through the ports and checking it against the model (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
+| Constrained-random tests, 4 links | 12 of 12 fixed seeds pass: 6 draw every run-time setting and compare with the model exactly, 6 draw `HORIZON` and `WATCHDOG_LIMIT` over their full ranges and are checked by timing-free invariants | `make test` (`dv/tests/top/test_random.py`) |
 | Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_ranges.py`) |
 | Singles, 24 links, 40,000 cycles in one frame | 291.0 M singles/s into the window engines (11.66 to 13.21 M/s per link, Poisson), tready never low, every loss, overflow, late and watchdog counter zero, merged singles, dump, list mode and histograms equal to the model | `make test` (`test_top24.py`, test_sustained_singles_24) |
 | Coincidences, 24 links, 104 us | 40.99 M/s prompt plus delayed (3,203 prompt, 1,067 delayed), no loss record, list mode and both histograms equal to the model, each histogram sum equal to its list-mode count | `make test` (`test_top24.py`, test_sustained_coincidences_24) |
 | Histogram reads in flight at 41 M/s, 120-cycle read latency, random backpressure | mean 14.1, peak 32 (about 13 expected) | `make test` (`test_top24.py`, test_sustained_coincidences_24) |
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
+| Unit and top-level tests | 202 pass and 1 listed known issue, in 15 minutes on 8 cores with coverage on | `make test` |
 | Mutants | 30 in CI: 29 killed, 1 waived with its reason; 1 row gone after its line moved, replaced by a new draw | `make mutants` |
-| Coverage | lines 98.8%, branches 98.7%, 134 of 134 cover points hit | `make test coverage` |
-| Unit and top-level tests | 165 pass and 1 listed known issue, in 13 minutes on 8 cores with coverage on | `make test` |
-| CI | about 18 minutes on 8 cores from a clean clone | `make ci` |
+| Coverage | lines 99.7%, branches 99.1%, 141 of 141 cover points hit | `make test coverage` |
+| CI | about 19 minutes on 8 cores from a clean clone, with a layout and a timing run beside it | `make ci` |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through lanes, tree and gate, 4 links | bounded, 10 cycles | `make formal` (`merge/bmc`, `merge/tree_bmc`) |
 | Histogram read and write order of a line | proved unbounded (abc pdr) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
 | MSHR merging keeps every increment | bounded, 21 cycles (bitwuzla) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/bmc`) |
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
-| Synthesis, each unit alone at the default build, before placement | every unit positive at WC: bx_link_rx 7,063 cells, 2 macros, +384 ps; bx_calib 6,095 cells, 16 macros, +576 ps; bx_reorder 30,503 cells, +816 ps; bx_merge 89,933 cells, 48 macros, +867 ps; bx_coinc 52,351 cells, +354 ps; bx_delay 54,249 cells, 12 macros, +268 ps; bx_lor 29,891 cells, 10 macros, +486 ps; bx_hist 57,402 cells, 10 macros, +963 ps; bx_lmode 29,152 cells, 6 macros, +236 ps; bx_ctrl 46,160 cells, +733 ps; bx_stats 191,393 cells, 96 macros, +761 ps | `syn/synth.sh UNIT DEFAULT` |
-| Full block estimated from the unit runs (24 lanes of bx_link_rx, bx_calib and bx_reorder, and one of every other unit) | about 1.6 million cells and 614 macros | `syn/synth.sh UNIT DEFAULT`, summed by hand |
-| Synthesis, 4-link bx_top, hierarchical, before placement (RTL before the RAM macro change) | 792,615 cells, 119,543 flops, 102 macros, 400,803 um2; worst setup slack -65.1 ns on the unbuffered synchronized reset net (10,121 pins), -3.2 ns on the calibration output ready net | `make gates` (its synthesis step) |
-| Gate level, 4-link netlist in Icarus (RTL before the RAM macro change) | 2 of 2 pass: every control output known and low in reset from unknown flop values and known for 16 cycles after it, and a register test against the reference register table | `make gates` |
+
+Synthesis, layout and gate level. The synthesis timing report times the netlist as synthesized, then again after it
+has buffered every net of more than 64 sinks and run `repair_design`, without placement or wire parasitics:
+
+| Figure | Result | Measured by |
+|---|---|---|
+| Full 24-link bx_top, hierarchical synthesis (RTL before the fixes listed under Known issues) | 1,692,974 cells including 614 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 52 fakeregfile_64x64), 194,534 flops, 1,822,322 um2 with the macros; 2 h 21 min and 5.2 GB in Yosys | `make synth` |
+| Full 24-link bx_top, setup at WC before placement | after buffering, no failing endpoint: worst +771 ps on the AXI4-Lite path through bx_ctrl (`lite_req_i` to `lite_rsp_o`) and +815 ps between flops (bx_coinc decision to the row compare); the figures as synthesized, before buffering, were not recorded | `make synth` |
+| Layout, bx_link_rx at the default build | every net routed, no router DRC violation; 8,861 cells, 2 macros, 1,739 um2; setup +258 ps at WC and +807 ps at BC, hold +50 ps at WC and +8 ps at BC; clock latency at the flops 197 to 217 ps | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Gate level, 4-link netlist (same RTL as the full synthesis): 492,675 cells, 61,191 flops, 134 macros | 4 of 4 pass: the two-state cell models against the PDK models (192 cells), every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model | `make gates` |
+
+Each unit synthesized alone, before placement, with 780 ps of input and output delay on every port. A unit past
+40,000 cells at the default build is laid out at the reduced build given in the last columns (`SMALL` is 4 links,
+`SHALLOW` is 4 links with window depth 4 and delay depth 128):
+
+| Unit | Cells | Macros | Setup at WC | Layout build | Cells there | Setup at WC there |
+|---|---|---|---|---|---|---|
+| bx_link_rx | 7,357 | 2 | +703 ps | DEFAULT | | |
+| bx_calib | 6,095 | 16 | +576 ps | DEFAULT | | |
+| bx_reorder | 30,503 | 0 | +816 ps | DEFAULT | | |
+| bx_lor | 30,668 | 10 | +782 ps | DEFAULT | | |
+| bx_lmode | 30,585 | 6 | +717 ps | DEFAULT | | |
+| bx_ctrl | 46,160 | 0 | +733 ps | SMALL | 17,172 | +731 ps |
+| bx_coinc | 53,196 | 0 | +712 ps | SHALLOW | 13,790 | +625 ps |
+| bx_delay | 54,197 | 12 | +713 ps | SHALLOW | 18,298 | +634 ps |
+| bx_hist | 57,402 | 10 | +963 ps | DEFAULT | | |
+| bx_merge | 89,933 | 48 | +867 ps | SMALL | 16,679 | +914 ps |
+| bx_stats | 191,393 | 96 | +761 ps | SMALL | 37,103 | +885 ps |
+
+All figures come from `syn/synth.sh UNIT BUILD`. bx_calib, bx_reorder, bx_hist, bx_ctrl, bx_stats and bx_merge at the
+default build were measured before their last fixes (the late check, the disabled lane floor, the frame gate and the
+register assertions), and were not synthesized again.
 
 ## Known issues
 
@@ -120,9 +152,14 @@ path such as `/tmp`, because the flow's ABC hangs on a long one.
 | MSHR merging (no increment dropped or doubled) is not proved unbounded, and its bounded check (21 cycles) fills the MSHRs and pipeline twice but not the pending table (cycle 21) or the write-back queue (cycle 26) | abc pdr did not converge in 15 minutes, k-induction needs helper invariants not yet written, and each further cycle doubles the run time |
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
-| The random tests draw `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict |
-| `make synth` has not yet finished on the 24-link block | a hierarchical run of the current RTL was started and had not finished synthesis when these results were recorded; Yosys maps every lane instance on its own, and the 4-link run alone took 55 minutes |
-| `make pnr` has not completed a layout of any unit | the first trial (bx_calib) was stopped at global routing after 50 minutes with -236 ps in repair, because `BX_CLOCK_INSERTION` stayed 0 while the clock tree puts 654 ps of latency at the flops and 993 ps at the macros. A second trial (bx_link_rx with `BX_CLOCK_INSERTION=650`) stopped in clock tree synthesis when hold repair reached the buffer limit at -467 ps on the counter outputs, so the insertion must be measured for each unit before its port delays are set |
-| The synthesized nets between units (the synchronized reset and each lane's calibration ready) fail setup before placement | both are high-fanout nets that hierarchical synthesis leaves unbuffered; whether they pass after placement buffers them is not yet known |
-| The gate-level run holds only a reset test and a register test, not an end-to-end frame | Icarus runs the 4-link netlist at about one cycle per second |
-| Six units are past 40,000 cells at the default build (bx_stats 191,393, bx_merge 89,933, bx_hist 57,402, bx_delay 54,249, bx_coinc 52,351, bx_ctrl 46,160) | `make pnr` must lay them out at a reduced size, which is not yet chosen for bx_hist and bx_ctrl, whose size does not follow the link count |
+| The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict; the six full-range seeds check invariants instead, and their missing-pair check covers only the crystals the dump settles, while list-mode loss, saturation and delay-line drops were not reached by them |
+| `make pnr` completes one unit (bx_link_rx) of the eleven; bx_calib failed, and the other nine were not completed | bx_calib failed twice: first at global route with -236 ps, because the port delays ignored the clock insertion, and then in clock tree synthesis, where its 16 table macros spread the tree from 705 to 1,340 ps at the flops and hold repair reached the buffer limit at -303 ps after 3,047 buffers; a smaller die or tighter clock tree settings for this unit are the next step. Layouts of bx_reorder, bx_lor and bx_lmode were started and had not finished when these results were recorded, and bx_ctrl, bx_coinc, bx_delay, bx_stats, bx_merge and bx_hist were not started, because each layout takes 45 minutes or more here. |
+| bx_hist has no reduced build and stays at 57,402 cells for layout | none of its sizes follows the build configuration; a layout at this size was not attempted |
+| The full-block synthesis and the gate-level netlist are of the RTL before the latest fixes (disabled-lane floor, frame gate, calibration late check, link disable in a packet, dropped gate edges, registered settings) | full synthesis takes two and a half hours; the changed units were synthesized alone (table above) |
+| The synchronized reset reaches about 37,400 asynchronous reset pins and at least 41,300 data endpoints through ready terms at 24 links, from one flop | one reset copy per unit was written and tried, and left out because with random initial flop values some copies start low, so their units see no reset edge in Verilator and an in-reset assertion samples random state at the first clock edge; the testbench must first give every copy a defined falling edge |
+| A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested in the merge unit tests only | it needs a merge floor ahead of the time base by up to about 1,000 LSB, which no top-level test sets up |
+| After a lane is disabled and enabled again within about 32 cycles, items left in its lane FIFO can enter the merge out of order | found by reading the RTL, with no failing case; it can happen only between frames, where the gate drops singles |
+| An arm whose write handshake completes one cycle before frame done is accepted | the arm is checked two cycles after the handshake; the specification says an arm before or in the cycle of frame done is refused, and no test times a write that closely |
+| A run of dropped gate edges that crosses a frame boundary makes the sum of loss records differ from `LOST_OTHER` | a run that starts before the frame and ends inside it is reported with its whole count, and one that ends outside writes no record; no test covers either |
+| bx_lor has a delayed input enable that bx_top ties high | the binner's disabled-delayed-input behaviour is specified and unit tested but cannot be reached at the top level |
+| These features have no top-level test: an interrupt event and a W1C write in the same cycle, an arm in the cycle of frame done, read data with no read outstanding on the histogram master, and counters wrapping at 2^32 | the host cannot time its write to the cycle of an event, the bench memory answers only the reads it is given, and a wrap takes 2^32 events; unit tests cover the second and third (`doc/test_plan.rst`) |
