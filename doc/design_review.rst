@@ -135,3 +135,64 @@ Second review
      - major
      - The watchdog tests the newest time received on the link from singles and real heartbeats, never the floor.
      - ``dv/tests/link_rx`` test_silent_link_watchdog_resume, ``dv/tests/top`` test_r8_dead_link_rated_load
+
+Review of the RTL
+=================
+
+The RTL was later read against the specification, unit by unit, by reviewers who had not written it. Each fault
+below was shown by a case run on the RTL as it was, and the tests written for it stay in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A swap is armed while a link is disabled. The disabled lane's floor is frozen, so its calibration swap stays
+       pending, and a shadow write made after ``SWAP_DONE`` becomes active on that link when it is enabled again.
+     - major
+     - A disabled lane's floor is held just below half the time range ahead of the time base, so it completes a
+       pending swap at once.
+     - ``dv/tests/reorder`` test_disabled_floor_ahead, ``dv/tests/top`` test_swap_with_disabled_link
+   * - T2
+     - The lane floor reaches the swap time while the time base is still before it. The calibration late check ends
+       at once, and singles stamped before the swap pass on the new bank instead of counting in ``CALIB_LATE``.
+     - major
+     - The check expires only once the time base is twice ``WATCHDOG_LIMIT`` past the swap time and less than half
+       the time range past it.
+     - ``dv/tests/calib`` test_swap_completed_before_time_base
+   * - T3
+     - A frame is armed with no link enabled. The frame gate waits for a merge floor that never comes, so frame done
+       is never raised and every later arm is refused until reset.
+     - critical
+     - The merge tells the gate when its root is infinite because no lane is enabled, and the gate opens and closes
+       the frame at once.
+     - ``dv/tests/merge`` test_all_lanes_disabled, ``dv/tests/top`` test_frame_with_no_link
+   * - T4
+     - The first item after an arm is already past the stop of a short frame, or the last item before the arm is
+       inside the frame and the next steps past its stop. The gate never opens the frame and waits until the time
+       wraps.
+     - critical
+     - The gate measures the first item after an arm against the last one before it, opens and closes the frame when
+       an item steps forward out of it, and takes only a step back below half the time range as a wrap.
+     - ``dv/tests/merge`` test_first_item_past_stop, test_enable_before_arm, test_last_item_inside_frame
+   * - T5
+     - A link is disabled and enabled again in the middle of a packet while its source is idle. The parser stays
+       inside the old packet, so the rest of it passes the CRC check and counts as a packet with singles that never
+       leave the link.
+     - major
+     - A disable returns the parser to the header state, so the rest of the packet gives one framing error.
+     - ``dv/tests/link_rx`` test_disable_mid_packet, test_disable_with_source_running
+   * - T6
+     - Gate edges are dropped by a full gate-edge FIFO. The loss record and the gate state record are written before
+       the next record placed, which is earlier than the dropped edges, so the host keeps the old gate levels for the
+       events after them until the next gate tag.
+     - major
+     - Dropped edges collect in one entry behind the FIFO, and their loss record and a gate state record with the
+       levels after the last of them are written at its stamp.
+     - ``dv/tests/lmode`` test_gate_edge_burst, test_gate_edge_burst_ring_full, ``dv/tests/top``
+       test_gate_edge_fifo_full
