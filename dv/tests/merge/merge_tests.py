@@ -392,6 +392,28 @@ async def test_all_lanes_disabled(dut):
     assert len(bench.close_events) == 2
 
 
+async def jump_past_stop(bench, model, base, parity):
+    """Move every lane floor past a frame stop, with singles after it on the lanes of one parity."""
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base + 30000)
+        if lane % 2 == parity:
+            tag = lane * 10
+            bench.push(lane, ITEM_SINGLE, base + 31000 + lane, tag)
+            model.single(lane, base + 31000 + lane, tag)
+        bench.push(lane, ITEM_MARKER, base + 40000)
+    await bench.drain()
+
+
+def check_jumped_frame(bench, model, start, stop, what):
+    """Check that a frame no single fell into was opened and closed once, and its singles counted after the stop."""
+    kinds = [KIND_NAMES[o[1]] for o in bench.outputs]
+    assert kinds == [KIND_NAMES[ITEM_OPEN], KIND_NAMES[ITEM_CLOSE]], f"{what} gave {kinds}"
+    before, inside, after = model.gate(start, stop)
+    assert not before and not inside and after
+    assert bench.counters() == [0, len(after), 0, 0], f"counters {bench.counters()}, model {[0, len(after), 0, 0]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+
+
 @cocotb.test()
 async def test_first_item_past_stop(dut):
     """A frame whose first item after the arm is already past the stop opens and closes at that item."""
@@ -406,20 +428,8 @@ async def test_first_item_past_stop(dut):
     bench.log.info("arm a frame of %d LSB that the next floor step jumps over", stop - start)
     bench.arm(start, stop)
     await bench.run(4)
-    for lane in range(LINKS):
-        bench.push(lane, ITEM_MARKER, base + 30000)
-        if lane % 2 == 1:
-            tag = lane * 10
-            bench.push(lane, ITEM_SINGLE, base + 31000 + lane, tag)
-            model.single(lane, base + 31000 + lane, tag)
-        bench.push(lane, ITEM_MARKER, base + 40000)
-    await bench.drain()
-    kinds = [KIND_NAMES[o[1]] for o in bench.outputs]
-    assert kinds == [KIND_NAMES[ITEM_OPEN], KIND_NAMES[ITEM_CLOSE]], f"frame jumped over gave {kinds}"
-    before, inside, after = model.gate(start, stop)
-    assert not before and not inside and after
-    assert bench.counters() == [0, len(after), 0, 0], f"counters {bench.counters()}, model {[0, len(after), 0, 0]}"
-    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    await jump_past_stop(bench, model, base, parity=1)
+    check_jumped_frame(bench, model, start, stop, "frame jumped over")
 
 
 @cocotb.test()
@@ -441,21 +451,9 @@ async def test_last_item_inside_frame(dut):
     await bench.run(4)
 
     # Jump every floor past the stop
-    for lane in range(LINKS):
-        bench.push(lane, ITEM_MARKER, base + 30000)
-        if lane % 2 == 0:
-            tag = lane * 10
-            bench.push(lane, ITEM_SINGLE, base + 31000 + lane, tag)
-            model.single(lane, base + 31000 + lane, tag)
-        bench.push(lane, ITEM_MARKER, base + 40000)
-    await bench.drain()
-    kinds = [KIND_NAMES[o[1]] for o in bench.outputs]
-    assert kinds == [KIND_NAMES[ITEM_OPEN], KIND_NAMES[ITEM_CLOSE]], f"frame armed with the floor inside gave {kinds}"
+    await jump_past_stop(bench, model, base, parity=0)
+    check_jumped_frame(bench, model, start, stop, "frame armed with the floor inside")
     assert bench.outputs[0][2] == wrap(start) and bench.outputs[1][2] == wrap(stop)
-    before, inside, after = model.gate(start, stop)
-    assert not before and not inside and after
-    assert bench.counters() == [0, len(after), 0, 0], f"counters {bench.counters()}, model {[0, len(after), 0, 0]}"
-    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
 
     # Arm inside the floor again, then enable a lane whose first floor is before the start
     last = LINKS - 1
