@@ -156,7 +156,7 @@ register assertions), and were not synthesized again.
 | `make pnr` completes one unit (bx_link_rx) of the eleven; bx_calib failed, and the other nine were not completed | bx_calib failed twice: first at global route with -236 ps, because the port delays ignored the clock insertion, and then in clock tree synthesis, where its 16 table macros spread the tree from 705 to 1,340 ps at the flops and hold repair reached the buffer limit at -303 ps after 3,047 buffers; a smaller die or tighter clock tree settings for this unit are the next step. Layouts of bx_reorder, bx_lor and bx_lmode were started and had not finished when these results were recorded, and bx_ctrl, bx_coinc, bx_delay, bx_stats, bx_merge and bx_hist were not started, because each layout takes 45 minutes or more here. |
 | bx_hist has no reduced build and stays at 57,402 cells for layout | none of its sizes follows the build configuration; a layout at this size was not attempted |
 | The full-block synthesis and the gate-level netlist are of the RTL before the latest fixes (disabled-lane floor, frame gate, calibration late check, link disable in a packet, dropped gate edges, registered settings) | full synthesis takes two and a half hours; the changed units were synthesized alone (table above) |
-| The synchronized reset reaches about 37,400 asynchronous reset pins and at least 41,300 data endpoints through ready terms at 24 links, from one flop | one reset copy per unit was written and tried, and left out because with random initial flop values some copies start low, so their units see no reset edge in Verilator and an in-reset assertion samples random state at the first clock edge; the testbench must first give every copy a defined falling edge |
+| The synchronized reset reaches about 37,400 asynchronous reset pins and at least 41,300 data endpoints through ready terms at 24 links, from one flop | one reset copy per unit was written and tried, and left out because with random initial flop values some copies start low, so their units see no reset edge in Verilator and an in-reset assertion samples random state at the first clock edge. The top-level testbench has the same weakness today with the one output, which happens to start high; it must give every copy a defined falling edge |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested in the merge unit tests only | it needs a merge floor ahead of the time base by up to about 1,000 LSB, which no top-level test sets up |
 | After a lane is disabled and enabled again within about 32 cycles, items left in its lane FIFO can enter the merge out of order | found by reading the RTL, with no failing case; it can happen only between frames, where the gate drops singles |
 | An arm whose write handshake completes one cycle before frame done is accepted | the arm is checked two cycles after the handshake; the specification says an arm before or in the cycle of frame done is refused, and no test times a write that closely |
