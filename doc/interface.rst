@@ -164,10 +164,11 @@ Extended time too far from the time base       single or heartbeat dropped      
 A bad CRC adds the header's count to ``LOST_SINGLES`` whatever the packet type, because the type itself cannot be
 trusted. A single of another link is neither time-checked nor allowed to move ``R``. A disabled link keeps ``tready``
 high and drops every word without counting, and a packet open when the link is disabled is dropped without counting.
-While disabled, the link still follows ``tlast``. Once enabled, it takes the next word as a header when no word arrived
-while it was disabled or the last one had ``tlast`` set, and otherwise drops words without counting through the next
-``tlast``. The rest of a packet interrupted by a disable with no word during it therefore gives one framing error, and
-the link resyncs after the next ``tlast``.
+While disabled, the link still follows ``tlast``. Once enabled, it takes the next word as a header when the last word
+it saw while disabled had ``tlast`` set, or when no word arrived while it was disabled and it was not already skipping
+to a ``tlast`` after a framing error. Otherwise it drops words without counting through the next ``tlast``. The rest of
+a packet interrupted by a disable with no word during it therefore gives one framing error, and the link resyncs after
+the next ``tlast``.
 
 A framing error that ends on a word with ``tlast`` discards through that word. A framing error seen on a header resyncs
 at the next word after ``tlast``. Bad CRC and framing errors do not change the expected sequence number. The first good
