@@ -12,7 +12,6 @@ module bx_lor
     output logic          prompt_ready_o,
     input  bx_pair_item_t prompt_item_i,
 
-    input  logic          delayed_enable_i,
     input  logic          delayed_valid_i,
     output logic          delayed_ready_o,
     input  bx_pair_item_t delayed_item_i,
@@ -68,19 +67,6 @@ module bx_lor
 
   always_ff @(posedge clk_i) begin
     settings_q <= settings_i;
-  end
-
-  // Register the delayed input enable
-  // The enable reaches the whole merge decision, so it is taken a cycle late. It is meant to
-  // change only between frames, and bx_top ties it high.
-  logic delayed_enable_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delayed_enable_q <= 1'b1;
-    end else begin
-      delayed_enable_q <= delayed_enable_i;
-    end
   end
 
   // Register the inputs
@@ -143,7 +129,6 @@ module bx_lor
       .prompt_valid_i(prompt_valid),
       .prompt_ready_o(prompt_ready),
       .prompt_item_i(prompt_item),
-      .delayed_enable_i(delayed_enable_q),
       .delayed_valid_i(delayed_valid),
       .delayed_ready_o(delayed_ready),
       .delayed_item_i(delayed_item),

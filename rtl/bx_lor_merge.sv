@@ -10,7 +10,6 @@ module bx_lor_merge
     output logic          prompt_ready_o,
     input  bx_pair_item_t prompt_item_i,
 
-    input  logic          delayed_enable_i,
     input  logic          delayed_valid_i,
     output logic          delayed_ready_o,
     input  bx_pair_item_t delayed_item_i,
@@ -36,10 +35,10 @@ module bx_lor_merge
   assign prompt_marker = prompt_valid_i && (prompt_item_i.kind == ITEM_MARKER);
   assign prompt_open = prompt_valid_i && (prompt_item_i.kind == ITEM_OPEN);
   assign prompt_close = prompt_valid_i && (prompt_item_i.kind == ITEM_CLOSE);
-  assign delayed_pair = delayed_enable_i && delayed_valid_i && (delayed_item_i.kind == ITEM_SINGLE);
-  assign delayed_marker = delayed_enable_i && delayed_valid_i && (delayed_item_i.kind == ITEM_MARKER);
-  assign delayed_open = delayed_enable_i && delayed_valid_i && (delayed_item_i.kind == ITEM_OPEN);
-  assign delayed_close = delayed_enable_i && delayed_valid_i && (delayed_item_i.kind == ITEM_CLOSE);
+  assign delayed_pair = delayed_valid_i && (delayed_item_i.kind == ITEM_SINGLE);
+  assign delayed_marker = delayed_valid_i && (delayed_item_i.kind == ITEM_MARKER);
+  assign delayed_open = delayed_valid_i && (delayed_item_i.kind == ITEM_OPEN);
+  assign delayed_close = delayed_valid_i && (delayed_item_i.kind == ITEM_CLOSE);
 
   // Keep the floors
   logic          in_frame_q;
@@ -65,7 +64,7 @@ module bx_lor_merge
   logic          delayed_first;
 
   assign prompt_infinite = prompt_open || prompt_close;
-  assign delayed_infinite = !delayed_enable_i || delayed_open || delayed_close;
+  assign delayed_infinite = delayed_open || delayed_close;
   assign prompt_known = prompt_pair || prompt_marker || prompt_known_q;
   assign delayed_known = delayed_pair || delayed_marker || delayed_known_q;
   assign prompt_bound = (prompt_pair || prompt_marker) ? prompt_item_i.event_time : prompt_floor_q;
@@ -82,8 +81,8 @@ module bx_lor_merge
   logic marker_moved;
 
   assign emit_free = !out_valid_q || out_ready_i;
-  assign open_go = emit_free && prompt_open && (!delayed_enable_i || delayed_open);
-  assign close_go = emit_free && prompt_close && (!delayed_enable_i || delayed_close);
+  assign open_go = emit_free && prompt_open && delayed_open;
+  assign close_go = emit_free && prompt_close && delayed_close;
   assign prompt_go = emit_free && !hold_pairs_i && prompt_pair &&
       (delayed_infinite || (delayed_known && !delayed_first));
   assign delayed_go = emit_free && !hold_pairs_i && delayed_pair && !prompt_go &&
@@ -93,10 +92,8 @@ module bx_lor_merge
       !open_go && !close_go && !prompt_go && !delayed_go;
 
   // Pop the inputs
-  // A disabled delayed input is drained so that its source never holds up the coincidence fork.
   assign prompt_ready_o = prompt_go || open_go || close_go || prompt_marker;
-  assign delayed_ready_o = delayed_enable_i ? (delayed_go || open_go || close_go || delayed_marker) :
-      delayed_valid_i;
+  assign delayed_ready_o = delayed_go || open_go || close_go || delayed_marker;
 
   // Build the output item
   bx_pair_item_t next_item;
@@ -145,7 +142,7 @@ module bx_lor_merge
         prompt_floor_q <= prompt_item_i.event_time;
       end
 
-      if (open_go || !delayed_enable_i) begin
+      if (open_go) begin
         delayed_known_q <= 1'b0;
       end else if (delayed_go || delayed_marker) begin
         delayed_known_q <= 1'b1;

@@ -305,7 +305,6 @@ module bx_top
       .prompt_valid_i(prompt_valid),
       .prompt_ready_o(prompt_ready),
       .prompt_item_i(prompt_item),
-      .delayed_enable_i(1'b1),
       .delayed_valid_i(delayed_valid),
       .delayed_ready_o(delayed_ready),
       .delayed_item_i(delayed_item),

@@ -36,8 +36,6 @@ class Bench:
         self.delayed_rate = 1.0
         self.bin_ready = lambda cycle: True
         self.record_ready = lambda cycle: True
-        self.delayed_enable = 1
-        self.delayed_junk = False
         self.prompt_popped = 0
         self.prompt_accepts = []
         self.map_lookups_blocked = 0
@@ -52,7 +50,6 @@ class Bench:
         for name in ("prompt_item_i", "delayed_item_i", "map_address_i", "map_data_i", "ring_address_i",
                      "ring_data_i"):
             getattr(dut, name).value = 0
-        dut.delayed_enable_i.value = 1
         dut.rst_ni.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
@@ -134,8 +131,6 @@ class Bench:
                         dut.prompt_ready_o):
             self.prompt_popped += 1
             self.prompt_accepts.append(self.cycle)
-        if self.delayed_junk and not self.delayed_queue and self._driving["delayed"] is None:
-            self.delayed_queue.append(self.rng.getrandbits(213))
         self._stream("delayed", self.delayed_queue, self.delayed_rate, dut.delayed_valid_i, dut.delayed_item_i,
                      dut.delayed_ready_o)
 
@@ -409,7 +404,6 @@ async def test_tof_edges(dut):
     geo = random_geometry(rng, rings=1)
     geo.ring_diff = [1 << 31] * 512
     geo.radial_bins = geo.transaxial_count - 1
-    dut.delayed_enable_i.value = 0
     bench.set_geometry(geo)
     await bench.load_tables(geo)
     settings = [(41, 1), (41, 24), (41, 1023), (1, 1), (1, 500), (2, 7), (13, 40), (40, 25), (7, 333), (41, 49),
@@ -420,12 +414,12 @@ async def test_tof_edges(dut):
         tofs = edge_tofs(geo, 1000)
         start = rng.getrandbits(48)
         prompt = make_stream(rng, geo, start, max(60, 2 * len(tofs)), 30, tof_choices=tofs)
-        await run_frame(bench, geo, prompt, [], start, f"T={tof_bins} w={tof_width}")
+        await run_frame(bench, geo, prompt, [prompt[0], prompt[-1]], start, f"T={tof_bins} w={tof_width}")
 
 
 @cocotb.test()
 async def test_interleave(dut):
-    """Prompt and delayed interleaving with equal times and sparse markers, and a disabled delayed input."""
+    """Prompt and delayed interleaving with equal times and sparse markers."""
     bench = Bench(dut, 44)
     rng = bench.rng
     await bench.start()
@@ -439,20 +433,6 @@ async def test_interleave(dut):
         prompt = make_stream(rng, geo, start, 120, rng.choice([0, 3, 30]), marker_rate=rng.choice([0.05, 0.5]))
         delayed = make_stream(rng, geo, start, 120, rng.choice([0, 3, 30]), marker_rate=rng.choice([0.05, 0.5]))
         await run_frame(bench, geo, prompt, delayed, start, f"interleave {round_index}")
-
-    # Delayed input disabled: its items are drained and ignored
-    bench.dut.delayed_enable_i.value = 0
-    bench.delayed_enable = 0
-    bench.delayed_junk = True
-    start = rng.getrandbits(48)
-    prompt = make_stream(rng, geo, start, 150, 20)
-    await run_frame(bench, geo, prompt, [], start, "delayed disabled")
-    bench.delayed_junk = False
-    await bench.clocks(4)
-    bench.delayed_queue.clear()
-    bench._driving["delayed"] = None
-    bench.dut.delayed_valid_i.value = 0
-    bench.dut.delayed_enable_i.value = 1
 
 
 @cocotb.test()
@@ -539,22 +519,19 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def test_throughput(dut):
-    """One pair per cycle from a full input to always-ready outputs, with and without the delayed input."""
+    """One pair per cycle from a full prompt input to always-ready outputs."""
     bench = Bench(dut, 77)
     rng = bench.rng
     await bench.start()
     geo = random_geometry(rng)
     bench.set_geometry(geo)
     await bench.load_tables(geo)
-    for delayed_enable in (0, 1):
-        dut.delayed_enable_i.value = delayed_enable
-        start = rng.getrandbits(48)
-        prompt = make_stream(rng, geo, start, 400, 2, marker_rate=0.0)
-        delayed = [prompt[0], prompt[-1]] if delayed_enable else []
-        bench.prompt_accepts.clear()
-        await run_frame(bench, geo, prompt, delayed, start, f"throughput, delayed input {delayed_enable}")
-        # The delayed side sends only OPEN and CLOSE, so prompt pairs flow once it has closed.
-        pairs = [c for c in bench.prompt_accepts]
-        span = pairs[-2] - pairs[1] + 1
-        bench.log.info("%d prompt items taken in %d cycles", len(pairs) - 3, span)
-        assert span <= len(pairs) + 4, f"{len(pairs)} prompt items took {span} cycles"
+    start = rng.getrandbits(48)
+    prompt = make_stream(rng, geo, start, 400, 2, marker_rate=0.0)
+    bench.prompt_accepts.clear()
+    await run_frame(bench, geo, prompt, [prompt[0], prompt[-1]], start, "throughput")
+    # The delayed side sends only OPEN and CLOSE, so prompt pairs flow while its CLOSE waits.
+    pairs = [c for c in bench.prompt_accepts]
+    span = pairs[-2] - pairs[1] + 1
+    bench.log.info("%d prompt items taken in %d cycles", len(pairs) - 3, span)
+    assert span <= len(pairs) + 4, f"{len(pairs)} prompt items took {span} cycles"

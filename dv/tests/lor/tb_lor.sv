@@ -13,7 +13,6 @@ module tb_lor
     output logic                             prompt_ready_o,
     input  logic [$bits(bx_pair_item_t)-1:0] prompt_item_i,
 
-    input  logic                             delayed_enable_i,
     input  logic                             delayed_valid_i,
     output logic                             delayed_ready_o,
     input  logic [$bits(bx_pair_item_t)-1:0] delayed_item_i,
@@ -114,7 +113,6 @@ module tb_lor
       .prompt_valid_i(prompt_valid_i),
       .prompt_ready_o(prompt_ready_o),
       .prompt_item_i(prompt_item_i),
-      .delayed_enable_i(delayed_enable_i),
       .delayed_valid_i(delayed_valid_i),
       .delayed_ready_o(delayed_ready_o),
       .delayed_item_i(delayed_item_i),
