@@ -67,4 +67,12 @@ export POST_CTS_TCL = $(BX_SYN_DIR)/clock_latency.tcl
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
+# bx_calib
+# Place every port on the right edge. Left to the pin placer, the table ports went to the bottom edge and pulled the
+# response flops into the macro field, which stretched the register clock tree over the macros (600 ps of skew between
+# neighbouring flops).
+ifeq ($(DESIGN_NAME),bx_calib)
+  export IO_CONSTRAINTS = $(BX_SYN_DIR)/calib_pins.tcl
+endif
+
 export NUM_CORES ?= $(shell nproc)
