@@ -124,10 +124,10 @@ class Model:
 
     def run(self, items, frame, edges):
         """items: Item list; edges: (stamp, levels, changed) or (stamp, levels, changed, dropped) in stamp order,
-        all stamped after the arm."""
+        from reset on."""
         levels = self.initial_levels
         pending = []
-        for stamp, edge_levels, changed, dropped in fold_dropped(edges):
+        for stamp, edge_levels, changed, dropped in fold_dropped(edges, frame):
             if precedes(stamp, frame.start):
                 levels = edge_levels
             else:
@@ -185,13 +185,18 @@ class Model:
         return self.records
 
 
-def fold_dropped(edges):
-    """Merge each run of dropped edges into one entry at the last of them, holding the gate tags they lose."""
+def inside(stamp, frame):
+    return elapsed(stamp, frame.start) < elapsed(frame.stop, frame.start)
+
+
+def fold_dropped(edges, frame):
+    """Merge each run of dropped edges inside the frame into one entry at the last of them, holding the gate tags
+    they lose. A dropped edge outside the frame loses no record and ends the run like a kept edge."""
     folded = []
     run = []
     for edge in edges:
         stamp, levels, changed = edge[:3]
-        if len(edge) > 3 and edge[3]:
+        if len(edge) > 3 and edge[3] and inside(stamp, frame):
             run.append(gate_tag_record(stamp, levels, changed))
             last = (stamp, levels)
             continue
@@ -268,3 +273,43 @@ def check_stream(actual, expected, frame_number_of=None):
         index += 1
     assert position == len(expected), f"{len(expected) - position} expected records never written"
     return written, lost, losses
+
+
+def offset(time, start):
+    """Signed distance of a time from the frame start."""
+    distance = elapsed(time, start)
+    return distance - (1 << 48) if distance >> 47 else distance
+
+
+def check_host_levels(actual, edges, frame, initial=0):
+    """Follow the gate levels a host learns from gate tags and gate state records through one frame's records.
+
+    From the first such record on, the host's levels must equal the levels after every edge the record's position
+    has passed, dropped ones included, except while a dropped edge inside the frame still waits for the gate state
+    record that reports it. A time tag and the frame close record go ahead of an edge at their own time, the other
+    records after it. Returns the number of records checked."""
+    marks = [(offset(edge[0], frame.start), edge[1], len(edge) > 3 and edge[3] and inside(edge[0], frame))
+             for edge in edges]
+    host = None
+    reported = None
+    checked = 0
+    for value in actual:
+        kind = record_type(value)
+        if kind == REC_OPEN:
+            host = None
+            continue
+        if kind == REC_LOSS:
+            continue
+        position = offset(frame.stop if kind == REC_CLOSE else record_time(value), frame.start)
+        passed = [m for m in marks if m[0] < position or (m[0] == position and kind not in (REC_TIME_TAG, REC_CLOSE))]
+        truth = passed[-1][1] if passed else initial
+        if kind in (REC_GATE_TAG, REC_GATE_STATE):
+            host = field_of(value, 48, 4)
+        if kind == REC_GATE_STATE:
+            reported = position
+        waiting = any(m[2] and (reported is None or m[0] > reported) for m in passed)
+        if host is None or waiting:
+            continue
+        assert host == truth, f"host gate levels {host:x} after record {value:032x}, block levels {truth:x}"
+        checked += 1
+    return checked

@@ -9,8 +9,9 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
 from lmode_model import (CLASS_DELAYED, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE,
-                         REC_CLOSE, REC_GATE_TAG, REC_LOSS, TAG_PERIOD, TIME_MASK, Frame, Item, Model,
-                         check_stream, gate_state_record, loss_record, precedes, record_type)
+                         REC_CLOSE, REC_GATE_TAG, REC_LOSS, TAG_PERIOD, TIME_MASK, Frame, Item,
+                         Model, check_host_levels, check_stream, field_of, gate_state_record, inside, loss_record,
+                         precedes, record_type)
 
 RING_BASE = 0x10000
 PRODUCER_ADDRESS = 0x20014
@@ -726,6 +727,171 @@ async def test_gate_edge_burst_ring_full(dut):
     assert counts[0:2] == written, f"record counters {counts[0:2]}, written {written}"
     assert counts[2:5] == lost, f"loss counters {counts[2:5]}, loss records {lost}"
     assert env.loss_pulses == sum(lost), f"{env.loss_pulses} loss pulses"
+
+
+
+GATE_DEPTH = 16
+
+
+async def toggle_gates(env, first_stamp, cycles, arm_frame=None, arm_index=None):
+    """Change the gate levels on every cycle with the time base counting up from first_stamp, and arm a frame on
+    the way when asked. Returns the fullest the gate-edge FIFO was before the arm and from it on."""
+    dut = env.dut
+    fifo = dut.u_dut.u_format
+    peak = [0, 0]
+    for index in range(cycles):
+        env.timebase = (first_stamp + index) & TIME_MASK
+        dut.timebase.value = env.timebase
+        new_levels = (env.levels + 1 + index % 3) & 0xF
+        env.edges.append((env.timebase, new_levels, new_levels ^ env.levels, False))
+        env.levels = new_levels
+        dut.gate.value = new_levels
+        if arm_frame is not None and index == arm_index:
+            dut.frame_start.value = arm_frame.start
+            dut.frame_stop.value = arm_frame.stop
+            dut.frame_number.value = arm_frame.number
+            dut.counter_clear.value = 1
+        await RisingEdge(dut.clk)
+        dut.counter_clear.value = 0
+        after_arm = arm_index is not None and index >= arm_index
+        peak[after_arm] = max(peak[after_arm], int(fifo.gate_count.value))
+    return peak
+
+
+def check_frame_losses(env):
+    """Require the loss records, the frame close record and the LOST_* counters of one frame to agree."""
+    losses = [r for r in env.records if record_type(r) == REC_LOSS]
+    sums = [sum(field_of(r, 32 * k, 32) for r in losses) for k in range(3)]
+    closes = [r for r in env.records if record_type(r) == REC_CLOSE]
+    assert len(closes) == 1, f"{len(closes)} frame close records"
+    totals = [field_of(closes[0], 64, 24), field_of(closes[0], 88, 24)]
+    counts = env.counters()
+    assert counts[2:5] == sums, f"LOST_* counters {counts[2:5]}, loss records add up to {sums}"
+    assert totals == sums[:2], f"frame close totals {totals}, loss records add up to {sums[:2]}"
+    env.log.info("%d loss records add up to %s, equal to the LOST_* counters", len(losses), sums)
+    return sums
+
+
+@cocotb.test()
+async def test_gate_drops_across_arm(dut):
+    """A run of dropped gate edges starts before the arm and ends inside the frame. Only the edges stamped inside
+    the frame are other records lost, in LOST_OTHER and in the loss record written at the last of them."""
+    env = Env(dut, seed=101, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=12_000_000, stop=12_000_000 + 130_000_000, number=15)
+
+    # Toggle from 250 stamps before the start to 50 after it, arming 150 stamps before the start
+    env.log.info("toggling the gates on every cycle across the arm and the frame start")
+    peak = await toggle_gates(env, frame.start - 250, 300, arm_frame=frame, arm_index=100)
+    assert peak[0] == GATE_DEPTH, f"the gate-edge FIFO held at most {peak[0]} edges before the arm, so none dropped"
+
+    # Every edge after the FIFO filled is dropped, and only those inside the frame change the records
+    env.edges = [(*edge[:3], inside(edge[0], frame)) for edge in env.edges]
+    dropped = sum(1 for edge in env.edges if edge[3])
+    last_stamp, last_levels = env.edges[-1][:2]
+    assert dropped == 50
+    await ClockCycles(dut.clk, 100)
+    items = make_items(env.rng, frame, events=60, markers=False, before=0)
+    await env.drive(items, edge_every=37)
+    await finish_frame(env)
+
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    assert losses == 1 and lost == [0, 0, dropped], f"{losses} loss records, lost {lost}"
+    position = next(k for k, r in enumerate(env.records) if record_type(r) == REC_LOSS)
+    assert env.records[position + 1] == gate_state_record(last_stamp, last_levels), \
+        f"gate state record {env.records[position + 1]:032x}"
+    check_frame_losses(env)
+    assert env.loss_pulses == dropped, f"{env.loss_pulses} loss pulses, {dropped} edges dropped inside the frame"
+    checked = check_host_levels(env.records, env.edges, frame)
+    assert checked > 0, "no record followed a gate record"
+    env.log.info("%d records checked, host gate levels right at %d of them", len(env.records), checked)
+
+
+@cocotb.test()
+async def test_gate_drops_across_stop(dut):
+    """A run of dropped gate edges starts inside the frame and ends after its stop. The edges inside are reported
+    by a loss record and a gate state record at the last of them ahead of the frame close record, and those after
+    the stop are neither counted nor reported."""
+    env = Env(dut, seed=103, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=13_000_000, stop=13_000_000 + 150_000_000, number=16)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=60, markers=False, before=0)
+    sent = await env.drive(items, edge_every=13, stop_at=30)
+    await ClockCycles(dut.clk, 20)
+
+    # Toggle from 25 stamps before the stop to 10 after it, ahead of the stream
+    first = (frame.stop - 25) & TIME_MASK
+    assert precedes(env.timebase, first), "the stream has reached the end of the frame"
+    fifo = dut.u_dut.u_format
+    kept = GATE_DEPTH - int(fifo.gate_count.value)
+    start = len(env.edges)
+    env.log.info("toggling the gates on every cycle across the frame stop, %d edges fit in the FIFO", kept)
+    await toggle_gates(env, first, 36)
+    env.edges[start:] = [(*edge[:3], n >= kept) for n, edge in enumerate(env.edges[start:])]
+    reported = [edge for edge in env.edges[start:] if edge[3] and inside(edge[0], frame)]
+    assert len(reported) == 25 - kept, f"{len(reported)} edges dropped inside the frame"
+    sent += await env.drive(items[sent:])
+    await finish_frame(env)
+
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    assert losses == 1 and lost == [0, 0, len(reported)], f"{losses} loss records, lost {lost}"
+    position = next(k for k, r in enumerate(env.records) if record_type(r) == REC_LOSS)
+    assert env.records[position + 1] == gate_state_record(*reported[-1][:2]), \
+        f"gate state record {env.records[position + 1]:032x}"
+    check_frame_losses(env)
+    assert env.loss_pulses == len(reported), f"{env.loss_pulses} loss pulses, {len(reported)} edges dropped inside"
+    checked = check_host_levels(env.records, env.edges, frame)
+    assert checked > 0, "no record followed a gate record"
+    assert int(fifo.levels_q.value) == env.levels, "gate levels after the frame miss the edges past its stop"
+    env.log.info("%d records checked, host gate levels right at %d of them", len(env.records), checked)
+
+
+@cocotb.test()
+async def test_gate_drops_between_frames(dut):
+    """A run of dropped gate edges wholly between two frames counts nothing and writes nothing, and the second
+    frame starts from the gate levels after it."""
+    env = Env(dut, seed=107, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=14_000_000, stop=14_000_000 + 130_000_000, number=17)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=40, markers=False, before=0)
+    await env.drive(items, edge_every=11)
+    await finish_frame(env)
+    check_stream(env.records, Model().run(items, frame, env.edges), frame.number)
+    assert check_frame_losses(env) == [0, 0, 0]
+    assert check_host_levels(env.records, env.edges, frame) > 0, "no record followed a gate record"
+    counts = env.counters()
+
+    # Toggle on every cycle after the frame, so the FIFO fills while it drains one edge in two cycles
+    env.log.info("toggling the gates on every cycle between the frames")
+    fifo = dut.u_dut.u_format
+    peak = await toggle_gates(env, (frame.stop + 1000) & TIME_MASK, 80)
+    assert peak[0] == GATE_DEPTH, f"the gate-edge FIFO held at most {peak[0]} edges, so none dropped"
+    await ClockCycles(dut.clk, 100)
+    assert env.counters() == counts, f"counters moved between frames: {env.counters()} after {counts}"
+    assert env.loss_pulses == 0, f"{env.loss_pulses} loss pulses between frames"
+    assert int(fifo.levels_q.value) == env.levels, "gate levels miss the edges dropped between frames"
+
+    env.records, env.statuses, env.done_pulses = [], [], 0
+    frame2 = Frame(start=(frame.stop + 100_000) & TIME_MASK, stop=(frame.stop + 120_100_000) & TIME_MASK,
+                   number=18)
+    await env.arm(frame2)
+    items2 = make_items(env.rng, frame2, events=40, markers=False, before=0)
+    await env.drive(items2, edge_every=11)
+    await finish_frame(env)
+    written, lost, losses = check_stream(env.records, Model().run(items2, frame2, env.edges), frame2.number)
+    assert losses == 0 and lost == [0, 0, 0], f"{losses} loss records, lost {lost}"
+    assert check_frame_losses(env) == [0, 0, 0]
+    checked = check_host_levels(env.records, env.edges, frame2)
+    assert checked > 0, "no record followed a gate record"
+    env.log.info("second frame: %d records checked, host gate levels right at %d of them", len(env.records),
+                 checked)
 
 
 def dump_bursts(address, beats, longest=16):

@@ -20,7 +20,18 @@ TESTS = [
     "test_dump_beside_records",
     "test_gate_edge_burst",
     "test_gate_edge_burst_ring_full",
+    "test_gate_drops_across_arm",
+    "test_gate_drops_across_stop",
+    "test_gate_drops_between_frames",
 ]
+
+# Known issues: test name -> the defect that makes it fail
+CROSSING = "a run of dropped gate edges across a frame boundary is counted whole and reported only inside the frame"
+KNOWN_ISSUES = {
+    "test_gate_drops_across_arm": CROSSING,
+    "test_gate_drops_across_stop": CROSSING,
+    "test_gate_drops_between_frames": CROSSING,
+}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
@@ -38,6 +49,8 @@ SOURCES = [
 ]
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", [
+    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
+    for n in TESTS])
 def test_lmode(testcase):
     run("lmode", "tb_lmode", SOURCES, "lmode_tests", Path(__file__).parent, testcase=testcase)
