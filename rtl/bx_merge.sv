@@ -24,7 +24,15 @@ module bx_merge #(
   import bx_pkg::*;
 
   localparam int unsigned LANE_DEPTH = 32;
+  localparam int unsigned LANE_COUNT_W = $clog2(LANE_DEPTH + 1);
 
+  logic            [LINKS-1:0] fifo_valid;
+  logic            [LINKS-1:0] fifo_ready;
+  logic            [LINKS-1:0] fifo_out_valid;
+  logic            [LINKS-1:0] fifo_out_ready;
+  logic            [LINKS-1:0] flush_q;
+  logic            [LINKS-1:0] hold_input;
+  logic            [LINKS-1:0] purge;
   logic            [LINKS-1:0] head_valid;
   logic            [LINKS-1:0] head_ready;
   bx_single_item_t [LINKS-1:0] head_item;
@@ -40,6 +48,8 @@ module bx_merge #(
   // Lane FIFOs
   // Ask for macros, because two 32x46 register file tiles take far less area than 32 flop words of a lane.
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
+    logic [LANE_COUNT_W-1:0] fifo_count;
+
     bx_fifo_ram #(
         .item_t(bx_single_item_t),
         .DEPTH(LANE_DEPTH),
@@ -47,17 +57,36 @@ module bx_merge #(
     ) u_fifo (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .in_valid_i(lane_valid_i[lane]),
-        .in_ready_o(lane_ready_o[lane]),
+        .in_valid_i(fifo_valid[lane]),
+        .in_ready_o(fifo_ready[lane]),
         .in_item_i(lane_item_i[lane]),
-        .out_valid_o(head_valid[lane]),
-        .out_ready_i(head_ready[lane]),
+        .out_valid_o(fifo_out_valid[lane]),
+        .out_ready_i(fifo_out_ready[lane]),
         .out_item_o(head_item[lane]),
-        // The fill level is not needed, because the lane handshake carries the backpressure
-        // verilator lint_off PINCONNECTEMPTY
-        .count_o()
-        // verilator lint_on PINCONNECTEMPTY
+        .count_o(fifo_count)
     );
+
+    // Flush the FIFO from a disable until it is empty
+    // A lane enabled again before its FIFO has drained would otherwise pass the old items to the tree ahead of the
+    // new floor, so new items wait at the input until the old ones are gone.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flush_q[lane] <= 1'b0;
+      end else if (!lane_enable_i[lane]) begin
+        flush_q[lane] <= 1'b1;
+      end else if (fifo_count == '0) begin
+        flush_q[lane] <= 1'b0;
+      end
+    end
+
+    assign hold_input[lane] = lane_enable_i[lane] && flush_q[lane];
+    assign purge[lane] = !lane_enable_i[lane] || flush_q[lane];
+
+    // Discard flushed items at the FIFO output
+    assign fifo_valid[lane] = lane_valid_i[lane] && !hold_input[lane];
+    assign lane_ready_o[lane] = fifo_ready[lane] && !hold_input[lane];
+    assign head_valid[lane] = fifo_out_valid[lane] && !purge[lane];
+    assign fifo_out_ready[lane] = head_ready[lane] || purge[lane];
   end
 
   // Merge tree

@@ -98,6 +98,12 @@ module bx_merge_lane #(
       !precedes(
       in_item_i.single.timestamp, floor_q
   ));
+  FloorMonotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) floor_valid_q && $past(
+      floor_valid_q
+  ) |-> !precedes(
+      floor_q, $past(floor_q)
+  ));
 `endif
 
 endmodule

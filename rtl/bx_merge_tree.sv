@@ -185,6 +185,51 @@ module bx_merge_tree #(
   SinglesConserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_held == check_inside_q);
 
+  // Singles of each lane inside the nodes, and those of them taken before the lane's last enable
+  logic     [LINKS-1:0][5:0] check_lane_inside_q;
+  logic     [LINKS-1:0][5:0] check_lane_inside_next;
+  logic     [LINKS-1:0][5:0] check_lane_old_q;
+  bx_time_t [LINKS-1:0]      check_lane_last_q;
+  logic     [LINKS-1:0]      check_lane_last_valid_q;
+  logic     [LINKS-1:0]      check_lane_leaves;
+
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_order_check
+    assign check_lane_leaves[lane] = out_pop_i && (out_head_o.link == LINK_W'(lane));
+    assign check_lane_inside_next[lane] = check_lane_inside_q[lane] + 6'(port_pop[LEAVES+lane]) -
+        6'(check_lane_leaves[lane]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        check_lane_inside_q[lane] <= '0;
+        check_lane_old_q[lane] <= '0;
+        check_lane_last_q[lane] <= '0;
+        check_lane_last_valid_q[lane] <= 1'b0;
+      end else begin
+        check_lane_inside_q[lane] <= check_lane_inside_next[lane];
+
+        // Count the old singles out before checking the new ones
+        if (!lane_enable_i[lane]) begin
+          check_lane_old_q[lane] <= check_lane_inside_next[lane];
+          check_lane_last_valid_q[lane] <= 1'b0;
+        end else if (check_lane_leaves[lane] && (check_lane_old_q[lane] != '0)) begin
+          check_lane_old_q[lane] <= check_lane_old_q[lane] - 1'b1;
+        end else if (check_lane_leaves[lane]) begin
+          check_lane_last_q[lane] <= out_head_o.timestamp;
+          check_lane_last_valid_q[lane] <= 1'b1;
+        end
+      end
+    end
+
+    // A lane's singles leave in order within each period the lane is enabled
+    LaneLeavesInOrder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check_lane_leaves[lane] && lane_enable_i[lane] && (check_lane_old_q[lane] == '0) &&
+        check_lane_last_valid_q[lane] |->
+        !time_before(
+        out_head_o.timestamp, check_lane_last_q[lane]
+    ));
+  end
+
   // Every enabled lane has promised nothing before the single leaving the root, in key order
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_floor_check
     PopWithinLaneFloor :

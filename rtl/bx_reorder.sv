@@ -202,7 +202,11 @@ module bx_reorder #(
       end
 
       // Output register
-      if (pop || send_marker) begin
+      // Drop the item on offer at a disable, because after the enable it would reach the merge ahead of the reloaded
+      // floor and below it.
+      if (!enable_i) begin
+        out_valid_q <= 1'b0;
+      end else if (pop || send_marker) begin
         out_valid_q <= 1'b1;
       end else if (out_ready_i) begin
         out_valid_q <= 1'b0;
@@ -282,9 +286,11 @@ module bx_reorder #(
 
   OutputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_valid_o && !out_ready_i && enable_i |=> out_valid_o && $stable(
       out_item_o
   ));
+  DisabledOffersNothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> !out_valid_o);
   OutputOrdered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_ready_i && check_last_valid_q && !load |->

@@ -601,3 +601,59 @@ async def test_throughput(dut):
     rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
     dut._log.info("%d singles in %d cycles: %.3f per cycle", len(got), cycles[-1] - cycles[0], rate)
     assert rate > 0.95, f"merge sustained only {rate:.3f} singles per cycle"
+
+
+async def reenable_round(bench, base, gap):
+    """Fill lane 0's FIFO behind a held floor, disable it for gap cycles, enable it with an earlier floor and check
+    that only the singles sent after the enable are merged."""
+    model = MergeModel(base - 1000)
+    start, stop = base + 100, base + 40000
+    bench.arm(start, stop)
+    await bench.step()
+
+    # Hold the merge at base on lane 1 while lane 0 queues singles above it
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    for index in range(20):
+        bench.push(0, ITEM_SINGLE, base + 1000 + 10 * index, 9000 + index)
+    await bench.run(30)
+    assert bench.idle(), "lane 0 did not take its singles before the disable"
+
+    # Disable lane 0 with an item on offer, then enable it again
+    bench.enable &= ~1
+    bench.push(0, ITEM_SINGLE, base + 1500, 9100)
+    await bench.run(gap)
+    bench.enable |= 1
+
+    # Restart lane 0 below its queued singles, as a reorder buffer does at the enable
+    bench.push(0, ITEM_MARKER, base + 500)
+    for lane in (0, 2, 3):
+        for index in range(5):
+            t = base + 600 + 10 * index + lane
+            tag = lane * 100 + index
+            bench.push(lane, ITEM_SINGLE, t, tag)
+            model.single(lane, t, tag)
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base + 50000)
+
+    first = len(bench.outputs)
+    closes = len(bench.close_events)
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs[first:])
+    before, inside, after = model.gate(start, stop)
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], (
+        f"gap {gap}: counters {bench.counters()}, model {[len(before), len(after), 0, len(inside)]}")
+    assert len(bench.close_events) == closes + 1
+    return len(got)
+
+
+@cocotb.test()
+async def test_reenable_discards_queued(dut):
+    """Items queued in a lane FIFO when its lane is disabled are discarded, whatever the time until the enable."""
+    bench = MergeBench(dut, seed=39, ready_rate=1.0, valid_rate=1.0)
+    await bench.start()
+    for round_index, gap in enumerate([1, 2, 3, 5, 8, 13, 17, 21, 26, 30, 34, 40]):
+        base = 0x0000_E000_0000 + round_index * 0x10_0000
+        bench.log.info("disable lane 0 for %d cycles with its FIFO holding singles", gap)
+        merged = await reenable_round(bench, base, gap)
+        bench.log.info("gap %d: %d singles merged in key order, none from before the disable", gap, merged)

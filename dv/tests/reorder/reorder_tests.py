@@ -413,3 +413,39 @@ async def test_saturated_backpressure(dut):
     assert overflows > 0, "stimulus did not overflow the buffer"
     dut._log.info("%d released, %d late, %d overflows, %d cycles with in_ready low", released, late, overflows,
                   bench.in_ready_low)
+
+
+@cocotb.test()
+async def test_disable_drops_offer(dut):
+    """An item on offer when the lane is disabled is dropped, so the reloaded floor comes out first after the enable."""
+    bench = Bench(dut, timebase=0x0000_2000_0000, ready_rate=0.0, seed=18)
+    await bench.start()
+    await bench.run(10)
+    assert int(dut.out_valid_o.value), "no item on offer before the disable"
+    offered = unpack(int(dut.out_item_o.value))
+    bench.log.info("disable the lane for one cycle with a %s at %#x on offer", KIND_NAMES[offered[0]], offered[1])
+    bench.enable = 0
+    await bench.step()
+    bench.enable = 1
+    await bench.step()
+    enable_time = bench.timebase
+    model = ReorderModel(enable_time, HORIZON)
+    reload_floor = model.floor
+
+    # Send singles after the enable and move the newest time past all of them
+    bench.ready_rate = 1.0
+    for index in range(4):
+        t = enable_time - HORIZON + 100 + 50 * index
+        bench.push(ITEM_SINGLE, t, index)
+        model.single(t, index)
+    bench.push(ITEM_MARKER, enable_time + 5000)
+    model.beat(enable_time + 5000)
+    await bench.drain()
+    bench.check_stream()
+    first = bench.outputs[0]
+    assert first[1:3] == (ITEM_MARKER, reload_floor), (
+        f"first item after the enable is a {KIND_NAMES[first[1]]} at {first[2]:#x}, "
+        f"expected the reloaded floor {reload_floor:#x}")
+    assert bench.singles_out() == [(t, tag) for t, tag in model.released], (
+        f"singles {bench.singles_out()}, model {model.released}")
+    assert bench.counters() == [0, 0, len(model.released)], f"counters {bench.counters()}"
