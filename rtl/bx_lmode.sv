@@ -78,7 +78,7 @@ module bx_lmode
   logic             [ 3:0] record_levels;
   logic                    record_gate_loss;
   logic             [31:0] record_lost;
-  logic                    gate_drop;
+  logic                    gate_lost;
 
   bx_lmode_format u_format (
       .clk_i          (clk_i),
@@ -97,7 +97,7 @@ module bx_lmode
       .out_levels_o   (record_levels),
       .out_gate_loss_o(record_gate_loss),
       .out_lost_o     (record_lost),
-      .gate_drop_o    (gate_drop)
+      .gate_lost_o    (gate_lost)
   );
 
   // Descriptor fetch
@@ -210,7 +210,7 @@ module bx_lmode
       .in_levels_i          (record_levels),
       .in_gate_loss_i       (record_gate_loss),
       .in_lost_i            (record_lost),
-      .gate_drop_i          (gate_drop),
+      .gate_lost_i          (gate_lost),
       .frame_number_i       (frame_ctl_i.frame_number),
       .idle_timeout_i       (idle_timeout_q),
       .arm_i                (counter_clear_i),

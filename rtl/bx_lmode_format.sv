@@ -32,7 +32,7 @@ module bx_lmode_format
     output logic                    out_gate_loss_o,
     output logic             [31:0] out_lost_o,
 
-    output logic gate_drop_o
+    output logic gate_lost_o
 );
 
   localparam int unsigned GATE_DEPTH = 16;
@@ -51,7 +51,7 @@ module bx_lmode_format
 
   frame_state_e frame_state_q;
   bx_time_t     frame_length_q;
-  logic         dropped_valid_q;
+  logic         dropped_valid;
 
   // Input stage
   staged_item_t staged_in;
@@ -79,6 +79,7 @@ module bx_lmode_format
   logic                             gate_primed_q;
   logic          [             3:0] gate_previous_q;
   logic                             gate_edge;
+  logic                             gate_drop;
   logic                             gate_push;
   logic                             gate_push_ready;
   bx_gate_edge_t                    gate_edge_in;
@@ -96,8 +97,8 @@ module bx_lmode_format
   assign gate_edge_in.stamp = timebase_i;
   assign gate_edge_in.levels = gate_i;
   assign gate_edge_in.changed = gate_i ^ gate_previous_q;
-  assign gate_drop_o = gate_edge && (!gate_push_ready || dropped_valid_q);
-  assign gate_push = gate_edge && !gate_drop_o;
+  assign gate_drop = gate_edge && (!gate_push_ready || dropped_valid);
+  assign gate_push = gate_edge && !gate_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,49 +126,67 @@ module bx_lmode_format
   );
 
   // Dropped edges behind the FIFO
-  // The entry keeps the count, the stamp of the last dropped edge and the levels after it. An edge
-  // dropped in the cycle the entry leaves starts a new entry.
-  logic                 dropped_pop;
+  // The last dropped edge is held with its elapsed time, and a cycle later it is classed. An edge stamped inside
+  // the armed frame joins the report, which keeps the count, stamp and levels of such edges. Any other edge waits
+  // behind the report only to update the gate levels, so a run that crosses the frame start or stop is split
+  // there and its edges outside the frame are never counted.
   logic                 drop_q;
-  logic          [31:0] dropped_count_q;
-  bx_gate_edge_t        dropped_edge_q;
+  bx_gate_edge_t        latest_edge_q;
+  bx_time_t             latest_elapsed_q;
+  logic                 latest_armed_q;
+  logic                 latest_lost;
+  logic                 report_valid_q;
+  logic          [31:0] report_count_q;
+  bx_gate_edge_t        report_edge_q;
+  logic                 tail_valid_q;
+  logic                 dropped_pop;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dropped_valid_q <= 1'b0;
-    end else if (gate_drop_o) begin
-      dropped_valid_q <= 1'b1;
-    end else if (dropped_pop) begin
-      dropped_valid_q <= 1'b0;
-    end
-  end
-
-  // Count each drop a cycle late to keep the adder off the gate input path. The entry is never taken
-  // in the cycle after a drop, because the drop unsettles it or it is not yet the head.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_q <= 1'b0;
-      dropped_count_q <= '0;
     end else begin
-      drop_q <= gate_drop_o;
-      if (dropped_pop) begin
-        dropped_count_q <= '0;
-      end else if (drop_q) begin
-        dropped_count_q <= dropped_count_q + 32'd1;
-      end
+      drop_q <= gate_drop;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (gate_drop_o) begin
-      dropped_edge_q <= gate_edge_in;
+    if (gate_drop) begin
+      latest_edge_q <= gate_edge_in;
+      latest_elapsed_q <= timebase_i - frame_ctl_i.frame_start;
+      latest_armed_q <= (frame_state_q != FRAME_IDLE);
     end
   end
 
+  assign latest_lost = drop_q && latest_armed_q && (latest_elapsed_q < frame_length_q);
+
+  // Update the report and the tail
+  // A report taken in the cycle a lost edge is classed restarts with that edge alone.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+      report_count_q <= '0;
+      tail_valid_q   <= 1'b0;
+    end else begin
+      report_valid_q <= latest_lost || (report_valid_q && !dropped_pop);
+      report_count_q <= (dropped_pop ? '0 : report_count_q) + 32'(latest_lost);
+      tail_valid_q <= (drop_q && !latest_lost) ||
+          (tail_valid_q && !latest_lost && !(dropped_pop && !report_valid_q));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (latest_lost) begin
+      report_edge_q <= latest_edge_q;
+    end
+  end
+
+  assign dropped_valid = drop_q || report_valid_q || tail_valid_q;
+  assign gate_lost_o = latest_lost;
+
   // Take the FIFO head first
-  assign gate_head_valid = fifo_head_valid || dropped_valid_q;
+  assign gate_head_valid = fifo_head_valid || dropped_valid;
   assign gate_head_dropped = !fifo_head_valid;
-  assign gate_head = fifo_head_valid ? fifo_head : dropped_edge_q;
+  assign gate_head = fifo_head_valid ? fifo_head : (report_valid_q ? report_edge_q : latest_edge_q);
   assign fifo_pop = gate_pop && fifo_head_valid;
   assign dropped_pop = gate_pop && !fifo_head_valid;
 
@@ -183,8 +202,8 @@ module bx_lmode_format
       gate_settled_q <= 1'b0;
     end else begin
       gate_settled_q <= gate_head_valid && !gate_pop && !arm_i;
-      // A drop moves the stamp of the dropped entry, so unsettle the head when that entry is the head.
-      if (gate_drop_o && gate_head_dropped) begin
+      // Unsettle a dropped head that moves: the tail at a drop while no report is held, the report at a lost edge
+      if (gate_head_dropped && ((gate_drop && !report_valid_q) || latest_lost)) begin
         gate_settled_q <= 1'b0;
       end
     end
@@ -391,7 +410,7 @@ module bx_lmode_format
 
   always_ff @(posedge clk_i) begin
     if (advance && load_record) begin
-      out_lost_q <= (emit_gate && gate_head_dropped) ? dropped_count_q : '0;
+      out_lost_q <= (emit_gate && gate_head_dropped) ? report_count_q : '0;
       if (emit_gate) begin
         out_record_q <= gate_head_dropped ? dropped_record : gate_record;
         out_class_q  <= RECORD_CLASS_OTHER;
@@ -430,12 +449,15 @@ module bx_lmode_format
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_count <= GATE_COUNT_W'(GATE_DEPTH));
   DropOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gate_drop_o |-> gate_count == GATE_COUNT_W'(GATE_DEPTH) || dropped_valid_q);
-  DroppedEntryCounted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dropped_valid_q == ((dropped_count_q != '0) || drop_q));
-  DroppedCountSettled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_pop |-> !drop_q);
+      gate_drop |-> gate_count == GATE_COUNT_W'(GATE_DEPTH) || dropped_valid);
+  ReportCounted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_valid_q == (report_count_q != '0));
+  TailSettled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_pop && !report_valid_q |-> !drop_q);
+  OnlyReportEmitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_gate && gate_head_dropped |-> report_valid_q);
+  ReportInsideFrame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_i |-> !report_valid_q);
   GateLossCarriesCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_gate_loss_o |-> out_lost_o != '0);
@@ -448,9 +470,13 @@ module bx_lmode_format
   CoverGateEdge :
   cover property (@(posedge clk_i) disable iff (!rst_ni) gate_edge);
   CoverGateDrop :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_drop_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_drop);
   CoverDropWithRoom :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_drop_o && gate_push_ready);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_drop && gate_push_ready);
+  CoverDropOutsideFrame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_q && !latest_lost);
+  CoverReportAheadOfTail :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit_gate && gate_head_dropped && tail_valid_q);
   CoverDroppedEdgesReported :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_gate && gate_head_dropped);
   CoverTimeTag :

@@ -25,7 +25,7 @@ module bx_lmode_place
     input  logic                    in_gate_loss_i,
     input  logic             [31:0] in_lost_i,
 
-    input logic        gate_drop_i,
+    input logic        gate_lost_i,
     input logic [15:0] frame_number_i,
     input logic [23:0] idle_timeout_i,
     input logic        arm_i,
@@ -302,8 +302,8 @@ module bx_lmode_place
   end
 
   // Loss accounting
-  // Gate edges are counted when the FIFO drops them. Their report carries the count down the stream
-  // and adds it to the loss record, so dropping the report counts nothing again.
+  // Gate edges dropped inside the frame are counted as the formatter classes them. Their report carries
+  // the count down the stream and adds it to the loss record, so dropping the report counts nothing again.
   logic        drop_prompt;
   logic        drop_delayed;
   logic        drop_other;
@@ -321,7 +321,7 @@ module bx_lmode_place
   // pending loss alone, so the loss event output stays shallow.
   assign drop_record = in_valid_i && !gate_state_pending_q && !is_close && !in_gate_loss_i &&
       (loss_pending_q ? (!room_three && !wait_three) : (!room_one && !wait_one));
-  assign other_drops = 2'(drop_other) + 2'(gate_drop_i);
+  assign other_drops = 2'(drop_other) + 2'(gate_lost_i);
 
   // Add both counts from flops, so the drop decision only selects
   assign since_other_lost = since_other_q + in_lost_i;
@@ -374,7 +374,7 @@ module bx_lmode_place
   assign lost_prompt_o = drop_prompt;
   assign lost_delayed_o = drop_delayed;
   assign lost_other_o = other_drops;
-  assign loss_event_o = drop_record || gate_drop_i;
+  assign loss_event_o = drop_record || gate_lost_i;
   assign open_o = open_q;
   assign next_index_o = next_index_q;
 

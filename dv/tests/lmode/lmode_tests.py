@@ -647,7 +647,7 @@ async def test_gate_edge_burst(dut):
     late = None
     while sent < len(items):
         sent += await env.drive(items[sent:sent + 1])
-        if late is None and int(fifo.gate_count.value) < depth and fifo.dropped_valid_q.value:
+        if late is None and int(fifo.gate_count.value) < depth and fifo.dropped_valid.value:
             env.timebase = (env.timebase + 1) & TIME_MASK
             dut.timebase.value = env.timebase
             late = env.levels ^ 0x5
@@ -892,6 +892,39 @@ async def test_gate_drops_between_frames(dut):
     assert checked > 0, "no record followed a gate record"
     env.log.info("second frame: %d records checked, host gate levels right at %d of them", len(env.records),
                  checked)
+
+
+
+@cocotb.test()
+async def test_gate_edges_queued_at_open(dut):
+    """Gate edges stamped just before the start still fill the FIFO when the frame open item arrives. They only
+    update the gate levels, and the edges of the frame behind them are written as gate tags."""
+    env = Env(dut, seed=109, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=15_000_000, stop=15_000_000 + 130_000_000, number=19)
+    await env.arm(frame)
+
+    # Toggle on every cycle up to the stamp before the start, then send the open item at once
+    await toggle_gates(env, frame.start - 40, 40)
+    queued = int(dut.u_dut.u_format.gate_count.value)
+    assert queued >= GATE_DEPTH // 2, f"only {queued} edges queued at the frame open"
+    env.log.info("%d edges stamped before the start queued at the frame open", queued)
+    items = make_items(env.rng, frame, events=60, markers=False, before=0)
+    await env.drive(items, edge_every=11)
+    await finish_frame(env)
+
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    assert losses == 0 and lost == [0, 0, 0], f"{losses} loss records, lost {lost}"
+    gates = sum(1 for r in env.records if record_type(r) == REC_GATE_TAG)
+    edges_inside = sum(1 for edge in env.edges if inside(edge[0], frame))
+    assert gates == edges_inside > 0, f"{gates} gate tags written for {edges_inside} edges inside the frame"
+    assert check_frame_losses(env) == [0, 0, 0]
+    checked = check_host_levels(env.records, env.edges, frame)
+    assert checked > 0, "no record followed a gate record"
+    env.log.info("%d records checked with %d gate tags, host gate levels right at %d of them", len(env.records),
+                 gates, checked)
 
 
 def dump_bursts(address, beats, longest=16):

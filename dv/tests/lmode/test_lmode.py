@@ -23,14 +23,13 @@ TESTS = [
     "test_gate_drops_across_arm",
     "test_gate_drops_across_stop",
     "test_gate_drops_between_frames",
+    "test_gate_edges_queued_at_open",
 ]
 
 # Known issues: test name -> the defect that makes it fail
-CROSSING = "a run of dropped gate edges across a frame boundary is counted whole and reported only inside the frame"
 KNOWN_ISSUES = {
-    "test_gate_drops_across_arm": CROSSING,
-    "test_gate_drops_across_stop": CROSSING,
-    "test_gate_drops_between_frames": CROSSING,
+    "test_gate_edges_queued_at_open": "a gate edge stamped before the start and still queued at the frame open "
+                                      "holds every gate tag of the frame behind it until the close",
 }
 
 SOURCES = [
