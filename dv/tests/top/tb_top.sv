@@ -128,7 +128,7 @@ module tb_top #(
     input  logic       mem_stall,
     // handshakes this cycle: lmode r b ar w aw, hist r b ar w aw
     output logic [9:0] mem_fire,
-    // set when an output was active while rst_n was low
+    // set when an output was active while the block was held in reset
     input  logic       quiet_clear,
     output logic       quiet_error
 );
@@ -273,12 +273,12 @@ module tb_top #(
   };
 
   // Watch outputs in reset
-  // The monitor samples rst_n as data on purpose, to see outputs while the block is held in reset.
+  // The monitor samples the block's reset as data on purpose, to see outputs while the block is held in reset.
   /* verilator lint_off SYNCASYNCNET */
   always_ff @(posedge clk) begin
     if (quiet_clear) begin
       quiet_error <= 1'b0;
-    end else if (!rst_n && ((|s_link_tready) || s_axil_awready || s_axil_wready || s_axil_bvalid
+    end else if (!dut_rst_n && ((|s_link_tready) || s_axil_awready || s_axil_wready || s_axil_bvalid
                             || s_axil_arready || s_axil_rvalid || irq || hist_req.aw_valid
                             || hist_req.w_valid || hist_req.ar_valid || hist_req.b_ready
                             || hist_req.r_ready || lmode_req.aw_valid || lmode_req.w_valid
@@ -288,21 +288,37 @@ module tb_top #(
   end
   /* verilator lint_on SYNCASYNCNET */
 
-  // Hold the block in reset from time zero, before the first edge of rst_n. A falling edge at 1 ns
-  // applies the asynchronous reset, because a reset that starts low gives the flops no edge to act on.
-  logic power_on;
-  initial begin
-    power_on = 1'b1;
-    #1 power_on = 1'b0;
-  end
+  // Power-up reset
+  // Hold the block's reset high for the first edges to load every synchronizer stage high, then pull it low between
+  // edges so that every reset copy falls and every unit sees an edge. The flops start random, so the assertions stay
+  // off until the block has spent one edge in reset, which also keeps their $past terms out of the random state.
+  localparam int unsigned PowerUpEdges = 2;
+  localparam int unsigned PowerUpLowEdges = 4;
+  logic power_up;
 
-  // Open the gate at the first clock edge
   initial begin
+    $assertoff;
+    power_up   = 1'b1;
     reset_gate = 1'b0;
+
+    // Load the synchronizer stages
+    repeat (PowerUpEdges) @(posedge clk);
+
+    // Pull the reset low between edges
+    @(negedge clk);
+    power_up = 1'b0;
+
+    // Turn the assertions on after one edge in reset
     @(posedge clk);
+    @(negedge clk);
+    $asserton;
+
+    // Follow rst_n after the shortest reset
+    repeat (PowerUpLowEdges - 1) @(posedge clk);
     reset_gate <= 1'b1;
   end
-  assign dut_rst_n = power_on || (rst_n && reset_gate);
+
+  assign dut_rst_n = power_up || (rst_n && reset_gate);
 
   bx_top #(
       .CFG(CFG)
