@@ -242,6 +242,7 @@ module bx_lmode_format
   logic          emit_gate;
   logic          take_item;
   logic          gate_unsettled;
+  logic          gate_early;
   logic          open_item;
   logic          close_item;
 
@@ -263,7 +264,11 @@ module bx_lmode_format
   assign emit_tag = advance && tag_due && !emit_gate;
   // Hold the item while a new gate head is still being compared, so an edge never falls behind it.
   assign gate_unsettled = gate_head_valid && !gate_settled_q;
-  assign take_item = advance && staged_valid && !tag_due && !gate_due && !gate_unsettled;
+  // Hold the open item until the edges stamped before the start are discarded. In an open frame such an edge is
+  // never due, and every later edge of the frame would wait behind it until the close.
+  assign gate_early = gate_ready && gate_before_start;
+  assign take_item = advance && staged_valid && !tag_due && !gate_due && !gate_unsettled &&
+      !((kind == ITEM_OPEN) && gate_early);
   assign open_item = take_item && (kind == ITEM_OPEN);
   assign close_item = take_item && (kind == ITEM_CLOSE);
 
@@ -479,6 +484,8 @@ module bx_lmode_format
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_gate && gate_head_dropped && tail_valid_q);
   CoverDroppedEdgesReported :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_gate && gate_head_dropped);
+  CoverOpenHeldForEarlyEdge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) staged_valid && (kind == ITEM_OPEN) && gate_early);
   CoverTimeTag :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_tag);
   CoverGateRecord :

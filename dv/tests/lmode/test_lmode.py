@@ -27,10 +27,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_gate_edges_queued_at_open": "a gate edge stamped before the start and still queued at the frame open "
-                                      "holds every gate tag of the frame behind it until the close",
-}
+KNOWN_ISSUES = {}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
