@@ -5,7 +5,7 @@ import dataclasses
 import numpy as np
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import scenario as sc
 from env import Env, watchdog
@@ -1280,3 +1280,605 @@ async def test_register_range_walk(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_register_range_walk")
+
+
+async def settle(env):
+    """Wait for the next clock edge and for the design to settle after it; return the bench cycle."""
+    await RisingEdge(env.dut.clk)
+    await ReadOnly()
+    return env.cycle
+
+
+async def wait_for_cycle(env, cycle):
+    """Settle on the cycle before the given one, then return at the edge that starts it."""
+    while env.cycle < cycle - 1:
+        await settle(env)
+    await RisingEdge(env.dut.clk)
+
+
+class PortWatch:
+    """Host handshakes, irq edges and link trailers by the bench cycle in which they are presented."""
+
+    def __init__(self, env):
+        self.env = env
+        self.writes = []
+        self.reads = []
+        self.irq_rises = []
+        self.irq_falls = []
+        self.trailers = [[] for _ in range(env.links)]
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        address_at = data_at = None
+        level = 0
+        while True:
+            cycle = await settle(self.env)
+
+            # Pair the address and data handshakes of each write
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                address_at = cycle
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                data_at = cycle
+            if address_at is not None and data_at is not None:
+                self.writes.append(max(address_at, data_at))
+                address_at = data_at = None
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.reads.append(cycle)
+
+            # Record irq edges
+            now = int(dut.irq.value)
+            if now != level:
+                (self.irq_rises if now else self.irq_falls).append(cycle)
+                level = now
+
+            # Record trailer handshakes
+            fired = int(dut.s_link_tvalid.value) & int(dut.s_link_tready.value) & int(dut.s_link_tlast.value)
+            link = 0
+            while fired:
+                if fired & 1:
+                    self.trailers[link].append(cycle)
+                fired >>= 1
+                link += 1
+
+    def stop(self):
+        self.task.cancel()
+
+
+async def timed_write(env, watch, cycle, address, value):
+    """Issue a write at the edge that starts cycle; return (handshake cycle, response)."""
+    await wait_for_cycle(env, cycle)
+    count = len(watch.writes)
+    operation = env.host.init_write(address, value.to_bytes(4, "little"))
+    await operation.wait()
+    return watch.writes[count], int(operation.data.resp)
+
+
+async def timed_read(env, watch, cycle, address):
+    """Issue a read at the edge that starts cycle; return (address handshake cycle, value)."""
+    await wait_for_cycle(env, cycle)
+    count = len(watch.reads)
+    operation = env.host.init_read(address, 4)
+    await operation.wait()
+    return watch.reads[count], int.from_bytes(operation.data.data, "little")
+
+
+def bad_crc_packet(env, bench, link):
+    """A singles packet of one link with a wrong CRC and the next sequence number, which it does not use up."""
+    cpl = bench.scanner.crystals_per_link
+    stamp = env.timebase.now - 3000
+    singles = [(link * cpl + 5, 420, stamp), (link * cpl + 6, 430, stamp + 40)]
+    return lk.singles_packet(env.sequence[link], singles, crc_xor=0x1)
+
+
+async def quiet_link(env, link):
+    """Stop the heartbeats of one link and wait until it presents no word."""
+    env.auto_heartbeat[link] = False
+    lane = env.lanes[link]
+    await env.wait_until(lambda: lane.ptr >= len(lane.words) and not lane.valid, 400, f"link {link} quiet", step=1)
+    await env.wait_cycles(4)
+
+
+class CrcEvents:
+    """Bad-CRC packets on one quiet link, which raise LINK_ERROR a fixed number of cycles after their trailer."""
+
+    lead = 40
+
+    def __init__(self, env, bench, watch, link):
+        self.env, self.bench, self.watch, self.link = env, bench, watch, link
+        self.sent = 0
+        self.present = self.event = None
+
+    async def send(self):
+        """Queue one packet; return the cycle it was queued in and the index of its trailer."""
+        cycle = await settle(self.env)
+        trailer = len(self.watch.trailers[self.link])
+        self.env.queue_packet(self.link, bad_crc_packet(self.env, self.bench, self.link), cycle + self.lead)
+        self.sent += 1
+        return cycle, trailer
+
+    async def measure(self):
+        """Measure the cycles from queueing to the trailer and from the trailer to irq."""
+        rises = len(self.watch.irq_rises)
+        cycle, trailer = await self.send()
+        await self.env.wait_cycles(self.lead + 40)
+        assert len(self.watch.irq_rises) > rises, "CRC error raised no irq"
+        trailer = self.watch.trailers[self.link][trailer]
+        self.present = trailer - (cycle + self.lead)
+        self.event = self.watch.irq_rises[rises] - trailer
+        self.env.log.info("bad trailer %d cycles after its earliest cycle, irq %d cycles after the trailer",
+                          self.present, self.event)
+
+
+async def issue_delays(env, watch):
+    """Return the cycles from issuing a write and a read to their handshakes, with the host port idle."""
+    issue = env.cycle + 4
+    handshake, _ = await timed_write(env, watch, issue, regs.INT_STATUS, 0)
+    write = handshake - issue
+    issue = env.cycle + 4
+    accepted, _ = await timed_read(env, watch, issue, regs.ID)
+    env.log.info("write handshake %d and read address handshake %d cycles after issue", write, accepted - issue)
+    return write, accepted - issue
+
+
+async def interrupt_delay(env, watch, events, read_delay):
+    """Return how many cycles irq follows INT_STATUS, from reads timed around LINK_ERROR events.
+
+    A read returns the value held in the cycle after its read address is accepted.
+    """
+    held = {}
+    for offset in (-3, -2, -1, 0, 1, 2):
+        await env.write(regs.INT_STATUS, regs.IRQ_LINK_ERROR)
+        cycle, trailer = await events.send()
+        rise = cycle + events.lead + events.present + events.event
+        accepted, value = await timed_read(env, watch, rise + offset - 1 - read_delay, regs.INT_STATUS)
+        await env.wait_cycles(events.lead + 40)
+        rise = watch.trailers[events.link][trailer] + events.event
+        held[accepted + 1 - rise] = bool(value & regs.IRQ_LINK_ERROR)
+    env.log.info("LINK_ERROR held in INT_STATUS by cycle from the irq rise: %s", sorted(held.items()))
+    first = min((o for o, h in held.items() if h), default=None)
+    assert first is not None and first - 1 in held, f"no cycle found where LINK_ERROR is first held: {held}"
+    assert all(h == (o >= first) for o, h in held.items()), f"LINK_ERROR read held and then clear: {held}"
+    return -first
+
+
+@cocotb.test()
+async def test_clear_meets_event(dut):
+    """A W1C write to LINK_ERROR with its handshake two cycles before, one cycle before, in, and one and two
+    cycles after the cycle in which a CRC error raises the bit: the bit stays set unless the write comes later."""
+    env = Env(dut, seed=58)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up(swap_frame=False)
+        env.ring_task.cancel()
+        check = sc.Checker(env.log)
+        watch = PortWatch(env)
+        link = 0
+        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        crc_before = await env.read(regs.link_counter(link, lk.CRC_ERRORS))
+
+        # Measure the event, the host port and the irq delay
+        await quiet_link(env, link)
+        events = CrcEvents(env, bench, watch, link)
+        await events.measure()
+        write_delay, read_delay = await issue_delays(env, watch)
+        delay = await interrupt_delay(env, watch, events, read_delay)
+        env.log.info("irq follows INT_STATUS by %d cycles", delay)
+
+        # Sweep the clear across the cycle that raises the bit
+        outcomes = {}
+        for target in (-2, -1, 0, 1, 2):
+            if not await env.read(regs.INT_STATUS) & regs.IRQ_LINK_ERROR:
+                await events.send()
+                await env.wait_cycles(events.lead + 40)
+            check.true(f"LINK_ERROR not set before the clear at {target:+d}",
+                       await env.read(regs.INT_STATUS) & regs.IRQ_LINK_ERROR)
+            # Take the bit as raised in the cycle before INT_STATUS first holds it
+            cycle, trailer = await events.send()
+            raised = cycle + events.lead + events.present + events.event - delay - 1
+            handshake, response = await timed_write(env, watch, raised + target - write_delay, regs.INT_STATUS,
+                                                    regs.IRQ_LINK_ERROR)
+            await env.wait_cycles(events.lead + 40)
+            check.eq(f"clear at {target:+d}: response", response, regs.OKAY)
+            raised = watch.trailers[link][trailer] + events.event - delay - 1
+            offset = handshake - raised
+            still_set = bool(await env.read(regs.INT_STATUS) & regs.IRQ_LINK_ERROR)
+            outcomes[offset] = still_set
+            env.log.info("clear handshake %+d cycles from the event: LINK_ERROR %s, irq %d", offset,
+                         "set" if still_set else "clear", int(dut.irq.value))
+            check.eq(f"LINK_ERROR after a clear {offset:+d} cycles from the event", still_set, offset <= 0)
+            check.eq(f"irq after a clear {offset:+d} cycles from the event", int(dut.irq.value), int(still_set))
+        check.true(f"clears placed at {sorted(outcomes)}, not at -1, 0 and +1", {-1, 0, 1} <= set(outcomes))
+
+        # Count every bad packet once
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        check.eq("CRC_ERRORS of the bad packets",
+                 (await env.read(regs.link_counter(link, lk.CRC_ERRORS)) - crc_before) & 0xFFFFFFFF, events.sent)
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 30000, "test_clear_meets_event")
+
+
+HOLD = 1 << 62
+
+
+async def hold_last_dump_response(env, bench, limit):
+    """Hold the write response of the last statistics dump burst until every other response has gone; return the
+    bench memory's response queue, which then holds only that response."""
+    total = sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+    first_line = sc.STATS_BASE >> 5
+    last_line = first_line + total - 1
+    start = env.cycle
+    seen = len(env.lmode.write_log)
+
+    # Catch the last burst within the response latency of the bench memory
+    while not any(line == last_line for _, _, line, _ in env.lmode.write_log[seen:]):
+        seen = max(seen, len(env.lmode.write_log) - 32)
+        if env.cycle - start > limit:
+            raise AssertionError(f"last dump beat not written within {limit} cycles")
+        await env.wait_cycles(4)
+    queue = env.lmode.b_pending
+    index = max((i for i, entry in enumerate(queue) if first_line <= entry[2] <= last_line), key=lambda i: queue[i][2])
+    queue[index] = (HOLD,) + tuple(queue[index][1:])
+
+    # Let every other response go
+    await env.wait_until(lambda: len(queue) == 1 and env.lmode.b_current is None, 400, "other write responses",
+                         step=1)
+    await env.wait_cycles(40)
+    return queue
+
+
+def release_at(queue, cycle):
+    queue[0] = (cycle,) + tuple(queue[0][1:])
+
+
+async def silent_frame(env, bench, number):
+    """Arm a frame that opens and closes at once, because no link is enabled."""
+    start = env.timebase.now + 60000
+    await bench.arm(start, start + 30000, number)
+
+
+@cocotb.test()
+async def test_arm_meets_frame_done(dut):
+    """An arm with its handshake two cycles before, one cycle before, in, and one and two cycles after the cycle
+    that raises FRAME_DONE: it is refused with ARM_ERROR bit 0 up to and including that cycle, and accepted
+    after it."""
+    env = Env(dut, seed=59)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up(swap_frame=False)
+        env.ring_task.cancel()
+        check = sc.Checker(env.log)
+        watch = PortWatch(env)
+        lead = 40
+        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+
+        # Measure the host port and the irq delay on LINK_ERROR events of link 0
+        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        await quiet_link(env, 0)
+        events = CrcEvents(env, bench, watch, 0)
+        await events.measure()
+        write_delay, read_delay = await issue_delays(env, watch)
+        delay = await interrupt_delay(env, watch, events, read_delay)
+        env.log.info("irq follows INT_STATUS by %d cycles", delay)
+        env.auto_heartbeat[0] = True
+        env.wake_lanes()
+
+        # Disable every link, so each frame opens and closes at its arm
+        await env.write(regs.LINK_ENABLE, 0)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Measure the cycles from the last dump response to irq
+        number = 0x70
+        await silent_frame(env, bench, number)
+        queue = await hold_last_dump_response(env, bench, limit)
+        check.eq("FRAME_DONE while the last dump write waits for its response",
+                 await env.read(regs.INT_STATUS) & regs.IRQ_FRAME_DONE, 0)
+        check.true("STATUS.ARMED low while the last dump write waits for its response",
+                   await env.read(regs.STATUS) & regs.ST_ARMED)
+        cycle = await settle(env)
+        rises = len(watch.irq_rises)
+        release_at(queue, cycle + lead)
+        await env.wait_cycles(lead + 40)
+        assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
+        done = watch.irq_rises[rises] - (cycle + lead)
+        env.log.info("irq %d cycles after the last dump response is presented", done)
+        await bench.ring.poll()
+
+        # Sweep the arm across the cycle that raises FRAME_DONE
+        outcomes = {}
+        for target in (-2, -1, 0, 1, 2):
+            number += 1
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+            await silent_frame(env, bench, number)
+            queue = await hold_last_dump_response(env, bench, limit)
+            cycle = await settle(env)
+            rises = len(watch.irq_rises)
+            release_at(queue, cycle + lead)
+            raised = cycle + lead + done - delay - 1
+            handshake, response = await timed_write(env, watch, raised + target - write_delay, regs.CONTROL,
+                                                    regs.CTRL_ARM)
+            await env.wait_cycles(40)
+            check.eq(f"arm at {target:+d}: response", response, regs.OKAY)
+            if not check.true(f"arm at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
+                continue
+            offset = handshake - (watch.irq_rises[rises] - delay - 1)
+            status = await env.read(regs.INT_STATUS)
+            error = await env.read(regs.ARM_ERROR)
+            armed = await env.read(regs.STATUS) & (regs.ST_ARMED | regs.ST_CLOSING)
+            refused = bool(status & regs.IRQ_ARM_REFUSED)
+            outcomes[offset] = refused
+            env.log.info("arm handshake %+d cycles from frame done: %s, ARM_ERROR 0x%x, STATUS.ARMED or CLOSING 0x%x",
+                         offset, "refused" if refused else "accepted", error, armed)
+            if offset <= 0:
+                check.true(f"arm {offset:+d} cycles from frame done accepted", refused)
+                check.eq(f"ARM_ERROR of an arm {offset:+d} cycles from frame done", error, regs.ARM_ERR_BUSY)
+                check.eq(f"STATUS.ARMED after an arm {offset:+d} cycles from frame done", armed, 0)
+            else:
+                check.true(f"arm {offset:+d} cycles from frame done refused", not refused)
+                check.eq(f"ARM_ERROR of an arm {offset:+d} cycles from frame done", error, 0)
+
+            # Let an accepted arm run its frame
+            if not refused:
+                await env.write(regs.INT_STATUS, regs.IRQ_FRAME_DONE)
+                await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
+            await bench.ring.poll()
+        check.true(f"arms placed at {sorted(outcomes)}, not at -1, 0 and +1", {-1, 0, 1} <= set(outcomes))
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 80000, "test_arm_meets_frame_done")
+
+
+
+async def stray_read_beat(env, pick):
+    """Present one histogram R beat whose ID has no read outstanding; return the ID.
+
+    Every ready of the bench memory is held low meanwhile, so no read address can take the ID before the beat
+    has gone.
+    """
+    slave = env.hist
+    env.dut.mem_busy_percent.value = 100
+    await env.wait_cycles(3)
+    while True:
+        await settle(env)
+        if slave.read_current is None and not slave.r_on:
+            break
+    pending = {entry[1] for entry in slave.reads_pending}
+    ident = pick(slave, pending)
+    data = int.from_bytes(bytes((17 * i + 3) & 0xFF for i in range(32)), "little")
+    entry = [env.cycle, ident, [data], 0, 0]
+    slave.reads_pending.append(entry)
+    slave.read_current = entry
+    start = env.cycle
+    while entry in slave.reads_pending:
+        if env.cycle - start > 500:
+            raise AssertionError(f"stray R beat with ID {ident} not taken within 500 cycles")
+        await settle(env)
+    await RisingEdge(env.dut.clk)
+    env.dut.mem_busy_percent.value = slave.busy
+    env.log.info("stray R beat with ID %d taken at cycle %d beside %d reads in flight", ident, env.cycle,
+                 len(slave.reads_pending))
+    return ident
+
+
+def free_id(slave, pending):
+    return next(i for i in range(32) if i not in pending)
+
+
+def last_used_id(slave, pending):
+    """The ID whose read data came most recently, and which has no read outstanding now."""
+    used = [i for i in slave.last_ready if i not in pending]
+    return max(used, key=lambda i: slave.last_ready[i]) if used else free_id(slave, pending)
+
+
+async def frame_check(bench, frame, skip_stage=(), dump=True, exact_links=None):
+    """full_check with the per-crystal dump left to the caller when dump is False."""
+    if dump:
+        return await full_check(bench, frame, exact_links=exact_links, skip_stage=skip_stage)
+    env = bench.env
+    stage, links = await bench.read_counters()
+    prediction = bench.predict(frame)
+    check = sc.Checker(env.log)
+    check.true(f"stimulus left {len(prediction.at_risk)} singles whose outcome depends on timing",
+               not prediction.at_risk)
+    records = frame_records(bench, frame)
+    sc.check_exact(check, bench, prediction, stage, links, records, exact_links, skip_stage)
+    sc.check_invariants(check, bench, stage, links, records, bench.settings)
+    sc.memory_violations(check, env)
+    for problem in bench.ring.check_buffers():
+        check.true(problem, False)
+    return check, prediction, stage, links
+
+
+@cocotb.test()
+async def test_stray_histogram_read_data(dut):
+    """Three histogram R beats with no read outstanding for their IDs, in the middle of a frame's misses: each is
+    dropped and counted in HIST_ERRORS, HIST_ERROR is raised, and the histograms equal the model."""
+    env = Env(dut, seed=60)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        rng = np.random.default_rng(60)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        strays = []
+
+        async def inject():
+            await env.wait_until(lambda: len(env.hist.reads_pending) >= 4, 6000, "histogram reads in flight", step=4)
+            status = await env.read(regs.INT_STATUS)
+            assert not status & regs.IRQ_HIST_ERROR, f"HIST_ERROR raised before any stray beat (0x{status:x})"
+            for pick in (free_id, last_used_id, free_id):
+                await env.wait_until(lambda: len(env.hist.reads_pending) >= 2, 3000, "histogram reads in flight",
+                                     step=4)
+                strays.append(await stray_read_beat(env, pick))
+                await env.wait_cycles(300)
+
+        task = cocotb.start_soon(inject())
+        frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=12e6), rng, lead_cycles=900,
+                                      frame_cycles=4000)
+        await task
+        check, prediction, stage, _ = await frame_check(bench, frame, skip_stage=("HIST_ERRORS",))
+        check.eq("stray beats given", len(strays), 3)
+        check.eq("HIST_ERRORS with no error response and three stray beats", stage[IDX["HIST_ERRORS"]],
+                 prediction.stage[IDX["HIST_ERRORS"]] + len(strays))
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"HIST_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_HIST_ERROR)
+        env.log.info("stray IDs %s, HIST_ERRORS %d, %d histogram reads", strays, stage[IDX["HIST_ERRORS"]],
+                     env.hist.reads)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_stray_histogram_read_data")
+
+
+COUNTER_MASK = (1 << 32) - 1
+
+
+def generate_scope(parent, name, index):
+    try:
+        return getattr(parent, name)[index]
+    except (AttributeError, IndexError, KeyError, TypeError):
+        return parent._id(f"{name}[{index}]", extended=False)
+
+
+def link_counter_flops(dut, link):
+    return generate_scope(dut.dut, "g_lane", link).u_link_rx.u_counters.counters_q
+
+
+def stats_words(dut, link):
+    return generate_scope(dut.dut.u_stats, "g_lane", link).u_bank.u_ram.g_array.memory_q
+
+
+@cocotb.test()
+async def test_counters_wrap(dut):
+    """Link counters preloaded near 2^32 through the simulator count past it modulo 2^32, and per-crystal
+    counters preloaded the same way dump their counts modulo 2^32, with their neighbours in the same RAM word
+    unchanged."""
+    env = Env(dut, seed=61)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(61)
+        link = 1
+        cpl = bench.scanner.crystals_per_link
+
+        # Read the link's receive counters with the link quiet
+        await quiet_link(env, link)
+        before = await env.link_counters(link)
+        others = [await env.link_counters(l) for l in range(4) if l != link]
+        flops = link_counter_flops(dut, link)
+        raw = int(flops.value)
+        count = len(flops) // 32
+        stored = [(raw >> 32 * j) & COUNTER_MASK for j in range(count)]
+        if not check.eq(f"link {link} counter flops against the registers", stored, before[:count]):
+            check.finish()
+
+        # Preload four counters just below 2^32
+        preload = {lk.PACKETS: COUNTER_MASK - 1, lk.SINGLES: COUNTER_MASK - 3, lk.CRC_ERRORS: COUNTER_MASK,
+                   lk.LOST_SINGLES: COUNTER_MASK - 1}
+        for j, value in preload.items():
+            raw = raw & ~(COUNTER_MASK << 32 * j) | value << 32 * j
+        flops.value = raw
+        await env.wait_cycles(2)
+        start = dict(enumerate(before))
+        start.update(preload)
+        check.eq(f"link {link} counters after the preload", await env.link_counters(link),
+                 [start[j] for j in range(16)])
+        env.log.info("link %d counters preloaded at cycle %d: %s", link, env.cycle,
+                     {lk.LINK_COUNTER_NAMES[j]: hex(v) for j, v in preload.items()})
+
+        # Send three good packets of three singles, then one with a bad CRC
+        mark = len(env.sent[link])
+        expected_sequence = env.sequence[link]
+        cycle = env.cycle + 4
+        for n in range(3):
+            stamp = env.timebase.now - 4000 + 500 * n
+            singles = [(link * cpl + 3 * n + i, 420, stamp + 30 * i) for i in range(3)]
+            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), singles), cycle)
+        bad = [(link * cpl + 20 + i, 420, env.timebase.now - 1000 + 20 * i) for i in range(4)]
+        env.queue_packet(link, lk.singles_packet(env.sequence[link], bad, crc_xor=0x10), cycle)
+        await env.wait_until(lambda: len(env.sent[link]) >= mark + 3 * 5 + 6, 400, "packets sent", step=4)
+        await env.wait_cycles(40)
+
+        # Predict from the preloaded values with the receive model
+        receiver = lk.LinkRx(link, cpl, bench.cfg.watchdog_limit, env.sent[link][mark][2])
+        receiver.counters = [start[j] for j in range(16)]
+        receiver.expected = expected_sequence
+        for word, last, timebase in env.sent[link][mark:]:
+            receiver.feed(word, last, timebase & sc.TIME_MASK)
+        after = await env.link_counters(link)
+        for j in range(lk.TREADY_LOW + 1):
+            check.eq(f"link {link} counter {lk.LINK_COUNTER_NAMES[j]}", after[j], receiver.counters[j])
+        for j in preload:
+            check.true(f"link {link} counter {lk.LINK_COUNTER_NAMES[j]} did not wrap", after[j] < preload[j])
+        for l, seen in zip((l for l in range(4) if l != link), others):
+            now = await env.link_counters(l)
+            for j in range(lk.TREADY_LOW + 1):
+                if j != lk.PACKETS:
+                    check.eq(f"link {l} counter {lk.LINK_COUNTER_NAMES[j]}", now[j], seen[j])
+        env.log.info("link %d counters after the wrap: %s", link,
+                     {lk.LINK_COUNTER_NAMES[j]: after[j] for j in preload})
+        # Resume heartbeats, which release the singles still held in the reorder buffer
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_cycles(300)
+
+        # Preload one word of eight per-crystal counters just below 2^32
+        words = stats_words(dut, link)
+        word = 2
+        check.eq(f"per-crystal word {word} of link {link} after the last dump", int(words[word].value), 0)
+        crystals = {8 * word + j: COUNTER_MASK - 7 + j for j in range(8)}
+        words[word].value = sum(value << 32 * j for j, value in enumerate(crystals.values()))
+        await env.wait_cycles(2)
+        env.log.info("per-crystal counters of locals %d to %d on link %d preloaded", 8 * word, 8 * word + 7, link)
+
+        # Send 3, 12 and 1 singles to three of the eight crystals inside a frame
+        bursts = {8 * word + 1: 3, 8 * word + 6: 12, 8 * word + 7: 1}
+
+        def forced(start, stop):
+            out = []
+            for n, (local, size) in enumerate(bursts.items()):
+                for i in range(size):
+                    calibrated = start + 200000 + 100000 * n + 3000 * i
+                    stamp = bench.raw_for(link, local, calibrated)
+                    out.append((stamp + 9000, sc.stimulus.Event(stamp, link * cpl + local, 420)))
+            return out
+
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000,
+                                      forced=forced)
+        # Leave the preloaded link out of the model's counters, which start from reset
+        sub, prediction, _, _ = await frame_check(bench, frame, dump=False,
+                                                  exact_links=[l for l in range(4) if l != link])
+        check.errors += sub.errors
+
+        # Expect the preloaded counts plus the model's, modulo 2^32
+        expected = dict(prediction.crystal_counts)
+        for local, value in crystals.items():
+            total = (expected.get((link, local), 0) + value) & COUNTER_MASK
+            expected.pop((link, local), None)
+            if total:
+                expected[(link, local)] = total
+        for local, size in bursts.items():
+            check.true(f"model counts {prediction.crystal_counts.get((link, local), 0)} singles on local {local}, "
+                       f"fewer than the {size} sent", prediction.crystal_counts.get((link, local), 0) >= size)
+        dump = bench.stats_dump()
+        for local in crystals:
+            seen, wanted = dump.crystals.get((link, local), 0), expected.get((link, local), 0)
+            check.eq(f"per-crystal counter of local {local} on link {link}", seen, wanted)
+            env.log.info("local %d: preload 0x%08x, dumped 0x%08x", local, crystals[local], seen)
+        others = {key: value for key, value in dump.crystals.items() if key[0] != link or key[1] not in crystals}
+        check.eq("per-crystal counters outside the preloaded word",
+                 others, {key: value for key, value in expected.items() if key[0] != link or key[1] not in crystals})
+        check.eq(f"per-crystal word {word} of link {link} after the dump", int(words[word].value), 0)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_counters_wrap")

@@ -36,13 +36,21 @@ TESTS = (
     "test_close_held_for_free_buffer",
     "test_gate_edge_fifo_full",
     "test_register_range_walk",
+    "test_clear_meets_event",
+    "test_arm_meets_frame_done",
+    "test_stray_histogram_read_data",
+    "test_counters_wrap",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_clear_meets_event": "a W1C write whose handshake completes in the cycle that raises the bit clears it, "
+                              "because INT_STATUS takes the write one cycle after its handshake, while the frame arm "
+                              "is checked in its handshake cycle",
+}
 
 
 def run_one(name, test_module="feature_tests", label="features"):
