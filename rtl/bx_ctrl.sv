@@ -68,6 +68,7 @@ module bx_ctrl
   bx_time_t frame_stop;
   logic [15:0] frame_number;
   logic [InterruptW-1:0] int_enable;
+  logic write_accept;
   logic arm_write;
   logic swap_request;
   logic arm_check;
@@ -114,6 +115,7 @@ module bx_ctrl
       .frame_number_o   (frame_number),
       .consumer_o       (consumer_o),
       .int_enable_o     (int_enable),
+      .write_accept_o   (write_accept),
       .arm_write_o      (arm_write),
       .swap_request_o   (swap_request),
       .arm_check_o      (arm_check),
@@ -188,6 +190,7 @@ module bx_ctrl
   ) u_frame (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .write_accept_i     (write_accept),
       .arm_write_i        (arm_write),
       .swap_request_i     (swap_request),
       .arm_check_i        (arm_check),

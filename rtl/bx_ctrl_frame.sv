@@ -9,6 +9,7 @@ module bx_ctrl_frame
     input logic clk_i,
     input logic rst_ni,
 
+    input logic     write_accept_i,
     input logic     arm_write_i,
     input logic     swap_request_i,
     input logic     arm_check_i,
@@ -73,6 +74,7 @@ module bx_ctrl_frame
   logic [INTERRUPTS-1:0] int_status_q;
 
   // Arm check operands
+  logic armed_at_write_q;
   bx_time_t lead_q;
   bx_time_t length_q;
 
@@ -96,7 +98,7 @@ module bx_ctrl_frame
   // Collect the arm refusal reasons
   always_comb begin
     arm_reasons = '0;
-    arm_reasons[0] = frame_busy_q;
+    arm_reasons[0] = armed_at_write_q;
     arm_reasons[1] = !init_done_q;
     arm_reasons[2] = (lead_q == '0) || (length_q == '0) || lead_plus_length[TIME_W];
     arm_reasons[3] = swap_requested_q && swap_pending_q;
@@ -131,6 +133,7 @@ module bx_ctrl_frame
       init_done_q <= 1'b0;
       arm_error_q <= '0;
       int_status_q <= '0;
+      armed_at_write_q <= 1'b0;
       lead_q <= '0;
       length_q <= '0;
       arm_o <= 1'b0;
@@ -174,6 +177,11 @@ module bx_ctrl_frame
       end
 
       // Capture the arm check operands
+      // The frame state is sampled at the write handshake. A frame done before the check two cycles
+      // later would otherwise let through an arm that was written while the frame was armed.
+      if (write_accept_i) begin
+        armed_at_write_q <= frame_busy_q;
+      end
       if (arm_write_i) begin
         lead_q <= frame_start_i - timebase_i;
         length_q <= frame_stop_i - frame_start_i;
@@ -212,6 +220,8 @@ module bx_ctrl_frame
 `ifndef SYNTHESIS
   ArmCheckAlone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(arm_write_i && arm_check_i));
+  ArmedUntilChecked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_check_i && frame_busy_q |-> armed_at_write_q);
   BusyBeforeClosing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_closing_q |-> frame_busy_q);
 

@@ -22,6 +22,7 @@ module bx_ctrl_regs
     output logic [31:0] consumer_o,
     output logic [INTERRUPTS-1:0] int_enable_o,
 
+    output logic                  write_accept_o,
     output logic                  arm_write_o,
     output logic                  swap_request_o,
     output logic                  arm_check_o,
@@ -362,6 +363,7 @@ module bx_ctrl_regs
   );
   assign register_write = (state_q == StateWriteDecode) && (strobe_q == 4'hF) && in_registers
       && !register_refused;
+  assign write_accept_o = accept_write;
   assign arm_write_o = register_write && (write_address == RegControl) && wdata_q[0];
   assign swap_request_o = wdata_q[1];
   assign arm_check_o = (state_q == StateArmCheck);
