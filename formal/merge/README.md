@@ -67,6 +67,7 @@ cycles.
 | Lane FIFO depth | 32 | 2, none in the `tree` task |
 | Frame gate | present | left out in the `tree` task, where the root is popped by a free input |
 | Lane enables | set by the registers | held constant after reset, and all enabled in the `tree` task |
+| Lane FIFO flush after a disable (`bx_merge`) | present | left out, because it acts only when an enable changes |
 
 Because the time comparison is modular, the harness keeps all live times within a window. Every accepted lane input
 lies at most `WINDOW - 1` (1) ahead of the last single popped from the root, so with a 4-bit time every comparison the
