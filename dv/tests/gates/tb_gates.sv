@@ -111,7 +111,7 @@ module tb_gates #(
     input  logic       mem_stall,
     // handshakes this cycle: lmode r b ar w aw, hist r b ar w aw
     output logic [9:0] mem_fire,
-    // set when an output was active while rst_n was low
+    // set when an output was active while the block was held in reset
     input  logic       quiet_clear,
     output logic       quiet_error
 );
@@ -126,6 +126,7 @@ module tb_gates #(
   logic [L-1:0] link_rsp;
   logic [LITE_REQ_W-1:0] lite_req;
   logic [LITE_RSP_W-1:0] lite_rsp;
+  logic [LITE_RSP_W-1:0] dut_lite_rsp;
   logic [AXI_REQ_W-1:0] hist_req;
   logic [AXI_RSP_W-1:0] hist_rsp;
   logic [AXI_REQ_W-1:0] lmode_req;
@@ -133,6 +134,7 @@ module tb_gates #(
   logic [5:0] ready_draw;
   logic reset_gate;
   logic dut_rst_n;
+  logic power_up;
 
   // Pack links
   // The netlist keeps each struct port as one vector, with the first field in the top bits.
@@ -140,6 +142,10 @@ module tb_gates #(
     assign link_req[l*66+:66] = {s_link_tdata[l*64+:64], s_link_tlast[l], s_link_tvalid[l]};
     assign s_link_tready[l]   = link_rsp[l];
   end
+
+  // Hide the host port responses during power-up
+  // The AXI4-Lite master of the testbench samples its handshakes from time zero, before the block's first reset.
+  assign lite_rsp = power_up ? '0 : dut_lite_rsp;
 
   // Pack host port
   assign lite_req = {
@@ -231,7 +237,7 @@ module tb_gates #(
   always @(posedge clk) begin
     if (quiet_clear) begin
       quiet_error <= 1'b0;
-    end else if (!rst_n && ((|s_link_tready) || s_axil_awready || s_axil_wready || s_axil_bvalid
+    end else if (!dut_rst_n && ((|s_link_tready) || s_axil_awready || s_axil_wready || s_axil_bvalid
                             || s_axil_arready || s_axil_rvalid || irq || m_axi_hist_awvalid
                             || m_axi_hist_wvalid || m_axi_hist_arvalid || m_axi_hist_bready
                             || m_axi_hist_rready || m_axi_lmode_awvalid || m_axi_lmode_wvalid
@@ -240,18 +246,29 @@ module tb_gates #(
     end
   end
 
-  // Hold the netlist in reset from time zero
-  // A falling edge at 1 ns applies the asynchronous reset, because the flops start unknown and need an edge.
-  logic power_on;
+  // Power-up reset
+  // Hold the netlist's reset high for the first edges to load every synchronizer stage high, then pull it low
+  // between edges so that every reset copy falls. The flops start unknown, and only a falling edge clears them.
+  localparam int unsigned PowerUpEdges = 2;
+  localparam int unsigned PowerUpLowEdges = 4;
+
   initial begin
+    power_up   = 1'b1;
     reset_gate = 1'b0;
-    power_on   = 1'b1;
-    #1 power_on = 1'b0;
-  end
-  always @(posedge clk) begin
+
+    // Load the synchronizer stages
+    repeat (PowerUpEdges) @(posedge clk);
+
+    // Pull the reset low between edges
+    @(negedge clk);
+    power_up = 1'b0;
+
+    // Follow rst_n after the shortest reset
+    repeat (PowerUpLowEdges) @(posedge clk);
     reset_gate <= 1'b1;
   end
-  assign dut_rst_n = power_on || (rst_n && reset_gate);
+
+  assign dut_rst_n = power_up || (rst_n && reset_gate);
 
   bx_top dut (
       .clk_i(clk),
@@ -259,7 +276,7 @@ module tb_gates #(
       .link_req_i(link_req),
       .link_rsp_o(link_rsp),
       .lite_req_i(lite_req),
-      .lite_rsp_o(lite_rsp),
+      .lite_rsp_o(dut_lite_rsp),
       .irq_o(irq),
       .hist_req_o(hist_req),
       .hist_rsp_i(hist_rsp),
