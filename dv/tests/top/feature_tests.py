@@ -11,6 +11,7 @@ import scenario as sc
 from env import Env, watchdog
 from model import lmode, pipeline, regs
 from model import link as lk
+from model.calib import CalibEntry
 from top_tests import frame_records, full_check, point_and_line
 
 IDX = pipeline.STAGE
@@ -1882,3 +1883,241 @@ async def test_counters_wrap(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_counters_wrap")
+
+
+
+async def read_entry(env, link, local):
+    low = await env.read(regs.calib(link, local))
+    high = await env.read(regs.calib(link, local, True))
+    return high << 32 | low
+
+
+@cocotb.test()
+async def test_calibration_staging(dut):
+    """A calibration high-word write takes the last staged low word, whatever link or entry that was for. A
+    high-word write and a refused low-word write leave the staged word as it was, and a read returns the shadow
+    bank, never the staged word."""
+    env = Env(dut, seed=62)
+
+    async def body():
+        check = sc.Checker(env.log)
+        await env.reset()
+        entries = [(0, 10), (1, 20), (2, 30), (3, 40), (2, 31)]
+        values = [CalibEntry(-100 + 37 * n, 900 + 41 * n, 5 - 3 * n, 100 + 20 * n, 800 + 30 * n).pack()
+                  for n in range(len(entries) + 8)]
+
+        # Load every entry with its own pair
+        expected = {}
+        for entry, value in zip(entries, values):
+            await env.write(regs.calib(*entry), value & 0xFFFFFFFF)
+            await env.write(regs.calib(*entry, True), value >> 32)
+            expected[entry] = value
+        for entry in entries:
+            check.eq(f"calibration entry {entry} after its own pair", await read_entry(env, *entry), expected[entry])
+        env.log.info("%d calibration entries loaded by pairs", len(entries))
+        spare = iter(values[len(entries):])
+
+        # Stage two low words of other entries before a high word
+        first, second, high = next(spare), next(spare), next(spare)
+        await env.write(regs.calib(*entries[0]), first & 0xFFFFFFFF)
+        await env.write(regs.calib(*entries[1]), second & 0xFFFFFFFF)
+        await env.write(regs.calib(*entries[2], True), high >> 32)
+        expected[entries[2]] = (high >> 32) << 32 | second & 0xFFFFFFFF
+
+        # Write a high word with nothing staged since the last one
+        high = next(spare)
+        await env.write(regs.calib(*entries[3], True), high >> 32)
+        expected[entries[3]] = (high >> 32) << 32 | second & 0xFFFFFFFF
+
+        # Refuse a low word with partial strobes, then write a high word
+        refused, high = next(spare), next(spare)
+        check.eq("low word with partial strobes", await env.write_resp(regs.calib(*entries[4]), refused, length=2),
+                 regs.SLVERR)
+        await env.write(regs.calib(*entries[4], True), high >> 32)
+        expected[entries[4]] = (high >> 32) << 32 | second & 0xFFFFFFFF
+
+        # Read a staged entry before its high word
+        await env.write(regs.calib(*entries[0]), first & 0xFFFFFFFF)
+        check.eq(f"low word of {entries[0]} read with a low word staged", await env.read(regs.calib(*entries[0])),
+                 expected[entries[0]] & 0xFFFFFFFF)
+        await env.write(regs.calib(*entries[0], True), expected[entries[0]] >> 32)
+        expected[entries[0]] = (expected[entries[0]] >> 32) << 32 | first & 0xFFFFFFFF
+
+        # Read every entry back
+        for entry in entries:
+            seen = await read_entry(env, *entry)
+            check.eq(f"calibration entry {entry}", seen, expected[entry])
+            env.log.info("entry %s: 0x%014x", entry, seen)
+        check.finish()
+
+    await watchdog(body(), 20000, "test_calibration_staging")
+
+
+@cocotb.test()
+async def test_swap_without_arm(dut):
+    """CONTROL.SWAP written without ARM is acknowledged with OKAY and arms nothing: no frame, no pending swap, no
+    interrupt source, and the shadow bank still takes writes."""
+    env = Env(dut, seed=63)
+
+    async def body():
+        check = sc.Checker(env.log)
+        await env.reset()
+        await env.wait_init_done()
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        check.eq("CONTROL.SWAP alone", await env.write_resp(regs.CONTROL, regs.CTRL_SWAP), regs.OKAY)
+        await env.wait_cycles(200)
+        check.eq("STATUS after CONTROL.SWAP alone", await env.read(regs.STATUS), regs.ST_INIT_DONE)
+        check.eq("INT_STATUS after CONTROL.SWAP alone", await env.read(regs.INT_STATUS), 0)
+        check.eq("ARM_ERROR after CONTROL.SWAP alone", await env.read(regs.ARM_ERROR), 0)
+        value = CalibEntry(12, 1000, -4, 250, 750).pack()
+        check.eq("shadow low word after CONTROL.SWAP alone", await env.write_resp(regs.calib(1, 7), value & 0xFFFFFFFF),
+                 regs.OKAY)
+        check.eq("shadow high word after CONTROL.SWAP alone", await env.write_resp(regs.calib(1, 7, True), value >> 32),
+                 regs.OKAY)
+        check.eq("shadow entry after CONTROL.SWAP alone", await read_entry(env, 1, 7), value)
+        env.log.info("CONTROL.SWAP alone armed nothing")
+        check.finish()
+
+    await watchdog(body(), 20000, "test_swap_without_arm")
+
+
+
+@cocotb.test()
+async def test_descriptor_read_errors(dut):
+    """The first three descriptor reads after an arm get SLVERR: their data are used, so the frame's records land
+    as the model predicts, and each response is counted in LMODE_ERRORS and raises LMODE_ERROR."""
+    env = Env(dut, seed=64)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        rng = np.random.default_rng(64)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        armed = []
+        given = []
+
+        def error_filter(kind, address):
+            if kind == "R" and armed and len(given) < 3:
+                given.append(address)
+                return True
+            return False
+
+        # Start the errors once the arm is accepted, so each one falls inside the frame
+        traffic = point_and_line(bench, rng)
+
+        def make(start, stop, first_time):
+            armed.append(env.cycle)
+            return traffic(start, stop, first_time)
+
+        env.lmode.error_filter = error_filter
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=3000)
+        env.lmode.error_filter = None
+        check, prediction, stage, _ = await full_check(bench, frame)
+        ring_end = sc.RING_BASE + 16 * bench.cfg.ring_size
+        check.eq("descriptor reads given SLVERR", len(given), 3)
+        check.true(f"SLVERR given outside the ring: {[hex(a) for a in given]}",
+                   all(sc.RING_BASE <= a < ring_end for a in given))
+        check.eq("LMODE_ERRORS of three descriptor read errors", stage[IDX["LMODE_ERRORS"]], 3)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LMODE_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LMODE_ERROR)
+        env.log.info("descriptor reads at %s given SLVERR, %d records written", [hex(a) for a in given],
+                     len(frame_records(bench, frame)))
+        check.finish()
+
+    await watchdog(body(), 30000, "test_descriptor_read_errors")
+
+
+class MovedRing(sc.RingHost):
+    """A ring at its own base with its own buffers, taking over at the block's current descriptor index."""
+
+    def __init__(self, env, size, length, ring_base, buffer_base, first):
+        super().__init__(env, size, length)
+        self.ring_base = ring_base
+        self.buffer_base = buffer_base
+        self.consumed = first
+
+    def buffer_address(self, index):
+        return self.buffer_base + (index % self.size) * self.length
+
+    def install(self):
+        for index in range(self.consumed, self.consumed + self.size):
+            self.env.memory.write(self.ring_base + 16 * (index % self.size),
+                                  lmode.descriptor(self.buffer_address(index), self.length))
+
+    async def poll(self):
+        produced = self.produced()
+        memory = self.env.memory
+        while self.consumed != produced:
+            self.buffers.append(lmode.read_buffer(memory.read, self.ring_base, self.size, self.consumed))
+            memory.write(self.ring_base + 16 * (self.consumed % self.size),
+                         lmode.descriptor(self.buffer_address(self.consumed + self.size), self.length))
+            self.consumed = (self.consumed + 1) & 0xFFFFFFFF
+        if self.returning:
+            await self.give_back()
+
+
+@cocotb.test()
+async def test_ring_moved_between_frames(dut):
+    """A new ring base, size and set of buffers written between two frames: the descriptors read ahead from the
+    old ring are dropped, and the second frame's records land in the new buffers only, equal to the model."""
+    env = Env(dut, seed=65)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(65)
+        reads = []
+        check_ax = env.lmode._check_ax
+
+        def logged(kind, ident, address, *rest):
+            if kind == "AR":
+                reads.append((env.cycle, address))
+            check_ax(kind, ident, address, *rest)
+
+        env.lmode._check_ax = logged
+
+        # Run a frame on the first ring
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=2000)
+        sub, _, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Take the last buffers, and wait for the block to read ahead in the old ring
+        env.ring_task.cancel()
+        await bench.ring.poll()
+        old = bench.ring
+        old_end = sc.RING_BASE + 16 * old.size
+        await env.wait_cycles(600)
+        ahead = [a for _, a in reads if sc.RING_BASE <= a < old_end]
+        env.log.info("%d descriptor reads of the old ring, up to index %d returned", len(ahead), old.consumed)
+
+        # Move the ring
+        ring_base, buffer_base, size, length = 0x4000, 0x20000, 4, 256
+        new = MovedRing(env, size, length, ring_base, buffer_base, old.consumed)
+        new.install()
+        await env.write(regs.RING_BASE_LO, ring_base)
+        await env.write(regs.RING_SIZE, size)
+        moved_at = env.cycle
+        bench.ring = new
+        env.ring_task = cocotb.start_soon(new.service())
+        env.log.info("ring moved to 0x%x with %d buffers of %d bytes at cycle %d", ring_base, size, length, moved_at)
+
+        # Run the second frame on the new ring
+        bench.zero_histograms()
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+        sub, prediction, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        old_buffers = (sc.BUFFER_BASE, sc.BUFFER_BASE + old.size * old.length)
+        stale = [(cycle, hex(address)) for cycle, address, _, _ in env.lmode.write_log
+                 if cycle > moved_at and (old_buffers[0] <= address < old_buffers[1]
+                                          or sc.RING_BASE <= address < old_end)]
+        check.eq("writes to the old ring or its buffers after the move", stale, [])
+        late_reads = [(cycle, hex(address)) for cycle, address in reads
+                      if cycle > moved_at and sc.RING_BASE <= address < old_end]
+        check.eq("reads of the old ring after the move", late_reads, [])
+        check.true(f"only {len(new.buffers)} buffers of the new ring used", len(new.buffers) > size)
+        env.log.info("second frame: %d records in %d buffers of the new ring", len(prediction.records),
+                     len(new.buffers))
+        check.finish()
+
+    await watchdog(body(), 40000, "test_ring_moved_between_frames")

@@ -40,6 +40,10 @@ TESTS = (
     "test_arm_meets_frame_done",
     "test_stray_histogram_read_data",
     "test_counters_wrap",
+    "test_calibration_staging",
+    "test_swap_without_arm",
+    "test_descriptor_read_errors",
+    "test_ring_moved_between_frames",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
@@ -48,8 +52,9 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
     "test_clear_meets_event": "a W1C write whose handshake completes in the cycle that raises the bit clears it, "
-                              "because INT_STATUS takes the write one cycle after its handshake, while the frame arm "
-                              "is checked in its handshake cycle",
+                              "because INT_STATUS takes the write one cycle after its handshake",
+    "test_arm_meets_frame_done": "an arm whose handshake completes one cycle before or in the cycle that raises "
+                                 "frame done is accepted, because the arm is checked two cycles after its handshake",
 }
 
 
