@@ -52,11 +52,17 @@ proc setup_summary {report when} {
 }
 
 # Count cells, flops and area as synthesized
+# Leave the RAM macros out of the flop count, because all_registers returns them too.
 set cells [get_cells *]
-set flops [all_registers -cells]
 set macros [get_cells -filter "ref_name =~ fake*" *]
+set flops 0
+foreach cell [all_registers -cells] {
+  if {![string match fake* [get_property $cell ref_name]]} {
+    incr flops
+  }
+}
 puts $report "design $::env(DESIGN_NAME) build $::env(BX_CFG)"
-puts $report "cells [llength $cells] flops [llength $flops] macros [llength $macros]"
+puts $report "cells [llength $cells] flops $flops macros [llength $macros]"
 puts $report "area [sta::format_area [rsz::design_area] 0] um2"
 unset cells flops macros
 
