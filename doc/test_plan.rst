@@ -214,8 +214,9 @@ The features of the specification are driven through the ports of bx_top at four
 model by the top-level tests in the table, and the features that have no top-level test follow it. A test named
 ``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
 named ``top_tests.py::<test>`` is run by ``test_top.py``. Each feature test runs in its own simulator invocation on the
-build ``features``, and the seventeen together take about 3.5 minutes of simulation, or under 2 minutes with two
-workers. You run them with::
+build ``features``. The first seventeen take about 3.5 minutes of simulation together, and the eight timing,
+counter, table and ring tests at the end of the table about 1.5 minutes more when run one by one. You run them
+with::
 
     BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 2
 
@@ -224,6 +225,32 @@ the model, and it fails when the stimulus leaves a single whose outcome depends 
 that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and a single that meets a full reorder buffer as an
 overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
 dependent, so a test that needs late singles or overflows places them well clear of those limits.
+
+Two tests place a host write in a chosen cycle relative to an event of the block. The testbench measures its own
+latencies first: from a queued link packet to its trailer, from the trailer to ``irq_o``, from issuing a write or a
+read to its handshake, and how many cycles ``irq_o`` follows ``INT_STATUS``, found with reads timed around an event
+(a read returns the value held in the cycle after its address was accepted). A write belongs to the cycle in which
+its address and data handshakes have both completed, and an event to the cycle before ``INT_STATUS`` first holds its
+bit. Each test then sweeps the write from two cycles before to two cycles after the event, and fails unless it placed
+writes at -1, 0 and +1. For the arm, the testbench holds the write response of the last statistics dump burst, so
+frame done follows its release by a fixed number of cycles, and every link is disabled, so each frame opens and
+closes at its arm.
+
+Both timing tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so they run and report without failing CI:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result on the committed RTL
+   * - ``test_clear_meets_event``
+     - A W1C write whose handshake completes in the cycle that raises ``LINK_ERROR`` clears the bit, against the
+       rule that the bit stays set. A write one cycle earlier leaves it set, because ``INT_STATUS`` takes a write one
+       cycle after its handshake.
+   * - ``test_arm_meets_frame_done``
+     - Arms with their handshake one cycle before and in the cycle that raises ``FRAME_DONE`` are accepted, against
+       the rule that they are refused with ``ARM_ERROR`` bit 0. The arm two cycles before is refused.
 
 Gate edges dropped by a full gate-edge FIFO are reported by a loss record and a gate state record at the stamp of the
 last of them, and ``feature_tests.py::test_gate_edge_fifo_full`` compares the whole record stream, that pair included,
@@ -239,6 +266,9 @@ with the model.
    * - Reset values, SLVERR cases, address masks, W1C and ``irq_o``
      - Registers, Interrupts
      - ``top_tests.py::test_register_access_rules``, ``feature_tests.py::test_reset_alone_first_access``
+   * - A W1C write two cycles before to two cycles after the cycle that raises its bit
+     - Interrupts, Meeting requests
+     - ``feature_tests.py::test_clear_meets_event`` (listed known issue)
    * - Every writable register at its field value, the field + 1, all ones and the ends of its range
      - Registers
      - ``feature_tests.py::test_register_range_walk``
@@ -263,6 +293,16 @@ with the model.
    * - Frame arm refusals (every ``ARM_ERROR`` bit)
      - Frame arm
      - ``top_tests.py::test_r4_arm_after_reset``, ``top_tests.py::test_table_swap_refused_while_pending``
+   * - An arm two cycles before to two cycles after the cycle that raises ``FRAME_DONE``
+     - Frame arm, Meeting requests
+     - ``feature_tests.py::test_arm_meets_frame_done`` (listed known issue)
+   * - ``CONTROL.SWAP`` written without ``ARM``
+     - Registers, Meeting requests
+     - ``feature_tests.py::test_swap_without_arm``
+   * - Calibration low words staged for other links and entries, a high word with nothing newly staged, a refused
+       low word, and a read with a low word staged
+     - Registers, Meeting requests
+     - ``feature_tests.py::test_calibration_staging``
    * - ``FRAME_DONE``, ``ARM_REFUSED`` and ``INIT_DONE``
      - Interrupts
      - ``top_tests.py::test_r4_arm_after_reset``, ``top_tests.py::test_register_access_rules``
@@ -278,7 +318,8 @@ with the model.
      - ``top_tests.py::test_link_errors_under_traffic``
    * - ``HIST_ERROR`` and ``LMODE_ERROR``
      - Interrupts
-     - ``top_tests.py::test_axi_error_responses``
+     - ``top_tests.py::test_axi_error_responses``, ``feature_tests.py::test_stray_histogram_read_data``,
+       ``feature_tests.py::test_descriptor_read_errors``
    * - ``LMODE_LOSS``
      - Interrupts
      - ``top_tests.py::test_ring_fills_mid_frame``
@@ -288,6 +329,9 @@ with the model.
    * - Per-link counters other than ``TREADY_LOW`` and ``WATCHDOG``, and every per-stage counter
      - Counters
      - every frame check in ``top_tests.py`` and ``feature_tests.py``
+   * - Per-link and per-crystal counters wrapping at 2^32, with the other counters of the same RAM word unchanged
+     - Counters, Statistics
+     - ``feature_tests.py::test_counters_wrap``
    * - A full receive buffer, ``tready`` low and ``TREADY_LOW``
      - Receive checks
      - ``feature_tests.py::test_tready_low_on_full_buffer``
@@ -362,6 +406,9 @@ with the model.
    * - Two frames on one histogram base
      - Histogram
      - ``top_tests.py::test_r2_two_frames_same_base``
+   * - Read data with no read outstanding for its ID, dropped and counted in ``HIST_ERRORS``
+     - Histogram, Errors
+     - ``feature_tests.py::test_stray_histogram_read_data``
    * - Event, frame open and frame close records
      - Records
      - every frame check
@@ -389,6 +436,12 @@ with the model.
    * - A descriptor of zero length taken as 32 bytes
      - Descriptor ring
      - ``feature_tests.py::test_zero_length_descriptor``
+   * - Descriptor reads with an error response, their data used
+     - Descriptor ring, Errors
+     - ``feature_tests.py::test_descriptor_read_errors``
+   * - Ring base, size and buffers changed between frames, and the descriptors read ahead from the old ring dropped
+     - Descriptor ring, Meeting requests
+     - ``feature_tests.py::test_ring_moved_between_frames``
    * - Statistics dump
      - Statistics
      - ``top_tests.py::test_r4_per_crystal_dump``
@@ -406,13 +459,18 @@ with the model.
      - ``feature_tests.py::test_reset_alone_first_access``, ``feature_tests.py::test_reset_during_dump``,
        ``top_tests.py::test_reset_mid_traffic``, ``top_tests.py::test_r4_arm_after_reset``
 
+The wrap test loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal RAM
+word, because a wrap by counting would take 2^32 events. The stray read test holds every ready of the bench memory low
+while its beat is presented, so no read address can take the beat's ID first.
+
 These features have no top-level test:
 
-* An interrupt event and a W1C write in the same cycle, and an arm written in the cycle of frame done, because the
-  host cannot time its write to an event that the block raises.
-* Read data with no read outstanding on the histogram master, because the bench memory answers only the reads it
-  was given. ``cocotb_hist.py::test_unexpected_read_data`` covers it.
-* Counters wrapping at 2^32, because that takes 2^32 events.
+* An accepted arm and a stage counter event in one cycle, ``IDLE_TIMEOUT`` expiry and a record in one cycle, and the
+  watchdog limit crossed as a single is accepted, because no test times these events against each other.
+* A frame arm without ``CONTROL.SWAP`` while an earlier swap is pending, because the swap completes once every lane
+  floor has passed its start time, which happens before the frame armed with it can close.
+* The expiry of the ``CALIB_LATE`` check at twice ``WATCHDOG_LIMIT`` after a swap, which
+  ``calib_tests.py::test_swap_expiry`` covers.
 
 Targets at 24 links
 ===================
