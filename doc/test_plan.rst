@@ -214,8 +214,8 @@ The features of the specification are driven through the ports of bx_top at four
 model by the top-level tests in the table, and the features that have no top-level test follow it. A test named
 ``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
 named ``top_tests.py::<test>`` is run by ``test_top.py``. Each feature test runs in its own simulator invocation on the
-build ``features``. The first seventeen take about 3.5 minutes of simulation together, and the eight timing,
-counter, table and ring tests at the end of the table about 1.5 minutes more when run one by one. You run them
+build ``features``. The first seventeen take about 3.5 minutes of simulation together, and the ten timing,
+counter, table, ring and time range tests added after them about 2 minutes more when run one by one. You run them
 with::
 
     BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 2
@@ -236,7 +236,7 @@ writes at -1, 0 and +1. For the arm, the testbench holds the write response of t
 frame done follows its release by a fixed number of cycles, and every link is disabled, so each frame opens and
 closes at its arm.
 
-Both timing tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so they run and report without failing CI:
+Three tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so they run and report without failing CI:
 
 .. list-table::
    :header-rows: 1
@@ -251,6 +251,14 @@ Both timing tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so the
    * - ``test_arm_meets_frame_done``
      - Arms with their handshake one cycle before and in the cycle that raises ``FRAME_DONE`` are accepted, against
        the rule that they are refused with ``ARM_ERROR`` bit 0. The arm two cycles before is refused.
+   * - ``test_frame_after_half_range_pause``
+     - The assertion ``MarkerFloorRises`` of the prompt engine fails at the first marker of a frame armed more than
+       2^47 LSB after the previous frame, because that marker compares as earlier than the previous frame's last
+       one. The specification sets no limit on the dead time between frames.
+
+The two tests past half the time range jump the time base by 2^46 LSB at a time with every link quiet, as the time
+tag test does, instead of running 18.8 minutes. The window engines receive no item between frames, so a continuous
+time base would give them the same input.
 
 Gate edges dropped by a full gate-edge FIFO are reported by a loss record and a gate state record at the stamp of the
 last of them, and ``feature_tests.py::test_gate_edge_fifo_full`` compares the whole record stream, that pair included,
@@ -357,6 +365,9 @@ with the model.
    * - Bank swap and ``CALIB_LATE``
      - Bank selection
      - ``top_tests.py::test_r7_bank_swap_in_flight``
+   * - The ``CALIB_LATE`` check expired, for singles more than 2^47 LSB after the swap time
+     - Bank selection
+     - ``feature_tests.py::test_late_check_after_half_range``
    * - Singles at raw times ``S - 1``, ``S`` and ``S + 1`` of a swap
      - Bank selection
      - ``feature_tests.py::test_swap_at_exact_start``
@@ -373,6 +384,9 @@ with the model.
    * - ``BETWEEN_FRAMES``, and a frame that no single reaches
      - Frames
      - ``feature_tests.py::test_between_frames_and_silent_frame``
+   * - A frame armed more than 2^47 LSB after the previous frame
+     - Frames, Frame arm
+     - ``feature_tests.py::test_frame_after_half_range_pause`` (listed known issue)
    * - Take-all
      - Coincidence engines
      - ``top_tests.py::test_e2e_point_and_line``
@@ -469,8 +483,8 @@ These features have no top-level test:
   watchdog limit crossed as a single is accepted, because no test times these events against each other.
 * A frame arm without ``CONTROL.SWAP`` while an earlier swap is pending, because the swap completes once every lane
   floor has passed its start time, which happens before the frame armed with it can close.
-* The expiry of the ``CALIB_LATE`` check at twice ``WATCHDOG_LIMIT`` after a swap, which
-  ``calib_tests.py::test_swap_expiry`` covers.
+* The moment the ``CALIB_LATE`` check expires, at twice ``WATCHDOG_LIMIT`` after a swap, which
+  ``calib_tests.py::test_swap_expiry`` covers. The top level tests only that the check is off long after.
 
 Targets at 24 links
 ===================

@@ -2121,3 +2121,88 @@ async def test_ring_moved_between_frames(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_ring_moved_between_frames")
+
+
+
+async def jump_quiet(env, lsb):
+    """Jump the time base with every link quiet, so no packet is checked against it across the jump."""
+    for link in range(env.links):
+        env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 2000,
+                         "links quiet")
+    await env.wait_cycles(100)
+    env.jump_timebase(lsb)
+    env.log.info("time base jumped by 0x%x LSB at cycle %d", lsb, env.cycle)
+    for link in range(env.links):
+        env.auto_heartbeat[link] = True
+    env.wake_lanes()
+    await env.wait_cycles(400)
+
+
+
+async def frame_past_half_range(env, bench, rng, check, swap_time):
+    """Run a frame with the time base past half its range from the swap time; require every single to pass the
+    late check."""
+    elapsed = (env.timebase.now - swap_time) & sc.TIME_MASK
+    env.log.info("time base 0x%x LSB past the swap time", elapsed)
+    check.true(f"time base only 0x{elapsed:x} LSB past the swap time", elapsed >= 1 << 47)
+    frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+    sub, prediction, stage, links = await full_check(bench, frame)
+    check.errors += sub.errors
+    for link in range(4):
+        check.eq(f"link {link} CALIB_LATE", links[link][lk.CALIB_LATE], 0)
+    behind = sum(1 for single in prediction.inside if (single.raw_time - swap_time) & sc.TIME_MASK >= 1 << 47)
+    check.true(f"only {behind} model singles inside the frame precede the swap time", behind > 50)
+    check.eq("MERGED against the model's singles inside the frame", stage[IDX["MERGED"]], len(prediction.inside))
+    env.log.info("%d singles merged, %d of them serially before the swap time", stage[IDX["MERGED"]], behind)
+
+
+@cocotb.test()
+async def test_late_check_after_half_range(dut):
+    """A frame more than 2^47 LSB (18.8 minutes) of time base after the last swap, so that its singles precede the
+    swap time in serial order: no single is dropped as CALIB_LATE, because the late check expired at twice
+    WATCHDOG_LIMIT after the swap. A frame in between keeps every gap between frames below 2^47 LSB."""
+    env = Env(dut, seed=66)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(66)
+        swap_time = await env.read(regs.FRAME_START_HI) << 32 | await env.read(regs.FRAME_START_LO)
+
+        # Move the time base a quarter of its range and run a frame there
+        await jump_quiet(env, 1 << 46)
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=2000)
+        sub, _, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Move it past half its range from the swap time
+        bench.zero_histograms()
+        await jump_quiet(env, (1 << 46) + (1 << 30))
+        await frame_past_half_range(env, bench, rng, check, swap_time)
+        check.finish()
+
+    await watchdog(body(), 50000, "test_late_check_after_half_range")
+
+
+@cocotb.test()
+async def test_frame_after_half_range_pause(dut):
+    """A frame armed more than 2^47 LSB (18.8 minutes) of time base after the previous frame closed, with the late
+    check of that frame's swap long expired: the frame equals the model and no single is CALIB_LATE."""
+    env = Env(dut, seed=67)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(67)
+        swap_time = await env.read(regs.FRAME_START_HI) << 32 | await env.read(regs.FRAME_START_LO)
+
+        # Move the time base past half its range in two steps, each below 2^47
+        await jump_quiet(env, 1 << 46)
+        await jump_quiet(env, (1 << 46) + (1 << 30))
+        await frame_past_half_range(env, bench, rng, check, swap_time)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_frame_after_half_range_pause")

@@ -44,6 +44,8 @@ TESTS = (
     "test_swap_without_arm",
     "test_descriptor_read_errors",
     "test_ring_moved_between_frames",
+    "test_late_check_after_half_range",
+    "test_frame_after_half_range_pause",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
@@ -55,6 +57,9 @@ KNOWN_ISSUES = {
                               "because INT_STATUS takes the write one cycle after its handshake",
     "test_arm_meets_frame_done": "an arm whose handshake completes one cycle before or in the cycle that raises "
                                  "frame done is accepted, because the arm is checked two cycles after its handshake",
+    "test_frame_after_half_range_pause": "the MarkerFloorRises assertion of the prompt engine fails at the first "
+                                         "marker of a frame armed more than 2^47 LSB after the previous frame, which "
+                                         "compares as earlier than that frame's last marker",
 }
 
 
