@@ -214,8 +214,8 @@ The features of the specification are driven through the ports of bx_top at four
 model by the top-level tests in the table, and the features that have no top-level test follow it. A test named
 ``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
 named ``top_tests.py::<test>`` is run by ``test_top.py``. Each feature test runs in its own simulator invocation on the
-build ``features``. The first seventeen take about 3.5 minutes of simulation together, and the ten timing,
-counter, table, ring and time range tests added after them about 2 minutes more when run one by one. You run them
+build ``features``. The first seventeen take about 3.5 minutes of simulation together, and the eleven timing,
+counter, table, ring and time range tests added after them about 2.5 minutes more when run one by one. You run them
 with::
 
     BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 2
@@ -226,17 +226,18 @@ that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and a single that
 overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
 dependent, so a test that needs late singles or overflows places them well clear of those limits.
 
-Two tests place a host write in a chosen cycle relative to an event of the block. The testbench measures its own
+Three tests place a host write in a chosen cycle relative to an event of the block. The testbench measures its own
 latencies first: from a queued link packet to its trailer, from the trailer to ``irq_o``, from issuing a write or a
 read to its handshake, and how many cycles ``irq_o`` follows ``INT_STATUS``, found with reads timed around an event
 (a read returns the value held in the cycle after its address was accepted). A write belongs to the cycle in which
-its address and data handshakes have both completed, and an event to the cycle before ``INT_STATUS`` first holds its
-bit. Each test then sweeps the write from two cycles before to two cycles after the event, and fails unless it placed
-writes at -1, 0 and +1. For the arm, the testbench holds the write response of the last statistics dump burst, so
+its address and data handshakes have both completed, and an event to the cycle before ``INT_STATUS`` or the counter
+first holds it. Each test then sweeps the write from two cycles before the event (four for the counter) to two
+cycles after it, and fails unless it placed writes at -1, 0 and +1. The counter event is a histogram read beat whose
+ID has no read outstanding, presented while the master is idle between frames. For the arm, the testbench holds the write response of the last statistics dump burst, so
 frame done follows its release by a fixed number of cycles, and every link is disabled, so each frame opens and
 closes at its arm.
 
-Three tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so they run and report without failing CI:
+Four tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so they run and report without failing CI:
 
 .. list-table::
    :header-rows: 1
@@ -251,6 +252,9 @@ Three tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so they run 
    * - ``test_arm_meets_frame_done``
      - Arms with their handshake one cycle before and in the cycle that raises ``FRAME_DONE`` are accepted, against
        the rule that they are refused with ``ARM_ERROR`` bit 0. The arm two cycles before is refused.
+   * - ``test_arm_meets_stage_event``
+     - A ``HIST_ERRORS`` event one, two or three cycles after the handshake of an accepted arm is not counted,
+       against the rule that the clear wins only in the cycle of the arm. An event four cycles after it is counted.
    * - ``test_frame_after_half_range_pause``
      - The assertion ``MarkerFloorRises`` of the prompt engine fails at the first marker of a frame armed more than
        2^47 LSB after the previous frame, because that marker compares as earlier than the previous frame's last
@@ -304,6 +308,9 @@ with the model.
    * - An arm two cycles before to two cycles after the cycle that raises ``FRAME_DONE``
      - Frame arm, Meeting requests
      - ``feature_tests.py::test_arm_meets_frame_done`` (listed known issue)
+   * - An accepted arm from four cycles before to two cycles after a stage counter event
+     - Frame arm, Meeting requests
+     - ``feature_tests.py::test_arm_meets_stage_event`` (listed known issue)
    * - ``CONTROL.SWAP`` written without ``ARM``
      - Registers, Meeting requests
      - ``feature_tests.py::test_swap_without_arm``
@@ -479,8 +486,8 @@ while its beat is presented, so no read address can take the beat's ID first.
 
 These features have no top-level test:
 
-* An accepted arm and a stage counter event in one cycle, ``IDLE_TIMEOUT`` expiry and a record in one cycle, and the
-  watchdog limit crossed as a single is accepted, because no test times these events against each other.
+* ``IDLE_TIMEOUT`` expiry and a record in one cycle, and the watchdog limit crossed as a single is accepted, because
+  no test times these events against each other.
 * A frame arm without ``CONTROL.SWAP`` while an earlier swap is pending, because the swap completes once every lane
   floor has passed its start time, which happens before the frame armed with it can close.
 * The moment the ``CALIB_LATE`` check expires, at twice ``WATCHDOG_LIMIT`` after a swap, which

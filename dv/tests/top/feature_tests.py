@@ -1304,6 +1304,7 @@ class PortWatch:
         self.env = env
         self.writes = []
         self.reads = []
+        self.hist_beats = []
         self.irq_rises = []
         self.irq_falls = []
         self.trailers = [[] for _ in range(env.links)]
@@ -1326,6 +1327,8 @@ class PortWatch:
                 address_at = data_at = None
             if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
                 self.reads.append(cycle)
+            if int(dut.m_axi_hist_rvalid.value) and int(dut.m_axi_hist_rready.value):
+                self.hist_beats.append(cycle)
 
             # Record irq edges
             now = int(dut.irq.value)
@@ -2206,3 +2209,110 @@ async def test_frame_after_half_range_pause(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_frame_after_half_range_pause")
+
+
+
+class StrayBeats:
+    """Histogram R beats for IDs with no read outstanding, presented at a chosen cycle while the master is idle."""
+
+    lead = 40
+
+    def __init__(self, env, watch):
+        self.env, self.watch = env, watch
+        self.present = None
+
+    async def send(self):
+        """Queue one beat; return the cycle it was queued in and the index of its handshake."""
+        slave = self.env.hist
+        assert not slave.reads_pending and slave.read_current is None, "histogram reads in flight"
+        cycle = await settle(self.env)
+        slave.reads_pending.append([cycle + self.lead, 9, [0x5A5A], 0, 0])
+        return cycle, len(self.watch.hist_beats)
+
+    async def measure(self):
+        cycle, beat = await self.send()
+        await self.env.wait_cycles(self.lead + 20)
+        assert len(self.watch.hist_beats) > beat, "stray beat not taken"
+        self.present = self.watch.hist_beats[beat] - (cycle + self.lead)
+        self.env.log.info("stray beat taken %d cycles after its ready cycle", self.present)
+
+
+async def counter_delay(env, watch, beats, read_delay):
+    """Return the cycles from a stray beat's handshake to the first cycle HIST_ERRORS holds it."""
+    address = regs.stage_counter(IDX["HIST_ERRORS"])
+    held = {}
+    for offset in (-1, 0, 1, 2, 3):
+        before = await env.read(address)
+        cycle, beat = await beats.send()
+        taken = cycle + beats.lead + beats.present
+        accepted, value = await timed_read(env, watch, taken + offset - 1 - read_delay, address)
+        await env.wait_cycles(beats.lead + 20)
+        held[accepted + 1 - watch.hist_beats[beat]] = value != before
+    env.log.info("stray beat held in HIST_ERRORS by cycle from its handshake: %s", sorted(held.items()))
+    first = min((o for o, h in held.items() if h), default=None)
+    assert first is not None and first - 1 in held, f"no cycle found where HIST_ERRORS first holds the beat: {held}"
+    assert all(h == (o >= first) for o, h in held.items()), f"HIST_ERRORS read held and then not: {held}"
+    return first
+
+
+@cocotb.test()
+async def test_arm_meets_stage_event(dut):
+    """An accepted arm with its handshake from four cycles before to two cycles after the cycle in which a stray
+    histogram beat counts in HIST_ERRORS: the clear of the arm wins in that cycle, so only an event after the arm
+    is counted."""
+    env = Env(dut, seed=68)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up(swap_frame=False)
+        env.ring_task.cancel()
+        check = sc.Checker(env.log)
+        watch = PortWatch(env)
+        address = regs.stage_counter(IDX["HIST_ERRORS"])
+        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+
+        # Disable every link, so no pair reaches the histogram and each frame opens and closes at its arm
+        await env.write(regs.LINK_ENABLE, 0)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Measure the host port and the counter delay
+        write_delay, read_delay = await issue_delays(env, watch)
+        beats = StrayBeats(env, watch)
+        await beats.measure()
+        delay = await counter_delay(env, watch, beats, read_delay)
+        env.log.info("HIST_ERRORS holds a stray beat %d cycles after its handshake", delay)
+
+        # Sweep the arm across the cycle that counts the beat
+        outcomes = {}
+        number = 0x70
+        for target in (-4, -3, -2, -1, 0, 1, 2):
+            number += 1
+            start = env.timebase.now + 60000
+            for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32),
+                                    (regs.FRAME_STOP_LO, (start + 30000) & 0xFFFFFFFF),
+                                    (regs.FRAME_STOP_HI, (start + 30000) >> 32), (regs.FRAME_NUMBER, number)):
+                await env.write(register, value & 0xFFFF if register == regs.FRAME_START_HI else value)
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+            # Take the beat as counted in the cycle before HIST_ERRORS first holds it
+            cycle, beat = await beats.send()
+            counted = cycle + beats.lead + beats.present + delay - 1
+            handshake, response = await timed_write(env, watch, counted + target - write_delay, regs.CONTROL,
+                                                    regs.CTRL_ARM)
+            await env.wait_cycles(beats.lead + 20)
+            check.eq(f"arm at {target:+d}: response", response, regs.OKAY)
+            check.eq(f"arm at {target:+d}: ARM_ERROR", await env.read(regs.ARM_ERROR), 0)
+            counted = watch.hist_beats[beat] + delay - 1
+            offset = handshake - counted
+            seen = await env.read(address)
+            outcomes[offset] = seen
+            env.log.info("arm handshake %+d cycles from the counted beat: HIST_ERRORS %d", offset, seen)
+            check.eq(f"HIST_ERRORS after an arm {offset:+d} cycles from the counted beat", seen, int(offset < 0))
+            await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
+            await bench.ring.poll()
+        check.true(f"arms placed at {sorted(outcomes)}, not at -1, 0 and +1", {-1, 0, 1} <= set(outcomes))
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 60000, "test_arm_meets_stage_event")

@@ -46,6 +46,7 @@ TESTS = (
     "test_ring_moved_between_frames",
     "test_late_check_after_half_range",
     "test_frame_after_half_range_pause",
+    "test_arm_meets_stage_event",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
@@ -60,6 +61,8 @@ KNOWN_ISSUES = {
     "test_frame_after_half_range_pause": "the MarkerFloorRises assertion of the prompt engine fails at the first "
                                          "marker of a frame armed more than 2^47 LSB after the previous frame, which "
                                          "compares as earlier than that frame's last marker",
+    "test_arm_meets_stage_event": "a HIST_ERRORS event counted one to three cycles after the handshake of an "
+                                  "accepted arm is cleared with the counters, instead of only one in the same cycle",
 }
 
 
