@@ -112,8 +112,17 @@ class GateEdge:
     lost: int = 0    # edges dropped by the full gate-edge FIFO that this entry reports, 0 for a kept edge
 
 
-def dropped_edges(edges):
-    """Return the entry that reports a run of dropped edges: their count at the stamp and levels of the last."""
+def dropped_edges(edges, frame=None):
+    """Return the entry that reports a run of dropped edges: their count at the stamp and levels of the last.
+
+    Given the frame armed while they were dropped, only the edges stamped inside it are other records lost, and
+    the entry reports the last of those. A run with none inside gives an entry of count 0 that writes nothing.
+    """
+    if frame is not None:
+        edges_inside = [e for e in edges if frame.contains(e.stamp & TIME_MASK)]
+        if not edges_inside:
+            return GateEdge(edges[-1].stamp, edges[-1].levels, 0, 0)
+        edges = edges_inside
     return GateEdge(edges[-1].stamp, edges[-1].levels, 0, len(edges))
 
 
@@ -142,7 +151,8 @@ def frame_records(frame, binned, extra_lost=(0, 0), edges=()):
 
     Frame open, then events, time tags and the gate tags of edges stamped inside the frame in order of elapsed
     time from the start (a time tag before a gate tag before an event at equal elapsed times), then frame close.
-    An entry of dropped edges takes the place of a gate tag with a loss record and a gate state record.
+    An entry of dropped edges takes the place of a gate tag with a loss record and a gate state record, and dropped
+    edges outside the frame write nothing.
     """
     length = frame.length
     keyed = []
