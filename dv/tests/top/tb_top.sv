@@ -137,6 +137,7 @@ module tb_top #(
   bx_pkg::bx_link_rsp_t [L-1:0] link_rsp;
   bx_pkg::bx_lite_req_t lite_req;
   bx_pkg::bx_lite_rsp_t lite_rsp;
+  bx_pkg::bx_lite_rsp_t dut_lite_rsp;
   bx_pkg::bx_axi_req_t hist_req;
   bx_pkg::bx_axi_rsp_t hist_rsp;
   bx_pkg::bx_axi_req_t lmode_req;
@@ -144,6 +145,7 @@ module tb_top #(
   logic [5:0] ready_draw;
   logic reset_gate;
   logic dut_rst_n;
+  logic power_up;
 
   // Flatten links
   for (genvar l = 0; l < L; l++) begin : g_link
@@ -152,6 +154,10 @@ module tb_top #(
     assign link_req[l].tvalid = s_link_tvalid[l];
     assign s_link_tready[l]   = link_rsp[l].tready;
   end
+
+  // Hide the host port responses during power-up
+  // The AXI4-Lite master of the testbench samples its handshakes from time zero, before the block's first reset.
+  assign lite_rsp = power_up ? '0 : dut_lite_rsp;
 
   // Flatten host port
   assign lite_req.aw.addr = s_axil_awaddr;
@@ -294,7 +300,6 @@ module tb_top #(
   // off until the block has spent one edge in reset, which also keeps their $past terms out of the random state.
   localparam int unsigned PowerUpEdges = 2;
   localparam int unsigned PowerUpLowEdges = 4;
-  logic power_up;
 
   initial begin
     $assertoff;
@@ -328,7 +333,7 @@ module tb_top #(
       .link_req_i(link_req),
       .link_rsp_o(link_rsp),
       .lite_req_i(lite_req),
-      .lite_rsp_o(lite_rsp),
+      .lite_rsp_o(dut_lite_rsp),
       .irq_o(irq),
       .hist_req_o(hist_req),
       .hist_rsp_i(hist_rsp),
