@@ -368,8 +368,7 @@ Each input's markers carry its floor, and a pair leaves once the other input can
 input whose next item is a frame open or frame close counts as having an infinite floor. Frame open and frame close
 leave once both inputs have sent theirs, with the prompt input's event time. Inside the frame the record stream carries
 a marker with the merged floor (the earlier of the two input floors) in a cycle in which no pair leaves and the floor has
-moved. When the delayed input is disabled, its items are accepted and discarded, and it counts as having sent its frame
-open and close. Markers and frame open go to the record stream only. Frame close goes to both streams, as a bin item
+moved. Markers and frame open go to the record stream only. Frame close goes to both streams, as a bin item
 with close set.
 
 Canonical order
