@@ -162,6 +162,8 @@ module bx_merge #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) frame_close_event_o && (|(cover_silent_q & lane_enable_i)));
   CoverLaneFull :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |(lane_valid_i & ~lane_ready_o));
+  CoverFlushAfterEnable :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(hold_input & fifo_out_valid));
   CoverResetMidTraffic :
   cover property (@(posedge clk_i) rst_ni && out_valid_o ##1 !rst_ni);
 `endif
