@@ -8,6 +8,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import RisingEdge
 
+import invariants
 import scenario as sc
 from env import Env, watchdog
 from model import lmode, pipeline, regs, stats, stimulus, stream
@@ -527,14 +528,23 @@ STRESS_FRAMES = 6
 class StressHost(sc.RingHost):
     """Descriptor ring host that returns buffers at random spacings."""
 
-    def __init__(self, env, rand):
-        super().__init__(env)
+    def __init__(self, env, rand, size, length, holds):
+        super().__init__(env, size, length)
         self.rand = rand
+        self.holds = holds
         self.extra_writes = 0
 
     async def service(self, period=None):
         self.running = True
         while self.running:
+            # Hold every buffer for a while now and then, so the ring fills
+            if self.holds and self.rand.random() < 0.1:
+                hold = self.rand.randrange(2000, 8000)
+                self.returning = False
+                await self.poll()
+                await self.env.wait_cycles(hold)
+                self.returning = True
+                self.env.log.info("host returns its buffers after holding them for %d cycles", hold)
             await self.poll()
             # Write the consumer index again now and then, which must change nothing
             if self.rand.random() < 0.2:
@@ -615,7 +625,7 @@ def check_snapshot(check, snapshot, records):
     return prediction, lost
 
 
-async def stress(dut, seed):
+async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False):
     env = Env(dut, seed=seed)
     rand = random.Random(seed)
     reset_frame = rand.randrange(2, STRESS_FRAMES - 1)
@@ -623,7 +633,7 @@ async def stress(dut, seed):
     budget = 3 * (2 * 12000 + STRESS_FRAMES * (6000 + 2 * DUMP_CYCLES))
 
     async def body():
-        cfg = sc.Config(watchdog_limit=500000)
+        cfg = sc.Config(watchdog_limit=500000, ring_size=ring_size, buffer_length=buffer_length)
         bench = sc.Bench(env, cfg)
         await bench.bring_up()
         check = sc.Checker(env.log)
@@ -639,7 +649,7 @@ async def stress(dut, seed):
         async def take_ring():
             env.ring_task.cancel()
             bench.ring.running = False
-            host = StressHost(env, rand)
+            host = StressHost(env, rand, ring_size, buffer_length, holds)
             host.consumed = bench.ring.consumed
             host.buffers = bench.ring.buffers
             bench.ring = host
@@ -761,7 +771,8 @@ async def stress(dut, seed):
                 exact_links=[l for l in range(LINKS) if l not in touched])
             await bench.ring.poll()
             sub = sc.Checker(env.log)
-            records = frame_records(bench, frame)
+            # Take the records from the last frame close on, because a lossy frame can lose its open record
+            records = invariants.frame_slice(bench.ring.records(), frame.number)
             prediction, lost = check_snapshot(sub, snapshot, records)
             sc.memory_violations(sub, env)
             for problem in bench.ring.check_buffers():
@@ -792,3 +803,10 @@ async def test_stress_seed_5(dut):
 async def test_stress_seed_12(dut):
     """Back-to-back frames with random requests between them, memory backpressure and a reset, seed 12."""
     await stress(dut, 12)
+
+
+@cocotb.test()
+async def test_stress_small_ring_seed_19(dut):
+    """Back-to-back frames as above on a ring of four 256-byte buffers that the host holds now and then, so records
+    are lost and frame close records wait for a buffer, seed 19."""
+    await stress(dut, 19, ring_size=4, buffer_length=256, holds=True)

@@ -26,6 +26,7 @@ TESTS = (
     "test_gate_floor_ahead_of_timebase",
     "test_stress_seed_5",
     "test_stress_seed_12",
+    "test_stress_small_ring_seed_19",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
