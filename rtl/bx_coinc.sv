@@ -49,6 +49,7 @@ module bx_coinc #(
   logic staged_single;
   logic staged_marker;
   logic staged_frame;
+  logic staged_open;
 
   // Window buffer
   logic push;
@@ -115,6 +116,7 @@ module bx_coinc #(
   assign staged_marker = staged_valid && (staged_item.kind == ITEM_MARKER);
   assign staged_frame = staged_valid && ((staged_item.kind == ITEM_OPEN) ||
       (staged_item.kind == ITEM_CLOSE));
+  assign staged_open = staged_valid && (staged_item.kind == ITEM_OPEN);
 
   // Take singles while a slot is free, markers at once, frame items once drained
   assign full = (used == CountWidth'(Depth));
@@ -137,6 +139,8 @@ module bx_coinc #(
   );
 
   // Track the input floor
+  // A waiting frame open forgets the floor. The next frame can start more than 2^47 LSB later, and
+  // the old floor would then compare as later than every time in it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       floor_q <= '0;
@@ -144,6 +148,8 @@ module bx_coinc #(
     end else if (push || staged_marker) begin
       floor_q <= staged_item.single.timestamp;
       floor_known_q <= 1'b1;
+    end else if (staged_open) begin
+      floor_known_q <= 1'b0;
     end
   end
 

@@ -55,6 +55,7 @@ module bx_delay #(
   logic staged_single;
   logic staged_marker;
   logic staged_frame;
+  logic staged_open;
   logic in_frame;
 
   // Original buffer
@@ -140,6 +141,7 @@ module bx_delay #(
   assign staged_marker = staged_valid && (staged_item.kind == ITEM_MARKER);
   assign staged_frame = staged_valid && ((staged_item.kind == ITEM_OPEN) ||
       (staged_item.kind == ITEM_CLOSE));
+  assign staged_open = staged_valid && (staged_item.kind == ITEM_OPEN);
 
   // Take singles while a slot is free, markers at once, frame items once drained
   // A single outside a frame is taken and discarded, because only in-frame singles pair.
@@ -164,6 +166,8 @@ module bx_delay #(
   );
 
   // Track the input floor and its delayed value
+  // A waiting frame open forgets both. The next frame can start more than 2^47 LSB later, and the
+  // old floor would then compare as later than every time in it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       floor_q <= '0;
@@ -174,9 +178,11 @@ module bx_delay #(
       if (push || staged_marker) begin
         floor_q <= staged_item.single.timestamp;
         floor_known_q <= 1'b1;
+      end else if (staged_open) begin
+        floor_known_q <= 1'b0;
       end
       floor_delayed_q <= floor_q + TIME_W'(delay_q);
-      floor_delayed_known_q <= floor_known_q;
+      floor_delayed_known_q <= floor_known_q && !staged_open;
     end
   end
 
@@ -252,7 +258,8 @@ module bx_delay #(
 
   // Bound the output floor by the oldest copy not yet retired, else the input floor plus D
   // While copies sit in the RAM and none is visible yet the bound holds, so it stays below
-  // every copy. The same bound retires originals, so no partner leaves early.
+  // every copy. The same bound retires originals, so no partner leaves early. A waiting frame open
+  // drops the bound with the input floor, and no copy is held then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_q <= '0;
@@ -263,6 +270,8 @@ module bx_delay #(
     end else if (line_head_valid) begin
       bound_q <= line_head.timestamp;
       bound_valid_q <= 1'b1;
+    end else if (staged_open) begin
+      bound_valid_q <= 1'b0;
     end else if (line_empty && floor_delayed_known_q) begin
       bound_q <= floor_delayed_q;
       bound_valid_q <= 1'b1;
@@ -358,6 +367,8 @@ module bx_delay #(
       bound_valid_q && in_frame && !frame_write |=> !time_before(
       bound_q, $past(bound_q)
   ));
+  NoCopyAtOpen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staged_open |-> copies_none && empty);
   EmptyPointersMeet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) empty |-> head == tail);
 

@@ -329,12 +329,20 @@ module bx_engine_tail #(
       marker_write && marker_sent_q |-> !time_before(
       floor_i, marker_floor_q
   ));
+  FloorRestartsAtOpen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_write && (staged_item_i.kind == ITEM_OPEN) |=> !floor_valid_i);
 
   // Cover points
   CoverOutputStall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i && (queue_count == 2'd2));
   CoverRepeatedFirstMarker :
   cover property (@(posedge clk_i) disable iff (!rst_ni) marker_write && !marker_sent_q && (floor_i == marker_floor_q));
+  CoverFirstMarkerBehind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      marker_write && !marker_sent_q && time_before(
+      floor_i, marker_floor_q
+  ));
 `endif
 
 endmodule

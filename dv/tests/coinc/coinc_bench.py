@@ -49,7 +49,7 @@ class Bench(EngineBench):
         return counts
 
     def check_floor(self, outputs):
-        """Markers lie inside frames, never fall and never pass a later pair."""
+        """Markers lie inside frames, never fall within a frame and never pass a later pair."""
         inside = False
         last_marker = None
         for output in outputs:
@@ -57,6 +57,7 @@ class Bench(EngineBench):
             if kind == ITEM_OPEN:
                 assert not inside, "frame open inside a frame"
                 inside = True
+                last_marker = None
             elif kind == ITEM_CLOSE:
                 assert inside, "frame close outside a frame"
                 inside = False

@@ -112,6 +112,7 @@ def reference(items, window, policy, table, depth):
         elif item.kind == ITEM_OPEN:
             flush()
             events.append(("open", item))
+            last_time = None
         elif item.kind == ITEM_CLOSE:
             flush()
             events.append(("close", item))
@@ -124,6 +125,7 @@ def settled_markers(items, window, depth):
 
     The engine must have gone idle before each item arrives, so every floor step is seen.
     An opener is held until the input floor passes opener + window or a frame item arrives.
+    A frame open forgets the input floor, so a frame sends no marker before its first single or marker.
     """
     frames = []
     markers = None
@@ -150,6 +152,7 @@ def settled_markers(items, window, depth):
             send()
         elif item.kind == ITEM_OPEN:
             held.clear()
+            floor = None
             markers = []
             frames.append(markers)
             send()

@@ -7,8 +7,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from coinc_bench import (Bench, frame_item, make_single, marker_item, poisson_frame,
                          single_item)
-from coinc_model import (ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
-                         POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, Single,
+from coinc_model import (HALF_RANGE, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
+                         POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, Single,
                          default_acceptance, settled_markers)
 
 
@@ -278,6 +278,52 @@ async def test_first_marker_of_frame(dut):
     dut._log.info("markers per frame %s, expected %s", frames, expected)
     assert expected[1][0] == last, "model does not repeat the floor at the second frame"
     assert frames == expected, f"markers per frame {frames}, expected {expected}"
+
+
+@cocotb.test()
+async def test_frame_after_half_range_pause(dut):
+    """A frame opened more than 2^47 LSB after the close of the frame before, whose times all precede that
+    frame's last floor in serial order."""
+    bench = Bench(dut, 161)
+    await bench.start()
+    rng = random.Random(162)
+    window = 500
+    bench.configure(window=window, policy=POLICY_TAKE_ALL)
+    first, time = poisson_frame(rng, 1_000_000, 60, 280)
+    start = (time + HALF_RANGE + (1 << 30)) & TIME_MASK
+    second, _ = poisson_frame(rng, start, 60, 280)
+    items = first + second
+    dut._log.info("second frame opens at 0x%x, 0x%x LSB after the first", start, start - time)
+
+    # Feed one item at a time so that every floor step reaches the output
+    for item in items:
+        await bench.run([item])
+    counts = bench.check(items)
+    frames = []
+    for output in bench.outputs:
+        if output["kind"] == ITEM_OPEN:
+            frames.append([])
+        elif output["kind"] == ITEM_MARKER:
+            frames[-1].append(output["event_time"])
+    expected = settled_markers(items, window, bench.depth)
+    dut._log.info("%d and %d markers in the two frames, %d pairs", len(frames[0]), len(frames[1]),
+                  counts["PAIRS"])
+    assert counts["PAIRS"] > 5, f"weak stimulus: {counts}"
+
+    # Require every settled floor, in order, and the settled floor as the first marker of each frame
+    # Openers decided one after another also send the floors between them.
+    for number, (got, want) in enumerate(zip(frames, expected)):
+        assert got and got[0] == want[0], f"frame {number}: first marker {got[:1]}, expected {want[0]}"
+        remaining = iter(got)
+        missing = [floor for floor in want if floor not in remaining]
+        assert not missing, f"frame {number}: settled floors {missing} not sent in order"
+    assert len(frames) == len(expected) == 2, f"{len(frames)} frames sent, {len(expected)} expected"
+
+    # Repeat both frames with backpressure and idle input
+    bench.outputs = []
+    await bench.clear_counters()
+    await bench.run(items, ready_prob=0.6, idle_prob=0.2)
+    bench.check(items)
 
 
 @cocotb.test()

@@ -58,7 +58,7 @@ class Bench(EngineBench):
         return counts
 
     def check_floor(self, outputs):
-        """Markers lie inside frames, never fall and never pass a later pair."""
+        """Markers lie inside frames, never fall within a frame and never pass a later pair."""
         inside = False
         last_marker = None
         last_pair = None

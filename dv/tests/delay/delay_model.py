@@ -150,6 +150,7 @@ def reference(items, window, delay, policy, table, depth, line_depth):
             events.append(("open", single.time))
             frame = Frame()
             waiting.clear()
+            floor = None
         elif kind == ITEM_CLOSE:
             if frame is not None:
                 for copy in frame.copies:

@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 
 from delay_bench import (Bench, frame_item, make_single, marker_item, poisson_frame,
                          single_item)
-from delay_model import (ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
+from delay_model import (HALF_RANGE, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
                          POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, Pause,
                          Single, beyond)
 
@@ -212,6 +212,49 @@ async def test_frames(dut):
         frame_items, time = poisson_frame(rng, time, 120, 300)
         items += frame_items
     await bench.run(items, ready_prob=0.5, idle_prob=0.3)
+    bench.check(items)
+
+
+@cocotb.test()
+async def test_frame_after_half_range_pause(dut):
+    """A frame opened more than 2^47 LSB after the close of the frame before, starting with a single
+    whose copy has partners in the next few cycles."""
+    bench = Bench(dut, 91)
+    await bench.start()
+    rng = random.Random(92)
+    delay = 4_000
+    bench.configure(window=300, delay=delay, policy=POLICY_TAKE_ALL, table=ALL_ACCEPTED)
+    first, time = poisson_frame(rng, 1_000_000, 80, 300)
+    start = (time + HALF_RANGE + (1 << 30)) & TIME_MASK
+    dut._log.info("second frame opens at 0x%x, 0x%x LSB after the first", start, start - time)
+
+    # Start the second frame with partners of the first copy right behind it
+    a = make_single(rng, start + 100, link=1)
+    partners = [make_single(rng, start + 100 + delay + offset, link=2 + index)
+                for index, offset in enumerate((0, 40, 120, 300))]
+    rest, _ = poisson_frame(rng, start + 100 + delay + 400, 80, 300)
+    second = ([frame_item(ITEM_OPEN, start), single_item(a)] + [single_item(p) for p in partners]
+              + rest[1:])
+    items = first + second
+
+    # Feed the first frame, then the second back to back with the output always ready
+    await bench.run(first, ready_prob=0.8)
+    await bench.run(second)
+    counts = bench.check(items)
+    pairs = pairs_of(bench.outputs)
+    missing = [p for p in partners if (copy_of(a, delay), p) not in pairs]
+    assert not missing, f"partners of the first copy lost: {missing}"
+    opened = [index for index, o in enumerate(bench.outputs) if o["kind"] == ITEM_OPEN][1]
+    markers = [o["event_time"] for o in bench.outputs[opened:] if o["kind"] == ITEM_MARKER]
+    span = ((second[-1].single.time - start) & TIME_MASK) + delay
+    stray = [m for m in markers if (m - start) & TIME_MASK > span]
+    assert not stray, f"markers outside the second frame and its delay: {[hex(m) for m in stray]}"
+    dut._log.info("%d pairs, %d markers in the second frame", counts["PAIRS"], len(markers))
+
+    # Repeat both frames with backpressure and idle input
+    bench.outputs = []
+    await bench.clear_counters()
+    await bench.run(items, ready_prob=0.6, idle_prob=0.2)
     bench.check(items)
 
 

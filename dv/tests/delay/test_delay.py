@@ -38,6 +38,7 @@ DEFAULT_TESTS = [
     "test_statistics",
     "test_rated_rate",
     "test_floor_tracking",
+    "test_frame_after_half_range_pause",
 ]
 
 SHORT_LINE_TESTS = [
