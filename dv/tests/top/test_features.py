@@ -58,9 +58,6 @@ KNOWN_ISSUES = {
                               "because INT_STATUS takes the write one cycle after its handshake",
     "test_arm_meets_frame_done": "an arm whose handshake completes one cycle before or in the cycle that raises "
                                  "frame done is accepted, because the arm is checked two cycles after its handshake",
-    "test_frame_after_half_range_pause": "the MarkerFloorRises assertion of the prompt engine fails at the first "
-                                         "marker of a frame armed more than 2^47 LSB after the previous frame, which "
-                                         "compares as earlier than that frame's last marker",
     "test_arm_meets_stage_event": "a HIST_ERRORS event counted one to three cycles after the handshake of an "
                                   "accepted arm is cleared with the counters, instead of only one in the same cycle",
 }
