@@ -251,12 +251,17 @@ time ``T`` is the latest of the calibrated times of its singles and the times of
 base at reset and link enable. The oldest held single is released once it precedes ``T - HORIZON``.
 
 The lane floor is the earlier of ``T - HORIZON`` and the oldest single still held or on its way to the merge. It never
-moves backwards. When the buffer is full and a single arrives, the older of that single and the oldest held single (the
-held one at equal times) is released at once, counted in ``OVERFLOWS``, and the lane floor is raised to its time. Floor
-updates travel through the 32-entry lane FIFO in order with the singles. The lane sends its floor as a marker in a cycle
-in which it sends no single and the floor differs from the time of the last item it sent. A single whose calibrated time
-precedes the lane floor is late. It is dropped and counted in ``LATE_SINGLES``, so a late single never passes an earlier
-one. ``RELEASED`` counts singles sent to the lane FIFO.
+moves backwards while the link stays enabled. When the buffer is full and a single arrives, the older of that single
+and the oldest held single (the held one at equal times) is released at once, counted in ``OVERFLOWS``, and the lane
+floor is raised to its time. Floor updates travel through the 32-entry lane FIFO in order with the singles. The lane
+sends its floor as a marker in a cycle in which it sends no single and the floor differs from the time of the last item
+it sent. A single whose calibrated time precedes the lane floor is late. It is dropped and counted in
+``LATE_SINGLES``, so a late single never passes an earlier one. ``RELEASED`` counts singles sent to the lane FIFO.
+
+When a link is disabled, the singles and floors its lane holds in the reorder buffer and the lane FIFO are discarded
+without counting, also when the link is enabled again before they reach the merge. Singles already counted in
+``RELEASED`` stay counted. After an enable the lane holds up the merge until its FIFO is empty and its first floor has
+arrived, and its floor starts again from the reloaded ``T - HORIZON``.
 
 Merge and frame gate
 ====================
