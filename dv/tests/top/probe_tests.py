@@ -567,6 +567,17 @@ async def memory_stalls(env, rand, state):
         state["cycles"] += length
 
 
+def stamped_for_swap(bench, events, start):
+    """Stamp events as their crystals would, so that either bank takes its own time offset back out."""
+    out = []
+    for event in events:
+        link, local = divmod(event.crystal, bench.scanner.crystals_per_link)
+        raw = event.time - bench.calib[link][local].time_offset
+        new = event.time - bench.shadow[link][local].time_offset
+        out.append(stimulus.Event(new if new >= start else raw, event.crystal, event.energy))
+    return out
+
+
 def stress_tables(rand, scanner):
     return [{k: CalibEntry(time_offset=rand.randrange(-300, 301), energy_gain=rand.randrange(980, 1070),
                            energy_offset=rand.randrange(-10, 11), window_low=300, window_high=700)
@@ -717,13 +728,7 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False):
             events, _ = bench.phantom(rng, max(env.timebase_of_cycle(env.cycle + 52), start - 200000),
                                       stop + 150000, 8e6, 2e6)
             if swap:
-                shifted = []
-                for e in events:
-                    link, local = divmod(e.crystal, bench.scanner.crystals_per_link)
-                    raw = e.time - bench.calib[link][local].time_offset
-                    new = e.time - bench.shadow[link][local].time_offset
-                    shifted.append(stimulus.Event(new if new >= start else raw, e.crystal, e.energy))
-                events = shifted
+                events = stamped_for_swap(bench, events, start)
             bench.plan(events, rng, env.cycle + 2, env.cycle + lead + frame_cycles + 600)
 
             # Try an arm while the frame runs, which is refused
@@ -810,3 +815,57 @@ async def test_stress_small_ring_seed_19(dut):
     """Back-to-back frames as above on a ring of four 256-byte buffers that the host holds now and then, so records
     are lost and frame close records wait for a buffer, seed 19."""
     await stress(dut, 19, ring_size=4, buffer_length=256, holds=True)
+
+
+# Swap while a link is disabled
+
+@cocotb.test()
+async def test_swap_then_reenable(dut):
+    """A bank swap completes while a link is disabled, and the link, enabled again before the next arm, calibrates
+    its singles with the new bank. Both frames equal the model."""
+    env = Env(dut, seed=86)
+    link = 1
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(86)
+        others = [l for l in range(LINKS) if l != link]
+
+        # Disable the link and arm a swap frame with new tables on every link
+        bench.settings.link_enable = ALL_LINKS & ~(1 << link)
+        await env.write(regs.LINK_ENABLE, bench.settings.link_enable)
+        tables = stress_tables(random.Random(86), bench.scanner)
+        await bench.load_shadow(tables)
+        bench.shadow = tables
+
+        def swap_events(start, stop, first_time):
+            events = point_and_line(bench, rng)(start, stop, first_time)
+            return stamped_for_swap(bench, events, start)
+
+        frame = await bench.run_frame(swap_events, rng, lead_cycles=900, frame_cycles=3000, swap=True)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"SWAP_DONE not raised with link {link} disabled (INT_STATUS 0x{status:x})",
+                   status & regs.IRQ_SWAP_DONE)
+        sub, _, _, _, _ = await check_frame(bench, frame, exact_links=others)
+        check.errors += [f"swap frame: {e}" for e in sub.errors]
+        bench.swap_done()
+
+        # Enable the link while it sends, and run a frame on the new bank
+        await env.write(regs.LINK_ENABLE, ALL_LINKS)
+        trim_link(bench, link, len(env.sent[link]))
+        bench.settings.link_enable = ALL_LINKS
+        bench.zero_histograms()
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+        sub, prediction, stage, links, _ = await check_frame(bench, frame, exact_links=others)
+        check.errors += [f"frame after the enable: {e}" for e in sub.errors]
+        inside = sum(1 for s in prediction.inside if s.link == link)
+        check.true(f"only {inside} singles of link {link} inside the frame after the enable", inside >= 20)
+        check.eq(f"link {link} CALIB_LATE after the enable", links[link][lk.CALIB_LATE],
+                 prediction.link_counters[link][lk.CALIB_LATE])
+        env.log.info("frame after the enable: %d singles of link %d inside, mismatches %d", inside, link,
+                     len(check.errors))
+        check.finish()
+
+    await watchdog(body(), 50000, "test_swap_then_reenable")

@@ -24,6 +24,7 @@ TESTS = (
     "test_gate_drops_across_close",
     "test_gate_drops_across_arm",
     "test_gate_floor_ahead_of_timebase",
+    "test_swap_then_reenable",
     "test_stress_seed_5",
     "test_stress_seed_12",
     "test_stress_small_ring_seed_19",
