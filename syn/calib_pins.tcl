@@ -1,4 +1,4 @@
 # Port sides for bx_calib
 
-# Keep every port on the right edge
-set_io_pin_constraint -region right:* -pin_names [get_ports *]
+# Keep every port on the middle of the right edge
+set_io_pin_constraint -region right:110-262 -pin_names [get_ports *]

@@ -68,11 +68,15 @@ export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
 # bx_calib
-# Place every port on the right edge. Left to the pin placer, the table ports went to the bottom edge and pulled the
-# response flops into the macro field, which stretched the register clock tree over the macros (600 ps of skew between
-# neighbouring flops).
+# Place every port on the right edge and the table macros in two rows on the left. Left to the placers, the macros were
+# spread over the die, the response flops followed their ports into the macro field, and clock tree buffers landed on
+# macros and were legalized up to 160 um away, which gave 600 ps of skew between neighbouring flops.
+# Cluster macro clock pins only within 40 um, because the default diameter of 333 um lets one leaf buffer drive macros
+# on opposite sides of the die.
 ifeq ($(DESIGN_NAME),bx_calib)
   export IO_CONSTRAINTS = $(BX_SYN_DIR)/calib_pins.tcl
+  export MACRO_PLACEMENT_TCL = $(BX_SYN_DIR)/calib_macros.tcl
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 40
 endif
 
 export NUM_CORES ?= $(shell nproc)
