@@ -39,10 +39,31 @@ module bx_top
   localparam int unsigned HistCounters = 3;
   localparam int unsigned LmodeCounters = 6;
 
-  // Reset synchronizer
-  logic rst_n;
+  // Reset copy of each unit
+  localparam int unsigned ResetMerge = 0;
+  localparam int unsigned ResetFork = 1;
+  localparam int unsigned ResetCoinc = 2;
+  localparam int unsigned ResetDelay = 3;
+  localparam int unsigned ResetLor = 4;
+  localparam int unsigned ResetHist = 5;
+  localparam int unsigned ResetStats = 6;
+  localparam int unsigned ResetLmode = 7;
+  localparam int unsigned ResetCtrl = 8;
+  localparam int unsigned ResetLaneBase = 9;
+  localparam int unsigned ResetLinkRx = 0;
+  localparam int unsigned ResetCalib = 1;
+  localparam int unsigned ResetReorder = 2;
+  localparam int unsigned ResetsPerLane = 3;
+  localparam int unsigned ResetCopies = ResetLaneBase + ResetsPerLane * Links;
 
-  bx_reset_sync u_reset_sync (
+  // Reset synchronizer
+  // Give every unit instance its own second-stage flop to avoid one reset net of tens of thousands of pins across
+  // the die.
+  logic [ResetCopies-1:0] rst_n;
+
+  bx_reset_sync #(
+      .COPIES(ResetCopies)
+  ) u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
@@ -109,6 +130,8 @@ module bx_top
   bx_time_t [Links-1:0] lane_floor;
 
   for (genvar link = 0; link < Links; link++) begin : g_lane
+    localparam int unsigned LaneReset = ResetLaneBase + ResetsPerLane * link;
+
     bx_counter_t [LINK_RX_COUNTERS-1:0] rx_counters;
     bx_counter_t [  CALIB_COUNTERS-1:0] calib_counters;
     bx_counter_t [REORDER_COUNTERS-1:0] reorder_counters;
@@ -120,7 +143,7 @@ module bx_top
         .link_rsp_t(link_rsp_t)
     ) u_link_rx (
         .clk_i(clk_i),
-        .rst_ni(rst_n),
+        .rst_ni(rst_n[LaneReset+ResetLinkRx]),
         .link_req_i(link_req_i[link]),
         .link_rsp_o(link_rsp_o[link]),
         .enable_i(settings.link_enable[link]),
@@ -141,7 +164,7 @@ module bx_top
         .LINK_INDEX(link)
     ) u_calib (
         .clk_i(clk_i),
-        .rst_ni(rst_n),
+        .rst_ni(rst_n[LaneReset+ResetCalib]),
         .in_valid_i(rx_valid[link]),
         .in_ready_o(rx_ready[link]),
         .in_item_i(rx_item[link]),
@@ -166,7 +189,7 @@ module bx_top
         .CFG(CFG)
     ) u_reorder (
         .clk_i(clk_i),
-        .rst_ni(rst_n),
+        .rst_ni(rst_n[LaneReset+ResetReorder]),
         .in_valid_i(cal_valid[link]),
         .in_ready_o(cal_ready[link]),
         .in_item_i(cal_item[link]),
@@ -198,7 +221,7 @@ module bx_top
       .CFG(CFG)
   ) u_merge (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetMerge]),
       .lane_valid_i(merge_lane_valid),
       .lane_ready_o(merge_lane_ready),
       .lane_item_i(lane_item),
@@ -227,7 +250,7 @@ module bx_top
       .DEPTH (ForkDepth)
   ) u_engine_fork (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetFork]),
       .in_valid_i(merged_valid),
       .in_ready_o(merged_ready),
       .in_item_i(merged_item),
@@ -249,7 +272,7 @@ module bx_top
       .CFG(CFG)
   ) u_coinc (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetCoinc]),
       .in_valid_i(coinc_in_valid),
       .in_ready_o(coinc_in_ready),
       .in_item_i(coinc_in_item),
@@ -273,7 +296,7 @@ module bx_top
       .CFG(CFG)
   ) u_delay (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetDelay]),
       .in_valid_i(delay_in_valid),
       .in_ready_o(delay_in_ready),
       .in_item_i(delay_in_item),
@@ -301,7 +324,7 @@ module bx_top
       .CFG(CFG)
   ) u_lor (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetLor]),
       .prompt_valid_i(prompt_valid),
       .prompt_ready_o(prompt_ready),
       .prompt_item_i(prompt_item),
@@ -338,7 +361,7 @@ module bx_top
       .axi_rsp_t(axi_rsp_t)
   ) u_hist (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetHist]),
       .in_valid_i(bin_valid),
       .in_ready_o(bin_ready),
       .in_item_i(bin_item),
@@ -365,7 +388,7 @@ module bx_top
       .CFG(CFG)
   ) u_stats (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetStats]),
       .lane_valid_i(lane_valid),
       .lane_ready_i(lane_ready),
       .lane_item_i(lane_item),
@@ -398,7 +421,7 @@ module bx_top
       .axi_rsp_t(axi_rsp_t)
   ) u_lmode (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetLmode]),
       .in_valid_i(record_valid),
       .in_ready_o(record_ready),
       .in_item_i(record_item),
@@ -457,7 +480,7 @@ module bx_top
       .lite_rsp_t(lite_rsp_t)
   ) u_ctrl (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[ResetCtrl]),
       .lite_req_i(lite_req_i),
       .lite_rsp_o(lite_rsp_o),
       .irq_o(irq_o),
@@ -504,14 +527,22 @@ module bx_top
 
 `ifndef SYNTHESIS
   // Reset state of the ports
-  assert property (@(posedge clk_i) !rst_n |-> !hist_req_o.aw_valid && !hist_req_o.w_valid
-                   && !hist_req_o.ar_valid && !lmode_req_o.aw_valid && !lmode_req_o.w_valid
-                   && !lmode_req_o.ar_valid && !irq_o);
-  assert property (@(posedge clk_i) !rst_n |-> !lite_rsp_o.aw_ready && !lite_rsp_o.w_ready
-                   && !lite_rsp_o.ar_ready && !lite_rsp_o.b_valid && !lite_rsp_o.r_valid);
+  assert property (@(posedge clk_i) !rst_n[ResetHist] |-> !hist_req_o.aw_valid && !hist_req_o.w_valid
+                   && !hist_req_o.ar_valid);
+  assert property (@(posedge clk_i) !rst_n[ResetLmode] |-> !lmode_req_o.aw_valid && !lmode_req_o.w_valid
+                   && !lmode_req_o.ar_valid);
+  assert property (@(posedge clk_i) !rst_n[ResetCtrl] |-> !irq_o && !lite_rsp_o.aw_ready
+                   && !lite_rsp_o.w_ready && !lite_rsp_o.ar_ready && !lite_rsp_o.b_valid
+                   && !lite_rsp_o.r_valid);
   for (genvar link = 0; link < Links; link++) begin : g_link_reset_check
-    assert property (@(posedge clk_i) !rst_n |-> !link_rsp_o[link].tready);
+    localparam int unsigned LinkRxReset = ResetLaneBase + ResetsPerLane * link + ResetLinkRx;
+
+    assert property (@(posedge clk_i) !rst_n[LinkRxReset] |-> !link_rsp_o[link].tready);
   end
+
+  // Units leave reset together
+  ResetCopiesEqual :
+  assert property (@(posedge clk_i) rst_n == '0 || rst_n == '1);
 
   // Cover points
   logic cover_traffic;
