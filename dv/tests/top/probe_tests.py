@@ -433,12 +433,14 @@ async def test_gate_drops_across_arm(dut):
 @cocotb.test()
 async def test_gate_floor_ahead_of_timebase(dut):
     """Every lane sends heartbeats 40,000 LSB ahead of the time base with HORIZON 1, so the merge floor leads it.
-    A frame whose stop lies before the next floor opens and closes at once with nothing inside, both when the
-    floor taken before the arm is inside the frame and when it is just before the start. A normal frame follows."""
+    A frame whose stop lies before the next floor opens and closes at once with nothing inside, when the floor
+    taken before the arm is inside the frame, when it is just before the start, and when a link enabled just
+    before the arm steps the floor back behind the start. A normal frame follows."""
     env = Env(dut, seed=84)
-    ahead, period = 40000, 128
-    # Heartbeat whose floor is the last item before each arm, and the start's offset from that floor
-    cases = ((4, -100), (44, 100))
+    ahead, period, toggled = 40000, 128, 3
+    # Heartbeat whose floor is the last item before each arm, the start's offset from that floor, and whether a
+    # link is disabled and enabled again just before the arm
+    cases = ((4, -100, False), (44, 100, False), (84, -100, True))
     beats = cases[-1][0] + 8
 
     async def body():
@@ -465,12 +467,13 @@ async def test_gate_floor_ahead_of_timebase(dut):
             for l in range(LINKS):
                 env.queue_packet(l, lk.heartbeat_packet(env.next_sequence(l), time), cycle)
 
-        for beat, offset in cases:
+        for beat, offset, toggle in cases:
             # Put the frame next to the floor of one heartbeat and stop it before the next one's
             floor = times[beat] - 1
             start = floor + offset
             stop = start + int(period * LSB_PER_CYCLE / 2)
             what = f"frame with the floor before the arm {'inside' if offset < 0 else 'before the start'}"
+            what += f" and link {toggled} enabled just before the arm" if toggle else ""
             number = bench.frame_number
             bench.frame_number += 1
             for address, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF),
@@ -479,6 +482,9 @@ async def test_gate_floor_ahead_of_timebase(dut):
                                    (regs.FRAME_NUMBER, number)):
                 await env.write(address, value)
             await env.wait_cycles(first + beat * period + period // 2 - env.cycle)
+            if toggle:
+                await env.write(regs.LINK_ENABLE, ALL_LINKS & ~(1 << toggled))
+                await env.write(regs.LINK_ENABLE, ALL_LINKS)
             await env.write(regs.CONTROL, regs.CTRL_ARM)
             lead = start - env.timebase.now
             check.eq(f"{what}: ARM_ERROR", await env.read(regs.ARM_ERROR), 0)
@@ -516,7 +522,7 @@ async def test_gate_floor_ahead_of_timebase(dut):
         check.errors += [f"frame after: {e}" for e in sub.errors]
         check.finish()
 
-    await watchdog(body(), 50000, "test_gate_floor_ahead_of_timebase")
+    await watchdog(body(), 60000, "test_gate_floor_ahead_of_timebase")
 
 
 # Requests between back-to-back frames under memory backpressure
@@ -808,6 +814,12 @@ async def test_stress_seed_5(dut):
 async def test_stress_seed_12(dut):
     """Back-to-back frames with random requests between them, memory backpressure and a reset, seed 12."""
     await stress(dut, 12)
+
+
+@cocotb.test()
+async def test_stress_seed_4(dut):
+    """Back-to-back frames as above with 10% ready gaps and a 300-cycle read latency, seed 4."""
+    await stress(dut, 4)
 
 
 @cocotb.test()

@@ -27,6 +27,7 @@ TESTS = (
     "test_swap_then_reenable",
     "test_stress_seed_5",
     "test_stress_seed_12",
+    "test_stress_seed_4",
     "test_stress_small_ring_seed_19",
 )
 
