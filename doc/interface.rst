@@ -530,8 +530,8 @@ and after a buffer is returned to a full ring) the input waits for that read.
 
 A gate tag is written before the first event, stream floor or time tag whose elapsed time is at or after the tag's
 stamp, and at equal elapsed times the time tag goes first. Only edges stamped inside the frame are written. Edges
-stamped before the start or at or after the stop only update the gate levels. A full gate-edge FIFO drops the edge and
-counts it as an other record lost. An edge that arrives while earlier dropped edges are still waiting to be reported is
+stamped before the start or at or after the stop only update the gate levels. A full gate-edge FIFO drops the edge,
+and counts it as an other record lost only when it is stamped inside the armed frame. An edge that arrives while earlier dropped edges are still waiting to be reported is
 dropped as well, even when the FIFO has room.
 
 Loss
@@ -551,8 +551,9 @@ last of them. The block keeps their count, the stamp of the last one and the gat
 passes that stamp, in the place a gate tag of that edge would take, it writes a loss record with the count as other
 records lost, followed by a gate state record with that stamp and those levels. Records lost just before it are counted
 in the same loss record. The two records need room for three records like any loss record, and otherwise the count is
-carried into the next loss record. When the last dropped edge is stamped outside the frame, no record is written and
-only the gate levels are updated.
+carried into the next loss record. A run of dropped edges that crosses the frame start or stop is split there. The
+edges inside the frame are reported at the last of them as above, and the edges outside it are neither counted nor
+reported and only update the gate levels, so each frame's loss records add up to its ``LOST_OTHER``.
 
 Statistics
 ==========
