@@ -79,4 +79,11 @@ ifeq ($(DESIGN_NAME),bx_calib)
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 40
 endif
 
+# bx_ctrl
+# Size the die by its ports. The 4-link build has 5,652 ports (the settings to every unit and the counters from them),
+# and at the default utilization its 291 um perimeter holds only 2,972 pin positions.
+ifeq ($(DESIGN_NAME),bx_ctrl)
+  export CORE_UTILIZATION = 8
+endif
+
 export NUM_CORES ?= $(shell nproc)
