@@ -68,7 +68,7 @@ module bx_ctrl
   bx_time_t frame_stop;
   logic [15:0] frame_number;
   logic [InterruptW-1:0] int_enable;
-  logic write_accept;
+  logic port_idle;
   logic arm_write;
   logic swap_request;
   logic arm_check;
@@ -80,6 +80,8 @@ module bx_ctrl
   logic frame_closing;
   logic swap_armed;
   logic swap_pending;
+  logic armed_at_write;
+  logic swap_pending_at_write;
   logic [3:0] arm_error;
   logic [InterruptW-1:0] int_status;
 
@@ -115,13 +117,14 @@ module bx_ctrl
       .frame_number_o   (frame_number),
       .consumer_o       (consumer_o),
       .int_enable_o     (int_enable),
-      .write_accept_o   (write_accept),
+      .port_idle_o      (port_idle),
       .arm_write_o      (arm_write),
       .swap_request_o   (swap_request),
       .arm_check_o      (arm_check),
       .int_clear_o      (int_clear),
       .int_clear_mask_o (int_clear_mask),
       .frame_busy_i     (frame_busy),
+      .armed_at_write_i (armed_at_write),
       .frame_closing_i  (frame_closing),
       .swap_pending_i   (swap_pending),
       .arm_error_i      (arm_error),
@@ -157,8 +160,8 @@ module bx_ctrl
       .write_i          (table_write),
       .read_i           (table_read),
       .request_i        (table_request),
-      .locked_i         (frame_busy),
-      .swap_pending_i   (swap_pending),
+      .locked_i         (armed_at_write),
+      .swap_pending_i   (swap_pending_at_write),
       .hit_o            (table_hit),
       .refused_o        (table_refused),
       .launch_o         (table_launch),
@@ -188,41 +191,43 @@ module bx_ctrl
       .CFG       (CFG),
       .INTERRUPTS(InterruptW)
   ) u_frame (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .write_accept_i     (write_accept),
-      .arm_write_i        (arm_write),
-      .swap_request_i     (swap_request),
-      .arm_check_i        (arm_check),
-      .frame_start_i      (frame_start),
-      .frame_stop_i       (frame_stop),
-      .timebase_i         (timebase_i),
-      .int_clear_i        (int_clear),
-      .int_clear_mask_i   (int_clear_mask),
-      .int_enable_i       (int_enable),
-      .link_enable_i      (settings_o.link_enable[CFG.links-1:0]),
-      .swap_pending_i     (swap_pending_i),
-      .frame_close_event_i(frame_close_event_i),
-      .hist_done_i        (hist_done_i),
-      .lmode_done_i       (lmode_done_i),
-      .init_done_i        (init_done_i),
-      .stats_done_i       (stats_done_i),
-      .link_watchdog_i    (link_watchdog_i),
-      .link_error_i       (link_error_i),
-      .hist_error_i       (hist_error_i),
-      .lmode_loss_i       (lmode_loss_i),
-      .lmode_error_i      (lmode_error_i),
-      .buffer_done_i      (buffer_done_i),
-      .frame_busy_o       (frame_busy),
-      .frame_closing_o    (frame_closing),
-      .swap_armed_o       (swap_armed),
-      .swap_pending_o     (swap_pending),
-      .arm_error_o        (arm_error),
-      .int_status_o       (int_status),
-      .arm_o              (arm_o),
-      .swap_arm_o         (swap_arm_o),
-      .close_done_o       (close_done_o),
-      .irq_o              (irq_o)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .port_idle_i            (port_idle),
+      .arm_write_i            (arm_write),
+      .swap_request_i         (swap_request),
+      .arm_check_i            (arm_check),
+      .frame_start_i          (frame_start),
+      .frame_stop_i           (frame_stop),
+      .timebase_i             (timebase_i),
+      .int_clear_i            (int_clear),
+      .int_clear_mask_i       (int_clear_mask),
+      .int_enable_i           (int_enable),
+      .link_enable_i          (settings_o.link_enable[CFG.links-1:0]),
+      .swap_pending_i         (swap_pending_i),
+      .frame_close_event_i    (frame_close_event_i),
+      .hist_done_i            (hist_done_i),
+      .lmode_done_i           (lmode_done_i),
+      .init_done_i            (init_done_i),
+      .stats_done_i           (stats_done_i),
+      .link_watchdog_i        (link_watchdog_i),
+      .link_error_i           (link_error_i),
+      .hist_error_i           (hist_error_i),
+      .lmode_loss_i           (lmode_loss_i),
+      .lmode_error_i          (lmode_error_i),
+      .buffer_done_i          (buffer_done_i),
+      .frame_busy_o           (frame_busy),
+      .frame_closing_o        (frame_closing),
+      .swap_armed_o           (swap_armed),
+      .swap_pending_o         (swap_pending),
+      .armed_at_write_o       (armed_at_write),
+      .swap_pending_at_write_o(swap_pending_at_write),
+      .arm_error_o            (arm_error),
+      .int_status_o           (int_status),
+      .arm_o                  (arm_o),
+      .swap_arm_o             (swap_arm_o),
+      .close_done_o           (close_done_o),
+      .irq_o                  (irq_o)
   );
 
   // Drive the frame and swap control

@@ -9,7 +9,7 @@ module bx_ctrl_frame
     input logic clk_i,
     input logic rst_ni,
 
-    input logic     write_accept_i,
+    input logic     port_idle_i,
     input logic     arm_write_i,
     input logic     swap_request_i,
     input logic     arm_check_i,
@@ -40,6 +40,8 @@ module bx_ctrl_frame
     output logic                  frame_closing_o,
     output logic                  swap_armed_o,
     output logic                  swap_pending_o,
+    output logic                  armed_at_write_o,
+    output logic                  swap_pending_at_write_o,
     output logic [           3:0] arm_error_o,
     output logic [INTERRUPTS-1:0] int_status_o,
     output logic                  arm_o,
@@ -73,8 +75,13 @@ module bx_ctrl_frame
   logic [3:0] arm_error_q;
   logic [INTERRUPTS-1:0] int_status_q;
 
-  // Arm check operands
+  // Frame state at the last write handshake
   logic armed_at_write_q;
+  logic init_at_write_q;
+  logic swap_pending_at_write_q;
+
+  // Arm check operands
+  bx_time_t timebase_q;
   bx_time_t lead_q;
   bx_time_t length_q;
 
@@ -83,6 +90,7 @@ module bx_ctrl_frame
   logic frame_done;
   logic swap_done;
   logic [INTERRUPTS-1:0] int_events;
+  logic [INTERRUPTS-1:0] int_events_q;
   logic [3:0] arm_reasons;
   logic [TIME_W:0] lead_plus_length;
 
@@ -99,9 +107,9 @@ module bx_ctrl_frame
   always_comb begin
     arm_reasons = '0;
     arm_reasons[0] = armed_at_write_q;
-    arm_reasons[1] = !init_done_q;
+    arm_reasons[1] = !init_at_write_q;
     arm_reasons[2] = (lead_q == '0) || (length_q == '0) || lead_plus_length[TIME_W];
-    arm_reasons[3] = swap_requested_q && swap_pending_q;
+    arm_reasons[3] = swap_requested_q && swap_pending_at_write_q;
   end
 
   // Raise the interrupt sources
@@ -133,7 +141,11 @@ module bx_ctrl_frame
       init_done_q <= 1'b0;
       arm_error_q <= '0;
       int_status_q <= '0;
+      int_events_q <= '0;
       armed_at_write_q <= 1'b0;
+      init_at_write_q <= 1'b0;
+      swap_pending_at_write_q <= 1'b0;
+      timebase_q <= '0;
       lead_q <= '0;
       length_q <= '0;
       arm_o <= 1'b0;
@@ -144,8 +156,11 @@ module bx_ctrl_frame
       init_done_q <= init_done_i;
 
       // Latch interrupt events, which win over a clearing write
+      // The clear lands in the cycle after the write handshake, so the mask spares the events
+      // of the handshake cycle as well.
+      int_events_q <= int_events;
       if (int_clear_i) begin
-        int_status_q <= (int_status_q & ~int_clear_mask_i) | int_events;
+        int_status_q <= (int_status_q & ~(int_clear_mask_i & ~int_events_q)) | int_events;
       end else begin
         int_status_q <= int_status_q | int_events;
       end
@@ -176,14 +191,22 @@ module bx_ctrl_frame
         swap_armed_q   <= 1'b0;
       end
 
-      // Capture the arm check operands
-      // The frame state is sampled at the write handshake. A frame done before the check two cycles
-      // later would otherwise let through an arm that was written while the frame was armed.
-      if (write_accept_i) begin
+      // Sample the frame state while the host port is idle
+      // The last sample before a write is the state of its handshake cycle, and the write is
+      // checked against it. A frame done, swap done or sweep end before the decode or the arm
+      // check would otherwise change the outcome.
+      if (port_idle_i) begin
         armed_at_write_q <= frame_busy_q;
+        init_at_write_q <= init_done_i;
+        swap_pending_at_write_q <= swap_pending_q;
       end
+
+      // Capture the arm operands
+      // The arm is decoded in the cycle after its handshake, so the lead is taken from the time
+      // base delayed by a cycle.
+      timebase_q <= timebase_i;
       if (arm_write_i) begin
-        lead_q <= frame_start_i - timebase_i;
+        lead_q <= frame_start_i - timebase_q;
         length_q <= frame_stop_i - frame_start_i;
         swap_requested_q <= swap_request_i;
       end
@@ -213,6 +236,8 @@ module bx_ctrl_frame
   assign frame_closing_o = frame_closing_q;
   assign swap_armed_o = swap_armed_q;
   assign swap_pending_o = swap_pending_q;
+  assign armed_at_write_o = armed_at_write_q;
+  assign swap_pending_at_write_o = swap_pending_at_write_q;
   assign arm_error_o = arm_error_q;
   assign int_status_o = int_status_q;
   assign irq_o = (int_status_q & int_enable_i) != '0;

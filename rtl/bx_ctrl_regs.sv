@@ -22,13 +22,14 @@ module bx_ctrl_regs
     output logic [31:0] consumer_o,
     output logic [INTERRUPTS-1:0] int_enable_o,
 
-    output logic                  write_accept_o,
+    output logic                  port_idle_o,
     output logic                  arm_write_o,
     output logic                  swap_request_o,
     output logic                  arm_check_o,
     output logic                  int_clear_o,
     output logic [INTERRUPTS-1:0] int_clear_mask_o,
     input  logic                  frame_busy_i,
+    input  logic                  armed_at_write_i,
     input  logic                  frame_closing_i,
     input  logic                  swap_pending_i,
     input  logic [           3:0] arm_error_i,
@@ -161,7 +162,8 @@ module bx_ctrl_regs
   logic register_refused;
   logic register_write;
 
-  assign locked = frame_busy_i;
+  // Lock a write on the frame state of its handshake cycle
+  assign locked = armed_at_write_i;
 
   assign in_registers = (address_q[23:8] == 16'h0000);
   assign in_module_base = (address_q[23:8] == 16'h0001) && (address_q[7:2] < 6'(MAX_LINKS));
@@ -363,7 +365,7 @@ module bx_ctrl_regs
   );
   assign register_write = (state_q == StateWriteDecode) && (strobe_q == 4'hF) && in_registers
       && !register_refused;
-  assign write_accept_o = accept_write;
+  assign port_idle_o = (state_q == StateIdle);
   assign arm_write_o = register_write && (write_address == RegControl) && wdata_q[0];
   assign swap_request_o = wdata_q[1];
   assign arm_check_o = (state_q == StateArmCheck);
@@ -588,6 +590,8 @@ module bx_ctrl_regs
   OneResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(lite_rsp_o.b_valid && lite_rsp_o.r_valid));
+  ArmCheckAfterHandshake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_check_o |-> $past(accept_write, 2));
   AcceptWhenIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (lite_rsp_o.aw_ready || lite_rsp_o.ar_ready) |-> (state_q == StateIdle));

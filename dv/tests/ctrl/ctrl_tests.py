@@ -1,27 +1,32 @@
-"""cocotb tests of bx_ctrl frame arm against the frame control model."""
+"""cocotb tests of bx_ctrl host writes timed against block events, checked with the frame control model."""
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from ctrl_model import TIME_MOD, FrameControl, regs
+from ctrl_model import CLEAR_DELAY, TIME_MOD, FrameControl, regs
 
-PULSES = ("frame_close_event_i", "hist_done_i", "lmode_done_i", "stats_done_i")
+PULSES = ("frame_close_event_i", "hist_done_i", "lmode_done_i", "stats_done_i", "link_error_i")
+LEVELS = ("init_done_i", "swap_pending_i")
 TIMEBASE_START = 0x1234_0000
 FRAME_START = TIMEBASE_START + 1_000_000
 FRAME_STOP = FRAME_START + 3_000_000
 WAIT_LIMIT = 200
+HORIZON_RESET = 10240
 
 
 class Bench:
-    """Drives the host port and the close-out inputs once per cycle, on the falling edge."""
+    """Drives the host port, the close-out pulses and the level inputs once per cycle, on the falling edge."""
 
     def __init__(self, dut):
         self.dut = dut
         self.log = dut._log
         self.cycle = 0
         self.pulses = {}
+        self.levels = {}
         self.arm_pulses = 0
+        self.swap_arm_pulses = 0
+        self.arm_cycles = []
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         cocotb.start_soon(self._count_arms())
 
@@ -31,32 +36,46 @@ class Bench:
     async def _count_arms(self):
         while True:
             await FallingEdge(self.dut.clk_i)
+            await ReadOnly()
+            if self.dut.arm_o.value == 1:
+                self.arm_cycles.append(self.cycle)
             self.arm_pulses += int(self.dut.arm_o.value)
+            self.swap_arm_pulses += int(self.dut.swap_arm_o.value)
 
     async def tick(self):
-        """Move to the next cycle and drive its time base and pulses."""
+        """Move to the next cycle and drive its time base, pulses and level changes."""
         dut = self.dut
         await FallingEdge(dut.clk_i)
         self.cycle += 1
         dut.timebase_i.value = self.timebase(self.cycle)
         for name in PULSES:
             getattr(dut, name).value = int(self.cycle in self.pulses.get(name, ()))
+        for name in LEVELS:
+            changes = self.levels.get(name, {})
+            if self.cycle in changes:
+                getattr(dut, name).value = changes[self.cycle]
 
-    async def reset(self):
+    async def ticks(self, count):
+        for _ in range(count):
+            await self.tick()
+
+    async def reset(self, init_done=True, swap_pending=0):
         dut = self.dut
         for name in ("aw_addr_i", "aw_valid_i", "w_data_i", "w_strb_i", "w_valid_i", "b_ready_i", "ar_addr_i",
-                     "ar_valid_i", "r_ready_i", "frame_open_i", "init_done_i", *PULSES):
+                     "ar_valid_i", "r_ready_i", "frame_open_i", *LEVELS, *PULSES):
             getattr(dut, name).value = 0
         self.pulses = {}
+        self.levels = {}
         dut.rst_ni.value = 0
         await Timer(1, unit="ns")
-        for _ in range(3):
-            await self.tick()
+        await self.ticks(3)
         dut.rst_ni.value = 1
-        dut.init_done_i.value = 1
-        for _ in range(3):
-            await self.tick()
+        dut.init_done_i.value = int(init_done)
+        dut.swap_pending_i.value = swap_pending
+        await self.ticks(3)
         self.arm_pulses = 0
+        self.swap_arm_pulses = 0
+        self.arm_cycles = []
 
     async def wait_for(self, name, what):
         """Tick until the named output is high in the current cycle."""
@@ -111,19 +130,22 @@ class Bench:
         assert response == regs.OKAY, f"read of 0x{address:x} answered {response}"
         return data
 
-    async def set_frame(self):
-        writes = ((regs.FRAME_START_LO, FRAME_START & 0xFFFF_FFFF), (regs.FRAME_START_HI, FRAME_START >> 32),
-                  (regs.FRAME_STOP_LO, FRAME_STOP & 0xFFFF_FFFF), (regs.FRAME_STOP_HI, FRAME_STOP >> 32))
+    async def set_frame(self, start=FRAME_START, stop=FRAME_STOP):
+        start %= TIME_MOD
+        stop %= TIME_MOD
+        writes = ((regs.FRAME_START_LO, start & 0xFFFF_FFFF), (regs.FRAME_START_HI, start >> 32),
+                  (regs.FRAME_STOP_LO, stop & 0xFFFF_FFFF), (regs.FRAME_STOP_HI, stop >> 32))
         for address, value in writes:
             response, _ = await self.write(address, value)
             assert response == regs.OKAY, f"frame register 0x{address:x} answered {response}"
 
-    async def arm(self, model, at_cycle=None, events=None):
+    async def arm(self, model, at_cycle=None, events=None, swap=False, start=FRAME_START, stop=FRAME_STOP):
         """Write CONTROL.ARM, and give the model the arm at its handshake cycle."""
-        response, handshake = await self.write(regs.CONTROL, regs.CTRL_ARM, at_cycle)
+        data = regs.CTRL_ARM | (regs.CTRL_SWAP if swap else 0)
+        response, handshake = await self.write(regs.CONTROL, data, at_cycle)
         assert response == regs.OKAY, f"CONTROL.ARM answered {response}"
-        arm = (handshake, "arm", {"frame_start": FRAME_START, "frame_stop": FRAME_STOP,
-                                  "timebase": self.timebase(handshake)})
+        arm = (handshake, "arm", {"frame_start": start % TIME_MOD, "frame_stop": stop % TIME_MOD,
+                                  "timebase": self.timebase(handshake), "swap": swap})
         if events is None:
             model.run([arm])
         else:
@@ -137,21 +159,42 @@ class Bench:
         await self.tick()
         await self.wait_for("close_done_o", "close-out done")
 
+    async def finish_frame(self, model):
+        """Close the armed frame and end its statistics dump with frame done."""
+        await self.close_out()
+        done = self.cycle + 4
+        self.pulses["stats_done_i"] = {done}
+        await self.ticks(done + 2 - self.cycle)
+        model.run([(done, "frame_done", {})])
+
     async def compare(self, model, label):
         """Compare the host view of the frame state with the model, and return the mismatch or None."""
-        for _ in range(4):
-            await self.tick()
+        await self.ticks(4)
         arm_error = await self.read(regs.ARM_ERROR)
         status = await self.read(regs.STATUS)
         int_status = await self.read(regs.INT_STATUS)
         checked = regs.IRQ_FRAME_DONE | regs.IRQ_ARM_REFUSED
-        seen = (arm_error, status & (regs.ST_INIT_DONE | regs.ST_ARMED), int_status & checked, self.arm_pulses,
+        shown = regs.ST_INIT_DONE | regs.ST_ARMED
+        seen = (arm_error, status & shown, int_status & checked, self.arm_pulses, self.swap_arm_pulses,
                 int(self.dut.frame_armed_o.value))
-        expected = (model.arm_error, model.status(), model.int_status & checked, model.arms, int(model.armed))
+        expected = (model.arm_error, model.status() & shown, model.int_status & checked, model.arms,
+                    model.swap_arms, int(model.armed))
         if seen == expected:
             return None
-        return (f"{label}: ARM_ERROR, STATUS, INT_STATUS, arm pulses and frame_armed {[hex(v) for v in seen]}, "
-                f"expected {[hex(v) for v in expected]}")
+        return (f"{label}: ARM_ERROR, STATUS, INT_STATUS, arm and swap arm pulses and frame_armed "
+                f"{[hex(v) for v in seen]}, expected {[hex(v) for v in expected]}")
+
+
+async def armed_bench(bench, swap=False):
+    """Reset, arm a first frame and check it, and return the model."""
+    await bench.reset(swap_pending=int(swap))
+    model = FrameControl()
+    model.init_done = True
+    await bench.set_frame()
+    await bench.arm(model, swap=swap)
+    mismatch = await bench.compare(model, "first arm")
+    assert mismatch is None, mismatch
+    return model
 
 
 @cocotb.test()
@@ -174,8 +217,7 @@ async def test_arm_at_frame_done(dut):
         events = [(done, "frame_done", {})]
         bench.pulses["stats_done_i"] = {done}
         handshake = await bench.arm(model, at_cycle=done + offset, events=events)
-        for _ in range(max(0, done + 2 - bench.cycle)):
-            await bench.tick()
+        await bench.ticks(max(0, done + 2 - bench.cycle))
         results = model.run(events)
         mismatch = await bench.compare(model, f"offset {offset}")
         refused = results[0][1] & regs.ARM_ERR_BUSY
@@ -183,4 +225,171 @@ async def test_arm_at_frame_done(dut):
                        handshake, "refusal as busy" if refused else "acceptance", mismatch or "matched")
         if mismatch:
             mismatches.append(mismatch)
+    assert not mismatches, "; ".join(mismatches)
+
+
+@cocotb.test()
+async def test_clear_meets_event(dut):
+    """A W1C write to LINK_ERROR whose handshake falls from two cycles before to two cycles after the event."""
+    bench = Bench(dut)
+    await bench.reset()
+    model = FrameControl()
+    response, _ = await bench.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
+    assert response == regs.OKAY, f"INT_ENABLE answered {response}"
+    mismatches = []
+    for offset in range(-2, 3):
+        # Raise the bit first
+        bench.pulses = {"link_error_i": {bench.cycle + 2}}
+        model.event(regs.IRQ_LINK_ERROR)
+        await bench.ticks(4)
+        assert await bench.read(regs.INT_STATUS) & regs.IRQ_LINK_ERROR, f"offset {offset}: LINK_ERROR not raised"
+
+        # Clear it with the next event placed around the handshake
+        handshake = bench.cycle + 10
+        event = handshake - offset
+        bench.pulses = {"link_error_i": {event}}
+        response, handshake = await bench.write(regs.INT_STATUS, regs.IRQ_LINK_ERROR, at_cycle=handshake)
+        assert response == regs.OKAY, f"INT_STATUS answered {response}"
+        model.run([(handshake, "clear", {"mask": regs.IRQ_LINK_ERROR}),
+                   (event, "event", {"bits": regs.IRQ_LINK_ERROR})])
+        await bench.ticks(max(0, event + 2 - bench.cycle))
+        expected = model.int_status & regs.IRQ_LINK_ERROR
+        seen = await bench.read(regs.INT_STATUS) & regs.IRQ_LINK_ERROR
+        irq = int(dut.irq_o.value)
+        bench.log.info("clear handshake %+d cycles from the event: LINK_ERROR %s, expected %s, irq %d", offset,
+                       "set" if seen else "clear", "set" if expected else "clear", irq)
+        if seen != expected or irq != int(bool(expected)):
+            mismatches.append(f"offset {offset}: LINK_ERROR {seen:#x} and irq {irq}, expected {expected:#x}")
+    assert not mismatches, "; ".join(mismatches)
+
+
+@cocotb.test()
+async def test_arm_lead(dut):
+    """Arms with a lead of 0, 1 and 2 LSB and a frame stop at and just before the time base, all taken at the
+    write handshake."""
+    bench = Bench(dut)
+    mismatches = []
+    for lead, stop_ahead in ((0, 3000), (1, 3000), (2, 3000), (1000, 0), (1000, -1)):
+        await bench.reset()
+        model = FrameControl()
+        model.init_done = True
+        handshake = bench.cycle + 40
+        start = bench.timebase(handshake) + lead
+        stop = bench.timebase(handshake) + stop_ahead
+        await bench.set_frame(start, stop)
+        await bench.arm(model, at_cycle=handshake, start=start, stop=stop)
+        label = f"lead {lead}, stop {stop_ahead:+d} from the time base"
+        mismatch = await bench.compare(model, label)
+
+        # Check the cycle of the counter clear
+        expected_cycles = [handshake + CLEAR_DELAY] if model.arms else []
+        if mismatch is None and bench.arm_cycles != expected_cycles:
+            mismatch = f"{label}: arm_o in cycles {bench.arm_cycles}, expected {expected_cycles}"
+        bench.log.info("%s: ARM_ERROR 0x%x expected, %s", label, model.arm_error, mismatch or "matched")
+        if mismatch:
+            mismatches.append(mismatch)
+    assert not mismatches, "; ".join(mismatches)
+
+
+@cocotb.test()
+async def test_arm_at_init_done(dut):
+    """An arm whose write handshake falls from two cycles before to one cycle after the end of the
+    initialization sweep."""
+    bench = Bench(dut)
+    mismatches = []
+    for offset in range(-2, 2):
+        await bench.reset(init_done=False)
+        model = FrameControl()
+        await bench.set_frame()
+
+        # Take the sweep as done in the cycle before STATUS.INIT_DONE first reads set
+        rise = bench.cycle + 10
+        done = rise - 1
+        bench.levels = {"init_done_i": {rise: 1}}
+        events = [(done, "init_done", {})]
+        await bench.arm(model, at_cycle=done + offset, events=events)
+        model.run(events)
+        mismatch = await bench.compare(model, f"offset {offset}")
+        bench.log.info("arm handshake %+d cycles from the sweep end: ARM_ERROR 0x%x expected, %s", offset,
+                       model.arm_error, mismatch or "matched")
+        if mismatch:
+            mismatches.append(mismatch)
+    assert not mismatches, "; ".join(mismatches)
+
+
+@cocotb.test()
+async def test_swap_arm_at_swap_done(dut):
+    """A CONTROL.SWAP arm whose write handshake falls from two cycles before to one cycle after the end of the
+    previous swap."""
+    bench = Bench(dut)
+    mismatches = []
+    for offset in range(-2, 2):
+        model = await armed_bench(bench, swap=True)
+        await bench.finish_frame(model)
+
+        # Let the links finish the swap around the second arm
+        done = bench.cycle + 10
+        bench.levels = {"swap_pending_i": {done: 0}}
+        events = [(done, "swap_done", {})]
+        await bench.arm(model, at_cycle=done + offset, events=events, swap=True)
+        model.run(events)
+        mismatch = await bench.compare(model, f"offset {offset}")
+        bench.log.info("swap arm handshake %+d cycles from the swap end: ARM_ERROR 0x%x expected, %s", offset,
+                       model.arm_error, mismatch or "matched")
+        if mismatch:
+            mismatches.append(mismatch)
+    assert not mismatches, "; ".join(mismatches)
+
+
+@cocotb.test()
+async def test_lock_at_arm_and_frame_done(dut):
+    """A configuration write just after an accepted arm, then one whose handshake falls from two cycles before to
+    one cycle after frame done."""
+    bench = Bench(dut)
+    mismatches = []
+    for offset in range(-2, 2):
+        model = await armed_bench(bench)
+        horizon = HORIZON_RESET
+        response, _ = await bench.write(regs.HORIZON, 5000)
+        assert response == regs.SLVERR, f"HORIZON written after an accepted arm answered {response}"
+
+        # Plan frame done and the write around it
+        await bench.close_out()
+        done = bench.cycle + 6
+        bench.pulses["stats_done_i"] = {done}
+        value = 6000 + offset
+        response, handshake = await bench.write(regs.HORIZON, value, at_cycle=done + offset)
+        results = model.run([(done, "frame_done", {}), (handshake, "config", {})])
+        refused = results[0][1]
+        if not refused:
+            horizon = value
+        expected = (regs.SLVERR if refused else regs.OKAY, horizon)
+        seen = (response, await bench.read(regs.HORIZON))
+        bench.log.info("HORIZON write %+d cycles from frame done: response %d and value %d, expected %d and %d",
+                       offset, *seen, *expected)
+        if seen != expected:
+            mismatches.append(f"offset {offset}: response and HORIZON {seen}, expected {expected}")
+    assert not mismatches, "; ".join(mismatches)
+
+
+@cocotb.test()
+async def test_calib_write_at_swap_done(dut):
+    """A calibration low-word write whose handshake falls from two cycles before to one cycle after the end of a
+    swap."""
+    bench = Bench(dut)
+    mismatches = []
+    for offset in range(-2, 2):
+        model = await armed_bench(bench, swap=True)
+        await bench.finish_frame(model)
+
+        # Let the links finish the swap around the write
+        done = bench.cycle + 10
+        bench.levels = {"swap_pending_i": {done: 0}}
+        response, handshake = await bench.write(regs.calib(0, 5), 0x1234, at_cycle=done + offset)
+        results = model.run([(done, "swap_done", {}), (handshake, "calib", {})])
+        expected = regs.SLVERR if results[0][1] else regs.OKAY
+        bench.log.info("calibration write %+d cycles from the swap end: response %d, expected %d", offset, response,
+                       expected)
+        if response != expected:
+            mismatches.append(f"offset {offset}: response {response}, expected {expected}")
     assert not mismatches, "; ".join(mismatches)
