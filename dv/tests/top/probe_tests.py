@@ -642,7 +642,7 @@ def check_snapshot(check, snapshot, records):
     return prediction, lost
 
 
-async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False):
+async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_late=False):
     env = Env(dut, seed=seed)
     rand = random.Random(seed)
     reset_frame = rand.randrange(2, STRESS_FRAMES - 1)
@@ -729,6 +729,7 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False):
             start = env.timebase_of_cycle(env.cycle + lead)
             stop = start + int(frame_cycles * LSB_PER_CYCLE)
             frame = await arm_frame(bench, start, stop, swap=swap)
+            stop_cycle = env.cycle + lead + frame_cycles
 
             # Send a phantom, stamped with the new bank's offsets from the start of a swap frame
             events, _ = bench.phantom(rng, max(env.timebase_of_cycle(env.cycle + 52), start - 200000),
@@ -754,10 +755,14 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False):
                        status & regs.IRQ_ARM_REFUSED)
             await env.write(regs.INT_STATUS, regs.IRQ_ARM_REFUSED)
 
-            # Reset in the middle of one frame
+            # Reset in the middle of one frame, or in its close-out
             if index == reset_frame:
-                await env.wait_cycles(rand.randrange(0, frame_cycles // 2))
-                env.log.info("reset in frame %d at cycle %d", frame.number, env.cycle)
+                if reset_late:
+                    await env.wait_cycles(max(0, stop_cycle - env.cycle) + rand.randrange(50, 3000))
+                else:
+                    await env.wait_cycles(rand.randrange(0, frame_cycles // 2))
+                status = await env.read(regs.STATUS)
+                env.log.info("reset in frame %d at cycle %d, STATUS 0x%x", frame.number, env.cycle, status)
                 state["paused"] = True
                 env.stall_memory(False)
                 env.ring_task.cancel()
@@ -820,6 +825,13 @@ async def test_stress_seed_12(dut):
 async def test_stress_seed_4(dut):
     """Back-to-back frames as above with 10% ready gaps and a 300-cycle read latency, seed 4."""
     await stress(dut, 4)
+
+
+@cocotb.test()
+async def test_stress_reset_in_close_seed_23(dut):
+    """Back-to-back frames on the small ring held now and then, with the reset after one frame's stop, during its
+    close-out or dump, seed 23."""
+    await stress(dut, 23, ring_size=4, buffer_length=256, holds=True, reset_late=True)
 
 
 @cocotb.test()

@@ -29,6 +29,7 @@ TESTS = (
     "test_stress_seed_12",
     "test_stress_seed_4",
     "test_stress_small_ring_seed_19",
+    "test_stress_reset_in_close_seed_23",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
