@@ -428,6 +428,60 @@ async def test_gate_drops_across_arm(dut):
     await watchdog(body(), 35000, "test_gate_drops_across_arm")
 
 
+@cocotb.test()
+async def test_gate_drops_between_frames(dut):
+    """A run of dropped gate edges falls between two frames, and the next frame has edges from its first cycles
+    on. Every edge stamped inside that frame is a gate tag or counted in LOST_OTHER, the loss records add up to
+    LOST_OTHER, and the levels the host reads are right."""
+    env = Env(dut, seed=87)
+    burst = 40
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(horizon=30000))
+        await bench.bring_up()
+        rng = np.random.default_rng(87)
+        check = sc.Checker(env.log)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Run a burst between frames, then arm with edges from the frame's first cycles on
+        levels = edge_levels(0, burst, 7)
+        first = env.cycle + 20
+        for n, value in enumerate(levels):
+            env.plan_gate(first + n, value)
+        await env.wait_cycles(burst + 40)
+        lead, frame_cycles = 900, 3000
+        now = env.cycle
+        for offset, value in zip((3, 40, 150, 500), edge_levels(levels[-1], 4, 5)):
+            env.plan_gate(now + lead + offset, value)
+        frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=4e6), rng, lead_cycles=lead,
+                                      frame_cycles=frame_cycles)
+        lost_other = await env.read(regs.LOST_OTHER)
+        sub, prediction, stage, links, records = await check_frame(bench, frame, skip_stage=("LOST_OTHER",),
+                                                                   compare_records=False)
+        check.errors += sub.errors
+
+        # Account for every edge stamped inside the frame
+        edges = lmode.gate_edges(env.gate_samples)
+        inside = [e for e in edges if frame.contains(e.stamp & TIME_MASK)]
+        expected_tags = {e.stamp & TIME_MASK: lmode.decode(lmode.gate_tag_record(e.stamp, e.levels, e.changed))
+                         for e in inside}
+        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.GATE_TAG]
+        for tag in tags:
+            check.eq(f"gate tag at 0x{tag['time']:012x}", tag, expected_tags.get(tag["time"]))
+        check.eq("gate tags + LOST_OTHER vs edges stamped inside the frame", len(tags) + lost_other, len(inside))
+        env.log.info("burst of %d edges between the frames, %d edges inside the next frame, %d gate tags, "
+                     "LOST_OTHER %d", burst, len(inside), len(tags), lost_other)
+        loss_totals(check, "frame after the burst", records, stage, lost_other)
+        host_levels(check, "frame after the burst", records, edges, frame.stop)
+        kept = [e for e in inside if e.stamp & TIME_MASK in {t["time"] for t in tags}]
+        expected = lmode.frame_records(frame, prediction.binned, edges=kept)
+        sc.compare_records(check, without(records, (lmode.LOSS, lmode.GATE_STATE)), expected,
+                           "records of the frame after the burst, without loss and gate state records")
+        check.finish()
+
+    await watchdog(body(), 35000, "test_gate_drops_between_frames")
+
+
 # Merge floor ahead of the time base
 
 @cocotb.test()

@@ -23,6 +23,7 @@ TESTS = (
     "test_reenable_random",
     "test_gate_drops_across_close",
     "test_gate_drops_across_arm",
+    "test_gate_drops_between_frames",
     "test_gate_floor_ahead_of_timebase",
     "test_swap_then_reenable",
     "test_stress_seed_5",
