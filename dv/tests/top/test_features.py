@@ -54,12 +54,10 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
-    "test_clear_meets_event": "a W1C write whose handshake completes in the cycle that raises the bit clears it, "
-                              "because INT_STATUS takes the write one cycle after its handshake",
-    "test_arm_meets_frame_done": "an arm whose handshake completes one cycle before or in the cycle that raises "
-                                 "frame done is accepted, because the arm is checked two cycles after its handshake",
-    "test_arm_meets_stage_event": "a HIST_ERRORS event counted one to three cycles after the handshake of an "
-                                  "accepted arm is cleared with the counters, instead of only one in the same cycle",
+    "test_arm_meets_stage_event": "an accepted arm clears the stage counters in the third cycle after its write "
+                                  "handshake, so a HIST_ERRORS event one to three cycles after the handshake is "
+                                  "cleared. The clear cannot reach the units in the handshake cycle without a "
+                                  "combinational path from the host port",
 }
 
 
