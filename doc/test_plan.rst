@@ -479,6 +479,46 @@ with the model.
      - Reset
      - ``feature_tests.py::test_reset_alone_first_access``, ``feature_tests.py::test_reset_during_dump``,
        ``top_tests.py::test_reset_mid_traffic``, ``top_tests.py::test_r4_arm_after_reset``
+   * - A link disabled and enabled again 3 to 64 cycles before an arm while its source sends, with the frame start
+       about 11 cycles ahead of the time base
+     - Receive checks, Reorder
+     - ``probe_tests.py::test_reenable_before_arm``
+   * - The same with random links, gaps, double toggles, packet cuts and leads
+     - Receive checks, Reorder
+     - ``probe_tests.py::test_reenable_random``
+   * - A run of dropped gate edges over a frame stop, and the frame after it
+     - Records, Loss
+     - ``probe_tests.py::test_gate_drops_across_close``
+   * - A run of dropped gate edges from before an arm into the frame
+     - Records, Loss
+     - ``probe_tests.py::test_gate_drops_across_arm``
+   * - A run of dropped gate edges between frames, and edges in the next frame's first cycles
+     - Records, Loss
+     - ``probe_tests.py::test_gate_drops_between_frames``
+   * - A frame passed with no item while the merge floor leads the time base (floor inside the frame, floor just
+       before the start, a link enabled just before the arm)
+     - Frames
+     - ``probe_tests.py::test_gate_floor_ahead_of_timebase``
+   * - A swap completed with a link disabled, and that link enabled again
+     - Bank selection
+     - ``probe_tests.py::test_swap_then_reenable``
+   * - Back-to-back frames with host requests between them, memory backpressure and a reset in a frame (three draws)
+     - Frame arm, Reset, Descriptor ring
+     - ``probe_tests.py::test_stress_seed_5``, ``probe_tests.py::test_stress_seed_12``, ``probe_tests.py::test_stress_seed_4``
+   * - The same on a small ring held by the host, with lost records and held frame close records
+     - Loss, Descriptor ring
+     - ``probe_tests.py::test_stress_small_ring_seed_19``
+   * - The same with the reset in a frame's close-out
+     - Reset, Loss
+     - ``probe_tests.py::test_stress_reset_in_close_seed_23``
+
+A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
+build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog.
+A frame that lost records is checked as an ordered subset of the model's, with its loss records equal to ``LOST_*``
+and the close record's totals. The model has no rule for a link enabled again, so the probes cut that link's words at
+its first packet boundary after the enable. The floor probe sends heartbeats 40,000 LSB ahead of the time base, beyond
+the rule that the time base leads every raw stamp, because within that rule the merge floor cannot lead the time base
+by more than the calibration offset, and its expected records follow Frames by hand.
 
 The wrap test loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal RAM
 word, because a wrap by counting would take 2^32 events. The stray read test holds every ready of the bench memory low
