@@ -342,7 +342,8 @@ Counter (prompt and delayed each)        Counts
 
 An engine's output floor is the earliest event time it can still emit: the time of its oldest opener whose pairs have
 not all been sent, or its input floor when it holds no single. The input floor is the time of the last single or marker
-received. The engine sends the floor as a marker in a cycle in which it sends no pair and the floor differs from the last
+received since the frame open. Until the first one arrives the engine has no floor and sends no marker, because a frame
+can open more than 2^47 LSB after the previous one. The engine sends the floor as a marker in a cycle in which it sends no pair and the floor differs from the last
 marker sent, also while its input is stalled. Frame open and frame close items pass in order, with the input item's
 time in ``event_time`` and its single in ``first``. Before a frame item passes, every open window is decided. ``PAIRS``
 counts pairs as they leave the engine, and the other counters count a group when it is decided. A group that overflows
