@@ -68,7 +68,6 @@ module bx_ctrl
   bx_time_t frame_stop;
   logic [15:0] frame_number;
   logic [InterruptW-1:0] int_enable;
-  logic port_idle;
   logic arm_write;
   logic swap_request;
   logic arm_check;
@@ -117,7 +116,6 @@ module bx_ctrl
       .frame_number_o   (frame_number),
       .consumer_o       (consumer_o),
       .int_enable_o     (int_enable),
-      .port_idle_o      (port_idle),
       .arm_write_o      (arm_write),
       .swap_request_o   (swap_request),
       .arm_check_o      (arm_check),
@@ -193,7 +191,6 @@ module bx_ctrl
   ) u_frame (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .port_idle_i            (port_idle),
       .arm_write_i            (arm_write),
       .swap_request_i         (swap_request),
       .arm_check_i            (arm_check),

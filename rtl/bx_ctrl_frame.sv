@@ -9,7 +9,6 @@ module bx_ctrl_frame
     input logic clk_i,
     input logic rst_ni,
 
-    input logic     port_idle_i,
     input logic     arm_write_i,
     input logic     swap_request_i,
     input logic     arm_check_i,
@@ -75,7 +74,9 @@ module bx_ctrl_frame
   logic [3:0] arm_error_q;
   logic [INTERRUPTS-1:0] int_status_q;
 
-  // Frame state at the last write handshake
+  // Frame state of the previous cycle and of the last arm handshake
+  logic frame_busy_prev_q;
+  logic swap_pending_prev_q;
   logic armed_at_write_q;
   logic init_at_write_q;
   logic swap_pending_at_write_q;
@@ -142,6 +143,8 @@ module bx_ctrl_frame
       arm_error_q <= '0;
       int_status_q <= '0;
       int_events_q <= '0;
+      frame_busy_prev_q <= 1'b0;
+      swap_pending_prev_q <= 1'b0;
       armed_at_write_q <= 1'b0;
       init_at_write_q <= 1'b0;
       swap_pending_at_write_q <= 1'b0;
@@ -191,21 +194,19 @@ module bx_ctrl_frame
         swap_armed_q   <= 1'b0;
       end
 
-      // Sample the frame state while the host port is idle
-      // The last sample before a write is the state of its handshake cycle, and the write is
-      // checked against it. A frame done, swap done or sweep end before the decode or the arm
+      // Delay the frame state and the time base by a cycle
+      // A write is decoded in the cycle after its handshake and is checked against the state of
+      // the handshake cycle. A frame done, swap done or sweep end before the decode or the arm
       // check would otherwise change the outcome.
-      if (port_idle_i) begin
-        armed_at_write_q <= frame_busy_q;
-        init_at_write_q <= init_done_i;
-        swap_pending_at_write_q <= swap_pending_q;
-      end
+      frame_busy_prev_q <= frame_busy_q;
+      swap_pending_prev_q <= swap_pending_q;
+      timebase_q <= timebase_i;
 
       // Capture the arm operands
-      // The arm is decoded in the cycle after its handshake, so the lead is taken from the time
-      // base delayed by a cycle.
-      timebase_q <= timebase_i;
       if (arm_write_i) begin
+        armed_at_write_q <= frame_busy_prev_q;
+        init_at_write_q <= init_done_q;
+        swap_pending_at_write_q <= swap_pending_prev_q;
         lead_q <= frame_start_i - timebase_q;
         length_q <= frame_stop_i - frame_start_i;
         swap_requested_q <= swap_request_i;
@@ -236,8 +237,8 @@ module bx_ctrl_frame
   assign frame_closing_o = frame_closing_q;
   assign swap_armed_o = swap_armed_q;
   assign swap_pending_o = swap_pending_q;
-  assign armed_at_write_o = armed_at_write_q;
-  assign swap_pending_at_write_o = swap_pending_at_write_q;
+  assign armed_at_write_o = frame_busy_prev_q;
+  assign swap_pending_at_write_o = swap_pending_prev_q;
   assign arm_error_o = arm_error_q;
   assign int_status_o = int_status_q;
   assign irq_o = (int_status_q & int_enable_i) != '0;

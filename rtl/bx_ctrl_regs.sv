@@ -22,7 +22,6 @@ module bx_ctrl_regs
     output logic [31:0] consumer_o,
     output logic [INTERRUPTS-1:0] int_enable_o,
 
-    output logic                  port_idle_o,
     output logic                  arm_write_o,
     output logic                  swap_request_o,
     output logic                  arm_check_o,
@@ -365,7 +364,6 @@ module bx_ctrl_regs
   );
   assign register_write = (state_q == StateWriteDecode) && (strobe_q == 4'hF) && in_registers
       && !register_refused;
-  assign port_idle_o = (state_q == StateIdle);
   assign arm_write_o = register_write && (write_address == RegControl) && wdata_q[0];
   assign swap_request_o = wdata_q[1];
   assign arm_check_o = (state_q == StateArmCheck);
@@ -590,6 +588,10 @@ module bx_ctrl_regs
   OneResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(lite_rsp_o.b_valid && lite_rsp_o.r_valid));
+  DecodeAfterHandshake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StateWriteDecode) |-> $past(
+      accept_write
+  ));
   ArmCheckAfterHandshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_check_o |-> $past(accept_write, 2));
   AcceptWhenIdle :
