@@ -196,3 +196,41 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        levels after the last of them are written at its stamp.
      - ``dv/tests/lmode`` test_gate_edge_burst, test_gate_edge_burst_ring_full, ``dv/tests/top``
        test_gate_edge_fifo_full
+   * - T7
+     - A lane is disabled while its lane FIFO holds items and enabled again before they drain. The old items enter
+       the merge as the first items after the enable, the reloaded floor marker follows below them, and later singles
+       leave after earlier ones. The reorder output register also kept its item across a short disable.
+     - major
+     - A disable flushes the lane FIFO, and the lane takes no new item until the flush ends. The reorder output
+       register is cleared while its lane is disabled.
+     - ``dv/tests/merge`` test_reenable_discards_queued, test_r1_reenable_drops_queued, ``dv/tests/reorder``
+       test_disable_drops_offer, ``dv/tests/top`` test_reenable_before_arm, test_reenable_random
+   * - T8
+     - A run of dropped gate edges starts before an arm and ends inside the frame, or starts inside and ends after
+       the stop. The loss record carries the whole run in the first case and is missing in the second, so the
+       frame's loss records differ from ``LOST_OTHER``. Drops between frames also moved ``LOST_OTHER``.
+     - major
+     - Only dropped edges stamped inside the armed frame are counted and reported, and a run is split at the frame
+       start and stop.
+     - ``dv/tests/lmode`` test_gate_drops_across_arm, test_gate_drops_across_stop, test_gate_drops_between_frames,
+       ``dv/tests/top`` test_gate_drops_across_arm, test_gate_drops_across_close, test_gate_drops_between_frames
+   * - T9
+     - Gate edges stamped before the frame start are still queued when the frame opens. The first of them is never
+       due inside the frame, so it holds every later edge until the close and the frame's first gate tag is lost.
+     - major
+     - The frame open item waits until the edges stamped before the start have been discarded.
+     - ``dv/tests/lmode`` test_gate_edges_queued_at_open
+   * - T10
+     - An arm whose write handshake is one cycle before, or in, the cycle that raises frame done is accepted, because
+       the busy reason was judged two cycles after the handshake.
+     - major
+     - Every arm reason is judged on the state of the handshake cycle.
+     - ``dv/tests/ctrl`` test_arm_at_frame_done, ``dv/tests/top`` test_arm_meets_frame_done
+   * - T11
+     - A frame is armed more than 2^47 LSB after the previous one. The window engines kept the previous frame's
+       floor, so the first marker of the new frame went backwards, and the delayed engine's bound retired the first
+       originals before their copies were decided, which lost delayed pairs.
+     - major
+     - Both engines forget their input floor, and the delayed engine its bound, when a frame open arrives.
+     - ``dv/tests/coinc`` and ``dv/tests/delay`` test_frame_after_half_range_pause, ``dv/tests/top``
+       test_frame_after_half_range_pause
