@@ -162,9 +162,13 @@ Features and error cases
      - ``bx_calib.CoverEnergyReject``
      - ``calib_tests.py::test_energy_window_edges``
    * - List-mode loss
-     - ``bx_lmode_place.CoverRingFullDrop``, ``bx_lmode_place.CoverLossRecord``, ``bx_lmode_format.CoverGateDrop``
+     - ``bx_lmode_place.CoverRingFullDrop``, ``bx_lmode_place.CoverLossRecord``, ``bx_lmode_format.CoverGateDrop``,
+       ``bx_lmode_format.CoverDropOutsideFrame``, ``bx_lmode_format.CoverReportAheadOfTail``,
+       ``bx_lmode_format.CoverOpenHeldForEarlyEdge``
      - ``lmode_tests.py::test_ring_full_mid_frame``, ``lmode_tests.py::test_close_with_full_ring``,
        ``lmode_tests.py::test_gate_edge_burst``, ``lmode_tests.py::test_gate_edge_burst_ring_full``,
+       ``lmode_tests.py::test_gate_drops_across_arm``, ``lmode_tests.py::test_gate_drops_across_stop``,
+       ``lmode_tests.py::test_gate_drops_between_frames``, ``lmode_tests.py::test_gate_edges_queued_at_open``,
        ``top_tests.py::test_ring_fills_mid_frame``
    * - Descriptor idle completion
      - ``bx_lmode_place.CoverIdleCompletion``
@@ -195,9 +199,13 @@ Features and error cases
    * - First marker of a frame equal to the last one sent
      - ``bx_engine_tail.CoverRepeatedFirstMarker``
      - ``coinc_tests.py::test_first_marker_of_frame``
-   * - Link enable reload
-     - ``bx_reorder.CoverEnableReload``
-     - ``reorder_tests.py::test_enable_reload``
+   * - First marker of a frame armed more than 2^47 LSB after the previous one
+     - ``bx_engine_tail.CoverFirstMarkerBehind``
+     - ``coinc_tests.py::test_frame_after_half_range_pause``, ``delay_tests.py::test_frame_after_half_range_pause``
+   * - Link enable reload, and a lane enabled again before its FIFO drained
+     - ``bx_reorder.CoverEnableReload``, ``bx_merge.CoverFlushAfterEnable``
+     - ``reorder_tests.py::test_enable_reload``, ``reorder_tests.py::test_disable_drops_offer``,
+       ``merge_tests.py::test_reenable_discards_queued``, ``r1_tests.py::test_r1_reenable_drops_queued``
    * - Backpressure and stalls
      - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,
@@ -255,10 +263,6 @@ Four tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so they run a
    * - ``test_arm_meets_stage_event``
      - A ``HIST_ERRORS`` event one, two or three cycles after the handshake of an accepted arm is not counted,
        against the rule that the clear wins only in the cycle of the arm. An event four cycles after it is counted.
-   * - ``test_frame_after_half_range_pause``
-     - The assertion ``MarkerFloorRises`` of the prompt engine fails at the first marker of a frame armed more than
-       2^47 LSB after the previous frame, because that marker compares as earlier than the previous frame's last
-       one. The specification sets no limit on the dead time between frames.
 
 The two tests past half the time range jump the time base by 2^46 LSB at a time with every link quiet, as the time
 tag test does, instead of running 18.8 minutes. The window engines receive no item between frames, so a continuous
@@ -393,7 +397,7 @@ with the model.
      - ``feature_tests.py::test_between_frames_and_silent_frame``
    * - A frame armed more than 2^47 LSB after the previous frame
      - Frames, Frame arm
-     - ``feature_tests.py::test_frame_after_half_range_pause`` (listed known issue)
+     - ``feature_tests.py::test_frame_after_half_range_pause``
    * - Take-all
      - Coincidence engines
      - ``top_tests.py::test_e2e_point_and_line``
