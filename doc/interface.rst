@@ -776,7 +776,10 @@ Refused register or table access                SLVERR, nothing changed         
 Meeting requests
 ================
 
-Where two requests meet on one address or resource, the table gives the outcome.
+A host write belongs to the cycle of its write handshake, the first cycle in which both its AW and its W handshakes
+have completed. The write is checked against the state the registers hold in that cycle, and a block event in the same
+cycle takes effect after the write. A block event belongs to the cycle before the register that records it first shows
+the change. Where two requests meet on one address or resource, the table gives the outcome.
 
 ====================================================== ======================================================================
 Requests                                               Outcome
@@ -789,19 +792,23 @@ Register or counter read and an update                 The read returns the valu
                                                        was accepted.
 ``TIMEBASE_LO`` read, then ``TIMEBASE_HI`` read        The two words belong to one time base value, latched by the
                                                        ``TIMEBASE_LO`` read.
-Configuration write and an accepted frame arm          A write accepted after the arm's write response is refused as locked.
-Configuration write and frame done                     The lock ends in the cycle that sets ``INT_STATUS.FRAME_DONE`` and
-                                                       clears ``STATUS.ARMED``.
-Frame arm and frame done                               An arm is refused with ``ARM_ERROR`` bit 0 when ``STATUS.ARMED`` is
-                                                       still set as the arm is checked, up to and including the cycle that
-                                                       raises frame done. An arm written after you read ``FRAME_DONE`` set
-                                                       or ``STATUS.ARMED`` clear is not refused for that reason.
+Configuration write and an accepted frame arm          A write whose handshake is in or after the arm's handshake cycle is
+                                                       refused as locked.
+Configuration write and frame done                     A write whose handshake is in or before the cycle that raises frame
+                                                       done is refused as locked, and one in any later cycle is not. That
+                                                       cycle sets ``INT_STATUS.FRAME_DONE`` and clears ``STATUS.ARMED``.
+Frame arm and frame done                               An arm whose handshake is in or before the cycle that raises frame
+                                                       done is refused with ``ARM_ERROR`` bit 0, and one in any later cycle
+                                                       is accepted. An arm written after you read ``FRAME_DONE`` set or
+                                                       ``STATUS.ARMED`` clear is not refused for that reason.
 Interrupt event and W1C write in one cycle             The bit stays set.
 ``CONTROL.SWAP`` written without ``ARM``               Nothing is armed, and the write is acknowledged with OKAY.
 Frame arm while an earlier swap is pending             With ``CONTROL.SWAP`` the arm is refused (``ARM_ERROR`` bit 3).
                                                        Without it the frame is armed, and the pending swap keeps its own
                                                        ``S``.
-Accepted arm and a stage counter event in one cycle    The clear wins, so the event is not counted.
+Accepted arm and a stage counter event                 An accepted arm clears the per-stage counters and ``LOST_*`` in the
+                                                       third cycle after its write handshake. An event in that cycle or
+                                                       before is cleared, and a later one is counted.
 Host calibration access and a single in one cycle      The single reads the table RAM, and the host access waits.
 Host calibration write and a single on the same entry  They cannot meet. Writes go to the shadow bank, which singles read
                                                        only while a swap is pending, and writes are refused while a swap is
