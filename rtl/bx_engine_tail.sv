@@ -243,17 +243,12 @@ module bx_engine_tail #(
 
   // Register the counted events
   // The events settle late behind the output queue ready and out_ready_i, so they are counted a
-  // cycle later. An event in the cycle of a clear is dropped, as it would be without the register.
+  // cycle later. The clear leaves these registers alone, so an event already in them is counted
+  // after the clear.
   assign pair_sent = out_valid_o && out_ready_i && (out_item_o.kind == ITEM_SINGLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_event <= 1'b0;
-      pair_out <= 1'b0;
-      multiple_event <= 1'b0;
-      reject_count <= '0;
-      overflow_event <= 1'b0;
-    end else if (counter_clear_i) begin
       group_event <= 1'b0;
       pair_out <= 1'b0;
       multiple_event <= 1'b0;

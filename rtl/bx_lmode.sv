@@ -349,11 +349,10 @@ module bx_lmode
   assign events[COUNTER_ERRORS] = 2'(fetch_error) + 2'(write_error);
 
   // Count the events a cycle late, because the error events come straight from the response
-  // ports. An event in the cycle of a clear is dropped, as it would be without the register.
+  // ports. The clear leaves the increments alone, so an event already registered is counted
+  // after the clear.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      increments_q <= '0;
-    end else if (counter_clear_i) begin
       increments_q <= '0;
     end else begin
       increments_q <= events;

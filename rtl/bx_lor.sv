@@ -328,8 +328,8 @@ module bx_lor
   );
 
   // Count the drops
-  // The drops are counted a cycle late, because they settle behind the output readies. A drop
-  // in the cycle of a clear is lost, as it would be without the register.
+  // The drops are counted a cycle late, because they settle behind the output readies. The clear
+  // leaves the late register alone, so a drop already in it is counted after the clear.
   bx_counter_t [1:0] counters_q;
   logic              ring_drop_q;
   logic              radial_drop_q;
@@ -339,8 +339,8 @@ module bx_lor
       ring_drop_q   <= 1'b0;
       radial_drop_q <= 1'b0;
     end else begin
-      ring_drop_q   <= ring_drop && !counter_clear_i;
-      radial_drop_q <= radial_drop && !counter_clear_i;
+      ring_drop_q   <= ring_drop;
+      radial_drop_q <= radial_drop;
     end
   end
 

@@ -459,3 +459,68 @@ async def test_throughput(dut):
     dut._log.info("rated load: %d pairs in %d cycles, %d stall cycles", counts["PAIRS"], cycles,
                   bench.stall_cycles)
     assert bench.stall_cycles <= 4, f"{bench.stall_cycles} stall cycles at rated load"
+
+
+async def counter_trace(bench, clear_at, cycles):
+    """Sample the counters in every cycle from the current one, pulsing the counter clear in cycle clear_at."""
+    dut = bench.dut
+    trace = []
+    for cycle in range(cycles):
+        if cycle:
+            await RisingEdge(dut.clk_i)
+        dut.counter_clear_i.value = int(cycle == clear_at)
+        await ReadOnly()
+        trace.append(bench.counters())
+    await RisingEdge(dut.clk_i)
+    dut.counter_clear_i.value = 0
+    return trace
+
+
+async def traced_run(bench, items, clear_at, cycles):
+    """Run items from the current cycle while the counters are sampled."""
+    bench.outputs = []
+    await RisingEdge(bench.dut.clk_i)
+    sampler = cocotb.start_soon(counter_trace(bench, clear_at, cycles))
+    await bench.run(items, first_cycle=True)
+    trace = await sampler
+    await RisingEdge(bench.dut.clk_i)
+    return trace
+
+
+@cocotb.test()
+async def test_clear_cut(dut):
+    """A counted event in the cycle of a counter clear is cleared and one in the next cycle is counted."""
+    bench = Bench(dut, 151)
+    await bench.start()
+    rng = random.Random(152)
+    bench.configure(window=500, policy=POLICY_TAKE_ALL)
+    items = [frame_item(ITEM_OPEN, 0)]
+    time = 1000
+    for _ in range(6):
+        time += 2000
+        items += [single_item(make_single(rng, time + offset)) for offset in (0, 10, 20)]
+    items.append(frame_item(ITEM_CLOSE, time + 1000))
+    cycles = 40 * len(items)
+
+    # Time the events without a clear
+    reference = await traced_run(bench, items, None, cycles)
+    counts = bench.check(items)
+    assert reference[-1] == bench.counters() == counts, "counters moved after the sampled cycles"
+    events = {name: {t - 1: reference[t][name] - reference[t - 1][name] for t in range(1, cycles)
+                     if reference[t][name] != reference[t - 1][name]} for name in counts}
+    dut._log.info("reference event cycles: %s", {name: sorted(cycles) for name, cycles in events.items()})
+
+    # Sweep the clear across the events
+    moments = sorted(set().union(*events.values()))
+    pairs_seen = set()
+    for clear_at in range(moments[0] - 1, moments[-1] + 2):
+        await bench.clear_counters()
+        trace = await traced_run(bench, items, clear_at, cycles)
+        bench.check(items, expect_counts=False)
+        assert trace[:clear_at + 1] == reference[:clear_at + 1], f"clear in cycle {clear_at}: traffic not repeated"
+        seen = bench.counters()
+        expected = {name: sum(count for cycle, count in events[name].items() if cycle > clear_at) for name in counts}
+        dut._log.info("clear in cycle %d: counters %s", clear_at, seen)
+        assert seen == expected, f"clear in cycle {clear_at}: counters {seen}, expected {expected}"
+        pairs_seen.update(name for name in counts if clear_at in events[name] and clear_at + 1 in events[name])
+    assert "PAIRS" in pairs_seen, f"no clear placed with pairs in its own cycle and the next: {pairs_seen}"

@@ -1026,3 +1026,62 @@ async def test_dump_beside_records(dut):
         assert int.from_bytes(env.ram.read(dump_base + 32 * index, 32), "little") == word, f"third dump beat {index}"
     env.log.info("third dump of %d single-beat bursts checked, at most %d writes in flight", len(third),
                  env.peak_writes)
+
+
+async def error_trace(env, frame, clear_at, cycles):
+    """From reset, arm a frame in cycle 0 with every read answered with an error, pulse the counter clear again in
+    cycle clear_at and sample the counters in every cycle."""
+    dut = env.dut
+    await env.reset()
+    env.bad_responses = 0
+    dut.r_error.value = 1
+    dut.frame_start.value = frame.start
+    dut.frame_stop.value = frame.stop
+    dut.frame_number.value = frame.number
+    trace = []
+    for cycle in range(cycles):
+        await RisingEdge(dut.clk)
+        dut.counter_clear.value = int(cycle in (0, clear_at))
+        await ReadOnly()
+        trace.append(env.counters())
+    await RisingEdge(dut.clk)
+    dut.counter_clear.value = 0
+    dut.r_error.value = 0
+    return trace
+
+
+@cocotb.test()
+async def test_clear_cut(dut):
+    """An error response counted in the cycle of a counter clear is cleared and one in the next cycle is
+    counted."""
+    env = Env(dut, seed=109, ring_size=8, buffer_bytes=1024, ready_fraction=1.0)
+    await env.start()
+    frame = Frame(start=16_000_000, stop=16_000_000 + 130_000_000, number=19)
+    cycles = LATENCY + 100
+
+    # Time the error responses without a second clear
+    reference = await error_trace(env, frame, None, cycles)
+    await ClockCycles(dut.clk, 2 * LATENCY)
+    total = env.counters()[5]
+    assert total == env.bad_responses > 1, f"LMODE_ERRORS {total}, {env.bad_responses} error responses"
+    assert reference[-1][5] == total, "errors counted after the sampled cycles"
+    # An error belongs to the cycle before the counter first shows it
+    events = {t - 1: reference[t][5] - reference[t - 1][5] for t in range(1, cycles)
+              if reference[t][5] != reference[t - 1][5]}
+    env.log.info("reference error responses counted in cycles %s", sorted(events))
+
+    # Sweep the clear across the error responses
+    pairs_seen = 0
+    for clear_at in range(min(events) - 1, max(events) + 2):
+        trace = await error_trace(env, frame, clear_at, cycles)
+        await ClockCycles(dut.clk, 2 * LATENCY)
+        assert [row[5] for row in trace[:clear_at + 1]] == [row[5] for row in reference[:clear_at + 1]], \
+            f"clear in cycle {clear_at}: error responses not repeated"
+        expected = sum(count for cycle, count in events.items() if cycle > clear_at)
+        # Read the counter before the reads issued again after the second arm are answered
+        seen = trace[-1][5]
+        env.log.info("clear in cycle %d: LMODE_ERRORS %d, expected %d", clear_at, seen, expected)
+        assert seen == expected, f"clear in cycle {clear_at}: LMODE_ERRORS {seen}, expected {expected}"
+        if clear_at in events and clear_at + 1 in events:
+            pairs_seen += 1
+    assert pairs_seen, "no clear placed with error responses in its own cycle and the next"

@@ -24,6 +24,7 @@ TESTS = [
     "test_gate_drops_across_stop",
     "test_gate_drops_between_frames",
     "test_gate_edges_queued_at_open",
+    "test_clear_cut",
 ]
 
 # Known issues: test name -> the defect that makes it fail

@@ -535,3 +535,64 @@ async def test_throughput(dut):
     span = pairs[-2] - pairs[1] + 1
     bench.log.info("%d prompt items taken in %d cycles", len(pairs) - 3, span)
     assert span <= len(pairs) + 4, f"{len(pairs)} prompt items took {span} cycles"
+
+
+async def drop_trace(bench, prompt_items, clear_at, cycles):
+    """Send one prompt frame and sample RING_DROPS at every falling edge, pulsing the counter clear in cycle
+    clear_at (None for no clear). Return the samples once the frame has closed."""
+    dut = bench.dut
+    bench.records.clear()
+    bench.bins.clear()
+    trace = []
+    for cycle in range(cycles):
+        await FallingEdge(dut.clk_i)
+        if cycle == 0:
+            bench.prompt_queue.extend(item.packed(PROMPT) for item in prompt_items)
+            bench.delayed_queue.extend(item.packed(DELAYED) for item in (prompt_items[0], prompt_items[-1]))
+        trace.append(dut.ring_drops_o.value.to_unsigned())
+        dut.counter_clear_i.value = int(cycle == clear_at)
+    await bench.wait_until(lambda: bench.records and bench.records[-1]["kind"] == KIND_CLOSE, "frame close")
+    await bench.clocks(5)
+    return trace
+
+
+@cocotb.test()
+async def test_clear_cut(dut):
+    """A ring drop in the cycle of a counter clear is cleared and one in the next cycle is counted."""
+    bench = Bench(dut, 88)
+    rng = bench.rng
+    await bench.start()
+    geo = random_geometry(rng)
+    geo.ring_diff = [0] * 512
+    bench.set_geometry(geo)
+    await bench.load_tables(geo)
+    start = rng.getrandbits(48)
+    prompt = make_stream(rng, geo, start, 12, 3, marker_rate=0.0)
+    _, _, drops = expected_frame(geo, prompt, [prompt[0], prompt[-1]], start)
+    cycles = 80
+
+    # Time the drops without a clear
+    dut.counter_clear_i.value = 0
+    before = dut.ring_drops_o.value.to_unsigned()
+    reference = await drop_trace(bench, prompt, None, cycles)
+    total = dut.ring_drops_o.value.to_unsigned() - before
+    assert total == drops["ring"], f"RING_DROPS rose by {total}, expected {drops['ring']}"
+    # A drop belongs to the cycle before the counter first shows it
+    events = {t - 1: reference[t] - reference[t - 1] for t in range(1, cycles) if reference[t] != reference[t - 1]}
+    assert sum(events.values()) == total, "drops counted after the sampled cycles"
+    bench.log.info("reference drops in cycles %s", sorted(events))
+
+    # Sweep the clear across the drops
+    pairs_seen = 0
+    for clear_at in range(min(events) - 1, max(events) + 2):
+        trace = await drop_trace(bench, prompt, clear_at, cycles)
+        rises = [value - trace[0] for value in trace[:clear_at + 1]]
+        assert rises == [value - reference[0] for value in reference[:clear_at + 1]], \
+            f"clear in cycle {clear_at}: drops not repeated before the clear"
+        expected = sum(count for cycle, count in events.items() if cycle > clear_at)
+        seen = dut.ring_drops_o.value.to_unsigned()
+        bench.log.info("clear in cycle %d: RING_DROPS %d, expected %d", clear_at, seen, expected)
+        assert seen == expected, f"clear in cycle {clear_at}: RING_DROPS {seen}, expected {expected}"
+        if clear_at in events and clear_at + 1 in events:
+            pairs_seen += 1
+    assert pairs_seen, "no clear placed with drops in its own cycle and the next"

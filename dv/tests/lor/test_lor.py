@@ -24,7 +24,7 @@ SOURCES = [
 ]
 
 TESTS = ["test_tables", "test_random_geometry", "test_tof_edges", "test_interleave", "test_backpressure",
-         "test_reset_mid_traffic", "test_throughput"]
+         "test_reset_mid_traffic", "test_throughput", "test_clear_cut"]
 
 # Builds: 24 links of 256 crystals, and the smallest link count with the largest crystal map
 BUILDS = {"l24_c256": (24, 256), "l4_c8192": (4, 8192)}
