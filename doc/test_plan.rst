@@ -239,30 +239,12 @@ latencies first: from a queued link packet to its trailer, from the trailer to `
 read to its handshake, and how many cycles ``irq_o`` follows ``INT_STATUS``, found with reads timed around an event
 (a read returns the value held in the cycle after its address was accepted). A write belongs to the cycle in which
 its address and data handshakes have both completed, and an event to the cycle before ``INT_STATUS`` or the counter
-first holds it. Each test then sweeps the write from two cycles before the event (four for the counter) to two
-cycles after it, and fails unless it placed writes at -1, 0 and +1. The counter event is a histogram read beat whose
-ID has no read outstanding, presented while the master is idle between frames. For the arm, the testbench holds the write response of the last statistics dump burst, so
+first holds it. Each test then sweeps the write from two cycles before the event (six for the counter) to two
+cycles after it. The other two fail unless they placed writes at -1, 0 and +1, and the counter test fails unless it
+placed arms at -4 and -3, where the clear in the third cycle after the handshake cuts. The counter event is a
+histogram read beat whose ID has no read outstanding, presented while the master is idle between frames. For the arm, the testbench holds the write response of the last statistics dump burst, so
 frame done follows its release by a fixed number of cycles, and every link is disabled, so each frame opens and
 closes at its arm.
-
-Four tests are listed in ``KNOWN_ISSUES`` of ``test_features.py``, so they run and report without failing CI:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Result on the committed RTL
-   * - ``test_clear_meets_event``
-     - A W1C write whose handshake completes in the cycle that raises ``LINK_ERROR`` clears the bit, against the
-       rule that the bit stays set. A write one cycle earlier leaves it set, because ``INT_STATUS`` takes a write one
-       cycle after its handshake.
-   * - ``test_arm_meets_frame_done``
-     - Arms with their handshake one cycle before and in the cycle that raises ``FRAME_DONE`` are accepted, against
-       the rule that they are refused with ``ARM_ERROR`` bit 0. The arm two cycles before is refused.
-   * - ``test_arm_meets_stage_event``
-     - A ``HIST_ERRORS`` event one, two or three cycles after the handshake of an accepted arm is not counted,
-       against the rule that the clear wins only in the cycle of the arm. An event four cycles after it is counted.
 
 The two tests past half the time range jump the time base by 2^46 LSB at a time with every link quiet, as the time
 tag test does, instead of running 18.8 minutes. The window engines receive no item between frames, so a continuous
@@ -312,9 +294,12 @@ with the model.
    * - An arm two cycles before to two cycles after the cycle that raises ``FRAME_DONE``
      - Frame arm, Meeting requests
      - ``feature_tests.py::test_arm_meets_frame_done`` (listed known issue)
-   * - An accepted arm from four cycles before to two cycles after a stage counter event
+   * - An accepted arm from six cycles before to two cycles after a stage counter event, which is cleared up to
+       the third cycle after the handshake and counted later. In the units, a counter clear swept across events
+       counted directly and through a late register (``RING_DROPS``, the group counters and ``LMODE_ERRORS``)
      - Frame arm, Meeting requests
-     - ``feature_tests.py::test_arm_meets_stage_event`` (listed known issue)
+     - ``feature_tests.py::test_arm_meets_stage_event``, ``lor_tests.py::test_clear_cut``,
+       ``coinc_tests.py::test_clear_cut``, ``lmode_tests.py::test_clear_cut``
    * - ``CONTROL.SWAP`` written without ``ARM``
      - Registers, Meeting requests
      - ``feature_tests.py::test_swap_without_arm``

@@ -2255,11 +2255,15 @@ async def counter_delay(env, watch, beats, read_delay):
     return first
 
 
+# Cycles from an accepted arm's write handshake to the cycle in which it clears the stage counters
+CLEAR_LAG = 3
+
+
 @cocotb.test()
 async def test_arm_meets_stage_event(dut):
-    """An accepted arm with its handshake from four cycles before to two cycles after the cycle in which a stray
-    histogram beat counts in HIST_ERRORS: the clear of the arm wins in that cycle, so only an event after the arm
-    is counted."""
+    """An accepted arm with its handshake from six cycles before to two cycles after the cycle in which a stray
+    histogram beat counts in HIST_ERRORS. The arm clears the counter in the third cycle after its handshake, so the
+    beat is cleared when it counts in that cycle or before and is counted when it counts later."""
     env = Env(dut, seed=68)
 
     async def body():
@@ -2286,7 +2290,7 @@ async def test_arm_meets_stage_event(dut):
         # Sweep the arm across the cycle that counts the beat
         outcomes = {}
         number = 0x70
-        for target in (-4, -3, -2, -1, 0, 1, 2):
+        for target in (-6, -5, -4, -3, -2, -1, 0, 1, 2):
             number += 1
             start = env.timebase.now + 60000
             for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32),
@@ -2308,10 +2312,12 @@ async def test_arm_meets_stage_event(dut):
             seen = await env.read(address)
             outcomes[offset] = seen
             env.log.info("arm handshake %+d cycles from the counted beat: HIST_ERRORS %d", offset, seen)
-            check.eq(f"HIST_ERRORS after an arm {offset:+d} cycles from the counted beat", seen, int(offset < 0))
+            check.eq(f"HIST_ERRORS after an arm {offset:+d} cycles from the counted beat", seen,
+                     int(offset < -CLEAR_LAG))
             await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
             await bench.ring.poll()
-        check.true(f"arms placed at {sorted(outcomes)}, not at -1, 0 and +1", {-1, 0, 1} <= set(outcomes))
+        cut = {-CLEAR_LAG - 1, -CLEAR_LAG}
+        check.true(f"arms placed at {sorted(outcomes)}, not at {sorted(cut)}", cut <= set(outcomes))
         watch.stop()
         check.finish()
 

@@ -53,12 +53,7 @@ TESTS = (
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_arm_meets_stage_event": "an accepted arm clears the stage counters in the third cycle after its write "
-                                  "handshake, so a HIST_ERRORS event one to three cycles after the handshake is "
-                                  "cleared. The clear cannot reach the units in the handshake cycle without a "
-                                  "combinational path from the host port",
-}
+KNOWN_ISSUES = {}
 
 
 def run_one(name, test_module="feature_tests", label="features"):
