@@ -157,9 +157,5 @@ register assertions), and were not synthesized again.
 | bx_hist has no reduced build and stays at 57,402 cells for layout | none of its sizes follows the build configuration; a layout at this size was not attempted |
 | The full-block synthesis and the gate-level netlist are of the RTL before the latest fixes (disabled-lane floor, frame gate, calibration late check, link disable in a packet, dropped gate edges, registered settings) | full synthesis takes two and a half hours; the changed units were synthesized alone (table above) |
 | The synchronized reset reaches about 37,400 asynchronous reset pins and at least 41,300 data endpoints through ready terms at 24 links, from one flop | one reset copy per unit was written and tried, and left out because with random initial flop values some copies start low, so their units see no reset edge in Verilator and an in-reset assertion samples random state at the first clock edge. The top-level testbench has the same weakness today with the one output, which happens to start high; it must give every copy a defined falling edge |
-| A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested in the merge unit tests only | it needs a merge floor ahead of the time base by up to about 1,000 LSB, which no top-level test sets up |
-| After a lane is disabled and enabled again within about 32 cycles, items left in its lane FIFO can enter the merge out of order | found by reading the RTL, with no failing case; it can happen only between frames, where the gate drops singles |
-| An arm whose write handshake completes one cycle before frame done is accepted | the arm is checked two cycles after the handshake; the specification says an arm before or in the cycle of frame done is refused, and no test times a write that closely |
-| A run of dropped gate edges that crosses a frame boundary makes the sum of loss records differ from `LOST_OTHER` | a run that starts before the frame and ends inside it is reported with its whole count, and one that ends outside writes no record; no test covers either |
-| bx_lor has a delayed input enable that bx_top ties high | the binner's disabled-delayed-input behaviour is specified and unit tested but cannot be reached at the top level |
-| These features have no top-level test: an interrupt event and a W1C write in the same cycle, an arm in the cycle of frame done, read data with no read outstanding on the histogram master, and counters wrapping at 2^32 | the host cannot time its write to the cycle of an event, the bench memory answers only the reads it is given, and a wrap takes 2^32 events; unit tests cover the second and third (`doc/test_plan.rst`) |
+| A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
+| These features have no top-level test: `IDLE_TIMEOUT` expiry and a record in one cycle, the watchdog limit crossed as a single is accepted, an arm without `CONTROL.SWAP` while an earlier swap is pending, and the moment the `CALIB_LATE` check expires | no test times the first two against each other, the swap completes before the frame armed with it can close, and the expiry at twice `WATCHDOG_LIMIT` is covered by `calib_tests.py::test_swap_expiry` only (`doc/test_plan.rst`) |
