@@ -105,6 +105,12 @@ Features and error cases
        ``bx_ctrl_tables.CoverCalibWriteRefused``, ``bx_ctrl_frame.CoverArmRefused``, ``bx_ctrl_frame.CoverInterrupt``
      - ``top_tests.py::test_register_access_rules``, ``top_tests.py::test_r4_arm_after_reset``,
        ``top_tests.py::test_table_swap_refused_while_pending``
+   * - Host writes in the cycle of a block event (W1C, arm reasons, lock, calibration refusal, arm at frame done)
+     - none
+     - ``ctrl_tests.py::test_arm_at_frame_done``, ``ctrl_tests.py::test_clear_meets_event``,
+       ``ctrl_tests.py::test_arm_lead``, ``ctrl_tests.py::test_arm_at_init_done``,
+       ``ctrl_tests.py::test_swap_arm_at_swap_done``, ``ctrl_tests.py::test_lock_at_arm_and_frame_done``,
+       ``ctrl_tests.py::test_calib_write_at_swap_done``
    * - MSHR exhaustion
      - ``bx_hist_lookup.CoverMshrExhausted``, ``bx_hist_mshr.CoverAllBusy``
      - ``cocotb_hist.py::test_mshr_exhaustion``, ``top_tests.py::test_r10_memory_stall_no_deadlock``
@@ -266,7 +272,7 @@ with the model.
      - ``top_tests.py::test_register_access_rules``, ``feature_tests.py::test_reset_alone_first_access``
    * - A W1C write two cycles before to two cycles after the cycle that raises its bit
      - Interrupts, Meeting requests
-     - ``feature_tests.py::test_clear_meets_event`` (listed known issue)
+     - ``feature_tests.py::test_clear_meets_event``
    * - Every writable register at its field value, the field + 1, all ones and the ends of its range
      - Registers
      - ``feature_tests.py::test_register_range_walk``
@@ -293,7 +299,7 @@ with the model.
      - ``top_tests.py::test_r4_arm_after_reset``, ``top_tests.py::test_table_swap_refused_while_pending``
    * - An arm two cycles before to two cycles after the cycle that raises ``FRAME_DONE``
      - Frame arm, Meeting requests
-     - ``feature_tests.py::test_arm_meets_frame_done`` (listed known issue)
+     - ``feature_tests.py::test_arm_meets_frame_done``
    * - An accepted arm from six cycles before to two cycles after a stage counter event, which is cleared up to
        the third cycle after the handshake and counted later. In the units, a counter clear swept across events
        counted directly and through a late register (``RING_DROPS``, the group counters and ``LMODE_ERRORS``)
