@@ -234,3 +234,21 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - Both engines forget their input floor, and the delayed engine its bound, when a frame open arrives.
      - ``dv/tests/coinc`` and ``dv/tests/delay`` test_frame_after_half_range_pause, ``dv/tests/top``
        test_frame_after_half_range_pause
+   * - T12
+     - A host write meets a block event in its handshake cycle. A W1C write cleared an interrupt raised in that cycle,
+       a ``CONTROL.SWAP`` arm in the cycle a swap completed armed a second swap, an arm in the cycle the sweep ended
+       was accepted, and configuration and calibration writes in the cycle of frame done or swap done were accepted.
+     - minor
+     - Every write is decoded against copies of the frame state and time base of its handshake cycle, and the W1C
+       mask keeps the events of that cycle.
+     - ``dv/tests/ctrl`` test_clear_meets_event, test_arm_lead, test_arm_at_init_done, test_swap_arm_at_swap_done,
+       test_lock_at_arm_and_frame_done, test_calib_write_at_swap_done, ``dv/tests/top`` test_clear_meets_event
+   * - T13
+     - An arm clears the per-stage counters. The counters that count through a late register (engine groups and
+       pairs, ring and radial drops, records, losses and list-mode errors) lost the event already in that register,
+       so their cut came one cycle later than the others'.
+     - minor
+     - The clear zeroes only the counter, and the event in the late register is counted after it, so every counter
+       is cut in the third cycle after the arm's handshake.
+     - ``dv/tests/lor``, ``dv/tests/coinc`` and ``dv/tests/lmode`` test_clear_cut, ``dv/tests/top``
+       test_arm_meets_stage_event
