@@ -105,8 +105,8 @@ puts $report "\nsetup as synthesized"
 setup_summary $report "as synthesized"
 
 # Buffer the high-fanout nets before timing
-# Synthesis leaves every net on one driver, and the synchronized reset of bx_top alone reaches tens of thousands of
-# pins. Placement's repair_design buffers such nets, but on an unplaced netlist it only resizes, so each net above the
+# Synthesis leaves every net on one driver, and each reset copy of bx_top still reaches up to a few thousand pins.
+# Placement's repair_design buffers such nets, but on an unplaced netlist it only resizes, so each net above the
 # limit gets a tree of buffers here. Wires carry no parasitics before placement, and the tree delay is a lower bound.
 set instances_before [sta::network_leaf_instance_count]
 set area_before [rsz::design_area]
