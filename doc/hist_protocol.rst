@@ -12,16 +12,28 @@ Structure
 A line is 32 bytes, one 256-bit beat holding 16 little-endian 16-bit counters. The line address is address bits 39:5
 and the counter is address bits 4:1.
 
-============================ ========= ==============================================================================
-Table                        Default   Contents
-============================ ========= ==============================================================================
-Tags                         16 x 4    valid bit and line address per way, in flops, with a tree pseudo-LRU per set
-Line RAM                     64 x 256  counters of the cached lines (one-read one-write RAM wrapper)
-MSHRs                        32        state, line address, class, and the write-back it waits for
-Delta RAM                    32 x 256  per-counter deltas of each MSHR (one-read one-write RAM wrapper)
-Write-back pending table     32        line addresses of write-backs still waiting for their write response
-Write-back queue             4         line address and data of write-backs not yet sent
-============================ ========= ==============================================================================
+The table sizes follow five fields of the build configuration (``bx_pkg::bx_cfg_t``). The default and 4-link builds
+take the default sizes. The shallow build (``BX_CFG_SHALLOW``) takes smaller ones, for the layout of bx_hist on its own.
+
+========================== ================================= ========= ========= ======================================
+Table                      Size                              Default   Shallow   Contents
+========================== ================================= ========= ========= ======================================
+Tags                       ``hist_sets`` x ``hist_ways``     16 x 4    4 x 4     valid bit and line address per way, in
+                                                                                 flops, with a tree pseudo-LRU per set
+Line RAM                   slots x 256                       64 x 256  16 x 256  counters of the cached lines
+MSHRs                      ``hist_mshrs``                    32        8         state, line address, class, and the
+                                                                                 write-back it waits for
+Delta RAM                  ``hist_mshrs`` x 256              32 x 256  8 x 256   per-counter deltas of each MSHR
+Write-back pending table   ``hist_pending_depth``            32        8         line addresses of write-backs still
+                                                                                 waiting for their write response
+Write-back queue           ``hist_write_depth``              4         4         line address and data of write-backs
+                                                                                 not yet sent
+========================== ================================= ========= ========= ======================================
+
+The sets and ways must be powers of two. The MSHR index is the read ID, so a build has 1 to 32 MSHRs. The pending table
+must hold at least one entry and the write-back queue at least two. Elaboration fails on a build outside these rules. Both RAMs are one-read one-write RAM wrappers
+placed on register file macros at every size, including the shallow build, where they would otherwise fall under the
+wrapper's limit for flops.
 
 Every valid line holds at least one increment, so every valid line is dirty and no dirty bit is kept.
 
@@ -93,7 +105,7 @@ Frame close
 ===========
 
 A bin item with ``close`` set ends the frame. bx_hist accepts no further item, waits until every MSHR has been
-refilled, then sweeps all 64 slots in 64 cycles. Each valid slot is invalidated and its line written back. When the
+refilled, then sweeps every slot, one per cycle (64 cycles at the default build). Each valid slot is invalidated and its line written back. When the
 pipeline is empty, the write-back queue is empty and every write response has arrived, ``done_o`` pulses for one
 cycle and the input is accepted again. Nothing of the previous frame remains in the cache, so a following frame with
 the same base reads its lines from memory.
@@ -199,21 +211,21 @@ FrameConserves        21 cycles  At done, memory holds the value of the first re
                                  frame, saturated.
 ===================== ========== ================================================================================
 
-The proof build narrows the block through its parameters only. The AXI structs keep their widths, the block uses the
+The proof build narrows the block through its configuration and three parameters only. The AXI structs keep their widths, the block uses the
 low ``COUNTERS x BIN_COUNTER_W`` data bits and the low ``ADDRESS_W`` address bits, and the harness leaves the other
 bits free. A bin address keeps the byte bit 0, so the counter index sits at bit 1 and the line above it.
 
-=================== ============ ===========
-Parameter           Block        Proof
-=================== ============ ===========
-SETS x WAYS         16 x 4       2 x 1
-MSHRS               32           2
-PENDING_DEPTH       32           2
-WRITE_DEPTH         4            2
-BIN_COUNTER_W       16           2
-COUNTERS            16           2
-ADDRESS_W           40           4
-=================== ============ ===========
+=================================== ============ ===========
+Field or parameter                  Block        Proof
+=================================== ============ ===========
+``hist_sets`` x ``hist_ways``       16 x 4       2 x 1
+``hist_mshrs``                      32           2
+``hist_pending_depth``              32           2
+``hist_write_depth``                4            2
+``BIN_COUNTER_W``                   16           2
+``COUNTERS``                        16           2
+``ADDRESS_W``                       40           4
+=================================== ============ ===========
 
 With these sizes there are four lines, two in each set, and a counter saturates at 3. Two increments to one line
 merge, two lines of a set evict each other, and two misses exhaust the MSHRs.

@@ -1,16 +1,9 @@
 // Histogram cache
 
-// The histogram sizes do not depend on the build configuration, which is kept for a uniform interface.
-/* verilator lint_off UNUSEDPARAM */
 module bx_hist #(
     parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT,
     parameter type axi_req_t = bx_pkg::bx_axi_req_t,
     parameter type axi_rsp_t = bx_pkg::bx_axi_rsp_t,
-    parameter int unsigned SETS = 16,
-    parameter int unsigned WAYS = 4,
-    parameter int unsigned MSHRS = 32,
-    parameter int unsigned PENDING_DEPTH = 32,
-    parameter int unsigned WRITE_DEPTH = 4,
     // Proof builds narrow the counters, lines and addresses, and leave the upper AXI bits unused.
     parameter int unsigned BIN_COUNTER_W = 16,
     parameter int unsigned COUNTERS = bx_pkg::AXI_DATA_W / BIN_COUNTER_W,
@@ -34,10 +27,16 @@ module bx_hist #(
     output bx_pkg::bx_counter_t [2:0] counters_o,
     input  logic                      counter_clear_i
 );
-  /* verilator lint_on UNUSEDPARAM */
 
   import bx_pkg::*;
   import bx_hist_pkg::*;
+
+  // Cache and queue sizes of the build
+  localparam int unsigned SETS = CFG.hist_sets;
+  localparam int unsigned WAYS = CFG.hist_ways;
+  localparam int unsigned MSHRS = CFG.hist_mshrs;
+  localparam int unsigned PENDING_DEPTH = CFG.hist_pending_depth;
+  localparam int unsigned WRITE_DEPTH = CFG.hist_write_depth;
 
   // Line geometry
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
@@ -142,8 +141,18 @@ module bx_hist #(
   bx_counter_t [                2:0]                    counters_q;
   logic                                                 error_event_q;
 
+  // Check the build sizes
   if (COUNTERS > SUM_COUNTERS) begin : g_counters_check
     $error("bx_hist: the saturation sum takes at most 16 counters a line");
+  end
+  if ((SETS & (SETS - 1)) != 0 || (WAYS & (WAYS - 1)) != 0) begin : g_geometry_check
+    $error("bx_hist: hist_sets and hist_ways must be powers of two");
+  end
+  if (MSHRS < 1 || MSHRS > 2 ** AXI_ID_W) begin : g_mshr_check
+    $error("bx_hist: the MSHR index is the read ID, so hist_mshrs must be 1 to 32");
+  end
+  if (PENDING_DEPTH < 1 || WRITE_DEPTH < 2) begin : g_queue_check
+    $error("bx_hist: hist_pending_depth must be at least 1 and hist_write_depth at least 2");
   end
 
   // Read data channel register

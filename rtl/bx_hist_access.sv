@@ -68,9 +68,11 @@ module bx_hist_access #(
       || (((access_kind_i == RAM_REFILL) || (access_kind_i == RAM_FLUSH)) && access_write_back_i);
   assign delta_read = (access_kind_i == RAM_DELTA) || (access_kind_i == RAM_REFILL);
 
+  // Keep both RAMs on macros at the reduced builds, where they would fall under the flop limit of the wrapper
   bx_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(SLOTS)
+      .DEPTH(SLOTS),
+      .PREFER_MACRO(1'b1)
   ) u_line_ram (
       .clk_i(clk_i),
       .write_i(cache_write),
@@ -83,7 +85,8 @@ module bx_hist_access #(
 
   bx_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(MSHRS)
+      .DEPTH(MSHRS),
+      .PREFER_MACRO(1'b1)
   ) u_delta_ram (
       .clk_i(clk_i),
       .write_i(delta_write),

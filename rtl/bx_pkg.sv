@@ -9,6 +9,11 @@ package bx_pkg;
     int unsigned window_depth;
     int unsigned tof_bins_max;
     int unsigned delay_depth;
+    int unsigned hist_sets;
+    int unsigned hist_ways;
+    int unsigned hist_mshrs;
+    int unsigned hist_pending_depth;
+    int unsigned hist_write_depth;
   } bx_cfg_t;
 
   localparam bx_cfg_t BX_CFG_DEFAULT = '{
@@ -16,7 +21,12 @@ package bx_pkg;
       crystals_per_link: 8192,
       window_depth: 32,
       tof_bins_max: 41,
-      delay_depth: 1024
+      delay_depth: 1024,
+      hist_sets: 16,
+      hist_ways: 4,
+      hist_mshrs: 32,
+      hist_pending_depth: 32,
+      hist_write_depth: 4
   };
 
   localparam bx_cfg_t BX_CFG_SMALL = '{
@@ -24,7 +34,12 @@ package bx_pkg;
       crystals_per_link: 8192,
       window_depth: 32,
       tof_bins_max: 41,
-      delay_depth: 1024
+      delay_depth: 1024,
+      hist_sets: 16,
+      hist_ways: 4,
+      hist_mshrs: 32,
+      hist_pending_depth: 32,
+      hist_write_depth: 4
   };
 
   localparam bx_cfg_t BX_CFG_SHALLOW = '{
@@ -32,7 +47,12 @@ package bx_pkg;
       crystals_per_link: 8192,
       window_depth: 4,
       tof_bins_max: 41,
-      delay_depth: 128
+      delay_depth: 128,
+      hist_sets: 4,
+      hist_ways: 4,
+      hist_mshrs: 8,
+      hist_pending_depth: 8,
+      hist_write_depth: 4
   };
 
   // Build limits

@@ -25,12 +25,22 @@ module hist_formal #(
   bx_pkg::bx_counter_t [2:0] counters;
   logic                      initial_cycle_q = 1'b1;
 
+  // Default build with the proof sizes
+  localparam bx_pkg::bx_cfg_t CFG = '{
+      links: bx_pkg::BX_CFG_DEFAULT.links,
+      crystals_per_link: bx_pkg::BX_CFG_DEFAULT.crystals_per_link,
+      window_depth: bx_pkg::BX_CFG_DEFAULT.window_depth,
+      tof_bins_max: bx_pkg::BX_CFG_DEFAULT.tof_bins_max,
+      delay_depth: bx_pkg::BX_CFG_DEFAULT.delay_depth,
+      hist_sets: SETS,
+      hist_ways: WAYS,
+      hist_mshrs: MSHRS,
+      hist_pending_depth: PENDING_DEPTH,
+      hist_write_depth: WRITE_DEPTH
+  };
+
   bx_hist #(
-      .SETS(SETS),
-      .WAYS(WAYS),
-      .MSHRS(MSHRS),
-      .PENDING_DEPTH(PENDING_DEPTH),
-      .WRITE_DEPTH(WRITE_DEPTH),
+      .CFG(CFG),
       .BIN_COUNTER_W(BIN_COUNTER_W),
       .COUNTERS(COUNTERS),
       .ADDRESS_W(ADDRESS_W)

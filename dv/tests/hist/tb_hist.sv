@@ -54,6 +54,20 @@ module tb_hist #(
     input  logic        counter_clear
 );
 
+  // Default build with the cache sizes of this run
+  localparam bx_pkg::bx_cfg_t CFG = '{
+      links: bx_pkg::BX_CFG_DEFAULT.links,
+      crystals_per_link: bx_pkg::BX_CFG_DEFAULT.crystals_per_link,
+      window_depth: bx_pkg::BX_CFG_DEFAULT.window_depth,
+      tof_bins_max: bx_pkg::BX_CFG_DEFAULT.tof_bins_max,
+      delay_depth: bx_pkg::BX_CFG_DEFAULT.delay_depth,
+      hist_sets: SETS,
+      hist_ways: WAYS,
+      hist_mshrs: MSHRS,
+      hist_pending_depth: PENDING_DEPTH,
+      hist_write_depth: WRITE_DEPTH
+  };
+
   bx_pkg::bx_bin_item_t in_item;
   bx_pkg::bx_axi_req_t axi_req;
   bx_pkg::bx_axi_rsp_t axi_rsp;
@@ -101,14 +115,9 @@ module tb_hist #(
   end
 
   bx_hist #(
-      .CFG(bx_pkg::BX_CFG_DEFAULT),
+      .CFG(CFG),
       .axi_req_t(bx_pkg::bx_axi_req_t),
-      .axi_rsp_t(bx_pkg::bx_axi_rsp_t),
-      .SETS(SETS),
-      .WAYS(WAYS),
-      .MSHRS(MSHRS),
-      .PENDING_DEPTH(PENDING_DEPTH),
-      .WRITE_DEPTH(WRITE_DEPTH)
+      .axi_rsp_t(bx_pkg::bx_axi_rsp_t)
   ) u_hist (
       .clk_i(clk),
       .rst_ni(rst_n),

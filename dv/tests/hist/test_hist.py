@@ -31,9 +31,10 @@ SOURCES = [
     HERE / "tb_hist.sv",
 ]
 
-# The default build, and the smallest one at which sets, MSHRs and write-backs collide
+# The default and shallow builds of bx_pkg, and the smallest one at which sets, MSHRs and write-backs collide
 CONFIGS = {
     "default": {"SETS": 16, "WAYS": 4, "MSHRS": 32, "PENDING_DEPTH": 32, "WRITE_DEPTH": 4},
+    "shallow": {"SETS": 4, "WAYS": 4, "MSHRS": 8, "PENDING_DEPTH": 8, "WRITE_DEPTH": 4},
     "small": {"SETS": 2, "WAYS": 1, "MSHRS": 2, "PENDING_DEPTH": 2, "WRITE_DEPTH": 2},
 }
 
