@@ -29,7 +29,12 @@ module merge_formal #(
       crystals_per_link: BX_CFG_DEFAULT.crystals_per_link,
       window_depth: BX_CFG_DEFAULT.window_depth,
       tof_bins_max: BX_CFG_DEFAULT.tof_bins_max,
-      delay_depth: BX_CFG_DEFAULT.delay_depth
+      delay_depth: BX_CFG_DEFAULT.delay_depth,
+      hist_sets: BX_CFG_DEFAULT.hist_sets,
+      hist_ways: BX_CFG_DEFAULT.hist_ways,
+      hist_mshrs: BX_CFG_DEFAULT.hist_mshrs,
+      hist_pending_depth: BX_CFG_DEFAULT.hist_pending_depth,
+      hist_write_depth: BX_CFG_DEFAULT.hist_write_depth
   };
 
   // Tracked singles carry their mark in the crystal field

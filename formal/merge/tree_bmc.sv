@@ -18,7 +18,12 @@ module tree_bmc_formal #(
       crystals_per_link: BX_CFG_DEFAULT.crystals_per_link,
       window_depth: BX_CFG_DEFAULT.window_depth,
       tof_bins_max: BX_CFG_DEFAULT.tof_bins_max,
-      delay_depth: BX_CFG_DEFAULT.delay_depth
+      delay_depth: BX_CFG_DEFAULT.delay_depth,
+      hist_sets: BX_CFG_DEFAULT.hist_sets,
+      hist_ways: BX_CFG_DEFAULT.hist_ways,
+      hist_mshrs: BX_CFG_DEFAULT.hist_mshrs,
+      hist_pending_depth: BX_CFG_DEFAULT.hist_pending_depth,
+      hist_write_depth: BX_CFG_DEFAULT.hist_write_depth
   };
 
   // Times straddle the wrap of the 48-bit count

@@ -29,7 +29,12 @@ module tb_delay #(
       crystals_per_link: 8192,
       window_depth: WINDOW_DEPTH,
       tof_bins_max: 41,
-      delay_depth: DELAY_DEPTH
+      delay_depth: DELAY_DEPTH,
+      hist_sets: bx_pkg::BX_CFG_DEFAULT.hist_sets,
+      hist_ways: bx_pkg::BX_CFG_DEFAULT.hist_ways,
+      hist_mshrs: bx_pkg::BX_CFG_DEFAULT.hist_mshrs,
+      hist_pending_depth: bx_pkg::BX_CFG_DEFAULT.hist_pending_depth,
+      hist_write_depth: bx_pkg::BX_CFG_DEFAULT.hist_write_depth
   };
 
   // Hold the engine in reset until the bench has applied one, because the simulator

@@ -61,7 +61,12 @@ module tb_lor
       crystals_per_link: CRYSTALS,
       window_depth: 32,
       tof_bins_max: 41,
-      delay_depth: 1024
+      delay_depth: 1024,
+      hist_sets: bx_pkg::BX_CFG_DEFAULT.hist_sets,
+      hist_ways: bx_pkg::BX_CFG_DEFAULT.hist_ways,
+      hist_mshrs: bx_pkg::BX_CFG_DEFAULT.hist_mshrs,
+      hist_pending_depth: bx_pkg::BX_CFG_DEFAULT.hist_pending_depth,
+      hist_write_depth: bx_pkg::BX_CFG_DEFAULT.hist_write_depth
   };
 
   // Hold the unit in reset until the testbench has asserted reset once, because the ports start with random values.

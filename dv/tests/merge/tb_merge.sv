@@ -25,7 +25,12 @@ module tb_merge #(
       crystals_per_link: bx_pkg::BX_CFG_DEFAULT.crystals_per_link,
       window_depth: bx_pkg::BX_CFG_DEFAULT.window_depth,
       tof_bins_max: bx_pkg::BX_CFG_DEFAULT.tof_bins_max,
-      delay_depth: bx_pkg::BX_CFG_DEFAULT.delay_depth
+      delay_depth: bx_pkg::BX_CFG_DEFAULT.delay_depth,
+      hist_sets: bx_pkg::BX_CFG_DEFAULT.hist_sets,
+      hist_ways: bx_pkg::BX_CFG_DEFAULT.hist_ways,
+      hist_mshrs: bx_pkg::BX_CFG_DEFAULT.hist_mshrs,
+      hist_pending_depth: bx_pkg::BX_CFG_DEFAULT.hist_pending_depth,
+      hist_write_depth: bx_pkg::BX_CFG_DEFAULT.hist_write_depth
   };
 
   bx_pkg::bx_frame_ctl_t frame_ctl;

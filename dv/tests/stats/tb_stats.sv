@@ -81,7 +81,12 @@ module tb_stats
       crystals_per_link: CRYSTALS,
       window_depth: 32,
       tof_bins_max: 41,
-      delay_depth: 1024
+      delay_depth: 1024,
+      hist_sets: bx_pkg::BX_CFG_DEFAULT.hist_sets,
+      hist_ways: bx_pkg::BX_CFG_DEFAULT.hist_ways,
+      hist_mshrs: bx_pkg::BX_CFG_DEFAULT.hist_mshrs,
+      hist_pending_depth: bx_pkg::BX_CFG_DEFAULT.hist_pending_depth,
+      hist_write_depth: bx_pkg::BX_CFG_DEFAULT.hist_write_depth
   };
   localparam int unsigned DELAY_DEPTH = 64;
 

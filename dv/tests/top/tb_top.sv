@@ -16,7 +16,12 @@ module tb_top #(
         crystals_per_link: CRYSTALS_PER_LINK,
         window_depth: WINDOW_DEPTH,
         tof_bins_max: TOF_BINS_MAX,
-        delay_depth: DELAY_DEPTH
+        delay_depth: DELAY_DEPTH,
+        hist_sets: BASE.hist_sets,
+        hist_ways: BASE.hist_ways,
+        hist_mshrs: BASE.hist_mshrs,
+        hist_pending_depth: BASE.hist_pending_depth,
+        hist_write_depth: BASE.hist_write_depth
     },
     localparam int unsigned L = CFG.links
 ) (
