@@ -77,9 +77,9 @@ synth:
 # Lay out each unit, and check routing, DRC and both corners
 # A unit past 40,000 cells at the default build is laid out smaller. bx_ctrl, bx_stats and bx_merge shrink with the
 # link count and take the 4-link build. bx_coinc and bx_delay follow the window and delay depths and take the shallow
-# build. bx_hist has no build parameter, so it stays at the default build.
+# build. bx_hist follows its cache sizes and takes the shallow build too.
 PNR_UNITS ?= bx_link_rx:DEFAULT bx_calib:DEFAULT bx_reorder:DEFAULT bx_lor:DEFAULT bx_lmode:DEFAULT bx_ctrl:SMALL \
-             bx_coinc:SHALLOW bx_delay:SHALLOW bx_stats:SMALL bx_merge:SMALL bx_hist:DEFAULT
+             bx_coinc:SHALLOW bx_delay:SHALLOW bx_stats:SMALL bx_merge:SMALL bx_hist:SHALLOW
 pnr:
 	@failed=""; for unit in $(PNR_UNITS); do \
 	  WORK_HOME=$(abspath $(BUILD))/syn bash syn/pnr.sh $${unit%:*} $${unit#*:} || failed="$$failed $$unit"; \

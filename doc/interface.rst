@@ -23,6 +23,11 @@ Field                  Default    Range                         Meaning
 ``window_depth``       32         4 to 32                       Window buffer depth of each engine (M)
 ``tof_bins_max``       41         1 to 41                       Largest programmable TOF bin count
 ``delay_depth``        1024       power of two, 64 to 1024      Delay line entries
+``hist_sets``          16         power of two                  Histogram cache sets
+``hist_ways``          4          power of two                  Ways per histogram cache set
+``hist_mshrs``         32         1 to 32                       Histogram MSHRs
+``hist_pending_depth`` 32         at least 1                    Write-backs waiting for their response
+``hist_write_depth``   4          at least 2                    Write-backs not yet sent
 ====================== ========== ============================= ===========================================
 
 The global crystal index is 18 bits. Its top bits are the link number, so crystal ``c`` belongs to link
@@ -448,7 +453,7 @@ counter stops at 65,535. Every increment that meets a saturated counter is count
 ``SATURATED_DELAYED``. Two increments to one counter always both count, in any order. You must zero both histograms before
 arming a frame.
 
-The histogram master issues single-beat reads (``arlen`` 0) of 32-byte lines with the MSHR index (0 to 31) as ``arid``,
+The histogram master issues single-beat reads (``arlen`` 0) of 32-byte lines with the MSHR index (0 to ``hist_mshrs`` - 1) as ``arid``,
 and accepts read data in any order. Write-backs are single-beat writes with ``awid`` 0 and full strobes. A line is never
 read while a write of it is waiting for its response. At frame close every dirty line is written back and every line
 invalidated, and the histogram reports done once every read and write has its response. Between two frames nothing of
