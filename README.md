@@ -118,29 +118,32 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Full 24-link bx_top, hierarchical synthesis (RTL before the fixes listed under Known issues) | 1,692,974 cells including 614 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 52 fakeregfile_64x64), 194,534 flops, 1,822,322 um2 with the macros; 2 h 21 min and 5.2 GB in Yosys | `make synth` |
 | Full 24-link bx_top, setup at WC before placement | as synthesized -249.7 ns and 128,410 failing endpoints, set by the synchronized reset driving 38,071 sinks from one unbuffered net; after 3,779 buffers in 160 trees and `repair_design`, no failing endpoint: worst +771 ps on the AXI4-Lite path through bx_ctrl (`lite_req_i` to `lite_rsp_o`, the one combinational port-to-port path, 253 ps) and +815 ps between flops (bx_coinc decision to the row compare) | `make synth` |
 | Layout, bx_link_rx at the default build | every net routed, no router DRC violation; 8,861 cells, 2 macros, 1,739 um2; setup +258 ps at WC and +807 ps at BC, hold +50 ps at WC and +8 ps at BC; clock latency at the flops 197 to 217 ps | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement | as synthesized -8,291 ps; after buffering +763 ps and no failing endpoint. The largest copy drives 1,744 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `syn/synth.sh bx_top SMALL` |
 | Gate level, 4-link netlist (same RTL as the full synthesis): 492,675 cells, 61,191 flops, 134 macros | 4 of 4 pass: the two-state cell models against the PDK models (192 cells), every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model | `make gates` |
 
 Each unit synthesized alone, before placement, with 780 ps of input and output delay on every port. A unit past
 40,000 cells at the default build is laid out at the reduced build given in the last columns (`SMALL` is 4 links,
-`SHALLOW` is 4 links with window depth 4 and delay depth 128):
+`SHALLOW` is 4 links with window depth 4, delay depth 128 and a smaller histogram cache):
 
 | Unit | Cells | Macros | Setup at WC | Layout build | Cells there | Setup at WC there |
 |---|---|---|---|---|---|---|
 | bx_link_rx | 7,357 | 2 | +703 ps | DEFAULT | | |
 | bx_calib | 6,095 | 16 | +576 ps | DEFAULT | | |
 | bx_reorder | 30,503 | 0 | +816 ps | DEFAULT | | |
-| bx_lor | 30,668 | 10 | +782 ps | DEFAULT | | |
-| bx_lmode | 30,585 | 6 | +717 ps | DEFAULT | | |
-| bx_ctrl | 46,160 | 0 | +733 ps | SMALL | 17,172 | +731 ps |
-| bx_coinc | 53,196 | 0 | +712 ps | SHALLOW | 13,790 | +625 ps |
-| bx_delay | 54,197 | 12 | +713 ps | SHALLOW | 18,298 | +634 ps |
-| bx_hist | 57,402 | 10 | +963 ps | DEFAULT | | |
-| bx_merge | 89,933 | 48 | +867 ps | SMALL | 16,679 | +914 ps |
+| bx_lor | 30,668 | 10 | +784 ps | DEFAULT | | |
+| bx_lmode | 31,603 | 6 | +715 ps | DEFAULT | | |
+| bx_ctrl | 46,160 | 0 | +733 ps | SMALL | 17,172 | +692 ps |
+| bx_coinc | 53,196 | 0 | +712 ps | SHALLOW | 13,790 | +828 ps |
+| bx_delay | 54,197 | 12 | +713 ps | SHALLOW | 18,298 | +769 ps |
+| bx_hist | 57,402 | 10 | +864 ps | SHALLOW | 31,869 | +922 ps |
+| bx_merge | 89,933 | 48 | +867 ps | SMALL | 17,680 | +840 ps |
 | bx_stats | 191,393 | 96 | +761 ps | SMALL | 37,103 | +885 ps |
 
-All figures come from `syn/synth.sh UNIT BUILD`. bx_calib, bx_reorder, bx_hist, bx_ctrl, bx_stats and bx_merge at the
-default build were measured before their last fixes (the late check, the disabled lane floor, the frame gate and the
-register assertions), and were not synthesized again.
+All figures come from `syn/synth.sh UNIT BUILD`, setup after the buffering step. The setup figures of bx_lor and
+bx_lmode, and those at the layout build of bx_ctrl, bx_coinc, bx_delay, bx_hist and bx_merge, were measured after the
+last change to each unit. The cell counts of bx_lor and of bx_ctrl, bx_coinc and bx_delay at the layout build, and
+every other figure of bx_calib, bx_reorder, bx_ctrl, bx_coinc, bx_delay, bx_stats and bx_merge at the default build,
+are from before their last fixes and were not measured again. `SHALLOW` also gives bx_hist 4 sets and 8 MSHRs.
 
 ## Known issues
 
@@ -148,14 +151,14 @@ register assertions), and were not synthesized again.
 |---|---|
 | `test_randoms_24` fails its 3-sigma check on 2 of 276 sector pairs (0-15: 22 delayed pairs against 10.2 expected, z 3.67; 3-18: 23 against 11.9, z 3.21), against 0.90 pairs expected beyond 3 sigma by chance | the seed was fixed before the first run, the total count is at z -0.12 and list mode equals the model, so this is taken as a chance exceedance; the test is listed in `KNOWN_ISSUES` of `test_top24.py` |
 | The randoms target is measured at 198 M singles/s with a 0.5 ns window, not at 288 M/s | at 288 M/s the narrowest window gives about 80 M coincidences/s, twice the rated load the test must stay within |
-| Merge order and conservation through lanes and tree are not proved unbounded, and the bounded check (10 cycles) does not fill every buffer twice (about 25 cycles needed) | abc pdr did not converge in 25 minutes at 3 to 6-bit time, and k-induction with helper invariants did not decide (`merge/tree`, listed in `formal/run.sh`) |
+| Merge order and conservation through lanes and tree are not proved unbounded, the bounded check (10 cycles) does not fill every buffer twice (about 25 cycles needed), and the proofs hold every lane enabled, so the lane flush after a disable is covered by simulation only | abc pdr did not converge in 25 minutes at 3 to 6-bit time, and k-induction with helper invariants did not decide (`merge/tree`, listed in `formal/run.sh`) |
 | MSHR merging (no increment dropped or doubled) is not proved unbounded, and its bounded check (21 cycles) fills the MSHRs and pipeline twice but not the pending table (cycle 21) or the write-back queue (cycle 26) | abc pdr did not converge in 15 minutes, k-induction needs helper invariants not yet written, and each further cycle doubles the run time |
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict; the six full-range seeds check invariants instead, and their missing-pair check covers only the crystals the dump settles, while list-mode loss, saturation and delay-line drops were not reached by them |
 | `make pnr` completes one unit (bx_link_rx) of the eleven; bx_calib failed, and the other nine were not completed | bx_calib failed twice: first at global route with -236 ps, because the port delays ignored the clock insertion, and then in clock tree synthesis, where its 16 table macros spread the tree from 705 to 1,340 ps at the flops and hold repair reached the buffer limit at -303 ps after 3,047 buffers; a smaller die or tighter clock tree settings for this unit are the next step. Layouts of bx_reorder, bx_lor and bx_lmode were started and had not finished when these results were recorded, and bx_ctrl, bx_coinc, bx_delay, bx_stats, bx_merge and bx_hist were not started, because each layout takes 45 minutes or more here. |
-| bx_hist has no reduced build and stays at 57,402 cells for layout | none of its sizes follows the build configuration; a layout at this size was not attempted |
-| The full-block synthesis and the gate-level netlist are of the RTL before the latest fixes (disabled-lane floor, frame gate, calibration late check, link disable in a packet, dropped gate edges, registered settings) | full synthesis takes two and a half hours; the changed units were synthesized alone (table above) |
-| The synchronized reset reaches about 37,400 asynchronous reset pins and at least 41,300 data endpoints through ready terms at 24 links, from one flop | one reset copy per unit was written and tried, and left out because with random initial flop values some copies start low, so their units see no reset edge in Verilator and an in-reset assertion samples random state at the first clock edge. The top-level testbench has the same weakness today with the one output, which happens to start high; it must give every copy a defined falling edge |
+| The full-block synthesis and the Verilator gate-level test are of the RTL of an earlier release candidate, before the fixes in rows T1 to T13 of `doc/design_review.rst`, the reset copies and the histogram build sizes | full synthesis takes two and a half hours and the gate-level Verilator build 40 minutes; the changed units were synthesized alone (table above), and the Icarus reset and register tests of `make gates` were run again on a 4-link netlist with the reset copies |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
 | These features have no top-level test: `IDLE_TIMEOUT` expiry and a record in one cycle, the watchdog limit crossed as a single is accepted, an arm without `CONTROL.SWAP` while an earlier swap is pending, and the moment the `CALIB_LATE` check expires | no test times the first two against each other, the swap completes before the frame armed with it can close, and the expiry at twice `WATCHDOG_LIMIT` is covered by `calib_tests.py::test_swap_expiry` only (`doc/test_plan.rst`) |
+| The reference model has no rule for a link enabled again (its resync, the reload of the lane times from the time base, the discarded lane items) and no floor items in the frame gate | the probes cut a re-enabled link's words at its first packet boundary after the enable, and the floor probe's expected records follow the specification's Frames section by hand |
+| The top-level test of the counter clear cut (`test_arm_meets_stage_event`) times a directly counted event (`HIST_ERRORS`) only | with every link disabled, as the timing needs, no counter that counts through a late register moves; those counters are covered by the `test_clear_cut` unit tests of bx_lor, bx_coinc and bx_lmode |
