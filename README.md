@@ -92,17 +92,18 @@ Simulation, proofs and CI:
 | Figure | Result | Measured by |
 |---|---|---|
 | Top-level tests, 4 links | 20 of 20 pass, with histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
-| Feature tests, 4 links | 19 of 19 pass, each driving one feature of the specification through the ports and checking it against the model (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
+| Feature tests, 4 links | 30 of 30 pass, each driving one feature of the specification through the ports and checking it against the model, including host writes timed to the cycle of an event, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
+| Probes, 4 links | 12 of 12 pass: links disabled and enabled again before an arm, runs of dropped gate edges across the frame start and stop, a merge floor ahead of the time base, a swap with a disabled link, and back-to-back frames with host requests between them, memory stalls, a small ring held by the host and resets in a frame, each frame against the model under a cycle watchdog | `make test` (`dv/tests/top/test_probe.py`) |
 | Constrained-random tests, 4 links | 12 of 12 fixed seeds pass: 6 draw every run-time setting and compare with the model exactly, 6 draw `HORIZON` and `WATCHDOG_LIMIT` over their full ranges and are checked by timing-free invariants | `make test` (`dv/tests/top/test_random.py`) |
 | Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_ranges.py`) |
 | Singles, 24 links, 40,000 cycles in one frame | 291.0 M singles/s into the window engines (11.66 to 13.21 M/s per link, Poisson), tready never low, every loss, overflow, late and watchdog counter zero, merged singles, dump, list mode and histograms equal to the model | `make test` (`test_top24.py`, test_sustained_singles_24) |
 | Coincidences, 24 links, 104 us | 40.99 M/s prompt plus delayed (3,203 prompt, 1,067 delayed), no loss record, list mode and both histograms equal to the model, each histogram sum equal to its list-mode count | `make test` (`test_top24.py`, test_sustained_coincidences_24) |
 | Histogram reads in flight at 41 M/s, 120-cycle read latency, random backpressure | mean 14.1, peak 32 (about 13 expected) | `make test` (`test_top24.py`, test_sustained_coincidences_24) |
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
-| Unit and top-level tests | 202 pass and 1 listed known issue, in 15 minutes on 8 cores with coverage on | `make test` |
-| Mutants | 30 in CI: 29 killed, 1 waived with its reason; 1 row gone after its line moved, replaced by a new draw | `make mutants` |
-| Coverage | lines 99.7%, branches 99.1%, 141 of 141 cover points hit | `make test coverage` |
-| CI | about 19 minutes on 8 cores from a clean clone, with a layout and a timing run beside it | `make ci` |
+| Unit and top-level tests | 239 pass and 1 listed known issue, in 33 minutes on 8 cores with coverage on and a layout run beside them | `make test` |
+| Mutants | 32 rows: 29 killed, 1 waived with its reason, and 2 gone after their lines were rewritten, each replaced by a new draw | `make mutants` |
+| Coverage | lines 99.7%, branches 99.4%, 146 of 146 cover points hit | `make test coverage` |
+| CI | about 41 minutes on 8 cores from a clean clone, with a layout run beside it | `make ci` |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through lanes, tree and gate, 4 links | bounded, 10 cycles | `make formal` (`merge/bmc`, `merge/tree_bmc`) |
 | Histogram read and write order of a line | proved unbounded (abc pdr) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
