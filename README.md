@@ -103,7 +103,7 @@ Simulation, proofs and CI:
 | Unit and top-level tests | 239 pass and 1 listed known issue, in 33 minutes on 8 cores with coverage on and a layout run beside them | `make test` |
 | Mutants | 32 rows: 29 killed, 1 waived with its reason, and 2 gone after their lines were rewritten, each replaced by a new draw | `make mutants` |
 | Coverage | lines 99.7%, branches 99.4%, 146 of 146 cover points hit | `make test coverage` |
-| CI | about 41 minutes on 8 cores from a clean clone, with a layout run beside it | `make ci` |
+| CI | about 39 minutes on 8 cores from a clean clone, with a layout run beside it | `make ci` |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through lanes, tree and gate, 4 links | bounded, 10 cycles | `make formal` (`merge/bmc`, `merge/tree_bmc`) |
 | Histogram read and write order of a line | proved unbounded (abc pdr) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
