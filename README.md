@@ -119,6 +119,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Full 24-link bx_top, hierarchical synthesis (RTL before the fixes listed under Known issues) | 1,692,974 cells including 614 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 52 fakeregfile_64x64), 194,534 flops, 1,822,322 um2 with the macros; 2 h 21 min and 5.2 GB in Yosys | `make synth` |
 | Full 24-link bx_top, setup at WC before placement | as synthesized -249.7 ns and 128,410 failing endpoints, set by the synchronized reset driving 38,071 sinks from one unbuffered net; after 3,779 buffers in 160 trees and `repair_design`, no failing endpoint: worst +771 ps on the AXI4-Lite path through bx_ctrl (`lite_req_i` to `lite_rsp_o`, the one combinational port-to-port path, 253 ps) and +815 ps between flops (bx_coinc decision to the row compare) | `make synth` |
 | Layout, bx_link_rx at the default build (RTL before its CRC restart and link disable changes) | every net routed, no router DRC violation; 8,861 cells, 2 macros, 1,739 um2; setup +258 ps at WC and +807 ps at BC, hold +50 ps at WC and +8 ps at BC; clock latency at the flops 197 to 217 ps | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_coinc at the shallow build (RTL before its frame-open floor and counter clear changes) | every net routed, no router DRC violation; 14,406 cells, 1,916 um2; setup +620 ps at WC and +928 ps at BC, hold +43 ps at WC and +19 ps at BC; clock latency at the flops 199 to 222 ps | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement | as synthesized -8,291 ps; after buffering +763 ps and no failing endpoint. The largest copy drives 1,744 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `syn/synth.sh bx_top SMALL` |
 | Gate level, 4-link netlist (same RTL as the full synthesis): 492,675 cells, 61,191 flops, 134 macros | 4 of 4 pass: the two-state cell models against the PDK models (192 cells), every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model | `make gates` |
 
@@ -157,7 +158,7 @@ are from before their last fixes and were not measured again. `SHALLOW` also giv
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict; the six full-range seeds check invariants instead, and their missing-pair check covers only the crystals the dump settles, while list-mode loss, saturation and delay-line drops were not reached by them |
-| `make pnr` has passed for one unit of the eleven (bx_link_rx, on its RTL before the last two link changes), so release 1.0 is not marked | Each layout took two to four hours here with several running at once, and detailed routing needs 3 to 11 GB per unit. The runs of this round reached global routing with positive setup and hold slack at WC: bx_calib +182 ps and +19.8 ps after its table macros were placed in two rows, its ports on one edge and its macro clock pins clustered within 40 um (flop clock latency 454 to 544 ps, against 705 to 1,340 ps before), bx_merge SMALL +558 ps and +46 ps, and, on RTL before this round's lane, engine and list-mode fixes, bx_reorder +632 ps and +37 ps, bx_lor +213 ps and +106 ps, bx_coinc SHALLOW +590 ps and +38 ps and bx_delay SHALLOW +522 ps and +26 ps (`5_global_route.rpt` of `make pnr`). bx_ctrl SMALL needed a die sized for its 5,652 ports (`CORE_UTILIZATION` 8) and passed clock tree synthesis. Detailed routing of bx_calib ran out of memory beside other routers, and every other run was stopped before it finished (bx_hist SHALLOW at 70% of its first routing pass, bx_stats SMALL and bx_lmode in placement). |
+| `make pnr` has passed for two units of the eleven, each on its RTL before its last changes (bx_link_rx, and bx_coinc at the shallow build), so release 1.0 is not marked | Each layout took two to four hours here with several running at once, and detailed routing needs 3 to 11 GB per unit. The runs of this round reached global routing with positive setup and hold slack at WC: bx_calib +182 ps and +19.8 ps after its table macros were placed in two rows, its ports on one edge and its macro clock pins clustered within 40 um (flop clock latency 454 to 544 ps, against 705 to 1,340 ps before), bx_merge SMALL +558 ps and +46 ps, and, on RTL before this round's lane, engine and list-mode fixes, bx_reorder +632 ps and +37 ps, bx_lor +213 ps and +106 ps and bx_delay SHALLOW +522 ps and +26 ps (`5_global_route.rpt` of `make pnr`). bx_ctrl SMALL needed a die sized for its 5,652 ports (`CORE_UTILIZATION` 8) and passed clock tree synthesis. Detailed routing of bx_calib ran out of memory beside other routers, and every other run was stopped before it finished (bx_hist SHALLOW at 70% of its first routing pass, bx_stats SMALL and bx_lmode in placement). |
 | The full-block synthesis and the Verilator gate-level test are of the RTL of an earlier release candidate, before the fixes in rows T1 to T13 of `doc/design_review.rst`, the reset copies and the histogram build sizes | full synthesis takes two and a half hours and the gate-level Verilator build 40 minutes; the changed units were synthesized alone (table above), and the Icarus reset and register tests of `make gates` were run again on a 4-link netlist with the reset copies |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
 | These features have no top-level test: `IDLE_TIMEOUT` expiry and a record in one cycle, the watchdog limit crossed as a single is accepted, an arm without `CONTROL.SWAP` while an earlier swap is pending, and the moment the `CALIB_LATE` check expires | no test times the first two against each other, the swap completes before the frame armed with it can close, and the expiry at twice `WATCHDOG_LIMIT` is covered by `calib_tests.py::test_swap_expiry` only (`doc/test_plan.rst`) |
