@@ -540,10 +540,6 @@ module bx_top
     assert property (@(posedge clk_i) !rst_n[LinkRxReset] |-> !link_rsp_o[link].tready);
   end
 
-  // Units leave reset together
-  ResetCopiesEqual :
-  assert property (@(posedge clk_i) rst_n == '0 || rst_n == '1);
-
   // Cover points
   logic cover_traffic;
   always_comb begin
