@@ -1,0 +1,1113 @@
+"""Borax-CP specification tests"""
+
+import dataclasses
+
+import numpy as np
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import env as tb_env
+import scenario as sc
+from env import Env, watchdog
+import feature_tests as ft
+from feature_tests import Clusters
+from model import lmode, pipeline, regs, stimulus
+from model import link as lk
+from top_tests import frame_records, full_check
+
+IDX = pipeline.STAGE
+
+
+def build_packet(ptype, sequence, payload, count=None, reserved=0, trailer_high=0, crc_xor=0):
+    """Return the (word, tlast) list of one packet with any header fields and a correct or spoiled CRC."""
+    head = lk.header(ptype, sequence, len(payload) if count is None else count, reserved=reserved)
+    crc = lk.crc32_words([head] + list(payload)) ^ crc_xor
+    return [(head, 0)] + [(word, 0) for word in payload] + [((trailer_high & 0xFFFFFFFF) << 32 | crc, 1)]
+
+
+def format_cases(env, link, cpl):
+    """Return the format cases of one link as (name, builder, raises LINK_ERROR, counter moves).
+
+    Each builder makes its packet from the sequence number and time base of the moment it is called. Bad packets
+    carry the next sequence number without using it up, because they do not move the expected value.
+    """
+    base = link * cpl
+
+    def filler():
+        return lk.single_word(base + 9, 420, env.timebase.now - 5000)
+
+    def now():
+        return env.timebase.now
+
+    def unused():
+        return env.sequence[link]
+
+    def used():
+        return env.next_sequence(link)
+
+    return [
+        # Send an empty singles packet with reserved header bits and trailer bits 63:32 set
+        ("empty singles packet", lambda: build_packet(lk.TYPE_SINGLES, used(), [], reserved=0xA5C3,
+                                                      trailer_high=0xDEADBEEF), False, {"PACKETS": 1}),
+
+        # Break the header type, the count limit and the one-word rule of epochs and heartbeats
+        ("type 0", lambda: build_packet(0, unused(), [filler()]), True, {"FRAMING_ERRORS": 1}),
+        ("type 4", lambda: build_packet(4, unused(), [filler()]), True, {"FRAMING_ERRORS": 1}),
+        ("count 31", lambda: build_packet(lk.TYPE_SINGLES, unused(), [filler()] * 31), True, {"FRAMING_ERRORS": 1}),
+        ("epoch of two words", lambda: build_packet(lk.TYPE_EPOCH, unused(), [now() >> 36] * 2), True,
+         {"FRAMING_ERRORS": 1}),
+        ("heartbeat of no word", lambda: build_packet(lk.TYPE_HEARTBEAT, unused(), []), True, {"FRAMING_ERRORS": 1}),
+
+        # End a packet with tlast on its header, so the next word is taken as a header
+        ("tlast on the header", lambda: [(lk.header(lk.TYPE_SINGLES, unused(), 2), 1)], True, {"FRAMING_ERRORS": 1}),
+
+        # Spoil the CRC of a heartbeat, an epoch and five singles
+        ("heartbeat with a bad CRC", lambda: lk.heartbeat_packet(unused(), now(), crc_xor=1), True,
+         {"CRC_ERRORS": 1, "LOST_SINGLES": 1}),
+        ("epoch with a bad CRC", lambda: lk.epoch_packet(unused(), now() >> 36, crc_xor=0x100), True,
+         {"CRC_ERRORS": 1, "LOST_SINGLES": 1}),
+        ("singles with a bad CRC", lambda: lk.singles_packet(unused(), [(base + 11 + n, 420, now() - 4000 + 30 * n)
+                                                                        for n in range(5)], crc_xor=0x8000_0000),
+         True, {"CRC_ERRORS": 1, "LOST_SINGLES": 5}),
+
+        # Send a single of link 0 stamped far from the reference, then one of this link, which must still extend
+        # from the old reference
+        ("single of another link", lambda: lk.singles_packet(used(), [(5, 420, now() + (1 << 34)),
+                                                                      (base + 12, 420, now() - 5000)]), True,
+         {"PACKETS": 1, "SINGLES": 2, "RANGE_ERRORS": 1}),
+
+        # Repeat the last sequence number, which counts as a gap of 2^16 - 1 packets
+        ("repeated sequence number", lambda: lk.heartbeat_packet((env.sequence[link] - 1) & 0xFFFF, now()), True,
+         {"PACKETS": 1, "SEQUENCE_GAPS": 1, "LOST_PACKETS": 0xFFFF}),
+
+        # Send a heartbeat too far ahead of the time base
+        ("heartbeat ahead", lambda: lk.heartbeat_packet(used(), now() + 400_000), True,
+         {"PACKETS": 1, "TIME_ERRORS": 1}),
+
+        # Fill a packet with the most singles it can hold
+        ("full singles packet", lambda: lk.singles_packet(used(), [(base + (7 * n) % 64, 400 + n,
+                                                                     now() - 6000 + 150 * n)
+                                                                    for n in range(lk.MAX_PAYLOAD)]),
+         False, {"PACKETS": 1, "SINGLES": lk.MAX_PAYLOAD}),
+    ]
+
+
+@cocotb.test()
+async def test_link_format_cases(dut):
+    """Every framing rule, CRC errors on each packet type, empty and full singles packets, ignored header and
+    trailer bits, a single of another link, sequence numbers across their wrap and one repeated, and a heartbeat
+    too far from the time base, each checked for LINK_ERROR. Then an epoch that leaves two singles exactly half
+    the stamp range from the reference, one LSB apart: the one at 2^35 extends downwards and is used, the other
+    extends upwards and fails the time check."""
+    # Put the time base half way into epoch 0x345 during the frame
+    epoch = 0x345
+    tie = (epoch << 36) + (1 << 35)
+    env = Env(dut, seed=71, timebase=tie - 9_000_000)
+    link = 3
+
+    # Start every link's sequence numbers just short of their wrap at 2^16
+    env.sequence[:] = [0xFFC0 + 7 * l for l in range(env.links)]
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(71)
+        cpl = bench.scanner.crystals_per_link
+        start_time = tie - 1_000_000
+        await env.wait_until(lambda: env.timebase.now >= start_time - 700_000, 40000, "time base short of the frame")
+        tie_local, missed_local, partner_local = 21, 22, 37
+        tie_calibrated = tie + bench.calib[link][tie_local].time_offset
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 100_000, 6e6, 2e6)
+            events = [e for e in events if abs(e.time - tie_calibrated) > 3000]
+            partner = tie_calibrated + 100
+            events.append(stimulus.Event(bench.raw_for(1, partner_local, partner), cpl + partner_local, 430))
+            return events
+
+        before = await env.link_counters(link)
+        seen = {}
+
+        async def inject():
+            # Send the format cases one at a time early in the frame, each after the link's last packet
+            await env.wait_until(lambda: env.timebase.now >= start_time + 100_000, 6000, "format cases", step=4)
+            lane = env.lanes[link]
+            moves = seen["moves"] = {}
+            for name, builder, error, delta in format_cases(env, link, cpl):
+                await env.write(regs.INT_STATUS, regs.IRQ_LINK_ERROR)
+                await env.wait_until(lambda: lane.ptr >= len(lane.words) and not lane.valid, 200, "link idle", step=1)
+                env.queue_packet(link, builder(), env.cycle)
+                await env.wait_cycles(80)
+                raised = bool(await env.read(regs.INT_STATUS) & regs.IRQ_LINK_ERROR)
+                check.eq(f"LINK_ERROR after the {name}", raised, error)
+                for counter, amount in delta.items():
+                    moves[counter] = moves.get(counter, 0) + amount
+            env.log.info("format cases sent on link %d up to cycle %d", link, env.cycle)
+
+            # Send the next epoch, then singles at stamps 2^35 - 1 and 2^35 from its reference
+            await env.wait_until(lambda: env.timebase.now >= tie + 3000, 6000, "tie time", step=1)
+            env.queue_packet(link, lk.epoch_packet(env.next_sequence(link), epoch + 1), env.cycle)
+            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [
+                (link * cpl + missed_local, 420, tie - 1), (link * cpl + tie_local, 420, tie)]), env.cycle)
+            env.log.info("epoch 0x%x and the two half-range singles queued at cycle %d", epoch + 1, env.cycle)
+
+        task = cocotb.start_soon(inject())
+        frame = await bench.run_frame(make, rng, lead_cycles=0, frame_cycles=4500, start_time=start_time,
+                                      traffic_links=[0, 1, 2])
+        await task
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Compare the counter moves of the crafted link with the rules applied by hand
+        moves = dict(seen["moves"])
+        moves["SINGLES"] += 2
+        moves["TIME_ERRORS"] += 1
+        for name in ("FRAMING_ERRORS", "CRC_ERRORS", "LOST_SINGLES", "SEQUENCE_GAPS", "LOST_PACKETS", "RANGE_ERRORS"):
+            moves.setdefault(name, 0)
+        for name, expected in moves.items():
+            if name == "PACKETS":
+                continue
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"link {link} {name} moves", (links[link][j] - before[j]) & 0xFFFFFFFF, expected)
+        tie_crystal = link * cpl + tie_local
+        used = [b for b in prediction.binned if tie_crystal in (b.crystal_a, b.crystal_b)]
+        check.true("model pairs no single of the tie crystal", len(used) >= 1)
+        check.true("model kept the single at 2^35 - 1",
+                   all(s.crystal != link * cpl + missed_local for s in prediction.inside))
+        env.log.info("link %d moves %s, %d model pairs hold the single at 2^35", link,
+                     {n: (links[link][lk.LINK_COUNTER_NAMES.index(n)] - before[lk.LINK_COUNTER_NAMES.index(n)])
+                      & 0xFFFFFFFF for n in moves}, len(used))
+        check.finish()
+
+    await watchdog(body(), 75000, "test_link_format_cases")
+
+
+# Calibration entries at the ends of their fields: clamps at 1023 and 0, and the extreme time offsets
+EXTREME_ENTRIES = {
+    (0, 60): dict(energy_gain=4095, energy_offset=1023, window_low=0, window_high=1023),
+    (1, 61): dict(energy_gain=0, energy_offset=-1024, window_low=0, window_high=1023),
+    (2, 62): dict(time_offset=-1024),
+    (3, 63): dict(time_offset=1023, energy_gain=2048, energy_offset=0, window_low=1023, window_high=1023),
+}
+
+
+@cocotb.test()
+async def test_delayed_edges_and_class_order(dut):
+    """Delayed partners at u - t' of -1, 0, W and W + 1, prompt and delayed pairs with equal event times, and
+    calibration entries at the ends of their fields; then a frame with RADIAL_BINS at or above TRANSAXIAL_COUNT and
+    pairs of one crystal in both classes."""
+    env = Env(dut, seed=72)
+
+    async def body():
+        # Take the widest radial range, so every directed pair is binned
+        bench = sc.Bench(env, sc.Config(radial_bins=63))
+        for (link, local), fields in EXTREME_ENTRIES.items():
+            bench.calib[link][local] = dataclasses.replace(bench.calib[link][local], **fields)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(72)
+        cpl = bench.scanner.crystals_per_link
+        window, delay = bench.settings.window, bench.settings.delay
+        probes = {}
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 150_000, 3e6, 1e6)
+            clusters = Clusters(bench)
+            t = start + 30_000
+            for n in range(6):
+                # Place partners one LSB outside and exactly on the near edge of a delayed window
+                clusters.add(0, n, t, 430)
+                clusters.add(1, 10 + n, t + delay - 1, 420)
+                near = clusters.add(2, 20 + n, t + delay, 420)
+                probes.setdefault("near", []).append((near, t + delay))
+                t += 40_000
+
+                # Place partners exactly on and one LSB outside the far edge
+                clusters.add(0, 30 + n, t, 430)
+                far = clusters.add(3, n, t + delay + window, 420)
+                clusters.add(1, 40 + n, t + delay + window + 1, 420)
+                probes.setdefault("far", []).append((far, t + delay + window))
+                t += 40_000
+
+                # Open a prompt and a delayed group at one event time
+                clusters.add(3, 10 + n, t - delay, 430)
+                clusters.add(1, 20 + n, t, 420)
+                clusters.add(2, 30 + n, t + 200, 425)
+                probes.setdefault("equal", []).append(t)
+                t += 40_000
+            events = clusters.clear_of(events, 2 * window + 9000) + clusters.events
+
+            # Send singles through the extreme calibration entries, one of them outside its window
+            for n in range(4):
+                when = t + 20_000 * n
+                for (link, local), raw_energy, offset in (((0, 60), 420, 0), ((1, 61), 420, 120),
+                                                           ((2, 62), 430, 300), ((3, 63), 600, 410)):
+                    events.append(stimulus.Event(bench.raw_for(link, local, when + offset), link * cpl + local,
+                                                 raw_energy))
+                events.append(stimulus.Event(bench.raw_for(3, 63, when + 5000), 3 * cpl + 63, 420))
+            return events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=6000)
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Confirm the stimulus reached each case in the model
+        delayed = [p for p in prediction.delayed_pairs]
+        for name in ("near", "far"):
+            hits = sum(1 for crystal, time in probes[name]
+                       if any(p.second.crystal == crystal and p.second.time == time for p in delayed))
+            check.eq(f"model delayed pairs on the {name} window edge", hits, len(probes[name]))
+        outside = [p for p in delayed if not 0 <= p.second.time - p.event_time <= window]
+        check.eq("model delayed pairs outside the window", outside, [])
+        order = [(b.event_time, b.pair_class) for b in prediction.binned]
+        ties = [t for t in probes["equal"] if (t, 0) in order and (t, 1) in order]
+        check.eq("event times held by both classes in the model", len(ties), len(probes["equal"]))
+        energies = {b.energy_a for b in prediction.binned} | {b.energy_b for b in prediction.binned}
+        check.true(f"model event energies miss a clamp ({sorted(energies)[:3]} ... {sorted(energies)[-3:]})",
+                   {0, 1023} <= energies)
+
+        # Check the prompt pair leads the delayed pairs of its event time in list mode
+        records = [lmode.decode(r) for r in frame_records(bench, frame) if lmode.record_type(r) == lmode.EVENT]
+        for t in probes["equal"]:
+            classes = [r["pair_class"] for r in records if r["time"] == t & sc.TIME_MASK]
+            check.true(f"records at event time 0x{t & sc.TIME_MASK:x}: classes {classes}, prompt not first",
+                       len(classes) >= 2 and classes[0] == 0 and 1 in classes and classes == sorted(classes))
+        env.log.info("%d delayed pairs, %d equal-time groups, energies from %d to %d", len(delayed), len(ties),
+                     min(energies), max(energies))
+
+        # Leave RADIAL_BINS above a smaller TRANSAXIAL_COUNT
+        geometry = bench.settings.geometry
+        radial, count = 63, 40
+        await env.write(regs.RADIAL_BINS, radial)
+        await env.write(regs.TRANSAXIAL_COUNT, count)
+        check.eq("RADIAL_BINS kept above TRANSAXIAL_COUNT", (await env.read(regs.RADIAL_BINS),
+                                                              await env.read(regs.TRANSAXIAL_COUNT)), (radial, count))
+        geometry.radial_bins, geometry.transaxial_count = radial, count
+
+        # Accept pairs within one sector, so that pairs of one crystal reach the binner, which keeps them at this R
+        accept = [row | 1 << a for a, row in enumerate(bench.settings.sector_accept)]
+        for a, row in enumerate(accept):
+            await env.write(regs.sector_accept(a), row)
+        bench.settings.sector_accept = accept
+        bench.zero_histograms()
+
+        def same_crystal(start, stop, first_time):
+            events, _ = bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000, 8e6, 2e6)
+            clusters = Clusters(bench)
+            t = start + 40_000
+            for n in range(5):
+                clusters.add(0, 5 + n, t, 430)
+                clusters.add(0, 5 + n, t + 300, 420)
+                clusters.add(1, 7 + n, t + 20_000, 430)
+                clusters.add(1, 7 + n, t + 20_000 + delay + 100, 420)
+                t += 60_000
+            return clusters.clear_of(events, 2 * window + 9000) + clusters.events
+
+        frame = await bench.run_frame(same_crystal, rng, lead_cycles=900, frame_cycles=4000)
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        same = {(b.pair_class, b.tof) for b in prediction.binned if b.crystal_a == b.crystal_b}
+        check.true(f"model pairs of one crystal {sorted(same)} miss a class or the opener-first TOF",
+                   {(0, 300), (1, 100)} <= same)
+        half, views = (radial - 1) // 2, count // 2
+        radials = {b.radial for b in prediction.binned}
+        check.eq("model RADIAL_DROPS with R at or above N", prediction.stage[IDX["RADIAL_DROPS"]], 0)
+        check.true(f"model radial bins {sorted(radials)} outside {half - views} to {half + views}",
+                   radials and min(radials) >= half - views and max(radials) <= half + views)
+        check.true(f"only {len(prediction.binned)} model pairs binned at N {count}", len(prediction.binned) >= 50)
+        env.log.info("R %d at N %d: %d pairs binned, radial bins %d to %d", radial, count, len(prediction.binned),
+                     min(radials), max(radials))
+        check.finish()
+
+    await watchdog(body(), 60000, "test_delayed_edges_and_class_order")
+
+
+# Bases above 4 GiB: the delayed histogram wraps at 2^40, the ring and the statistics dump cross 4 KiB
+# boundaries, and every buffer starts 416 bytes short of one
+HIGH_PROMPT = 0x9A_0010_0000
+HIGH_DELAYED = (1 << 40) - 0x4000
+HIGH_RING = 0x5C_3F00_0FC0
+HIGH_PRODUCER = 0x5C_3F00_2014
+HIGH_BUFFERS = 0x71_2345_0000
+HIGH_STATS = 0x45_6789_0FE0
+BUFFER_STRIDE = 0x2000
+BUFFER_OFFSET = 0x1E60
+ADDRESS_MASK = (1 << 40) - 1
+
+
+def in_region(address, base, size):
+    return (address - base) & ADDRESS_MASK < size
+
+
+class HighRing(sc.RingHost):
+    """Descriptor ring above 4 GiB whose descriptors carry buffer addresses with bits 4:0 set."""
+
+    def buffer_address(self, index):
+        return HIGH_BUFFERS + (index % self.size) * BUFFER_STRIDE + BUFFER_OFFSET + 0x15
+
+    def install(self):
+        for i in range(self.size):
+            self.env.memory.write(HIGH_RING + 16 * i, lmode.descriptor(self.buffer_address(i), self.length))
+        self.env.memory.write(HIGH_PRODUCER, bytes(4))
+
+    def produced(self):
+        return int.from_bytes(self.env.memory.read(HIGH_PRODUCER, 4), "little")
+
+    async def poll(self):
+        produced = self.produced()
+        if produced == self.consumed:
+            return
+        memory = self.env.memory
+        while self.consumed != produced:
+            self.buffers.append(lmode.read_buffer(memory.read, HIGH_RING, self.size, self.consumed))
+            memory.write(HIGH_RING + 16 * (self.consumed % self.size),
+                         lmode.descriptor(self.buffer_address(self.consumed), self.length))
+            self.consumed = (self.consumed + 1) & 0xFFFFFFFF
+        if self.returning:
+            await self.give_back()
+
+    def beats(self):
+        """Lines the block may write as buffer data."""
+        lines = set()
+        for i in range(self.size):
+            first = (self.buffer_address(i) & ~0x1F) >> 5
+            lines.update(range(first, first + self.length // 32))
+        return lines
+
+
+class HighBench(sc.Bench):
+    """Bench with every memory base above 4 GiB and the low address bits of each base register set."""
+
+    def __init__(self, env, cfg=None):
+        super().__init__(env, cfg)
+        self.settings.hist_base_prompt = HIGH_PROMPT
+        self.settings.hist_base_delayed = HIGH_DELAYED
+        self.ring = HighRing(env, self.cfg.ring_size, self.cfg.buffer_length)
+
+    async def program(self):
+        await super().program()
+        for low, high, value, ignored in ((regs.HIST_BASE_P_LO, regs.HIST_BASE_P_HI, HIGH_PROMPT, 0x1F),
+                                          (regs.HIST_BASE_D_LO, regs.HIST_BASE_D_HI, HIGH_DELAYED, 0x1F),
+                                          (regs.RING_BASE_LO, regs.RING_BASE_HI, HIGH_RING, 0x1F),
+                                          (regs.PRODUCER_ADDR_LO, regs.PRODUCER_ADDR_HI, HIGH_PRODUCER, 0x3),
+                                          (regs.STATS_BASE_LO, regs.STATS_BASE_HI, HIGH_STATS, 0x1F)):
+            await self.env.write(low, (value | ignored) & 0xFFFFFFFF)
+            await self.env.write(high, value >> 32)
+
+    def real_base(self, base):
+        return {sc.HIST_BASE_PROMPT: HIGH_PROMPT, sc.HIST_BASE_DELAYED: HIGH_DELAYED}.get(base, base)
+
+    def histogram(self, base):
+        real = self.real_base(base)
+        out = {}
+        for line, value in self.env.memory.lines.items():
+            address = line << 5
+            if value and in_region(address, real, sc.HIST_SPAN):
+                for i in range(16):
+                    count = (value >> (16 * i)) & 0xFFFF
+                    if count:
+                        out[address + 2 * i] = count
+        return out
+
+    def zero_histograms(self):
+        memory = self.env.memory
+        for real in (HIGH_PROMPT, HIGH_DELAYED):
+            for line in [l for l in memory.lines if in_region(l << 5, real, sc.HIST_SPAN)]:
+                del memory.lines[line]
+        self.hist_initial = {0: {}, 1: {}}
+
+    def stats_dump(self):
+        return sc.stats.Dump(self.env.memory.read, HIGH_STATS, self.scanner.links, self.scanner.crystals_per_link)
+
+
+class ReadWatch:
+    """Read address handshakes of both masters."""
+
+    def __init__(self, env):
+        self.env = env
+        self.hist = []
+        self.lmode = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+
+            # Skip the power-up edges, where the flops still hold their random start values
+            if self.env.in_reset:
+                continue
+            fire = int(dut.mem_fire.value)
+            if fire & 4:
+                self.hist.append((self.env.cycle, int(dut.m_axi_hist_arid.value), int(dut.m_axi_hist_araddr.value)))
+            if fire >> 5 & 4:
+                self.lmode.append((self.env.cycle, int(dut.m_axi_lmode_araddr.value)))
+
+    def stop(self):
+        self.task.cancel()
+
+
+@cocotb.test()
+async def test_addresses_above_4gib(dut):
+    """Every memory base above 4 GiB with its ignored low bits set, the delayed histogram wrapping at 2^40, and
+    the ring, the buffers and the statistics dump crossing 4 KiB boundaries: both histograms, list mode and the
+    dump equal the model, bursts split at each boundary, and status and producer writes strobe only their word."""
+    env = Env(dut, seed=73)
+
+    async def body():
+        bench = HighBench(env, sc.Config(ring_size=8, buffer_length=512))
+        watch = ReadWatch(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(73)
+        for address, value in ((regs.HIST_BASE_P_HI, HIGH_PROMPT >> 32),
+                               (regs.HIST_BASE_D_LO, HIGH_DELAYED & 0xFFFFFFFF),
+                               (regs.PRODUCER_ADDR_LO, HIGH_PRODUCER & 0xFFFFFFFF),
+                               (regs.STATS_BASE_HI, HIGH_STATS >> 32)):
+            check.eq(f"register 0x{address:x}", await env.read(address), value)
+
+        hist_start, lmode_start = len(env.hist.write_log), len(env.lmode.write_log)
+        frame = await bench.run_frame(lambda start, stop, first: bench.phantom(rng, max(first, start - 200_000),
+                                                                               stop + 200_000, 12e6, 2e6)[0],
+                                      rng, lead_cycles=900, frame_cycles=6000)
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        watch.stop()
+        check.eq("stage counters 26 to 31", stage[26:32], [0] * 6)
+        wrapped = [a for a in prediction.hist_delayed.counts if a < HIGH_DELAYED]
+        check.true("no model delayed counter past the 2^40 wrap", len(wrapped) > 0)
+        check.true(f"only {len(prediction.hist_prompt.counts)} prompt counters",
+                   len(prediction.hist_prompt.counts) > 20)
+
+        # Check every histogram access lands in its class's region, with an MSHR index as the read ID
+        for cycle, ident, address in watch.hist:
+            check.true(f"histogram read ID {ident} at cycle {cycle}", ident < 32)
+            check.true(f"histogram read of 0x{address:x} at cycle {cycle} outside both histograms",
+                       in_region(address, HIGH_PROMPT, sc.HIST_SPAN) or in_region(address, HIGH_DELAYED, sc.HIST_SPAN))
+        for cycle, address, line, _ in env.hist.write_log[hist_start:]:
+            check.true(f"histogram write of 0x{line << 5:x} outside both histograms",
+                       in_region(line << 5, HIGH_PROMPT, sc.HIST_SPAN) or in_region(line << 5, HIGH_DELAYED,
+                                                                                   sc.HIST_SPAN))
+
+        # Check every list-mode beat by region and strobes
+        buffer_lines = bench.ring.beats()
+        ring_lines = set(range(HIGH_RING >> 5, (HIGH_RING + 16 * bench.ring.size + 31) >> 5))
+        beats = sc.stats.dump_beats(4, bench.scanner.crystals_per_link)
+        stats_lines = set(range(HIGH_STATS >> 5, (HIGH_STATS >> 5) + beats))
+        starts = {"buffer": set(), "stats": set()}
+        for cycle, address, line, strobe in env.lmode.write_log[lmode_start:]:
+            if line in buffer_lines or line in stats_lines:
+                kind = "buffer" if line in buffer_lines else "stats"
+                check.eq(f"{kind} beat 0x{line << 5:x} strobes", strobe, tb_env.FULL_STRB)
+                if address & 0xFFF == 0:
+                    starts[kind].add(address)
+            elif line in ring_lines:
+                check.true(f"status beat 0x{line << 5:x} strobes 0x{strobe:x}", strobe in (0xF << 12, 0xF << 28))
+            elif line == HIGH_PRODUCER >> 5:
+                check.eq("producer beat strobes", strobe, 0xF << (HIGH_PRODUCER & 31))
+            else:
+                check.true(f"list-mode write of 0x{line << 5:x} at cycle {cycle} outside every region", False)
+        for cycle, address in watch.lmode:
+            check.true(f"descriptor read of 0x{address:x} at cycle {cycle} outside the ring",
+                       address >> 5 in ring_lines)
+        for kind, found in starts.items():
+            check.true(f"no {kind} burst starts at a 4 KiB boundary", len(found) > 0)
+
+        # Check the frame's dump runs in address order at one beat a cycle, with the memory always ready
+        dump = [(cycle, line) for cycle, _, line, _ in env.lmode.write_log[lmode_start:] if line in stats_lines]
+        check.eq("dump beats in address order", [line for _, line in dump], sorted(stats_lines))
+        span = dump[-1][0] - dump[0][0] + 1 if dump else 0
+        check.eq(f"cycles from the first to the last of {beats} dump beats", span, beats)
+        env.log.info("%d histogram reads, %d descriptor reads, bursts from 4 KiB boundaries: %d buffer, %d dump; "
+                     "%d delayed counters past the wrap; dump of %d beats in %d cycles", len(watch.hist),
+                     len(watch.lmode), len(starts["buffer"]), len(starts["stats"]), len(wrapped), beats, span)
+        check.finish()
+
+    await watchdog(body(), 60000, "test_addresses_above_4gib")
+
+
+TRAP = 0x0_6600_0000
+
+
+async def check_with_loss(check, bench, frame, prediction, stage):
+    """Check a frame that lost records: the events written are an ordered subset of the model's, the losses add
+    up in the registers, the loss records and the frame close record, and the histograms are exact."""
+    env = bench.env
+    records = frame_records(bench, frame)
+    expected = [r for r in prediction.records if lmode.record_type(r) == lmode.EVENT]
+    seen = [r for r in records if lmode.record_type(r) == lmode.EVENT]
+    remaining = iter(expected)
+    check.true("written events are not an ordered subset of the model's",
+               all(any(r == e for e in remaining) for r in seen))
+    lost = [stage[IDX["LOST_PROMPT"]], stage[IDX["LOST_DELAYED"]]]
+    check.eq("events written and lost against the model", len(seen) + sum(lost), len(expected))
+    check.eq("LOST_PROMPT and LOST_DELAYED registers",
+             [await env.read(regs.LOST_PROMPT), await env.read(regs.LOST_DELAYED)], lost)
+    losses = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.LOSS]
+    check.eq("loss record totals", [sum(d["prompt"] for d in losses), sum(d["delayed"] for d in losses)], lost)
+    close = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.FRAME_CLOSE]
+    check.eq("frame close loss totals", [(d["lost_prompt"], d["lost_delayed"]) for d in close], [tuple(lost)])
+    sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_PROMPT), prediction.hist_prompt.counts,
+                         "prompt histogram")
+    sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_DELAYED), prediction.hist_delayed.counts,
+                         "delayed histogram")
+    for name in ("MERGED", "PROMPT_PAIRS", "DELAYED_PAIRS"):
+        check.eq(f"stage counter {name}", stage[IDX[name]], prediction.stage[IDX[name]])
+    return sum(lost)
+
+
+class TrapRing(sc.RingHost):
+    """Host that puts a trap descriptor into each slot it holds and writes the real one only just before it
+    returns the slot, so a descriptor read before the block owns the slot sends records to the trap. RING_CONSUMER
+    trails the buffers taken by lag, so the block owns only size - lag of them. The buffer at long_index is held
+    for long_hold cycles, long enough for the block to fill the rest of the ring."""
+
+    def __init__(self, env, size, length, hold, long_hold, lag):
+        super().__init__(env, size, length)
+        self.hold = hold
+        self.long_hold = long_hold
+        self.lag = lag
+        self.long_index = None
+        self.fullest = 0
+
+    def install(self):
+        for i in range(self.size):
+            address, length = (self.buffer_address(i), self.length) if i < self.size - self.lag else (TRAP, 32)
+            self.env.memory.write(sc.RING_BASE + 16 * i, lmode.descriptor(address, length))
+        self.env.memory.write(sc.PRODUCER_ADDRESS, bytes(4))
+
+    async def give_back(self):
+        await self.env.write(regs.RING_CONSUMER, (self.consumed - self.lag) & 0xFFFFFFFF)
+
+    async def service(self, period=16):
+        self.running = True
+        memory = self.env.memory
+        while self.running:
+            if self.produced() == self.consumed:
+                await self.env.wait_cycles(period)
+                continue
+
+            # Take the buffer and leave the trap in its slot while the host holds it
+            index = self.consumed
+            self.buffers.append(lmode.read_buffer(memory.read, sc.RING_BASE, self.size, index))
+            memory.write(sc.RING_BASE + 16 * (index % self.size), lmode.descriptor(TRAP, 32))
+            hold = self.long_hold if index == self.long_index else self.hold
+            for _ in range(0, hold, period):
+                await self.env.wait_cycles(period)
+                self.fullest = max(self.fullest, (self.produced() - index) & 0xFFFFFFFF)
+
+            # Write the descriptor that the return hands to the block, then return the buffer
+            handed = index + self.size - self.lag
+            memory.write(sc.RING_BASE + 16 * (handed % self.size),
+                         lmode.descriptor(self.buffer_address(handed), self.length))
+            self.consumed = (index + 1) & 0xFFFFFFFF
+            await self.give_back()
+
+    async def poll(self):
+        await self.env.wait_until(lambda: self.produced() == self.consumed, 20000, "buffers returned", step=16)
+
+
+@cocotb.test()
+async def test_descriptor_ownership(dut):
+    """The host holds each buffer a while with a trap descriptor in its slot, and writes the real descriptor just
+    before it advances RING_CONSUMER, which trails the buffers taken by five and starts below zero, so the block
+    owns three of eight descriptors. One buffer is held until the ring has run full and records are lost. No
+    descriptor is read before the first arm, no record reaches the trap, and the records written, the losses and
+    the histograms agree with the model."""
+    env = Env(dut, seed=74)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(ring_size=8, buffer_length=256))
+        bench.ring = TrapRing(env, 8, 256, hold=100, long_hold=2000, lag=5)
+        watch = ReadWatch(env)
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(74)
+
+        # Bring the block up by hand, to know the cycle before the first arm
+        bench.ring.install()
+        await env.reset()
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        await bench.program()
+
+        # Set RING_CONSUMER below zero, so the block owns its first three buffers and the writes cross 2^32
+        await bench.ring.give_back()
+        check.eq("RING_CONSUMER below zero", await env.read(regs.RING_CONSUMER), (-bench.ring.lag) & 0xFFFFFFFF)
+        await env.wait_init_done()
+        env.ring_task = cocotb.start_soon(bench.ring.service())
+        before_arm = env.cycle
+        early = [cycle for cycle, _ in watch.lmode if cycle <= before_arm]
+        check.eq("descriptor reads before the first arm", early, [])
+        await bench.swap_frame()
+
+        # Hold the fourth buffer of the frame until the ring has run full
+        bench.ring.long_index = bench.ring.consumed + 3
+        frame = await bench.run_frame(lambda start, stop, first: bench.phantom(rng, max(first, start - 200_000),
+                                                                               stop + 200_000, 10e6, 2e6)[0],
+                                      rng, lead_cycles=900, frame_cycles=6000)
+        sub, prediction, stage, _ = await full_check(bench, frame, exact=False)
+        check.errors += sub.errors
+        watch.stop()
+        await check_with_loss(check, bench, frame, prediction, stage)
+        trapped = [(cycle, line) for cycle, _, line, _ in env.lmode.write_log if in_region(line << 5, TRAP, 4096)]
+        check.eq("list-mode writes to the trap", trapped, [])
+        check.eq("buffers completed from the one held on, at the fullest", bench.ring.fullest,
+                 bench.ring.size - bench.ring.lag)
+        env.log.info("%d descriptor reads, %d buffers, at most %d held by the host, %d records in the frame",
+                     len(watch.lmode), len(bench.ring.buffers), bench.ring.fullest, len(frame_records(bench, frame)))
+        check.finish()
+
+    await watchdog(body(), 60000, "test_descriptor_ownership")
+
+
+@cocotb.test()
+async def test_config_write_meets_frame_done(dut):
+    """HORIZON writes with their handshake from two cycles before to two cycles after the cycle that raises
+    FRAME_DONE are refused as locked up to and including that cycle and taken after it, and reads of STATUS and
+    INT_STATUS timed around that cycle see ARMED fall in the cycle FRAME_DONE is set."""
+    env = Env(dut, seed=75)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up(swap_frame=False)
+        env.ring_task.cancel()
+        check = sc.Checker(env.log)
+        watch = ft.PortWatch(env)
+        lead = 40
+        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+
+        # Measure the host port and the irq delay on LINK_ERROR events of link 0
+        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        await ft.quiet_link(env, 0)
+        events = ft.CrcEvents(env, bench, watch, 0)
+        await events.measure()
+        write_delay, read_delay = await ft.issue_delays(env, watch)
+        delay = await ft.interrupt_delay(env, watch, events, read_delay)
+        env.auto_heartbeat[0] = True
+        env.wake_lanes()
+
+        # Disable every link, so each frame opens and closes at its arm
+        await env.write(regs.LINK_ENABLE, 0)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        number = 0x70
+
+        async def frame_done_at():
+            """Run a silent frame and release its last dump response; return the release cycle and irq rise count."""
+            nonlocal number
+            number += 1
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+            await ft.silent_frame(env, bench, number)
+            queue = await ft.hold_last_dump_response(env, bench, limit)
+            cycle = await ft.settle(env)
+            rises = len(watch.irq_rises)
+            ft.release_at(queue, cycle + lead)
+            return cycle + lead, rises
+
+        # Measure the cycles from the last dump response to irq
+        released, rises = await frame_done_at()
+        await env.wait_cycles(lead + 40)
+        assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
+        done = watch.irq_rises[rises] - released
+        env.log.info("irq %d cycles after the last dump response, %d after INT_STATUS", done, delay)
+        await bench.ring.poll()
+
+        # Sweep a HORIZON write across the cycle that raises FRAME_DONE
+        held = await env.read(regs.HORIZON)
+        writes = {}
+        for target in (-2, -1, 0, 1, 2):
+            released, rises = await frame_done_at()
+            value = 20000 + 16 * (target + 2)
+            handshake, response = await ft.timed_write(env, watch, released + done - delay - 1 + target - write_delay,
+                                                       regs.HORIZON, value)
+            await env.wait_cycles(40)
+            if not check.true(f"write at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
+                continue
+            offset = handshake - (watch.irq_rises[rises] - delay - 1)
+            seen = await env.read(regs.HORIZON)
+            writes[offset] = response
+            env.log.info("HORIZON write %+d cycles from frame done: response %d, HORIZON %d", offset, response, seen)
+            if offset <= 0:
+                check.eq(f"HORIZON write {offset:+d} cycles from frame done: response", response, regs.SLVERR)
+                check.eq(f"HORIZON after a write {offset:+d} cycles from frame done", seen, held)
+            else:
+                check.eq(f"HORIZON write {offset:+d} cycles from frame done: response", response, regs.OKAY)
+                check.eq(f"HORIZON after a write {offset:+d} cycles from frame done", seen, value)
+                held = value
+            await bench.ring.poll()
+        check.true(f"writes placed at {sorted(writes)}, not at -1, 0 and +1", {-1, 0, 1} <= set(writes))
+
+        # Read STATUS and INT_STATUS one cycle before and in the cycle that raises FRAME_DONE
+        reads = {}
+        for address, target in ((regs.STATUS, -1), (regs.STATUS, 0), (regs.INT_STATUS, -1), (regs.INT_STATUS, 0)):
+            released, rises = await frame_done_at()
+            accepted, value = await ft.timed_read(env, watch, released + done - delay - 1 + target - read_delay,
+                                                  address)
+            await env.wait_cycles(40)
+            if not check.true(f"read at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
+                continue
+            offset = accepted - (watch.irq_rises[rises] - delay - 1)
+            reads[(address, offset)] = value
+            if address == regs.STATUS:
+                check.eq(f"STATUS.ARMED read {offset:+d} cycles from frame done", bool(value & regs.ST_ARMED),
+                         offset < 0)
+            else:
+                check.eq(f"INT_STATUS.FRAME_DONE read {offset:+d} cycles from frame done",
+                         bool(value & regs.IRQ_FRAME_DONE), offset >= 0)
+            await bench.ring.poll()
+        for address in (regs.STATUS, regs.INT_STATUS):
+            check.true(f"reads of 0x{address:x} placed at {sorted(o for a, o in reads if a == address)}, not at -1 "
+                       f"and 0", {(address, -1), (address, 0)} <= set(reads))
+        env.log.info("reads around frame done: %s", {f"0x{a:x} {o:+d}": hex(v) for (a, o), v in reads.items()})
+        watch.stop()
+
+        # Check each frame armed with no link enabled holds only its open and close records
+        await bench.ring.poll()
+        frames = sc.frames_of(bench.ring.records())
+        check.eq("frames written", sorted(frames), list(range(0x71, number + 1)))
+        for frame_number, records in sorted(frames.items()):
+            decoded = [lmode.decode(r) for r in records]
+            check.eq(f"records of frame 0x{frame_number:x}", [(d["type"], d.get("stop")) for d in decoded],
+                     [("frame_open", decoded[0].get("stop")), ("frame_close", decoded[0].get("stop"))])
+        check.finish()
+
+    await watchdog(body(), 120000, "test_config_write_meets_frame_done")
+
+
+async def edge_at(env, time, levels):
+    """Step the time base forward so that a coming cycle presents exactly time, and change the gates in it."""
+    cycle = env.cycle + 20
+    while env.timebase_of_cycle(cycle + 1) <= time:
+        cycle += 1
+    env.jump_timebase(time - env.timebase_of_cycle(cycle))
+    env.plan_gate(cycle, levels)
+    return cycle
+
+
+@cocotb.test()
+async def test_timebase_latch_and_tags(dut):
+    """TIMEBASE_HI keeps the high bits latched by the TIMEBASE_LO read across a jump of the time base. In a frame of
+    two tag periods, gate edges stamped exactly at the start and at the first tag time are written, the second
+    after its tag, and an edge stamped exactly at the stop is not."""
+    env = Env(dut, seed=76)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up(swap_frame=False)
+        check = sc.Checker(env.log)
+
+        # Latch the high bits, then jump the time base by 2^40
+        before = env.timebase.now
+        low = await env.read(regs.TIMEBASE_LO)
+        after = env.timebase.now
+        latched = next(t for t in ((before & ~0xFFFFFFFF) | low, ((before & ~0xFFFFFFFF) | low) + (1 << 32))
+                       if before <= t <= after)
+        await ft.jump_quiet(env, 1 << 40)
+        check.eq("TIMEBASE_HI after a jump since the TIMEBASE_LO read", await env.read(regs.TIMEBASE_HI),
+                 (latched >> 32) & 0xFFFF)
+        check.eq("TIMEBASE_HI read again", await env.read(regs.TIMEBASE_HI), (latched >> 32) & 0xFFFF)
+        before = env.timebase.now
+        low = await env.read(regs.TIMEBASE_LO)
+        high = await env.read(regs.TIMEBASE_HI)
+        check.true(f"TIMEBASE 0x{high << 32 | low:x} read after the jump, time base 0x{before & sc.TIME_MASK:x}",
+                   0 <= ((high << 32 | low) - before) & sc.TIME_MASK < 1 << 20)
+        env.log.info("TIMEBASE_HI 0x%x latched before the jump, 0x%x after", (latched >> 32) & 0xFFFF, high)
+
+        # Arm a frame two tag periods and a little long
+        tag = lmode.TAG_PERIOD
+        start = env.timebase.now + 100_000
+        stop = start + 2 * tag + 300_000
+        number = bench.frame_number
+        bench.frame_number += 1
+        bench.released_at_arm = await bench.released()
+        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+        await bench.arm(start, stop, number)
+        bench.marks = env.marks()
+
+        # Present gate edges stamped exactly at the start, the first tag and the stop
+        edges = []
+        for name, time, levels in (("start", start, 0x3), ("first tag", start + tag, 0x5), ("stop", stop, 0xC)):
+            if time - env.timebase.now > 400_000:
+                await ft.jump_quiet(env, time - 300_000 - env.timebase.now)
+            edges.append(await edge_at(env, time, levels))
+            env.log.info("gate edge 0x%x planned at the %s, cycle %d", levels, name, edges[-1])
+            await env.wait_until(lambda: env.timebase.now >= time + 100_000, 2000, f"{name} passed", step=8)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 30000)
+        await env.wait_cycles(200)
+        await bench.ring.poll()
+        frame = sc.stream.Frame(start, stop, number)
+
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        records = [lmode.decode(r) for r in frame_records(bench, frame)]
+        check.eq("record types of the frame", [r["type"] for r in records],
+                 ["frame_open", "gate_tag", "time_tag", "gate_tag", "time_tag", "frame_close"])
+        tags = [r for r in records if r["type"] == "time_tag"]
+        check.eq("time tag indices and times", [(r["index"], r["time"]) for r in tags],
+                 [(k, (start + k * tag) & sc.TIME_MASK) for k in (1, 2)])
+        check.eq("gate tag times and levels", [(r["time"], r["levels"]) for r in records if r["type"] == "gate_tag"],
+                 [(start & sc.TIME_MASK, 0x3), ((start + tag) & sc.TIME_MASK, 0x5)])
+        env.log.info("frame %d records: %s", number, [r["type"] for r in records])
+        check.finish()
+
+    await watchdog(body(), 40000, "test_timebase_latch_and_tags")
+
+
+async def read_before_write_data(env, check):
+    """Present a HORIZON write with its data held back and then a read of HORIZON: the read is served first with
+    the old value, and the write completes once its data arrive."""
+    old = await env.read(regs.HORIZON)
+    new = old + 1000
+    data = env.host.write_if.w_channel
+    data.pause = True
+    write = env.host.init_write(regs.HORIZON, new.to_bytes(4, "little"))
+    await env.wait_cycles(4)
+    read = env.host.init_read(regs.HORIZON, 4)
+    address_shown = data_shown = False
+    for _ in range(100):
+        if read.is_set():
+            break
+        await ft.settle(env)
+        address_shown |= bool(int(env.dut.s_axil_awvalid.value))
+        data_shown |= bool(int(env.dut.s_axil_wvalid.value))
+    served = read.is_set()
+    check.true("write address not presented beside the read", address_shown)
+    check.true("write data presented while held back", not data_shown)
+    check.true("read not served while the write's data are held back", served)
+    check.true("write answered before its data were presented", not write.is_set())
+    data.pause = False
+    await write.wait()
+    if served:
+        check.eq("read served ahead of the write", int.from_bytes(read.data.data, "little"), old)
+    check.eq("write response once its data arrive", int(write.data.resp), regs.OKAY)
+    check.eq("HORIZON after the write", await env.read(regs.HORIZON), new)
+    await env.write(regs.HORIZON, old)
+
+
+async def arm_refusals(env, bench, check):
+    """Arms with the start passed and the stop ahead, or with the stop just before the start, are refused for
+    their times, also while a frame is open. CONTROL bits above SWAP are ignored, and STATUS shows the frame
+    armed, open, closing and done."""
+    now = env.timebase.now
+    check.eq("arm with the start passed", await bench.arm(now - 100_000, now + 200_000, 1, expect_error=None),
+             regs.ARM_ERR_TIMES)
+    check.true("ARM_REFUSED after an arm with the start passed", await env.read(regs.INT_STATUS) & regs.IRQ_ARM_REFUSED)
+    now = env.timebase.now
+    check.eq("arm with the stop one LSB before the start",
+             await bench.arm(now + 300_000, now + 300_000 - 1, 2, expect_error=None), regs.ARM_ERR_TIMES)
+
+    # Write CONTROL with every bit above SWAP set, without and then with ARM
+    await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+    check.eq("CONTROL with only unused bits set", await env.write_resp(regs.CONTROL, 0xFFFFFFFC), regs.OKAY)
+    check.eq("STATUS.ARMED after CONTROL without ARM", await env.read(regs.STATUS) & regs.ST_ARMED, 0)
+    check.eq("ARM_REFUSED after CONTROL without ARM", await env.read(regs.INT_STATUS) & regs.IRQ_ARM_REFUSED, 0)
+    start = env.timebase.now + 100_000
+    for address, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                           (regs.FRAME_STOP_LO, (start + 400_000) & 0xFFFFFFFF),
+                           (regs.FRAME_STOP_HI, (start + 400_000) >> 32 & 0xFFFF), (regs.FRAME_NUMBER, 3)):
+        await env.write(address, value)
+    await env.write(regs.CONTROL, 0xFFFFFFFD)
+    check.eq("ARM_ERROR of an arm with the unused CONTROL bits set", await env.read(regs.ARM_ERROR), 0)
+    check.eq("STATUS.ARMED and SWAP_PENDING after that arm",
+             await env.read(regs.STATUS) & (regs.ST_ARMED | regs.ST_SWAP_PENDING), regs.ST_ARMED)
+
+    # Arm again inside the open frame, whose start has passed and whose stop is ahead
+    states = {"armed": await env.read(regs.STATUS)}
+    await env.wait_until(lambda: env.timebase.now >= start + 150_000, 2000, "frame start", step=4)
+    states["open"] = await env.read(regs.STATUS)
+    await env.write(regs.CONTROL, regs.CTRL_ARM)
+    check.eq("arm inside the open frame", await env.read(regs.ARM_ERROR), regs.ARM_ERR_TIMES | regs.ARM_ERR_BUSY)
+
+    # Read STATUS while the frame closes and after it is done
+    await env.wait_until(lambda: env.timebase.now >= start + 550_000, 2000, "frame stop", step=4)
+    states["closing"] = await env.read(regs.STATUS)
+    await env.wait_irq(regs.IRQ_FRAME_DONE, 20000)
+    states["done"] = await env.read(regs.STATUS)
+    await bench.ring.poll()
+    expected = {"armed": regs.ST_ARMED, "open": regs.ST_ARMED | regs.ST_OPEN,
+                "closing": regs.ST_ARMED | regs.ST_CLOSING, "done": 0}
+    mask = regs.ST_ARMED | regs.ST_OPEN | regs.ST_CLOSING
+    for state, value in states.items():
+        check.eq(f"STATUS.ARMED, OPEN and CLOSING of a frame {state}", value & mask, expected[state])
+    env.log.info("STATUS through the frame: %s", {state: hex(value) for state, value in states.items()})
+
+
+async def stalled_reference(env, bench, check):
+    """Keep link 2 silent across a jump of 2^40 in the time base, so its lane stalls and takes R from the time
+    base. Its first packet afterwards holds singles, which extend near the time base and pass the time check."""
+    link = 2
+    cpl = bench.scanner.crystals_per_link
+    for l in range(env.links):
+        env.auto_heartbeat[l] = False
+    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 400,
+                         "links quiet", step=1)
+    await env.wait_cycles(50)
+    before = await env.link_counters(link)
+    env.jump_timebase(1 << 40)
+    for l in range(env.links):
+        env.auto_heartbeat[l] = l != link
+    env.wake_lanes()
+    await env.wait_cycles(300)
+    check.true("link 2 not stalled after the jump", await env.read(regs.LINK_STALLED) >> link & 1)
+
+    # Send singles stamped just behind the time base, then resume the heartbeats
+    now = env.timebase.now
+    count = 10
+    env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [(link * cpl + n, 420, now - 3000 + 50 * n)
+                                                                        for n in range(count)]), env.cycle)
+    await env.wait_cycles(100)
+    env.auto_heartbeat[link] = True
+    env.wake_lanes()
+    await env.wait_cycles(300)
+    after = await env.link_counters(link)
+    moves = {name: (after[j] - before[j]) & 0xFFFFFFFF for j, name in enumerate(lk.LINK_COUNTER_NAMES)}
+    check.eq("link 2 SINGLES after the stalled jump", moves["SINGLES"], count)
+    check.eq("link 2 TIME_ERRORS after the stalled jump", moves["TIME_ERRORS"], 0)
+    check.eq("link 2 WATCHDOG after the stalled jump", moves["WATCHDOG"], 1)
+    check.eq("LINK_STALLED after link 2 resumed", await env.read(regs.LINK_STALLED), 0)
+    env.log.info("link 2 moves after the stalled jump: %s", {n: v for n, v in moves.items() if v})
+
+
+async def reset_mid_packet(env, bench, check):
+    """Reset while link 0 is inside a packet and let its source carry on with the rest of it: after reset the link
+    gives one framing error, drops the rest of the packet and resyncs after its trailer."""
+    link = 0
+    cpl = bench.scanner.crystals_per_link
+    lane = env.lanes[link]
+    env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: lane.ptr >= len(lane.words) and not lane.valid, 400, "link 0 quiet", step=1)
+    now = env.timebase.now
+    first = len(lane.words)
+    env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [(n, 420, now - 8000 + 200 * n)
+                                                                        for n in range(lk.MAX_PAYLOAD)]), env.cycle)
+    await env.wait_until(lambda: lane.ptr >= first + 12, 200, "middle of the packet", step=1)
+    rest = list(zip(lane.words[lane.ptr + 1:], lane.lasts[lane.ptr + 1:]))
+    env.log.info("reset with %d words of the packet still to send on link %d", len(rest), link)
+
+    async def carry_on():
+        env.queue_packet(link, rest, env.cycle)
+
+    # Leave a HORIZON write waiting for its data when the reset comes
+    data = env.host.write_if.w_channel
+    data.pause = True
+    env.host.init_write(regs.HORIZON, (4321).to_bytes(4, "little"))
+    await env.wait_cycles(4)
+    bench.ring.running = False
+    env.ring_task.cancel()
+    await env.reset(host_first=carry_on)
+    data.pause = False
+    check.true("an output was active while rst_n was low", not env.quiet_error())
+    responses = 0
+    for _ in range(100):
+        await ft.settle(env)
+        responses += int(env.dut.s_axil_bvalid.value)
+    check.eq("write responses after reset to the write cut by it", responses, 0)
+    check.eq("HORIZON after reset", await env.read(regs.HORIZON), 10240)
+    env.auto_heartbeat[link] = True
+    env.wake_lanes()
+    await env.wait_cycles(400)
+
+    # Stop every link, then compare its counters with the receive model fed the words sent since reset
+    for l in range(env.links):
+        env.auto_heartbeat[l] = False
+    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 400,
+                         "links quiet", step=1)
+    await env.wait_cycles(20)
+    for l in range(env.links):
+        receiver = lk.LinkRx(l, cpl, bench.cfg.watchdog_limit, env.reset_timebase)
+        for word, last, timebase in env.sent[l]:
+            receiver.feed(word, last, timebase & sc.TIME_MASK)
+        counters = await env.link_counters(l)
+        for name in ("PACKETS", "SINGLES", "CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS", "LOST_PACKETS",
+                     "LOST_SINGLES", "RANGE_ERRORS", "TIME_ERRORS"):
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"link {l} {name} after reset", counters[j], receiver.counters[j])
+        if l == link:
+            check.eq("model framing errors of the packet cut by reset", receiver.counters[lk.FRAMING_ERRORS], 1)
+            check.true("model counted no packet after the cut one", receiver.counters[lk.PACKETS] > 0)
+            env.log.info("link %d after reset: %d packets, %d framing error", l, counters[lk.PACKETS],
+                         counters[lk.FRAMING_ERRORS])
+
+
+@cocotb.test()
+async def test_host_port_and_reset_cases(dut):
+    """A read served ahead of a write whose data are held back, arms refused for their start and stop times, a
+    lane that takes R from the time base while stalled, and a reset in the middle of a link packet whose source
+    carries on and of a host write, which gets no response."""
+    env = Env(dut, seed=77)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up(swap_frame=False)
+        check = sc.Checker(env.log)
+        await read_before_write_data(env, check)
+        env.log.info("read served ahead of a write without data")
+        await arm_refusals(env, bench, check)
+        env.log.info("arm refusals checked")
+        await stalled_reference(env, bench, check)
+        await reset_mid_packet(env, bench, check)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_host_port_and_reset_cases")
+
+
+@cocotb.test()
+async def test_reorder_overflow_order(dut):
+    """A full reorder buffer meeting a single older than every held one releases that single and raises the floor,
+    so the older singles behind it are late, and at equal times it releases the held single, so the equal-time
+    singles keep their arrival order into the window engine."""
+    env = Env(dut, seed=78)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(prompt_policy=sc.coinc.HIGHEST))
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(78)
+        cpl = bench.scanner.crystals_per_link
+        falling, equal = 40, 36
+        times = {}
+
+        def make(start, stop, first_time):
+            times["equal"] = start + 200_000
+            times["falling"] = start + 260_000
+            events, _ = bench.phantom(rng, first_time, stop + 100_000, 6e6, 2e6)
+            events = ft.quiet_around(events, cpl, 2, [times["equal"]], 40_000)
+            events = ft.quiet_around(events, cpl, 1, [times["falling"]], 40_000)
+            events = [e for e in events if abs(e.time - times["equal"]) > 2000]
+            events.append(stimulus.Event(bench.raw_for(0, 50, times["equal"] + 100), 50, 430))
+            return events
+
+        def forced(start, stop):
+            out = []
+
+            # Send singles of one calibrated time on link 2, one crystal each, in crystal order
+            t = times["equal"]
+            for local in range(equal):
+                out.append((t + 9000, stimulus.Event(bench.raw_for(2, local, t), 2 * cpl + local, 420)))
+
+            # Send singles of one crystal on link 1 in falling time order
+            t = times["falling"]
+            for n in range(falling):
+                out.append((t + 9000, stimulus.Event(bench.raw_for(1, 21, t - 10 * n), cpl + 21, 420)))
+            return out
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=3500, forced=forced)
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Confirm the model saw each case
+        counters = prediction.link_counters
+        check.eq("model OVERFLOWS and LATE_SINGLES of the falling run",
+                 (counters[1][lk.OVERFLOWS], counters[1][lk.LATE_SINGLES]), (1, falling - 33))
+        check.eq("model OVERFLOWS of the equal-time run", counters[2][lk.OVERFLOWS], equal - 32)
+        for link in range(4):
+            check.eq(f"link {link} OVERFLOWS", links[link][lk.OVERFLOWS], counters[link][lk.OVERFLOWS])
+        order = [b.crystal_b for b in prediction.binned if b.event_time == times["equal"]]
+        check.true(f"model pairs at the equal time {order} not in arrival order",
+                   len(order) >= 20 and order == sorted(order))
+        env.log.info("link 1 overflows %d, late %d; link 2 overflows %d; %d pairs at the equal time",
+                     links[1][lk.OVERFLOWS], links[1][lk.LATE_SINGLES], links[2][lk.OVERFLOWS], len(order))
+        check.finish()
+
+    await watchdog(body(), 40000, "test_reorder_overflow_order")
