@@ -213,3 +213,21 @@ def read_buffer(read, ring_base, ring_size, index):
     data = read(address, count * RECORD_BYTES)
     records = [int.from_bytes(data[i * 16:(i + 1) * 16], "little") for i in range(count)]
     return Buffer(index, address, length, status, records)
+
+
+def idle_buffers(arrivals, timeout):
+    """Group records into the buffers that IDLE_TIMEOUT completes, given the cycle each record goes into its buffer.
+
+    A buffer is completed once timeout cycles have passed since its last record went in. A record that arrives in
+    the cycle the count runs out still goes into the buffer and starts the count again, so a gap of exactly timeout
+    cycles keeps two records together. A timeout of 0 never completes a buffer. Return lists of indices into
+    arrivals, the last of them still open.
+    """
+    buffers = []
+    last = None
+    for index, cycle in enumerate(arrivals):
+        if last is None or (timeout and cycle - last > timeout):
+            buffers.append([])
+        buffers[-1].append(index)
+        last = cycle
+    return buffers

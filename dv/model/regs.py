@@ -80,6 +80,14 @@ ARM_ERR_INIT = 1 << 1
 ARM_ERR_TIMES = 1 << 2
 ARM_ERR_SWAP = 1 << 3
 
+# An accepted arm clears the per-stage counters and LOST_* this many cycles after its write handshake
+ARM_CLEAR_LAG = 3
+
+
+def survives_arm_clear(event_cycle, arm_handshake):
+    """Whether a stage counter event stays counted after an accepted arm, by the cycles of both."""
+    return event_cycle > arm_handshake + ARM_CLEAR_LAG
+
 
 def module_base(link):
     return 0x0100 + 4 * link

@@ -9,12 +9,20 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import scenario as sc
 from env import Env, watchdog
-from model import lmode, pipeline, regs
+from model import calib, lmode, pipeline, regs
 from model import link as lk
 from model.calib import CalibEntry
+from model.timebase import TICKS_PER_CLOCK_X2, TimeBase, distance
 from top_tests import frame_records, full_check, point_and_line
 
 IDX = pipeline.STAGE
+
+
+async def bench_up(env, seed, cfg=None, swap_frame=True):
+    """Bring the block up for one test; return its bench, a checker and the test's random generator."""
+    bench = sc.Bench(env, cfg)
+    await bench.bring_up(swap_frame=swap_frame)
+    return bench, sc.Checker(env.log), np.random.default_rng(seed)
 
 
 @cocotb.test()
@@ -23,9 +31,7 @@ async def test_link_stalled_register(dut):
     env = Env(dut, seed=41)
 
     async def body():
-        bench = sc.Bench(env, sc.Config(watchdog_limit=60000))
-        await bench.bring_up(swap_frame=False)
-        check = sc.Checker(env.log)
+        bench, check, _ = await bench_up(env, 41, sc.Config(watchdog_limit=60000), swap_frame=False)
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         check.eq("LINK_STALLED with every link sending", await env.read(regs.LINK_STALLED), 0)
         before = await env.read(regs.link_counter(2, lk.WATCHDOG))
@@ -71,10 +77,7 @@ async def test_link_disable_and_enable(dut):
     env = Env(dut, seed=42)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(42)
+        bench, check, rng = await bench_up(env, 42)
 
         # Disable link 3 and send it singles and bad packets through a whole frame
         await env.write(regs.LINK_ENABLE, 0x7)
@@ -142,9 +145,7 @@ async def test_late_singles_and_reorder_overflow(dut):
     env = Env(dut, seed=43)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        rng = np.random.default_rng(43)
+        bench, _, rng = await bench_up(env, 43)
         cpl = bench.scanner.crystals_per_link
         lag = 150000
         burst_link, burst_local, burst_size = 1, 21, 40
@@ -264,10 +265,7 @@ async def test_policies_sectors_and_delay(dut):
     ]
 
     async def body():
-        bench = sc.Bench(env, sc.Config(sector_accept=accept))
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(44)
+        bench, check, rng = await bench_up(env, 44, sc.Config(sector_accept=accept))
         for number, setting in enumerate(frames):
             await env.write(regs.POLICY, setting["prompt"] | setting["delayed"] << 8)
             await env.write(regs.DELAY, setting["delay"])
@@ -346,9 +344,7 @@ async def test_lor_binning_cases(dut):
     ]
 
     async def body():
-        bench = sc.Bench(env, sc.Config(tof_width=25, tof_bins=8, radial_bins=31))
-        await bench.bring_up()
-        rng = np.random.default_rng(45)
+        bench, _, rng = await bench_up(env, 45, sc.Config(tof_width=25, tof_bins=8, radial_bins=31))
         columns = bench.scanner.columns
         cpl = bench.scanner.crystals_per_link
         delay = bench.settings.delay
@@ -408,10 +404,7 @@ async def test_time_tags(dut):
     env = Env(dut, seed=46)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(46)
+        bench, check, rng = await bench_up(env, 46)
         tag_period = lmode.TAG_PERIOD
 
         # Arm a frame that holds one tag, with traffic near its start
@@ -537,9 +530,7 @@ async def test_idle_completion(dut):
     slack = 150
 
     async def body():
-        bench = sc.Bench(env, sc.Config(idle_timeout=timeout, ring_size=4, buffer_length=8192))
-        await bench.bring_up()
-        rng = np.random.default_rng(47)
+        bench, _, rng = await bench_up(env, 47, sc.Config(idle_timeout=timeout, ring_size=4, buffer_length=8192))
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         produced = await env.read(regs.RING_PRODUCER)
         order = WriteOrder(env)
@@ -687,10 +678,7 @@ async def test_reset_alone_first_access(dut):
     env = Env(dut, seed=49)
 
     async def body():
-        bench = sc.Bench(env, sc.Config(horizon=20000))
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(49)
+        bench, check, rng = await bench_up(env, 49, sc.Config(horizon=20000))
         check.eq("HORIZON before the reset", await env.read(regs.HORIZON), 20000)
 
         # Reset the idle block and write and read HORIZON in the first cycle
@@ -733,10 +721,7 @@ async def test_reset_during_dump(dut):
     env = Env(dut, seed=50)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(50)
+        bench, check, rng = await bench_up(env, 50)
         cpl = bench.scanner.crystals_per_link
         total = sc.stats.dump_beats(4, cpl)
         region = (sc.STATS_BASE >> 5, (sc.STATS_BASE >> 5) + total)
@@ -787,9 +772,7 @@ async def test_time_wrap_frame(dut):
     env = Env(dut, seed=51, timebase=sc.TIME_MASK + 1 - 5_000_000)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        rng = np.random.default_rng(51)
+        bench, _, rng = await bench_up(env, 51)
         wrap = sc.TIME_MASK + 1
         start_time = wrap - 600_000
         await env.wait_until(lambda: env.timebase.now >= start_time - 400_000, 20000, "time before the wrap")
@@ -882,9 +865,7 @@ async def test_tready_low_on_full_buffer(dut):
     silence_cycles = 800
 
     async def body():
-        bench = sc.Bench(env, sc.Config(watchdog_limit=500000))
-        await bench.bring_up()
-        rng = np.random.default_rng(53)
+        bench, _, rng = await bench_up(env, 53, sc.Config(watchdog_limit=500000))
         cpl = bench.scanner.crystals_per_link
         seen = {}
 
@@ -937,9 +918,7 @@ async def test_swap_at_exact_start(dut):
     env = Env(dut, seed=54)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        rng = np.random.default_rng(54)
+        bench, _, rng = await bench_up(env, 54)
         cpl = bench.scanner.crystals_per_link
         old = bench.calib
 
@@ -1017,10 +996,7 @@ async def test_close_held_for_free_buffer(dut):
     ring_size, length = 4, 128
 
     async def body():
-        bench = sc.Bench(env, sc.Config(ring_size=ring_size, buffer_length=length))
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(55)
+        bench, check, rng = await bench_up(env, 55, sc.Config(ring_size=ring_size, buffer_length=length))
         capacity = ring_size * length // lmode.RECORD_BYTES
 
         # Take every buffer back, then stop returning them
@@ -1134,9 +1110,7 @@ async def test_gate_edge_fifo_full(dut):
 
     async def body():
         # Hold the stream floor about 90 cycles behind the time base, so no edge leaves the FIFO during the burst
-        bench = sc.Bench(env, sc.Config(horizon=30000))
-        await bench.bring_up()
-        rng = np.random.default_rng(56)
+        bench, _, rng = await bench_up(env, 56, sc.Config(horizon=30000))
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
 
         # Plan the burst and four spaced edges inside the frame
@@ -1305,6 +1279,7 @@ class PortWatch:
         self.writes = []
         self.reads = []
         self.hist_beats = []
+        self.lmode_beats = []
         self.irq_rises = []
         self.irq_falls = []
         self.trailers = [[] for _ in range(env.links)]
@@ -1329,6 +1304,8 @@ class PortWatch:
                 self.reads.append(cycle)
             if int(dut.m_axi_hist_rvalid.value) and int(dut.m_axi_hist_rready.value):
                 self.hist_beats.append(cycle)
+            if int(dut.m_axi_lmode_rvalid.value) and int(dut.m_axi_lmode_rready.value):
+                self.lmode_beats.append(cycle)
 
             # Record irq edges
             now = int(dut.irq.value)
@@ -1453,10 +1430,8 @@ async def test_clear_meets_event(dut):
     env = Env(dut, seed=58)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up(swap_frame=False)
+        bench, check, _ = await bench_up(env, 58, swap_frame=False)
         env.ring_task.cancel()
-        check = sc.Checker(env.log)
         watch = PortWatch(env)
         link = 0
         await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
@@ -1554,10 +1529,8 @@ async def test_arm_meets_frame_done(dut):
     env = Env(dut, seed=59)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up(swap_frame=False)
+        bench, check, _ = await bench_up(env, 59, swap_frame=False)
         env.ring_task.cancel()
-        check = sc.Checker(env.log)
         watch = PortWatch(env)
         lead = 40
         limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
@@ -1709,9 +1682,7 @@ async def test_stray_histogram_read_data(dut):
     env = Env(dut, seed=60)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        rng = np.random.default_rng(60)
+        bench, _, rng = await bench_up(env, 60)
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         strays = []
 
@@ -1768,10 +1739,7 @@ async def test_counters_wrap(dut):
     env = Env(dut, seed=61)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(61)
+        bench, check, rng = await bench_up(env, 61)
         link = 1
         cpl = bench.scanner.crystals_per_link
 
@@ -1992,9 +1960,7 @@ async def test_descriptor_read_errors(dut):
     env = Env(dut, seed=64)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        rng = np.random.default_rng(64)
+        bench, _, rng = await bench_up(env, 64)
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         armed = []
         given = []
@@ -2066,10 +2032,7 @@ async def test_ring_moved_between_frames(dut):
     env = Env(dut, seed=65)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(65)
+        bench, check, rng = await bench_up(env, 65)
         reads = []
         check_ax = env.lmode._check_ax
 
@@ -2168,10 +2131,7 @@ async def test_late_check_after_half_range(dut):
     env = Env(dut, seed=66)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(66)
+        bench, check, rng = await bench_up(env, 66)
         swap_time = await env.read(regs.FRAME_START_HI) << 32 | await env.read(regs.FRAME_START_LO)
 
         # Move the time base a quarter of its range and run a frame there
@@ -2196,10 +2156,7 @@ async def test_frame_after_half_range_pause(dut):
     env = Env(dut, seed=67)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(67)
+        bench, check, rng = await bench_up(env, 67)
         swap_time = await env.read(regs.FRAME_START_HI) << 32 | await env.read(regs.FRAME_START_LO)
 
         # Move the time base past half its range in two steps, each below 2^47
@@ -2255,10 +2212,6 @@ async def counter_delay(env, watch, beats, read_delay):
     return first
 
 
-# Cycles from an accepted arm's write handshake to the cycle in which it clears the stage counters
-CLEAR_LAG = 3
-
-
 @cocotb.test()
 async def test_arm_meets_stage_event(dut):
     """An accepted arm with its handshake from six cycles before to two cycles after the cycle in which a stray
@@ -2267,10 +2220,8 @@ async def test_arm_meets_stage_event(dut):
     env = Env(dut, seed=68)
 
     async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up(swap_frame=False)
+        bench, check, _ = await bench_up(env, 68, swap_frame=False)
         env.ring_task.cancel()
-        check = sc.Checker(env.log)
         watch = PortWatch(env)
         address = regs.stage_counter(IDX["HIST_ERRORS"])
         limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
@@ -2313,12 +2264,749 @@ async def test_arm_meets_stage_event(dut):
             outcomes[offset] = seen
             env.log.info("arm handshake %+d cycles from the counted beat: HIST_ERRORS %d", offset, seen)
             check.eq(f"HIST_ERRORS after an arm {offset:+d} cycles from the counted beat", seen,
-                     int(offset < -CLEAR_LAG))
+                     int(regs.survives_arm_clear(counted, handshake)))
             await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
             await bench.ring.poll()
-        cut = {-CLEAR_LAG - 1, -CLEAR_LAG}
+        cut = {-regs.ARM_CLEAR_LAG - 1, -regs.ARM_CLEAR_LAG}
         check.true(f"arms placed at {sorted(outcomes)}, not at {sorted(cut)}", cut <= set(outcomes))
         watch.stop()
         check.finish()
 
     await watchdog(body(), 60000, "test_arm_meets_stage_event")
+
+
+async def first_held(env, watch, send, address, read_delay, recover, guess=1, limit=6):
+    """Return how many cycles after its reference cycle a register first holds an event.
+
+    send() makes one event and returns its planned reference cycle and a function that gives the actual one once
+    it has passed, and recover() lets the event pass before the next. Each read is timed one cycle further towards
+    the edge, so a few events find it.
+    """
+    held = {}
+    offset = guess
+    for _ in range(limit):
+        before = await env.read(address)
+        planned, actual = await send()
+        accepted, value = await timed_read(env, watch, planned + offset - 1 - read_delay, address)
+        await recover()
+        seen = accepted + 1 - actual()
+        held[seen] = value != before
+        first = min((o for o, h in held.items() if h), default=None)
+        if first is not None and first - 1 in held and not held[first - 1]:
+            break
+        offset = seen - 1 if held[seen] else seen + 1
+    env.log.info("register 0x%x holds the event by cycle from its reference: %s", address, sorted(held.items()))
+    first = min((o for o, h in held.items() if h), default=None)
+    assert first is not None and first - 1 in held, f"no cycle found where 0x{address:x} first holds the event: {held}"
+    assert all(h == (o >= first) for o, h in held.items()), f"0x{address:x} read held and then not: {held}"
+    return first
+
+
+class PacketEvents:
+    """Packets queued on one quiet link, referenced to their trailer handshakes."""
+
+    lead = 12
+
+    def __init__(self, env, watch, link):
+        self.env, self.watch, self.link = env, watch, link
+
+    async def queue(self, words, cycle):
+        """Queue one packet from cycle on; return a function that gives its trailer cycle once sent."""
+        lane = self.env.lanes[self.link]
+        trailers = self.watch.trailers[self.link]
+        index = len(trailers) + sum(lane.lasts[lane.ptr:])
+
+        # A trailer taken in this cycle is listed already and leaves the lane's queue only at the next edge
+        if lane.valid and lane.lasts[lane.ptr] and trailers and trailers[-1] == self.env.cycle:
+            index -= 1
+        self.env.queue_packet(self.link, words, cycle)
+        return lambda: self.watch.trailers[self.link][index]
+
+    def sender(self, make):
+        """Return a send() for first_held that queues make() lead cycles ahead."""
+
+        async def send():
+            cycle = await settle(self.env)
+            words = make()
+            trailer = await self.queue(words, cycle + self.lead)
+            return cycle + self.lead + len(words) - 1, trailer
+
+        return send
+
+
+def heartbeat_words(env, link):
+    return lk.heartbeat_packet(env.next_sequence(link), env.timebase.now)
+
+
+def crossing_cycle(env, newest, limit):
+    """First cycle in which the time base presented is more than limit past the newest time of a lane."""
+    cycle = env.cycle
+    while env.timebase_of_cycle(cycle) - newest <= limit:
+        cycle += 1
+    return cycle
+
+
+@cocotb.test()
+async def test_watchdog_meets_accept(dut):
+    """A heartbeat on a silent link accepted from six cycles before to two cycles after the cycle in which the link
+    crosses WATCHDOG_LIMIT. Accepted by that cycle, it keeps the lane out of the stalled state, and accepted later
+    it finds the lane stalled, counted in WATCHDOG and raising LINK_WATCHDOG."""
+    env = Env(dut, seed=70)
+    limit = 60000
+
+    async def body():
+        bench, check, _ = await bench_up(env, 70, sc.Config(watchdog_limit=limit), swap_frame=False)
+        env.ring_task.cancel()
+        watch = PortWatch(env)
+        link = 0
+        await env.write(regs.INT_ENABLE, 0)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        _, read_delay = await issue_delays(env, watch)
+        await quiet_link(env, link)
+        events = PacketEvents(env, watch, link)
+
+        async def recover():
+            await env.wait_cycles(20)
+
+        # Bound the acceptance of a heartbeat by its count in PACKETS and by the time check of one that fails it
+        packets = await first_held(env, watch, events.sender(lambda: heartbeat_words(env, link)),
+                                   regs.link_counter(link, lk.PACKETS), read_delay, recover)
+        failed = await first_held(env, watch, events.sender(
+            lambda: lk.heartbeat_packet(env.next_sequence(link), env.timebase.now - 3 * limit)),
+            regs.link_counter(link, lk.TIME_ERRORS), read_delay, recover, guess=4)
+        env.log.info("PACKETS holds a heartbeat %d cycles and TIME_ERRORS a failed one %d cycles after its trailer",
+                     packets, failed)
+
+        # Measure twice when LINK_STALLED first shows the stall, against the crossing the time base gives
+        async def silence():
+            cycle = await settle(env)
+            newest = env.timebase.now
+            await events.queue(lk.heartbeat_packet(env.next_sequence(link), newest), cycle + 2)
+            crossing = crossing_cycle(env, newest, limit)
+            return crossing, lambda: crossing
+
+        async def end_stall():
+            await events.queue(heartbeat_words(env, link), env.cycle + 1)
+            await env.wait_cycles(30)
+
+        await end_stall()
+        shifts = [await first_held(env, watch, silence, regs.LINK_STALLED, read_delay, end_stall, guess=3) - 1
+                  for _ in range(2)]
+        check.eq("cycles from the time base crossing to the stall, measured twice", shifts[0], shifts[1])
+        shift = shifts[0]
+        env.log.info("the lane stalls %d cycles after the first cycle whose time base is past the limit", shift)
+
+        # Sweep the heartbeat across the crossing of the one before it
+        outcomes = {}
+        for target in range(-6, 3):
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+            before = await env.read(regs.link_counter(link, lk.WATCHDOG))
+            check.eq(f"LINK_STALLED before the heartbeat at {target:+d}", await env.read(regs.LINK_STALLED), 0)
+            cycle = await settle(env)
+            newest = env.timebase.now
+            await events.queue(lk.heartbeat_packet(env.next_sequence(link), newest), cycle + 2)
+            crossing = crossing_cycle(env, newest, limit) + shift
+            trailer_at = crossing + target - (packets - 1)
+            trailer = await events.queue(lk.heartbeat_packet(env.next_sequence(link), env.timebase_of_cycle(
+                trailer_at - 2)), trailer_at - 2)
+            await wait_for_cycle(env, crossing + 40)
+
+            # Keep the link sending while the counters are read
+            env.auto_heartbeat[link] = True
+            env.wake_lanes()
+            earliest, latest = trailer() + packets - 1, trailer() + failed - 1
+            entered = (await env.read(regs.link_counter(link, lk.WATCHDOG)) - before) & COUNTER_MASK
+            status = await env.read(regs.INT_STATUS)
+            outcomes[earliest - crossing] = entered
+            env.log.info("heartbeat accepted from %+d to %+d cycles from the crossing: WATCHDOG +%d, INT_STATUS 0x%x",
+                         earliest - crossing, latest - crossing, entered, status)
+            check.eq(f"LINK_WATCHDOG against WATCHDOG for a heartbeat at {target:+d}",
+                     bool(status & regs.IRQ_LINK_WATCHDOG), bool(entered))
+            check.eq(f"LINK_STALLED after a heartbeat at {target:+d}", await env.read(regs.LINK_STALLED), 0)
+
+            # Expect the outcome only where both bounds of the acceptance agree
+            if latest <= crossing:
+                check.eq(f"WATCHDOG entries for a heartbeat accepted by {latest - crossing:+d} cycles from the "
+                         "crossing", entered, 0)
+            elif earliest > crossing:
+                check.eq(f"WATCHDOG entries for a heartbeat accepted {earliest - crossing:+d} cycles after the "
+                         "crossing", entered, 1)
+            await quiet_link(env, link)
+
+        # Require one boundary, with trials on both sides of the cycles the bounds leave open
+        order = [outcomes[o] for o in sorted(outcomes)]
+        check.eq(f"stalls by acceptance cycle {sorted(outcomes.items())} change once", order, sorted(order))
+        check.true(f"no heartbeat surely accepted by the crossing: {sorted(outcomes)}",
+                   min(outcomes) <= -(failed - packets))
+        check.true(f"no heartbeat surely accepted after the crossing: {sorted(outcomes)}", max(outcomes) >= 1)
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 20000, "test_watchdog_meets_accept")
+
+
+class HeldDescriptorRead:
+    """A descriptor read started by a buffer returned between frames, its data held until a chosen cycle and then
+    given an error response."""
+
+    lead = 40
+
+    def __init__(self, env, bench, watch):
+        self.env, self.bench, self.watch = env, bench, watch
+        self.entry = None
+
+    async def catch(self):
+        """Return the buffers the block has completed and hold the descriptor read that follows."""
+        env, slave = self.env, self.env.lmode
+        await self.bench.ring.poll()
+        known = {id(entry) for entry in slave.reads_pending}
+        await env.write(regs.RING_CONSUMER, self.bench.ring.consumed)
+        start = env.cycle
+        while True:
+            fresh = [entry for entry in slave.reads_pending if id(entry) not in known]
+            if fresh:
+                break
+            if env.cycle - start > 300:
+                raise AssertionError(f"no descriptor read within 300 cycles of RING_CONSUMER "
+                                     f"{self.bench.ring.consumed}")
+            await settle(env)
+        self.entry = fresh[0]
+        self.entry[0] = HOLD
+        self.entry[4] = regs.SLVERR
+        env.log.info("descriptor read of %d held at cycle %d", self.bench.ring.consumed, env.cycle)
+
+    async def release(self):
+        """Present the held data lead cycles on; return the planned handshake and a function giving the actual."""
+        cycle = await settle(self.env)
+        self.entry[0] = cycle + self.lead
+        index = len(self.watch.lmode_beats)
+        return cycle + self.lead, lambda: self.watch.lmode_beats[index]
+
+
+async def silent_frame_done(env, bench, number, limit):
+    await silent_frame(env, bench, number)
+    await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
+    await bench.ring.poll()
+
+
+@cocotb.test()
+async def test_arm_meets_list_mode_error(dut):
+    """An accepted arm from six cycles before to two cycles after the cycle in which an error response to a
+    descriptor read counts in LMODE_ERRORS, which counts through a late register. The arm clears the counter in
+    the third cycle after its handshake, so the response is cleared when it counts in that cycle or before."""
+    env = Env(dut, seed=69)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 69, sc.Config(ring_size=2), swap_frame=False)
+        env.ring_task.cancel()
+        bench.ring.returning = False
+        watch = PortWatch(env)
+        address = regs.stage_counter(IDX["LMODE_ERRORS"])
+        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+
+        # Disable every link, so each frame opens and closes at its arm
+        await env.write(regs.LINK_ENABLE, 0)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        write_delay, read_delay = await issue_delays(env, watch)
+        held = HeldDescriptorRead(env, bench, watch)
+        number = 0x70
+        await silent_frame_done(env, bench, number, limit)
+
+        # Measure when LMODE_ERRORS holds an error response, one frame per response
+        async def response():
+            nonlocal number
+            number += 1
+            await silent_frame_done(env, bench, number, limit)
+            await held.catch()
+            return await held.release()
+
+        async def recover():
+            await env.wait_cycles(held.lead + 20)
+
+        delay = await first_held(env, watch, response, address, read_delay, recover, guess=3)
+        env.log.info("LMODE_ERRORS holds an error response %d cycles after its handshake", delay)
+
+        # Sweep the arm across the cycle that counts the response, each arm's frame completing the next buffer
+        outcomes = {}
+        number += 1
+        await silent_frame_done(env, bench, number, limit)
+        for target in (-6, -5, -4, -3, -2, -1, 0, 1, 2):
+            number += 1
+            await held.catch()
+            start = env.timebase.now + 60000
+            for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF),
+                                    (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                                    (regs.FRAME_STOP_LO, (start + 30000) & 0xFFFFFFFF),
+                                    (regs.FRAME_STOP_HI, (start + 30000) >> 32 & 0xFFFF), (regs.FRAME_NUMBER, number)):
+                await env.write(register, value)
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+            # Take the response as counted in the cycle before LMODE_ERRORS first holds it
+            planned, beat = await held.release()
+            counted = planned + delay - 1
+            handshake, response_code = await timed_write(env, watch, counted + target - write_delay, regs.CONTROL,
+                                                         regs.CTRL_ARM)
+            await env.wait_cycles(held.lead + 20)
+            check.eq(f"arm at {target:+d}: response", response_code, regs.OKAY)
+            check.eq(f"arm at {target:+d}: ARM_ERROR", await env.read(regs.ARM_ERROR), 0)
+            counted = beat() + delay - 1
+            offset = handshake - counted
+            seen = await env.read(address)
+            outcomes[offset] = seen
+            env.log.info("arm handshake %+d cycles from the counted response: LMODE_ERRORS %d", offset, seen)
+            check.eq(f"LMODE_ERRORS after an arm {offset:+d} cycles from the counted response", seen,
+                     int(regs.survives_arm_clear(counted, handshake)))
+            await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
+            await bench.ring.poll()
+        cut = {-regs.ARM_CLEAR_LAG - 1, -regs.ARM_CLEAR_LAG}
+        check.true(f"arms placed at {sorted(outcomes)}, not at {sorted(cut)}", cut <= set(outcomes))
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 90000, "test_arm_meets_list_mode_error")
+
+
+class SteppedTimeBase(TimeBase):
+    """Scanner time base that can hold still and step forward in chosen cycles, and never steps back."""
+
+    def __init__(self, env):
+        super().__init__()
+        self.doubled = env.timebase.doubled
+        self.env = env
+        self.held = False
+        self.steps = {}
+
+    def tick(self, clocks=1):
+        step = self.steps.pop(self.env.cycle, None)
+        if step is not None:
+            value, self.held = step
+            self.doubled = 2 * value
+        elif not self.held:
+            self.doubled += TICKS_PER_CLOCK_X2 * clocks
+        return self.doubled >> 1
+
+    def presented(self, cycle, before, value, step_cycle, held):
+        """Time base presented in cycle around a step from a held value to value in step_cycle."""
+        if cycle < step_cycle:
+            return before
+        return value if held else (2 * value + TICKS_PER_CLOCK_X2 * (cycle - step_cycle)) >> 1
+
+
+# Local crystals of the late check test: one whose offset takes its lane floor past S, and one to probe with
+PRIME, PROBE = 1, 2
+PRIME_ENTRY = CalibEntry(time_offset=1023, energy_gain=1024, energy_offset=0, window_low=0, window_high=1023)
+PROBE_ENTRY = CalibEntry(time_offset=0, energy_gain=1024, energy_offset=0, window_low=0, window_high=1023)
+LATE_CHECK_COUNTERS = (lk.TIME_ERRORS, lk.CALIB_LATE, lk.LATE_SINGLES)
+
+
+def probe_single(env, cpl, link, local, raw):
+    return lk.singles_packet(env.next_sequence(link), [(link * cpl + local, 420, raw)])
+
+
+async def quiet_links(env):
+    for link in range(env.links):
+        env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 400,
+                         "links quiet", step=1)
+    await env.wait_cycles(4)
+
+
+async def refresh_links(env, watch):
+    """Send one heartbeat at the held time base on every link, so no lane stays stalled."""
+    for link in range(env.links):
+        await PacketEvents(env, watch, link).queue(heartbeat_words(env, link), env.cycle + 1)
+    await env.wait_cycles(30)
+
+
+async def time_base_lag(env, watch, time_lag, limit):
+    """Step the held time base by 2 * limit and find how many cycles after the step the receive time check first
+    sees it, from heartbeats checked one to eight cycles after the step, two per link. Leave the time base held."""
+    held_at = env.timebase.now
+    step = await settle(env) + 40
+    for link in range(env.links):
+        for offset in (link + 1, link + 5):
+            trailer_at = step + offset - (time_lag - 1)
+            await PacketEvents(env, watch, link).queue(lk.heartbeat_packet(env.next_sequence(link), held_at),
+                                                       trailer_at - 2)
+    before = [await env.read(regs.link_counter(link, lk.TIME_ERRORS)) for link in range(env.links)]
+    env.timebase.steps[step] = (held_at + 2 * limit, True)
+    await wait_for_cycle(env, step + 30)
+    failed = []
+    for link in range(env.links):
+        count = (await env.read(regs.link_counter(link, lk.TIME_ERRORS)) - before[link]) & COUNTER_MASK
+        failed += [link + 5] if count == 1 else [link + 1, link + 5] if count == 2 else []
+    assert failed and all(o in failed for o in range(min(failed), 9)), f"time check failures at {failed}"
+    env.log.info("the time check first sees a step of the time base %d cycles after it", min(failed))
+    await refresh_links(env, watch)
+    return min(failed)
+
+
+async def late_check_frame(env, bench, watch, number, places, read_delay, lags, hold, check):
+    """Arm a swap frame with the time base held just before S, complete the swap on every lane with a single whose
+    offset takes the lane floor past S, then step the time base to S + 2 * WATCHDOG_LIMIT, less one LSB and held
+    when hold is set, with one single before S on each link calibrated around the cycle the block first sees the
+    step. Return the measured lags and the outcomes by place."""
+    limit = bench.cfg.watchdog_limit
+    cpl = bench.scanner.crystals_per_link
+    timebase = env.timebase
+    await quiet_links(env)
+    timebase.held = True
+    env.log.info("time base held at 0x%012x from cycle %d", timebase.now, env.cycle)
+    events = [PacketEvents(env, watch, link) for link in range(env.links)]
+
+    async def recover():
+        await env.wait_cycles(20)
+
+    # Measure the receive time check and how late it sees the time base
+    if lags is None:
+        time_lag = await first_held(env, watch, events[0].sender(
+            lambda: probe_single(env, cpl, 0, PROBE, timebase.now - 5 * limit)),
+            regs.link_counter(0, lk.TIME_ERRORS), read_delay, recover, guess=3)
+        seen_lag = await time_base_lag(env, watch, time_lag, limit)
+    held_at = timebase.now
+    start = held_at + 1
+
+    # Arm a swap at S one LSB ahead of the time base
+    await bench.load_shadow([{PRIME: PRIME_ENTRY, PROBE: PROBE_ENTRY} for _ in range(env.links)])
+    await env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE)
+    await bench.arm(start, start + 3 * limit, number, swap=True)
+    check.true(f"frame {number}: SWAP_PENDING not set by the swap arm",
+               await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+
+    # Complete the swap on every lane with calibrated times S + 200 l + 1
+    banks = []
+    for link in range(env.links):
+        raw = start + 1 + 200 * link - PRIME_ENTRY.time_offset
+        env.queue_packet(link, probe_single(env, cpl, link, PRIME, raw), env.cycle + 2)
+        model = calib.CalibBanks(bench.cfg.horizon, limit)
+        model.active = {PRIME: PRIME_ENTRY, PROBE: PROBE_ENTRY}
+        model.shadow = dict(model.active)
+        model.arm_swap(start)
+        model.observe(PRIME_ENTRY.apply(raw, 420)[0], held_at)
+        check.true(f"frame {number}: model lane {link} did not complete the swap", model.swap_time is None)
+        banks.append(model)
+    await env.wait_cycles(60)
+    check.eq(f"frame {number}: SWAP_PENDING with every lane floor past S",
+             await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+    check.true(f"frame {number}: SWAP_DONE not raised", await env.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE)
+
+    # Measure when CALIB_LATE holds a single of link 0
+    if lags is None:
+        late_lag = await first_held(env, watch, events[0].sender(
+            lambda: probe_single(env, cpl, 0, PROBE, start - 2)), regs.link_counter(0, lk.CALIB_LATE), read_delay,
+            recover, guess=time_lag + 2)
+        lags = (time_lag, late_lag, seen_lag)
+        env.log.info("TIME_ERRORS holds a single %d cycles and CALIB_LATE %d cycles after its trailer", time_lag,
+                     late_lag)
+    time_lag, late_lag, seen_lag = lags
+    before = [[await env.read(regs.link_counter(link, j)) for j in LATE_CHECK_COUNTERS] for link in range(env.links)]
+
+    # Step the time base with one single before S calibrated around the cycle the block sees the step
+    step = await settle(env) + 60
+    trailers = []
+    for link, place in enumerate(places):
+        trailer_at = step + seen_lag + place - (late_lag - 1)
+        trailers.append(await events[link].queue(probe_single(env, cpl, link, PROBE, start - 2), trailer_at - 2))
+    target = start + 2 * limit - (1 if hold else 0)
+    timebase.steps[step] = (target, hold)
+    await wait_for_cycle(env, step + 40)
+    env.log.info("time base stepped to S + 2 * WATCHDOG_LIMIT%s in cycle %d", " - 1, held," if hold else "", step)
+    timebase.held = False
+    for link in range(env.links):
+        env.auto_heartbeat[link] = True
+    env.wake_lanes()
+
+    # Predict each single from the time base the block sees in its receive and calibration cycles
+    outcomes = {}
+    names = [lk.LINK_COUNTER_NAMES[j] for j in LATE_CHECK_COUNTERS]
+    for link in range(env.links):
+        trailer = trailers[link]()
+        received, calibrated = trailer + time_lag - 1 - seen_lag, trailer + late_lag - 1 - seen_lag
+        if distance(start - 2, timebase.presented(received, held_at, target, step, hold)) > limit:
+            expected = lk.TIME_ERRORS
+        else:
+            _, dropped = banks[link].select(PROBE, start - 2, timebase.presented(calibrated, held_at, target, step,
+                                                                                 hold))
+            expected = lk.CALIB_LATE if dropped else lk.LATE_SINGLES
+        after = [await env.read(regs.link_counter(link, j)) for j in LATE_CHECK_COUNTERS]
+        moved = [(a - b) & COUNTER_MASK for a, b in zip(after, before[link])]
+        place = calibrated - step
+        outcomes[(hold, place)] = moved
+        env.log.info("link %d: single calibrated %+d cycles from the step the block sees, %s", link, place,
+                     dict(zip(names, moved)))
+        check.eq(f"link {link}: {names} for a single calibrated {place:+d} cycles from the step{' held' * hold}",
+                 moved, [int(j == expected) for j in LATE_CHECK_COUNTERS])
+    await env.wait_irq(regs.IRQ_FRAME_DONE, 20000)
+    return lags, outcomes
+
+
+@cocotb.test()
+async def test_late_check_expiry(dut):
+    """Singles whose raw time precedes S, calibrated from two cycles before to two cycles after the time base
+    reaches S + 2 * WATCHDOG_LIMIT: they count in CALIB_LATE before that cycle, and from that cycle on the check has
+    expired, so they reach the reorder buffer and are late behind the floor. A time base held one LSB short keeps the
+    check on. The block sees the time base some cycles late, which the receive time check measures first."""
+    env = Env(dut, seed=73)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(horizon=1, window=62, watchdog_limit=20000, identity_time=True))
+        for entries in bench.calib:
+            entries[PRIME], entries[PROBE] = PRIME_ENTRY, PROBE_ENTRY
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        env.timebase = SteppedTimeBase(env)
+        watch = PortWatch(env)
+        _, read_delay = await issue_delays(env, watch)
+        lags = None
+        outcomes = {}
+        for number, places, hold in ((0x50, (-2, -1, 0, 1), False), (0x51, (-1, 0, 1, 2), True)):
+            lags, seen = await late_check_frame(env, bench, watch, number, places, read_delay, lags, hold, check)
+            outcomes.update(seen)
+        check.true(f"singles placed at {sorted(outcomes)}, not at -1 and 0 of a step to S + 2 * WATCHDOG_LIMIT",
+                   {(False, -1), (False, 0)} <= set(outcomes))
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 30000, "test_late_check_expiry")
+
+
+def group_by_buffer(buffers):
+    """Group positions that share a buffer, in order: ["a", "a", "b"] gives [[0, 1], [2]]."""
+    out = []
+    for index, buffer in enumerate(buffers):
+        if index and buffer == buffers[index - 1]:
+            out[-1].append(index)
+        else:
+            out.append([index])
+    return out
+
+
+@cocotb.test()
+async def test_idle_timeout_meets_record(dut):
+    """Events reach list mode alone or in twos and threes, IDLE_TIMEOUT - 2 to IDLE_TIMEOUT + 2 cycles apart. A
+    record that arrives in the cycle the idle count runs out goes into the buffer and starts the count again, and one
+    a cycle later starts a new buffer, as the model groups them."""
+    env = Env(dut, seed=71)
+    timeout = 64
+    groups = [(timeout - 2,), (timeout - 1,), (timeout,), (timeout + 1,), (timeout + 2,), (timeout, timeout),
+              (timeout, timeout + 1)]
+    period = 600
+    delay = 2500
+    links = (0, 2)
+
+    async def body():
+        cfg = sc.Config(identity_time=True, idle_timeout=timeout, link_enable=0x5, watchdog_limit=500000, ring_size=16)
+        bench, _, _ = await bench_up(env, 71, cfg)
+        await env.write(regs.DELAY, delay)
+        bench.settings.delay = delay
+        watch = PortWatch(env)
+        cpl = bench.scanner.crystals_per_link
+        local = bench.scanner.columns + 5
+        horizon = bench.cfg.horizon
+        for link in links:
+            env.auto_heartbeat[link] = False
+        await env.wait_until(lambda: all(env.lanes[l].ptr >= len(env.lanes[l].words) and not env.lanes[l].valid
+                                         for l in links), 400, "links quiet", step=1)
+
+        # Place every trigger, each a heartbeat on both links that passes the floor over one pair
+        base = env.cycle + 150
+        triggers = []
+        for index, gaps in enumerate(groups):
+            cycle = base + 500 + period * index
+            triggers.append([cycle])
+            for gap in gaps:
+                cycle += gap
+                triggers[-1].append(cycle)
+        end = triggers[-1][-1] + 300
+        start = env.timebase_of_cycle(base + 150)
+        stop = env.timebase_of_cycle(end)
+
+        # Arm the frame
+        number = bench.frame_number
+        bench.frame_number += 1
+        bench.released_at_arm = await bench.released()
+        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+        await bench.arm(start, stop, number)
+        bench.marks = env.marks()
+        assert env.cycle < base, f"arm took until cycle {env.cycle}, past the planned traffic at {base}"
+        frame = sc.stream.Frame(start, stop, number)
+
+        # Send each pair 30 cycles ahead of its trigger, and fillers every 150 cycles away from the groups
+        packets = {link: [] for link in links}
+        times = []
+        for group in triggers:
+            times.append([])
+            for cycle in group:
+                newest = env.timebase_of_cycle(cycle)
+                time = newest - horizon - delay - 1600
+                times[-1].append(time)
+                for n, link in enumerate(links):
+                    packets[link].append((cycle - 30, [(link * cpl + local, 420, time + 30 * n)]))
+                    packets[link].append((cycle, newest))
+        busy = [(group[0] - 120, group[-1] + 3) for group in triggers]
+        for cycle in range(base, end + 150, 150):
+            if not any(first <= cycle <= last for first, last in busy):
+                for link in links:
+                    packets[link].append((cycle, env.timebase_of_cycle(cycle)))
+        for link in links:
+            for cycle, payload in sorted(packets[link], key=lambda p: p[0]):
+                if isinstance(payload, list):
+                    words = lk.singles_packet(env.next_sequence(link), payload)
+                else:
+                    words = lk.heartbeat_packet(env.next_sequence(link), payload)
+                env.queue_packet(link, words, cycle)
+        env.log.info("%d groups of pairs planned from cycle %d, frame from cycle %d to %d", len(groups),
+                     triggers[0][0], base + 150, end)
+
+        # Let the frame close
+        await env.wait_until(lambda: all(env.lanes[l].ptr >= len(env.lanes[l].words) for l in links), end - base +
+                             2000, "end of the planned packets", step=16)
+        for link in links:
+            env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000)
+        await env.wait_cycles(300)
+        await bench.ring.poll()
+        check, prediction, stage, _ = await full_check(bench, frame, exact_links=list(links))
+
+        # Group the records by their buffers, against the model's grouping by trigger trailers
+        found = {}
+        for buffer in bench.ring.buffers:
+            for record in buffer.records:
+                if record and lmode.record_type(record) == lmode.EVENT:
+                    found[lmode.decode(record)["time"]] = buffer
+        outcomes = []
+        lags = set()
+        for group, group_times in zip(triggers, times):
+            arrivals = [cycle + 2 for cycle in group]
+            for link in links:
+                missing = [c for c in arrivals if c not in watch.trailers[link]]
+                check.eq(f"link {link}: triggers not taken in their planned cycles", missing, [])
+            expected = lmode.idle_buffers(arrivals, timeout)
+            buffers = [found.get(time & sc.TIME_MASK) for time in group_times]
+            if not check.true(f"group {arrivals}: event missing from list mode", None not in buffers):
+                continue
+            seen = group_by_buffer([b.index for b in buffers])
+            gaps = [b - a for a, b in zip(arrivals, arrivals[1:])]
+            outcomes.append((gaps, seen))
+            env.log.info("triggers %s cycles apart: buffers %s, the model %s", gaps, seen, expected)
+            check.eq(f"buffers of records {gaps} cycles apart", seen, expected)
+
+            # Time each buffer's data burst, less a cycle per beat after the first, against its last record's trigger
+            for members in seen:
+                buffer = buffers[members[-1]]
+                lines = range(buffer.address >> 5, (buffer.address + buffer.length) >> 5)
+                writes = [cycle for cycle, _, line, _ in env.lmode.write_log if line in lines and cycle > base]
+                if buffer.status & lmode.STATUS_IDLE and writes:
+                    lags.add(max(writes) - (len(writes) - 1) - arrivals[members[-1]])
+        env.log.info("data burst of each idle buffer after the trigger of its last record: %s cycles", sorted(lags))
+        check.eq(f"cycles from the last record's trigger to its idle buffer's data burst {sorted(lags)}", len(lags), 1)
+        check.true(f"no group placed a record exactly IDLE_TIMEOUT after another: {outcomes}",
+                   any(timeout in gaps for gaps, _ in outcomes))
+        check.finish()
+
+    await watchdog(body(), 30000, "test_idle_timeout_meets_record")
+
+
+@cocotb.test()
+async def test_arm_while_swap_pending(dut):
+    """A swap frame whose stop lies just behind the time base at its arm, so that it closes long before the lane
+    floors reach S and its swap is still pending at frame done. An arm with CONTROL.SWAP is then refused with
+    ARM_ERROR bit 3, and one without it is accepted. The pending swap keeps its own S, so the next frame's singles
+    take the new bank from S on, as the model predicts."""
+    env = Env(dut, seed=72)
+    lead = int(7000 * 325.5)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 72)
+        watch = PortWatch(env)
+        write_delay, _ = await issue_delays(env, watch)
+        old = bench.calib
+        new = [{k: dataclasses.replace(e, energy_gain=e.energy_gain + 150, window_high=900) for k, e in entries.items()}
+               for entries in old]
+        await bench.load_shadow(new)
+        bench.shadow = new
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Arm a swap frame from S around the time range to 2,000 LSB behind the time base of the arm
+        number = bench.frame_number
+        bench.frame_number += 1
+        bench.released_at_arm = await bench.released()
+        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+        issue = env.cycle + 100
+        now = env.timebase_of_cycle(issue + write_delay)
+        swap_time, stop = now + lead, now - 2000
+        for register, value in ((regs.FRAME_START_LO, swap_time & 0xFFFFFFFF),
+                                (regs.FRAME_START_HI, swap_time >> 32 & 0xFFFF),
+                                (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF),
+                                (regs.FRAME_NUMBER, number)):
+            await env.write(register, value)
+        handshake, _ = await timed_write(env, watch, issue, regs.CONTROL, regs.CTRL_ARM | regs.CTRL_SWAP)
+        bench.marks = env.marks()
+        bench.swaps.append((swap_time, bench.marks, new))
+        check.eq("ARM_ERROR of the swap frame", await env.read(regs.ARM_ERROR), 0)
+        frame = sc.stream.Frame(swap_time, stop, number)
+        env.log.info("frame %d armed in cycle %d with S 0x%012x, %d LSB ahead, and stop 0x%012x", number, handshake,
+                     swap_time & sc.TIME_MASK, lead, stop & sc.TIME_MASK)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000 + 2 * sc.stats.dump_beats(4, bench.scanner.crystals_per_link))
+        await env.wait_cycles(300)
+        await bench.ring.poll()
+
+        # Check the closed frame with its swap still pending
+        ahead = swap_time - env.timebase.now
+        env.log.info("frame %d done at cycle %d, %d LSB before S", number, env.cycle, ahead)
+        check.true(f"time base past S - HORIZON at frame done ({ahead} LSB before S)", ahead > bench.cfg.horizon)
+        check.true("SWAP_PENDING clear at frame done", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+        check.eq("SWAP_DONE at frame done", await env.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE, 0)
+        sub, prediction, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        tags = [lmode.decode(r)["index"] for r in frame_records(bench, frame) if lmode.record_type(r) == lmode.TIME_TAG]
+        expected = sum(1 for r in prediction.records if lmode.record_type(r) == lmode.TIME_TAG)
+        env.log.info("frame %d: time tags %s written of %d due", number, tags, expected)
+        check.eq("shadow bank write with the swap pending", await env.write_resp(regs.calib(0, 0), 0), regs.SLVERR)
+
+        # Refuse an arm with CONTROL.SWAP, then accept one without it
+        start = env.timebase_of_cycle(env.cycle + 400)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                                (regs.FRAME_STOP_LO, swap_time & 0xFFFFFFFF),
+                                (regs.FRAME_STOP_HI, swap_time >> 32 & 0xFFFF)):
+            await env.write(register, value)
+        check.eq("swap arm with a swap pending: response",
+                 await env.write_resp(regs.CONTROL, regs.CTRL_ARM | regs.CTRL_SWAP), regs.OKAY)
+        check.eq("ARM_ERROR of a swap arm with a swap pending", await env.read(regs.ARM_ERROR), regs.ARM_ERR_SWAP)
+        check.true("ARM_REFUSED not raised by a swap arm with a swap pending",
+                   await env.read(regs.INT_STATUS) & regs.IRQ_ARM_REFUSED)
+        check.eq("STATUS.ARMED after the refused arm", await env.read(regs.STATUS) & regs.ST_ARMED, 0)
+        bench.zero_histograms()
+        frame_cycles = int((swap_time - env.timebase_of_cycle(env.cycle + 300)) / 325.5) + 1500
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, max(first_time, swap_time - 500000), stop + 100000, 4e6, 1e6)
+            return [e for e in events if abs(e.time - swap_time) > 12000]
+
+        frame = await bench.run_frame(make, rng, lead_cycles=300, frame_cycles=frame_cycles)
+        sub, prediction, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"SWAP_DONE not raised in the next frame (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
+        check.eq("SWAP_PENDING after the next frame", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+
+        # Require singles from both banks in the model, each as its raw time against S selects
+        cpl = bench.scanner.crystals_per_link
+        used = {False: 0, True: 0}
+        for single in prediction.inside:
+            bank = new if single.raw_time >= swap_time else old
+            entry = bank[single.link][single.crystal & (cpl - 1)]
+            check.eq(f"model energy of the single at raw 0x{single.raw_time & sc.TIME_MASK:x}", single.energy,
+                     entry.apply(single.raw_time, single.raw_energy)[1])
+            used[single.raw_time >= swap_time] += 1
+        check.true(f"model singles in the frame from the old and the new bank: {used}", min(used.values()) >= 20)
+        env.log.info("frame %d: %d singles from the old bank and %d from the new", frame.number, used[False],
+                     used[True])
+        bench.swap_done()
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 40000, "test_arm_while_swap_pending")

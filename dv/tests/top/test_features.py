@@ -47,13 +47,25 @@ TESTS = (
     "test_late_check_after_half_range",
     "test_frame_after_half_range_pause",
     "test_arm_meets_stage_event",
+    "test_idle_timeout_meets_record",
+    "test_watchdog_meets_accept",
+    "test_arm_while_swap_pending",
+    "test_late_check_expiry",
+    "test_arm_meets_list_mode_error",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_arm_while_swap_pending": "the swap frame, whose stop lies behind the time base at its arm, writes 2 time "
+                                   "tags before its frame close record, where all 2,251,799 tags due inside the "
+                                   "frame are due before it. The refused and accepted arms and the next frame pass",
+    "test_arm_meets_list_mode_error": "an error response counted in LMODE_ERRORS in the fourth cycle after an "
+                                      "accepted arm's handshake is cleared, where only events up to the third cycle "
+                                      "are",
+}
 
 
 def run_one(name, test_module="feature_tests", label="features"):
