@@ -68,7 +68,7 @@ coverage:
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh $(abspath $(BUILD))/formal
 
-.PHONY: synth pnr gates
+.PHONY: synth pnr gates soak randoms
 
 # Synthesize the 24-link build and time it at the slow corner
 synth:
@@ -92,3 +92,13 @@ pnr:
 gates:
 	WORK_HOME=$(abspath $(BUILD))/syn bash syn/synth.sh bx_top SMALL
 	BX_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest dv/tests/gates/run_gates.py -q -p no:cacheprovider
+
+# Run one long frame of uncorrelated singles at 24 links and score its delayed pairs
+randoms:
+	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests/top/run_randoms.py -q -s \
+	  -p no:cacheprovider
+
+# Run the 24-link coincidence load for over 1 ms in one frame, outside make test
+soak:
+	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests/top/run_soak.py -q -s \
+	  -p no:cacheprovider

@@ -27,6 +27,7 @@ TESTS = [
     "test_sustained_singles_24",
     "test_sustained_coincidences_24",
     "test_randoms_24",
+    "test_randoms_24_chi_square",
 ]
 
 

@@ -2,6 +2,7 @@
 
 import math
 import time
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -325,92 +326,213 @@ def poisson_outside(mean, low, high):
     return float(pmf[k < low].sum() + (1.0 - pmf[k <= high].sum()))
 
 
+def poisson_at_least(mean, count):
+    """Probability that a Poisson count with the given mean reaches count."""
+    k = np.arange(count)
+    log_pmf = k * math.log(mean) - mean - np.array([math.lgamma(i + 1) for i in k])
+    return float(max(0.0, 1.0 - np.exp(log_pmf).sum()))
+
+
+def chi_square_cdf(x, dof):
+    """Lower tail of the chi-square distribution with dof degrees of freedom."""
+    # Sum the series of the regularized lower incomplete gamma function P(dof/2, x/2) until a term falls below
+    # 1e-16 of the sum, so the result is good to about 1e-13 for the few hundred degrees of freedom used here
+    a, y = dof / 2, x / 2
+    if y <= 0:
+        return 0.0
+    term = total = 1.0 / a
+    n = 1
+    while term > total * 1e-16:
+        term *= y / (a + n)
+        total += term
+        n += 1
+    return min(1.0, math.exp(a * math.log(y) - y - math.lgamma(a)) * total)
+
+
+def chi_square_point(probability, dof):
+    """Point below which the chi-square distribution with dof degrees of freedom has the given probability."""
+    # Bisect the lower tail to 1e-9, far finer than the two decimals logged
+    low, high = 0.0, dof + 40 * math.sqrt(2 * dof)
+    while high - low > 1e-9:
+        middle = (low + high) / 2
+        if chi_square_cdf(middle, dof) < probability:
+            low = middle
+        else:
+            high = middle
+    return (low + high) / 2
+
+
+def normal_point(probability):
+    """Point z with a two-sided normal tail of the given probability beyond +-z."""
+    low, high = 0.0, 40.0
+    while high - low > 1e-9:
+        middle = (low + high) / 2
+        if math.erfc(middle / math.sqrt(2)) > probability:
+            low = middle
+        else:
+            high = middle
+    return (low + high) / 2
+
+
+@dataclass
+class Randoms:
+    """Delayed pair statistics of one frame of uncorrelated singles."""
+
+    scores: list            # (z, sector a, sector b, delayed pairs seen, expected)
+    total_seen: float
+    total_expected: float
+    total_sigma: float
+    beyond2: int
+    beyond3: int
+    chance2: float
+    chance3: float
+    chi_square: float
+    chi_low: float
+    chi_high: float
+    by_difference: dict     # |a - b| -> (sector pairs, mean z)
+
+
+def score_randoms(env, bench, frame, events, window):
+    """Score each pair of different sectors against 2 tau S_a S_b T and log the statistics of the frame."""
+    # Measure each link's rate from the per-crystal dump
+    length = frame.length
+    dump = bench.stats_dump()
+    counts = np.zeros(LINKS)
+    for (link, _), value in dump.crystals.items():
+        counts[link] += value
+    rate = counts / length
+
+    # Count delayed pairs whose copy window lies wholly inside the frame
+    delay = bench.settings.delay
+    first_copy, last_copy = delay, length - window - 1
+    effective = last_copy - first_copy + 1
+    local_bits = bench.settings.geometry.local_bits
+    seen = np.zeros((LINKS, LINKS))
+    for e in events:
+        if e["pair_class"] != coinc.DELAYED or not first_copy <= frame.elapsed(e["time"]) <= last_copy:
+            continue
+        a, b = sorted((e["crystal_a"] >> local_bits, e["crystal_b"] >> local_bits))
+        seen[a, b] += 1
+
+    # Score the pairs of different sectors
+    tau = window + 1
+    scores = []
+    chance2 = chance3 = 0.0
+    for a in range(LINKS):
+        for b in range(a + 1, LINKS):
+            expected = 2 * tau * rate[a] * rate[b] * effective
+            sigma = math.sqrt(expected * (1 + 2 * tau * (rate[a] + rate[b])))
+            scores.append(((seen[a, b] - expected) / sigma, a, b, seen[a, b], expected))
+            chance2 += poisson_outside(expected, expected - 2 * sigma, expected + 2 * sigma)
+            chance3 += poisson_outside(expected, expected - 3 * sigma, expected + 3 * sigma)
+    z = np.array([s[0] for s in scores])
+    beyond2, beyond3 = int((abs(z) > 2).sum()), int((abs(z) > 3).sum())
+    total_seen = sum(s[3] for s in scores)
+    total_expected = sum(s[4] for s in scores)
+    env.log.info("delayed pairs of different sectors: %d seen, %.1f expected over %d LSB, mean per sector pair "
+                 "%.1f", total_seen, total_expected, effective, total_expected / len(scores))
+    env.log.info("sector pairs beyond 2 sigma: %d (by chance %.1f, normal %.1f); beyond 3 sigma: %d "
+                 "(by chance %.2f, normal %.2f) of %d", beyond2, chance2, 0.0455 * len(scores), beyond3,
+                 chance3, 0.0027 * len(scores), len(scores))
+    for score, a, b, got, expected in sorted(scores, key=lambda s: -abs(s[0]))[:5]:
+        env.log.info("sectors %d-%d: %d delayed pairs, expected %.1f, z %.2f", a, b, got, expected, score)
+
+    # A single is shared by about 2 tau (S - S_l) pairs of the total, which widens its variance
+    others = rate.sum() - rate
+    total_sigma = math.sqrt(total_expected + float((rate * effective * (2 * tau * others) ** 2).sum()))
+    env.log.info("total delayed count z %.2f (sigma %.1f)", (total_seen - total_expected) / total_sigma,
+                 total_sigma)
+
+    # Sum z squared over the sector pairs. S comes from the frame's own dump, which takes out most of the
+    # shared-single spread that sigma allows for, so the sum runs about 1.5% below its degrees of freedom.
+    chi_square = float((z ** 2).sum())
+    chi_low, chi_high = chi_square_point(0.001, len(scores)), chi_square_point(0.999, len(scores))
+    env.log.info("chi-square of the %d sector pairs: %.1f (0.1%% point %.1f, 99.9%% point %.1f)", len(scores),
+                 chi_square, chi_low, chi_high)
+
+    # Average z over the sector pairs of each difference
+    by_difference = {}
+    for difference in range(1, LINKS):
+        group = [s[0] for s in scores if s[2] - s[1] == difference]
+        by_difference[difference] = (len(group), float(np.mean(group)))
+    env.log.info("mean z by sector difference |a - b|, with its sector pairs: %s",
+                 ", ".join(f"{d}: {mean:+.2f} ({n})" for d, (n, mean) in by_difference.items()))
+    widest = max(by_difference, key=lambda d: abs(by_difference[d][1]) * math.sqrt(by_difference[d][0]))
+    count, mean = by_difference[widest]
+    env.log.info("largest mean z times the root of its sector pairs: %+.2f at difference %d", mean * math.sqrt(count),
+                 widest)
+    return Randoms(scores, total_seen, total_expected, total_sigma, beyond2, beyond3, chance2, chance3, chi_square,
+                   chi_low, chi_high, by_difference)
+
+
+async def randoms_frame(env, seed, frame_cycles, wall):
+    """Run one frame of uncorrelated singles with every sector pair accepted and compare it with the model.
+
+    Returns (check, bench, frame, events, window).
+    """
+    scanner = stimulus.Scanner(links=LINKS, rings=2)
+    window = 62
+    accept_all = [ALL_LINKS & ~((1 << a) - 1) for a in range(LINKS)]
+    bench = sc.Bench(env, full_radial(scanner, window=window, sector_accept=accept_all))
+    await bring_up(env, bench, wall)
+    env.set_busy(10)
+    rng = np.random.default_rng(seed)
+
+    # Keep prompt plus delayed near 40 M/s with the narrowest window
+    rates = list(np.linspace(5.0e6, 11.5e6, LINKS))
+    env.log.info("singles offered: %.1f M/s in all, %.1f to %.1f M/s per link, window %d LSB, %d cycles",
+                 sum(rates) / 1e6, rates[0] / 1e6, rates[-1] / 1e6, window, frame_cycles)
+
+    def make(start, stop, first_time):
+        return in_window_singles(rng, scanner, rates, max(first_time, start - 60000), stop + 60000)
+
+    frame = await sustained_frame(env, bench, make, rng, frame_cycles)
+    check, prediction, stage, links = await full_check(bench, frame)
+    check_no_loss(check, env, stage, links)
+    records = frame_records(bench, frame)
+    events = check_records_and_sums(check, bench, records)
+    span = seconds(frame_cycles)
+    env.log.info("coincidences: %d prompt, %d delayed, %.2f M/s in all", stage[IDX["PROMPT_PAIRS"]],
+                 stage[IDX["DELAYED_PAIRS"]], (stage[IDX["PROMPT_PAIRS"]] + stage[IDX["DELAYED_PAIRS"]]) / span / 1e6)
+    return check, bench, frame, events, window
+
+
+# Statistics that test_randoms_24 leaves for test_randoms_24_chi_square
+randoms_24 = None
+
+
 @cocotb.test()
 async def test_randoms_24(dut):
     """On uncorrelated singles each sector pair's delayed count is within 3 sigma of 2 tau S_a S_b T."""
+    global randoms_24
+    randoms_24 = None
     env = Env(dut, links=LINKS, seed=43)
     wall = time.monotonic()
 
     async def body():
-        scanner = stimulus.Scanner(links=LINKS, rings=2)
-        window = 62
-        accept_all = [ALL_LINKS & ~((1 << a) - 1) for a in range(LINKS)]
-        bench = sc.Bench(env, full_radial(scanner, window=window, sector_accept=accept_all))
-        await bring_up(env, bench, wall)
-        env.set_busy(10)
-        rng = np.random.default_rng(43)
-
-        # Keep prompt plus delayed near 40 M/s with the narrowest window
-        rates = list(np.linspace(5.0e6, 11.5e6, LINKS))
-        env.log.info("singles offered: %.1f M/s in all, %.1f to %.1f M/s per link, window %d LSB",
-                     sum(rates) / 1e6, rates[0] / 1e6, rates[-1] / 1e6, window)
-
-        def make(start, stop, first_time):
-            return in_window_singles(rng, scanner, rates, max(first_time, start - 60000), stop + 60000)
-
-        frame = await sustained_frame(env, bench, make, rng, RANDOMS_CYCLES)
-        check, prediction, stage, links = await full_check(bench, frame)
-        check_no_loss(check, env, stage, links)
-        records = frame_records(bench, frame)
-        events = check_records_and_sums(check, bench, records)
-        span = seconds(RANDOMS_CYCLES)
-        env.log.info("coincidences: %d prompt, %d delayed, %.2f M/s in all", stage[IDX["PROMPT_PAIRS"]],
-                     stage[IDX["DELAYED_PAIRS"]],
-                     (stage[IDX["PROMPT_PAIRS"]] + stage[IDX["DELAYED_PAIRS"]]) / span / 1e6)
-
-        # Measure each link's rate from the per-crystal dump
-        length = frame.length
-        dump = bench.stats_dump()
-        counts = np.zeros(LINKS)
-        for (link, _), value in dump.crystals.items():
-            counts[link] += value
-        rate = counts / length
-
-        # Count delayed pairs whose copy window lies wholly inside the frame
-        delay = bench.settings.delay
-        first_copy, last_copy = delay, length - window - 1
-        effective = last_copy - first_copy + 1
-        local_bits = bench.settings.geometry.local_bits
-        seen = np.zeros((LINKS, LINKS))
-        for e in events:
-            if e["pair_class"] != coinc.DELAYED or not first_copy <= frame.elapsed(e["time"]) <= last_copy:
-                continue
-            a, b = sorted((e["crystal_a"] >> local_bits, e["crystal_b"] >> local_bits))
-            seen[a, b] += 1
-
-        # Score the pairs of different sectors
-        tau = window + 1
-        scores = []
-        chance2 = chance3 = 0.0
-        for a in range(LINKS):
-            for b in range(a + 1, LINKS):
-                expected = 2 * tau * rate[a] * rate[b] * effective
-                sigma = math.sqrt(expected * (1 + 2 * tau * (rate[a] + rate[b])))
-                scores.append(((seen[a, b] - expected) / sigma, a, b, seen[a, b], expected))
-                chance2 += poisson_outside(expected, expected - 2 * sigma, expected + 2 * sigma)
-                chance3 += poisson_outside(expected, expected - 3 * sigma, expected + 3 * sigma)
-        z = np.array([s[0] for s in scores])
-        beyond2, beyond3 = int((abs(z) > 2).sum()), int((abs(z) > 3).sum())
-        total_seen = sum(s[3] for s in scores)
-        total_expected = sum(s[4] for s in scores)
-        env.log.info("delayed pairs of different sectors: %d seen, %.1f expected over %d LSB, mean per sector pair "
-                     "%.1f", total_seen, total_expected, effective, total_expected / len(scores))
-        env.log.info("sector pairs beyond 2 sigma: %d (by chance %.1f, normal %.1f); beyond 3 sigma: %d "
-                     "(by chance %.2f, normal %.2f) of %d", beyond2, chance2, 0.0455 * len(scores), beyond3,
-                     chance3, 0.0027 * len(scores), len(scores))
-        for score, a, b, got, expected in sorted(scores, key=lambda s: -abs(s[0]))[:5]:
-            env.log.info("sectors %d-%d: %d delayed pairs, expected %.1f, z %.2f", a, b, got, expected, score)
-        # A single is shared by about 2 tau (S - S_l) pairs of the total, which widens its variance
-        others = rate.sum() - rate
-        total_sigma = math.sqrt(total_expected + float((rate * effective * (2 * tau * others) ** 2).sum()))
-        env.log.info("total delayed count z %.2f (sigma %.1f)", (total_seen - total_expected) / total_sigma,
-                     total_sigma)
-        check.true(f"total delayed count {total_seen:.0f} more than 3 sigma from {total_expected:.1f}",
-                   abs(total_seen - total_expected) <= 3 * total_sigma)
-        for score, a, b, got, expected in scores:
+        global randoms_24
+        check, bench, frame, events, window = await randoms_frame(env, 43, RANDOMS_CYCLES, wall)
+        result = score_randoms(env, bench, frame, events, window)
+        randoms_24 = result
+        check.true(f"total delayed count {result.total_seen:.0f} more than 3 sigma from {result.total_expected:.1f}",
+                   abs(result.total_seen - result.total_expected) <= 3 * result.total_sigma)
+        for score, a, b, got, expected in result.scores:
             check.true(f"sectors {a}-{b}: {got:.0f} delayed pairs, expected {expected:.1f}, z {score:.2f}",
                        abs(score) <= 3)
         env.log.info("test wall time %.0f s, %d cycles", time.monotonic() - wall, env.cycle)
         check.finish()
 
-    await watchdog(body(), 295000, "test_randoms_24")
+    await watchdog(body(), RANDOMS_CYCLES + 215000, "test_randoms_24")
+
+
+@cocotb.test()
+async def test_randoms_24_chi_square(dut):
+    """The chi-square of the 276 sector pairs of test_randoms_24 lies between its 0.1% and 99.9% points."""
+    result = randoms_24
+    assert result is not None, "test_randoms_24 left no sector pair scores, so it must run first in this invocation"
+    assert len(result.scores) == LINKS * (LINKS - 1) // 2, f"{len(result.scores)} sector pairs scored"
+    dut._log.info("chi-square %.1f over %d sector pairs, 0.1%% point %.1f, 99.9%% point %.1f", result.chi_square,
+                  len(result.scores), result.chi_low, result.chi_high)
+    assert result.chi_low <= result.chi_square <= result.chi_high, \
+        f"chi-square {result.chi_square:.1f} of {len(result.scores)} sector pairs outside {result.chi_low:.1f} " \
+        f"to {result.chi_high:.1f}"
