@@ -17,12 +17,7 @@ for path in (ROOT / "dv" / "common", ROOT / "dv", HERE):
 import runner  # noqa: E402
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_soak_coincidences_24": "false duplicate in the invariant check of scenario.py, which keys events without "
-                                 "their energies: the stimulus holds two singles on crystal 81936 at one stamp, so "
-                                 "two prompt events with crystal 180227 (time 1250966503240, TOF -52) differ only "
-                                 "in energy_a, while list mode and both histograms equal the model",
-}
+KNOWN_ISSUES = {}
 
 TESTS = [
     "test_soak_coincidences_24",

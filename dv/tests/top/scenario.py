@@ -232,7 +232,8 @@ class Bench:
         error = await env.read(regs.ARM_ERROR)
         if expect_error is not None:
             assert error == expect_error, f"frame {number}: ARM_ERROR 0x{error:x}, expected 0x{expect_error:x}"
-        self.log.info("frame %d armed: start 0x%012x stop 0x%012x%s", number, start & TIME_MASK,
+        outcome = "armed" if error == 0 else f"refused (ARM_ERROR 0x{error:x})"
+        self.log.info("frame %d %s: start 0x%012x stop 0x%012x%s", number, outcome, start & TIME_MASK,
                       stop & TIME_MASK, " with swap" if swap else "")
         return error
 
@@ -454,7 +455,7 @@ def check_invariants(check, bench, stage, links, records, settings):
     seen = set()
     last_time = None
     for e in events:
-        key = (e["time"], e["crystal_a"], e["crystal_b"], e["tof"], e["pair_class"])
+        key = (e["time"], e["crystal_a"], e["crystal_b"], e["energy_a"], e["energy_b"], e["tof"], e["pair_class"])
         check.true(f"event duplicated: {e}", key not in seen)
         seen.add(key)
         check.true(f"event outside its window: {e}", abs(e["tof"]) <= settings.window)
