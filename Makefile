@@ -68,7 +68,11 @@ coverage:
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh $(abspath $(BUILD))/formal
 
-.PHONY: synth pnr gates soak randoms
+# Run the proofs too long for make ci
+formal-long:
+	cd formal/hist/long && sby -f -d $(abspath $(BUILD))/formal/hist_long_merge_shallow hist_long.sby merge_shallow
+
+.PHONY: synth pnr gates soak randoms formal-long
 
 # Synthesize the 24-link build and time it at the slow corner
 synth:

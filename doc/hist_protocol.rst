@@ -205,9 +205,9 @@ NoReadBehindWrite     unbounded  No read of the line is issued while a write of 
 NoWriteDuringRead     unbounded  No write of the line is sent while a read of it is outstanding.
 WritePairsInOrder     unbounded  At most one write address or one write data beat runs ahead of the other.
 FrameSettled          unbounded  At done, no read or write of the line is in flight.
-VictimConserves       21 cycles  A victim of the line holds the memory value plus the increments accepted up to
+VictimConserves       unbounded  A victim of the line holds the memory value plus the increments accepted up to
                                  three cycles before, saturated at the counter maximum.
-FrameConserves        21 cycles  At done, memory holds the value of the first read plus the increments of the
+FrameConserves        unbounded  At done, memory holds the value of the first read plus the increments of the
                                  frame, saturated.
 ===================== ========== ================================================================================
 
@@ -215,25 +215,28 @@ The proof build narrows the block through its configuration and three parameters
 low ``COUNTERS x BIN_COUNTER_W`` data bits and the low ``ADDRESS_W`` address bits, and the harness leaves the other
 bits free. A bin address keeps the byte bit 0, so the counter index sits at bit 1 and the line above it.
 
-=================================== ============ ===========
-Field or parameter                  Block        Proof
-=================================== ============ ===========
-``hist_sets`` x ``hist_ways``       16 x 4       2 x 1
-``hist_mshrs``                      32           2
-``hist_pending_depth``              32           2
-``hist_write_depth``                4            2
-``BIN_COUNTER_W``                   16           2
-``COUNTERS``                        16           2
-``ADDRESS_W``                       40           4
-=================================== ============ ===========
+=================================== ============ =========== ===========
+Field or parameter                  Block        Proof       Wide
+=================================== ============ =========== ===========
+``hist_sets`` x ``hist_ways``       16 x 4       2 x 1       2 x 2
+``hist_mshrs``                      32           2           4
+``hist_pending_depth``              32           2           4
+``hist_write_depth``                4            2           3
+``BIN_COUNTER_W``                   16           2           2
+``COUNTERS``                        16           2           2
+``ADDRESS_W``                       40           4           5
+=================================== ============ =========== ===========
 
 With these sizes there are four lines, two in each set, and a counter saturates at 3. Two increments to one line
 merge, two lines of a set evict each other, and two misses exhaust the MSHRs.
 
-The file has three tasks. The ``order`` task proves the five order assertions unbounded with ``abc pdr`` in about
-three minutes. They are proved as one conjunction (``OrderChecks``), because the solver then builds one invariant for
-all of them. The two conservation assertions are checked by the ``bmc`` task for the first 21 cycles after reset with
-bitwuzla, in about four minutes. The ``cover`` task shows in a few seconds that they are reached with merges and saturation:
+The file has five tasks. The ``order`` task proves the five order assertions unbounded with ``abc pdr``, as one
+conjunction (``OrderChecks``), because the solver then builds one invariant for all of them. The ``merge`` task proves
+every assertion of the checker unbounded by k-induction of depth 4 with yices, in under half a minute, and
+``merge_wide`` repeats it at the wide sizes of the table above with bitwuzla. Four steps are needed because the victim
+check compares with the count of three cycles before. The ``bmc`` task checks the same assertions for the first 21
+cycles after reset without the helper invariants. The ``cover`` task shows that they are reached with merges and
+saturation:
 
 =================================================== =======
 Cover point                                         Cycle
@@ -244,19 +247,26 @@ Done after a frame with a saturated counter         18
 Done after a frame with an increment merged         18
 =================================================== =======
 
-The first 21 cycles fill the MSHRs twice (cycle 11) and the three pipeline stages twice (cycle 13), and include
-``FrameConserves`` at a done after a merge or a saturation (cycle 18). They leave out a second fill of the pending table
-(cycle 21, one step past the bound), a second fill of the write-back queue (cycle 26) and two fills of the read data
-register (not reached within 29 cycles). Each further cycle costs about twice the run time with bitwuzla and three
-times with yices or ``abc bmc3``, so 27 cycles would take hours. The conservation assertions did not converge with
-``abc pdr`` within 15 minutes, alone with the order assertions assumed or together with them, and k-induction without
-helper invariants fails its induction step.
+The induction rests on table invariants in ``formal/hist/hist_structure.sv``, which hold for every line. Each busy
+MSHR and each pending write-back has a line that no other MSHR, pending entry or valid tag holds. A held MSHR waits on
+the pending entry of its own line, and an issued one on none. The pending table lists the write-backs in the order of
+the responses due, the write-back queue, the update stage and the access stage, and the credits leave room for every
+refill or flush in the lookup stage. The harness adds the invariants of the tracked counter. It counts the tracked
+increments written to a RAM in the frame and keeps that count at the line's last eviction, both saturated like the
+counters. Memory, a write-back on its way and read data hold the base plus the count at the last eviction, the MSHR
+delta holds the rest, and a cached line holds the base plus every increment written. Every outstanding read is placed
+exactly once.
+
+``make formal-long`` runs the same induction at the shallow build's cache sizes (4 sets of 4 ways, 8 MSHRs, a pending
+table of 8 and a write-back queue of 4) with bitwuzla, which takes about four minutes and stays out of CI
+(``formal/hist/long/hist_long.sby``).
 
 In simulation, ``dv/tests/hist/tb_hist.sv`` places the same checker on the first counter incremented in each frame,
 where the same assertions are concurrent assertions. The slave rule that the proof assumes for read data of the line
 (``ReadReturnsMemory``) is asserted on the cocotb memory instead. bx_hist_watch adds three assertions on the merges of
-the first counter incremented after reset.
+the first counter incremented after reset. The table invariants are also placed in ``tb_hist.sv``, so they run in
+every unit test.
 
 .. code-block:: text
 
-   cd formal/hist && sby -f -d ../../build/hist/formal hist.sby bmc cover order
+   cd formal/hist && sby -f -d ../../build/hist/formal hist.sby bmc cover order merge merge_wide

@@ -2,27 +2,40 @@
 bmc
 cover
 order
+merge
+merge_wide
 
 [options]
 bmc: mode bmc
 # Bound the conservation check at 21 cycles, which bitwuzla finishes in about 4 minutes. Each further cycle doubles
 # the run time, so a second fill of the pending table (cycle 21) and of the write-back queue (cycle 26) and two fills
-# of the read data register are left out.
+# of the read data register are left out. The merge tasks prove the same checks unbounded, and this run keeps them
+# checked without the helper invariants.
 bmc: depth 21
 cover: mode cover
 cover: depth 20
 order: mode prove
+# The victim check compares with the count of three cycles before, so the induction needs four steps.
+merge: mode prove
+merge: depth 4
+merge_wide: mode prove
+merge_wide: depth 4
 multiclock off
 
 [engines]
 bmc: smtbmc bitwuzla
 cover: smtbmc yices
 order: abc pdr
+merge: smtbmc yices
+# Yices takes two to four minutes on the wide induction step, bitwuzla under one.
+merge_wide: smtbmc bitwuzla
 
 [script]
 bmc: read_slang -DSYNTHESIS -DFORMAL bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_formal.sv --top hist_formal
 cover: read_slang -DSYNTHESIS -DFORMAL bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_formal.sv --top hist_formal
 order: read_slang -DSYNTHESIS -DFORMAL -DHIST_ORDER_PROOF bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_formal.sv --top hist_formal
+merge: read_slang -DSYNTHESIS -DFORMAL -DHIST_MERGE_PROOF bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_structure.sv hist_formal.sv --top hist_formal
+merge_wide: read_slang -DSYNTHESIS -DFORMAL -DHIST_MERGE_PROOF bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_structure.sv hist_formal.sv -G WAYS=2 -G MSHRS=4 -G PENDING_DEPTH=4 -G WRITE_DEPTH=3 -G ADDRESS_W=5 --top hist_formal
 prep -top hist_formal
 
 [files]
@@ -40,4 +53,5 @@ prep -top hist_formal
 ../../rtl/bx_hist_write.sv
 ../../rtl/bx_hist.sv
 ../../dv/tests/hist/hist_check.sv
+hist_structure.sv
 hist_formal.sv

@@ -106,5 +106,307 @@ module hist_formal #(
     end
   end
 
+`ifdef HIST_MERGE_PROOF
+  // Invariants of the tables
+  hist_structure #(
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .MSHRS(MSHRS),
+      .PENDING_DEPTH(PENDING_DEPTH),
+      .WRITE_DEPTH(WRITE_DEPTH)
+  ) u_structure (
+      .clk_i(clk_i)
+  );
+
+  localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
+  localparam int unsigned OFFSET_W = COUNTER_INDEX_W + 1;
+  localparam int unsigned LINE_W = ADDRESS_W - OFFSET_W;
+  localparam int unsigned SLOTS = SETS * WAYS;
+  localparam int unsigned RING_DEPTH = WRITE_DEPTH - 1;
+  localparam logic [BIN_COUNTER_W-1:0] COUNTER_MAX = '1;
+
+  typedef logic [BIN_COUNTER_W-1:0] counter_t;
+  typedef logic [COUNTERS-1:0][BIN_COUNTER_W-1:0] line_t;
+
+  // Operation and state codes of the block
+  localparam logic [1:0] LOOKUP_INCREMENT = 2'd1;
+  localparam logic [1:0] LOOKUP_REFILL = 2'd2;
+  localparam logic [1:0] MSHR_FREE = 2'd0;
+  localparam logic [1:0] MSHR_READ = 2'd3;
+
+  // Add two counters, stopping at the maximum
+  function automatic counter_t add(counter_t a, counter_t b);
+    logic [BIN_COUNTER_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[BIN_COUNTER_W] ? COUNTER_MAX : sum[BIN_COUNTER_W-1:0];
+  endfunction
+
+  // Tracked line and counter of the merge check
+  logic [         LINE_W-1:0] line;
+  logic [COUNTER_INDEX_W-1:0] counter;
+
+  assign line = u_check.tracked_line;
+  assign counter = u_check.tracked_counter;
+
+  // Carry the line of each operation into the access and update stages
+  logic [LINE_W-1:0] access_line_q;
+  logic [LINE_W-1:0] update_line_q;
+
+  always @(posedge clk_i) begin
+    access_line_q <= u_hist.u_lookup.lookup_line_q;
+    update_line_q <= access_line_q;
+  end
+
+  // Tracked increments in the lookup, access and update stages
+  logic lookup_hit;
+  logic access_hit;
+  logic update_hit;
+
+  assign lookup_hit = (u_hist.u_lookup.lookup_kind_q == LOOKUP_INCREMENT)
+      && (u_hist.u_lookup.lookup_line_q == line) && (u_hist.u_lookup.lookup_counter_q == counter);
+  assign access_hit = ((u_hist.access_kind == bx_hist_pkg::RAM_LINE)
+      || (u_hist.access_kind == bx_hist_pkg::RAM_DELTA) || (u_hist.access_kind == bx_hist_pkg::RAM_ALLOCATE))
+      && (access_line_q == line) && (u_hist.access_counter == counter);
+  assign update_hit = ((u_hist.update_kind == bx_hist_pkg::RAM_LINE)
+      || (u_hist.update_kind == bx_hist_pkg::RAM_DELTA) || (u_hist.update_kind == bx_hist_pkg::RAM_ALLOCATE))
+      && (update_line_q == line) && (u_hist.u_access.update_counter_q == counter);
+
+  // Count the tracked increments written to a RAM in this frame, and keep the count at the last eviction. Both
+  // saturate like the counters, so that a line, a delta and memory can each be stated as the base plus a count.
+  counter_t applied_q;
+  counter_t evicted_q;
+  counter_t applied;
+
+  assign applied = add(applied_q, counter_t'(update_hit));
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || done) begin
+      applied_q <= '0;
+      evicted_q <= '0;
+    end else begin
+      applied_q <= applied;
+      if (u_hist.write_push && (u_hist.write_push_line == line)) begin
+        evicted_q <= applied;
+      end
+    end
+  end
+
+  // Take each RAM word after the write of this cycle
+  line_t line_next [SLOTS];
+  line_t delta_next[MSHRS];
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      line_next[s] = (u_hist.u_access.cache_write && (u_hist.u_access.update_slot_q == s))
+          ? u_hist.u_access.new_line : u_hist.u_access.u_line_ram.g_array.memory_q[s];
+    end
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      delta_next[m] = (u_hist.u_access.delta_write && (u_hist.u_access.update_mshr_q == m))
+          ? u_hist.u_access.new_line : u_hist.u_access.u_delta_ram.g_array.memory_q[m];
+    end
+  end
+
+  // Find the victims of the tracked line in the access stage, the update stage and the write queue
+  logic                   access_victim;
+  logic                   update_victim;
+  logic [WRITE_DEPTH-1:0] queue_victim;
+  line_t                  queue_data    [WRITE_DEPTH];
+  counter_t               evicted;
+  counter_t               memory_side;
+
+  assign access_victim = ((u_hist.access_kind == bx_hist_pkg::RAM_REFILL)
+      || (u_hist.access_kind == bx_hist_pkg::RAM_FLUSH)) && u_hist.access_write_back && (u_hist.access_victim == line);
+  assign update_victim = u_hist.write_push && (u_hist.write_push_line == line);
+  assign evicted = (access_victim || update_victim) ? applied : evicted_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < WRITE_DEPTH; k++) begin
+      if (k == 0) begin
+        queue_data[k] = u_hist.u_write.u_write_queue.head_q.data;
+        queue_victim[k] = (k < u_hist.u_write.u_write_queue.count_q)
+            && (u_hist.u_write.u_write_queue.head_q.line == line);
+      end else begin
+        queue_data[k] = u_hist.u_write.u_write_queue.ring_q[(u_hist.u_write.u_write_queue.read_pointer_q + k - 1)
+            % RING_DEPTH].data;
+        queue_victim[k] = (k < u_hist.u_write.u_write_queue.count_q)
+            && (u_hist.u_write.u_write_queue.ring_q[(u_hist.u_write.u_write_queue.read_pointer_q + k - 1)
+            % RING_DEPTH].line == line);
+      end
+    end
+  end
+
+  // Take the newest value of the line on its way to memory, else the memory value
+  always_comb begin
+    memory_side = u_check.memory_q;
+    for (int k = WRITE_DEPTH - 1; k >= 0; k--) begin
+      if (queue_victim[k]) begin
+        memory_side = queue_data[k][counter];
+      end
+    end
+    if (update_victim) begin
+      memory_side = u_hist.u_access.old_line[counter*BIN_COUNTER_W+:BIN_COUNTER_W];
+    end
+    if (access_victim) begin
+      memory_side = line_next[u_hist.access_slot][counter];
+    end
+  end
+
+  // Find the slot and the MSHR of the tracked line
+  logic                         cached;
+  logic [$clog2(SLOTS+1)-1:0]   cached_slot;
+  logic                         missed;
+  logic [$clog2(MSHRS+1)-1:0]   missed_mshr;
+  logic                         refill_access;
+  counter_t                     delta;
+  logic                         returned;
+  counter_t                     returned_value;
+  logic [MSHRS-1:0]             mshr_reads;
+  logic                         read_tracked;
+
+  always_comb begin
+    cached = 1'b0;
+    cached_slot = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (u_hist.u_lookup.u_tags.valid_q[s] && (u_hist.u_lookup.u_tags.line_q[s] == line)) begin
+        cached = 1'b1;
+        cached_slot = s;
+      end
+    end
+    missed = 1'b0;
+    missed_mshr = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if ((u_hist.u_lookup.u_mshr.state_q[m] != MSHR_FREE) && (u_hist.u_lookup.u_mshr.line_q[m] == line)) begin
+        missed = 1'b1;
+        missed_mshr = m;
+      end
+    end
+  end
+
+  // A delta still being allocated counts as zero
+  assign refill_access = (u_hist.access_kind == bx_hist_pkg::RAM_REFILL) && (access_line_q == line);
+  assign delta = ((u_hist.access_kind == bx_hist_pkg::RAM_ALLOCATE) && (u_hist.access_mshr == missed_mshr)) ? '0
+      : delta_next[missed_mshr][counter];
+
+  // Find read data of the tracked line in the channel register or the lookup stage
+  always_comb begin
+    returned = 1'b0;
+    returned_value = '0;
+    if (u_hist.u_read_slice.skid_valid_q && (u_hist.u_read_slice.skid_q.id == missed_mshr)) begin
+      returned = 1'b1;
+      returned_value = u_hist.u_read_slice.skid_q.data[counter*BIN_COUNTER_W+:BIN_COUNTER_W];
+    end
+    if (u_hist.u_read_slice.main_valid_q && (u_hist.u_read_slice.main_q.id == missed_mshr)) begin
+      returned = 1'b1;
+      returned_value = u_hist.u_read_slice.main_q.data[counter*BIN_COUNTER_W+:BIN_COUNTER_W];
+    end
+    if ((u_hist.u_lookup.lookup_kind_q == LOOKUP_REFILL) && (u_hist.u_lookup.lookup_mshr_q == missed_mshr)) begin
+      returned = 1'b1;
+      returned_value = u_hist.u_lookup.lookup_data_q[counter*BIN_COUNTER_W+:BIN_COUNTER_W];
+    end
+    returned = returned && missed;
+  end
+
+  // Place each read exactly once: address register, slave, channel register or lookup stage
+  always_comb begin
+    int unsigned holders;
+    logic found;
+
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      holders = 32'(u_hist.u_lookup.u_mshr.read_valid_q && (u_hist.u_lookup.u_mshr.read_id_q == m))
+          + 32'(u_check.reads_out_q[m])
+          + 32'(u_hist.u_read_slice.main_valid_q && (u_hist.u_read_slice.main_q.id == m))
+          + 32'(u_hist.u_read_slice.skid_valid_q && (u_hist.u_read_slice.skid_q.id == m))
+          + 32'((u_hist.u_lookup.lookup_kind_q == LOOKUP_REFILL) && (u_hist.u_lookup.lookup_mshr_q == m));
+      mshr_reads[m] = (holders == 32'(u_hist.u_lookup.u_mshr.state_q[m] == MSHR_READ));
+    end
+
+    found = 1'b0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if (u_check.reads_out_q[m] && (u_hist.u_lookup.u_mshr.line_q[m] == line)) begin
+        found = 1'b1;
+      end
+    end
+    read_tracked = (u_check.read_tracked_q == found) && (!u_check.read_tracked_q
+        || ((u_check.read_id_q < MSHRS) && u_check.reads_out_q[u_check.read_id_q]
+        && (u_hist.u_lookup.u_mshr.line_q[u_check.read_id_q] == line)));
+  end
+
+  // Read and write paths as the merge check sees them
+  logic read_path;
+  logic write_path;
+  int unsigned rank_position;
+
+  assign read_path = (mshr_reads == '1) && read_tracked
+      && (!u_hist.u_read_slice.main_valid_q || (u_hist.u_read_slice.main_q.id < MSHRS))
+      && (!u_hist.u_read_slice.skid_valid_q || (u_hist.u_read_slice.skid_q.id < MSHRS))
+      && (!u_hist.done_q || !u_hist.u_read_slice.main_valid_q);
+  assign rank_position = (u_hist.u_lookup.u_pending.head_q + 32'(u_hist.response_valid_q) + u_check.write_rank_q)
+      % PENDING_DEPTH;
+  assign write_path = (!u_check.address_ahead_q
+      || (u_check.address_tracked_q == (u_hist.u_write.u_write_queue.head_q.line == line)))
+      && (!u_check.data_ahead_q || (u_check.data_value_q == queue_data[0][counter]))
+      && (!u_check.write_tracked_q || ((u_check.write_rank_q < u_check.writes_out_q)
+      && (u_hist.u_lookup.u_pending.line_q[rank_position] == line)));
+
+  // Values of the tracked counter. Memory, a write-back and read data hold the base plus the count at the last
+  // eviction, a delta holds the rest, and a cached line holds the base plus every increment written.
+  logic counted;
+  logic memory_known;
+  logic side_value;
+  logic delta_value;
+  logic returned_match;
+  logic refill_value;
+  logic cached_value;
+  logic absent_value;
+  logic unknown_clear;
+  logic unknown_value;
+  logic victim_count;
+
+  assign counted = u_check.count_q == add(add(applied, counter_t'(access_hit)), counter_t'(lookup_hit));
+  assign memory_known = u_check.base_valid_q == u_check.memory_valid_q;
+  assign side_value = !u_check.base_valid_q || (memory_side == add(u_check.base_q, evicted));
+  assign delta_value = !u_check.base_valid_q || !missed || (add(evicted, delta) == applied);
+  assign returned_match = !u_check.base_valid_q || !returned || (returned_value == add(u_check.base_q, evicted));
+  assign refill_value = !u_check.base_valid_q || !refill_access
+      || ((u_hist.access_data[counter*BIN_COUNTER_W+:BIN_COUNTER_W] == add(u_check.base_q, evicted))
+      && (add(evicted, delta_next[u_hist.access_mshr][counter]) == applied));
+  assign cached_value = !u_check.base_valid_q || !cached || refill_access
+      || (line_next[cached_slot][counter] == add(u_check.base_q, applied));
+  assign absent_value = missed || cached || (applied == evicted);
+  assign victim_count = !u_check.base_valid_q || (u_check.count_delay_q[2] == applied_q);
+
+  // Before the first read of the frame returns, the line is nowhere but in its MSHR
+  assign unknown_clear = u_check.base_valid_q || ((evicted_q == '0) && !cached && !returned && !refill_access
+      && !access_victim && !update_victim && (queue_victim == '0) && !u_check.write_tracked_q
+      && !(u_check.address_ahead_q && u_check.address_tracked_q));
+  assign unknown_value = u_check.base_valid_q || (missed ? (delta == applied) : (applied == '0));
+
+  MshrReadsPlaced :
+  assert property (@(posedge clk_i) u_check.unchecked || read_path);
+  TrackedWritePlaced :
+  assert property (@(posedge clk_i) u_check.unchecked || write_path);
+  CountApplied :
+  assert property (@(posedge clk_i) u_check.unchecked || counted);
+  MemoryKnown :
+  assert property (@(posedge clk_i) u_check.unchecked || memory_known);
+  MemorySideValue :
+  assert property (@(posedge clk_i) u_check.unchecked || side_value);
+  DeltaValue :
+  assert property (@(posedge clk_i) u_check.unchecked || delta_value);
+  ReturnedValue :
+  assert property (@(posedge clk_i) u_check.unchecked || returned_match);
+  RefillValue :
+  assert property (@(posedge clk_i) u_check.unchecked || refill_value);
+  CachedValue :
+  assert property (@(posedge clk_i) u_check.unchecked || cached_value);
+  AbsentValue :
+  assert property (@(posedge clk_i) u_check.unchecked || absent_value);
+  UnknownClear :
+  assert property (@(posedge clk_i) u_check.unchecked || unknown_clear);
+  UnknownValue :
+  assert property (@(posedge clk_i) u_check.unchecked || unknown_value);
+  VictimCount :
+  assert property (@(posedge clk_i) u_check.unchecked || victim_count);
+`endif
 
 endmodule

@@ -149,6 +149,17 @@ module tb_hist #(
       .push_data_i(u_hist.write_push_data)
   );
 
+  // Table invariants of the merge proof
+  hist_structure #(
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .MSHRS(MSHRS),
+      .PENDING_DEPTH(PENDING_DEPTH),
+      .WRITE_DEPTH(WRITE_DEPTH)
+  ) u_structure (
+      .clk_i(clk)
+  );
+
   assign saturated_prompt = counters[0];
   assign saturated_delayed = counters[1];
   assign hist_errors = counters[2];

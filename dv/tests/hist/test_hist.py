@@ -27,6 +27,7 @@ SOURCES = [
     ROOT / "rtl" / "bx_hist_write.sv",
     ROOT / "rtl" / "bx_hist_watch.sv",
     ROOT / "rtl" / "bx_hist.sv",
+    ROOT / "formal" / "hist" / "hist_structure.sv",
     HERE / "hist_check.sv",
     HERE / "tb_hist.sv",
 ]
