@@ -61,6 +61,9 @@ module bx_ctrl_frame
   localparam int unsigned IntInitDone = 8;
   localparam int unsigned IntBufferDone = 9;
 
+  // Arm margin behind the time base, 2^24 LSB
+  localparam int unsigned ArmMarginLog2 = 24;
+
   // Frame state
   logic frame_busy_q;
   logic frame_closing_q;
@@ -94,6 +97,7 @@ module bx_ctrl_frame
   logic [INTERRUPTS-1:0] int_events_q;
   logic [3:0] arm_reasons;
   logic [TIME_W:0] lead_plus_length;
+  logic stop_in_margin;
 
   assign swap_pending_any = |(swap_pending_i & link_enable_i);
 
@@ -104,12 +108,17 @@ module bx_ctrl_frame
   assign swap_done = swap_pending_q && !swap_pending_any && !swap_arm_o;
   assign lead_plus_length = {1'b0, lead_q} + {1'b0, length_q};
 
+  // Keep the stop at least the margin behind the time base
+  // Times still in flight at the arm lag the time base by far less than the margin. A stop closer behind it would
+  // make them read as inside the frame.
+  assign stop_in_margin = lead_plus_length[TIME_W] || (&lead_plus_length[TIME_W-1:ArmMarginLog2]);
+
   // Collect the arm refusal reasons
   always_comb begin
     arm_reasons = '0;
     arm_reasons[0] = armed_at_write_q;
     arm_reasons[1] = !init_at_write_q;
-    arm_reasons[2] = (lead_q == '0) || (length_q == '0) || lead_plus_length[TIME_W];
+    arm_reasons[2] = (lead_q == '0) || (length_q == '0) || stop_in_margin;
     arm_reasons[3] = swap_requested_q && swap_pending_at_write_q;
   end
 

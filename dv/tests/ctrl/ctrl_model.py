@@ -9,6 +9,9 @@ from model import regs  # noqa: E402
 
 TIME_MOD = 1 << 48
 
+# Arm margin: a frame must end at least this far short of a full turn from the time base
+ARM_MARGIN = 1 << 24
+
 # An accepted arm pulses arm_o, which clears the stage counters, in this cycle after its write handshake
 CLEAR_DELAY = 3
 
@@ -42,7 +45,7 @@ class FrameControl:
             reasons |= regs.ARM_ERR_BUSY
         if not self.init_done:
             reasons |= regs.ARM_ERR_INIT
-        if lead == 0 or length == 0 or lead + length >= TIME_MOD:
+        if lead == 0 or length == 0 or lead + length + ARM_MARGIN >= TIME_MOD:
             reasons |= regs.ARM_ERR_TIMES
         if swap and self.swap_pending:
             reasons |= regs.ARM_ERR_SWAP

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from ctrl_model import CLEAR_DELAY, TIME_MOD, FrameControl, regs
+from ctrl_model import ARM_MARGIN, CLEAR_DELAY, TIME_MOD, FrameControl, regs
 
 PULSES = ("frame_close_event_i", "hist_done_i", "lmode_done_i", "stats_done_i", "link_error_i")
 LEVELS = ("init_done_i", "swap_pending_i")
@@ -289,6 +289,42 @@ async def test_arm_lead(dut):
         if mismatch:
             mismatches.append(mismatch)
     assert not mismatches, "; ".join(mismatches)
+
+
+@cocotb.test()
+async def test_arm_margin(dut):
+    """Arms whose lead plus length plus the arm margin is one below, at and one above 2^48, for a short lead and a
+    lead past half the time range, and a frame longer than 2^47 LSB."""
+    bench = Bench(dut)
+    mismatches = []
+    cases = []
+    for lead in (1000, (1 << 47) + 5):
+        for total in (TIME_MOD - 1, TIME_MOD, TIME_MOD + 1):
+            cases.append((lead, total - ARM_MARGIN - lead))
+    cases.append((1000, (1 << 47) + 12345))
+    accepted = 0
+    for lead, length in cases:
+        await bench.reset()
+        model = FrameControl()
+        model.init_done = True
+        handshake = bench.cycle + 40
+        start = bench.timebase(handshake) + lead
+        stop = start + length
+        await bench.set_frame(start, stop)
+        await bench.arm(model, at_cycle=handshake, start=start, stop=stop)
+        label = f"lead {lead:#x}, length {length:#x}, lead + length + margin {lead + length + ARM_MARGIN:#x}"
+        mismatch = await bench.compare(model, label)
+
+        # Check the counter clear of an accepted arm
+        expected_cycles = [handshake + CLEAR_DELAY] if model.arms else []
+        if mismatch is None and bench.arm_cycles != expected_cycles:
+            mismatch = f"{label}: arm_o in cycles {bench.arm_cycles}, expected {expected_cycles}"
+        accepted += model.arms
+        bench.log.info("%s: ARM_ERROR 0x%x expected, %s", label, model.arm_error, mismatch or "matched")
+        if mismatch:
+            mismatches.append(mismatch)
+    assert not mismatches, "; ".join(mismatches)
+    assert 0 < accepted < len(cases), f"{accepted} of {len(cases)} arms accepted by the model"
 
 
 @cocotb.test()
