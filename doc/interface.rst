@@ -355,7 +355,8 @@ counts pairs as they leave the engine, and the other counters count a group when
 counts in ``GROUPS`` and ``OVERFLOWS`` but not in ``REJECTS``.
 
 The delayed engine has its own policy (``POLICY.DELAYED``), reset to take-all, which keeps the delayed rate at
-``2 W S_a S_b`` per sector pair. A full delay line drops the copy (counted) and never stalls the original stream.
+``2 (W + 1) S_a S_b`` per sector pair, with the singles rates ``S`` in singles per LSB, because the window holds both
+its edges. A full delay line drops the copy (counted) and never stalls the original stream.
 
 The delayed engine's delay line holds up to ``delay_depth`` copies waiting to be decided. A copy is decided once the
 input floor passes ``t' + W``, once the original buffer holds ``window_depth`` of its partners, or at frame close. A
@@ -504,10 +505,13 @@ Records go into host buffers described by a ring of ``RING_SIZE`` descriptors (a
 ========== ========== ============================================================================================
 Bytes      Written by Field
 ========== ========== ============================================================================================
-0 to 7     host       buffer address, bits 39:0 (32-byte aligned, bits 4:0 ignored)
-8 to 11    host       buffer length in bytes, bits 23:0 (a multiple of 32, at least 32)
+0 to 7     host       buffer address, bits 39:0 (32-byte aligned, bits 4:0 and 63:40 ignored)
+8 to 11    host       buffer length in bytes, bits 23:0 (a multiple of 32, at least 32, bits 31:24 ignored)
 12 to 15   block      status: bytes written 23:0, frame end 24, idle 25, starts with loss record 26, done 31
 ========== ========== ============================================================================================
+
+The block takes only length bits 23:5 as the buffer size, so a length that is not a multiple of 32 is rounded down,
+and a length below 32 is treated like a zero length.
 
 Indices count from zero after reset and wrap modulo 2^32. The block owns descriptor ``i`` while
 ``i - RING_CONSUMER < RING_SIZE`` (modulo 2^32), so after reset it owns every descriptor. You return a buffer by advancing
@@ -735,15 +739,25 @@ Bit Reason
 === ==========================================================================================
 0   a frame is armed, open or closing (frame done has not been raised since the last arm)
 1   the counter initialization sweep has not finished
-2   ``lead`` is zero, ``F`` is zero, or ``lead + F`` is 2^48 or more
+2   ``lead`` is zero, ``F`` is zero, or ``lead + F`` is 2^48 - 2^24 or more
 3   ``CONTROL.SWAP`` is set and a previous swap is still pending
 === ==========================================================================================
+
+Reason 2 keeps the stop more than 2^24 LSB (about 134 us) behind the time base of the arm. A time still on its way
+to the frame gate at the arm lags the time base by at most ``WATCHDOG_LIMIT``, ``HORIZON`` and the calibration
+offset together, plus its wait in the link and lane buffers. That is far less than the margin, so such a time never
+reads as inside the frame. A frame can still be up to 2^48 - 2^24 - 1 - ``lead`` LSB long, well past 2^47.
 
 The arm itself is acknowledged without SLVERR either way. An accepted arm clears the per-stage counters and ``LOST_*``
 and locks the configuration. A frame closes in-band: every unit finishes when the frame close item reaches it (the
 engines decide every open window, the histogram writes back and invalidates its cache, list mode writes the frame close
 record and completes its buffer, and statistics dump), and then ``FRAME_DONE`` is raised, ``STATUS.ARMED`` and
 ``STATUS.CLOSING`` fall and the configuration unlocks. Dead time between frames is accepted.
+
+``STATUS.OPEN`` is set in the cycle after the frame open item leaves the frame gate, and cleared in the cycle after
+the frame close item leaves it. ``STATUS.CLOSING`` is set in the cycle after ``OPEN`` is cleared, and cleared together
+with ``STATUS.ARMED`` by the cycle that raises frame done. Note that ``ARMED`` is set with both ``OPEN`` and
+``CLOSING`` clear before the frame opens and also for the one cycle between them.
 
 Errors
 ======
@@ -808,9 +822,10 @@ Frame arm and frame done                               An arm whose handshake is
                                                        ``STATUS.ARMED`` clear is not refused for that reason.
 Interrupt event and W1C write in one cycle             The bit stays set.
 ``CONTROL.SWAP`` written without ``ARM``               Nothing is armed, and the write is acknowledged with OKAY.
-Frame arm while an earlier swap is pending             With ``CONTROL.SWAP`` the arm is refused (``ARM_ERROR`` bit 3).
-                                                       Without it the frame is armed, and the pending swap keeps its own
-                                                       ``S``.
+Frame arm while an earlier swap is pending             The arm is refused with ``ARM_ERROR`` bit 0, and also bit 3 with
+                                                       ``CONTROL.SWAP``. A swap is complete before the frame armed with it
+                                                       is done, because the frame can pass its stop only once every
+                                                       enabled lane floor has reached ``S``.
 Accepted arm and a stage counter event                 An accepted arm clears the per-stage counters and ``LOST_*`` in the
                                                        third cycle after its write handshake. An event in that cycle or
                                                        before is cleared, and a later one is counted.
@@ -869,13 +884,12 @@ conservation of two tracked singles through FIFOs of 2
 lanes, tree and frame gate
 Histogram line order (one read per line, no 2 sets x 1 way, 2 MSHRs, 2 pending, write  proved, unbounded
 read behind a write, writes in order)       queue of 2, 2-bit counters, 2 per line
-MSHR merging: no increment dropped or       as above                                   bounded, 21 cycles
-doubled for a tracked counter
+MSHR merging: no increment dropped or       as above, and 2 sets x 2 ways, 4 MSHRs, 4  proved, unbounded
+doubled for a tracked counter               pending, write queue of 3
 =========================================== ========================================== =================================
 
 A bounded check holds only for the cycles after reset that it covers. The merge check at 10 cycles fills every lane
 FIFO and node buffer once but not twice, so ordering after a buffer has wrapped around is left to simulation. The
-histogram check at 21 cycles fills the MSHRs and the pipeline twice but fills the pending table and the write-back
-queue only once. The histogram cache protocol document gives the assertions and cover points of its check in its
-section Formal proof. Each proved property, and the merge order rules, also stand as concurrent assertions in the RTL
-or the testbench, which the simulations check.
+histogram cache protocol document gives the assertions and cover points of its check in its section Formal proof.
+Each proved property, and the merge order rules, also stand as concurrent assertions in the RTL or the testbench,
+which the simulations check.
