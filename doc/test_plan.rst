@@ -336,9 +336,14 @@ with the model.
    * - ``BUFFER_DONE``
      - Interrupts
      - ``feature_tests.py::test_idle_completion``
-   * - Per-link counters other than ``TREADY_LOW`` and ``WATCHDOG``, and every per-stage counter
+   * - Per-link counters other than ``TREADY_LOW``, ``WATCHDOG``, ``OVERFLOWS`` and ``PACKETS``, and every per-stage
+       counter
      - Counters
      - every frame check in ``top_tests.py`` and ``feature_tests.py``
+   * - ``OVERFLOWS``
+     - Counters, Reorder
+     - ``feature_tests.py::test_late_singles_and_reorder_overflow``,
+       ``feature_tests.py::test_tready_low_on_full_buffer``, ``spec_tests.py::test_reorder_overflow_order``
    * - Per-link and per-crystal counters wrapping at 2^32, with the other counters of the same RAM word unchanged
      - Counters, Statistics
      - ``feature_tests.py::test_counters_wrap``
@@ -506,6 +511,53 @@ with the model.
    * - The same with the reset in a frame's close-out
      - Reset, Loss
      - ``probe_tests.py::test_stress_reset_in_close_seed_23``
+   * - Framing by type, a count above 30, epoch and heartbeat word counts and ``tlast`` on the header, CRC errors on
+       a heartbeat, an epoch and singles, empty and 30-single packets, ignored reserved and trailer bits, a single of
+       another link stamped far from R, sequence numbers across 2^16 and one repeated, a heartbeat beyond
+       ``WATCHDOG_LIMIT``, and ``LINK_ERROR`` after each
+     - Link format, Receive checks, Interrupts
+     - ``spec_tests.py::test_link_format_cases``
+   * - A stamp exactly 2^35 from R after an epoch, and one 2^35 - 1 away
+     - Time extension
+     - ``spec_tests.py::test_link_format_cases``
+   * - R taken from the time base by a lane stalled across a 2^40 LSB jump
+     - Time extension, Link watchdog
+     - ``spec_tests.py::test_host_port_and_reset_cases``
+   * - Calibration fields at their ends, and energies clamped at 0 and 1023
+     - Calibration
+     - ``spec_tests.py::test_delayed_edges_and_class_order``
+   * - A full reorder buffer meeting a single older than every held one, the late singles behind the raised floor,
+       and an overflow at equal times keeping arrival order
+     - Reorder
+     - ``spec_tests.py::test_reorder_overflow_order``
+   * - Delayed partners at ``u - t'`` of -1, 0, W and W + 1, prompt and delayed pairs at one event time, R at or
+       above N, and pairs of one crystal in both classes
+     - Coincidence engines, Binning, Meeting requests
+     - ``spec_tests.py::test_delayed_edges_and_class_order``
+   * - Every base above 4 GiB with its ignored low bits set, the delayed histogram wrapping at 2^40, the ring,
+       buffers and dump crossing 4 KiB boundaries, histogram read IDs, status and producer strobes, the dump in
+       address order at one beat a cycle, and per-stage counters 26 to 31
+     - Ports, Histogram, Descriptor ring, Statistics
+     - ``spec_tests.py::test_addresses_above_4gib``
+   * - Descriptors in slots the block does not own, ``RING_CONSUMER`` below zero and across 2^32, no descriptor read
+       before the first arm, and a full ring with loss
+     - Descriptor ring, Loss, Meeting requests
+     - ``spec_tests.py::test_descriptor_ownership``
+   * - A ``HORIZON`` write from two cycles before to two after the cycle that raises ``FRAME_DONE``, ``STATUS`` and
+       ``INT_STATUS`` read around it, and frames armed with no link enabled
+     - Meeting requests, Frames
+     - ``spec_tests.py::test_config_write_meets_frame_done``
+   * - ``TIMEBASE_HI`` latched across a time-base jump, two time tags, and gate edges exactly at the start, the first
+       tag and the stop
+     - Registers, Records
+     - ``spec_tests.py::test_timebase_latch_and_tags``
+   * - A read served ahead of a write whose data are held back, ``CONTROL`` bits above ``SWAP``, ``ARM_ERROR`` bit 2
+       cases, ``STATUS.OPEN`` and ``CLOSING``, and a reset with a link inside a packet and a host write in flight
+     - Registers, Frame arm, Reset
+     - ``spec_tests.py::test_host_port_and_reset_cases``
+
+A test named ``spec_tests.py::<test>`` lies in ``dv/tests/top/spec_tests.py`` and is run by ``test_spec.py`` on the
+build ``spec``. The eight take about two minutes of simulation together.
 
 A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
 build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog.
@@ -553,7 +605,23 @@ at least 40,000 cycles inside one frame. The settings of each run are chosen in 
      - Uncorrelated singles only, the take-all policy and every sector pair accepted. Each pair of different sectors
        is compared with 2 tau S_a S_b T, with tau = W + 1 LSB, S measured from the per-crystal dump and the variance
        E(1 + 2W(S_a + S_b)). The seed was fixed before the first run. The test reports the pairs beyond 2 and 3 sigma
-       beside the number expected by chance.
+       beside the number expected by chance, the chi-square of the 276 pairs and the mean z of the pairs of each
+       sector difference ``|a - b|``.
+   * - ``test_randoms_24_chi_square``
+     - Runs after ``test_randoms_24`` in the same simulation and takes its 276 z values. Their sum of squares must lie
+       between the 0.1% and 99.9% points of the chi-square distribution with 276 degrees of freedom (209.1 and
+       354.3). The test fails when ``test_randoms_24`` left no values.
+
+Two longer runs stay outside CI, each with a seed fixed before its first run. ``make soak`` runs
+``soak_tests.py::test_soak_coincidences_24``, the stimulus and checks of ``test_sustained_coincidences_24`` in one
+frame of 400,000 cycles (1.04 ms, so the frame also holds a time tag). It also checks that no histogram read is
+outstanding after frame done, and reports from the histogram master's ports the mean and peak reads outstanding, the
+cycles with all 32 outstanding and the longest run of such cycles. ``make randoms`` runs
+``randoms_tests.py::test_randoms_long``, the stimulus of ``test_randoms_24`` in one frame of 800,000 cycles, so the
+median sector pair expects about 136 delayed pairs. The frame is compared with the model and the total must lie
+within 3 sigma. Each of the following checks fails a correct design with a probability of 0.1%: the chi-square of the
+276 pairs between its 0.1% and 99.9% points, the number of pairs beyond 3 sigma against a Poisson count with the
+mean expected by chance, and the mean z of each sector difference times the root of its pairs within 4.09.
 
 Configuration ranges
 ====================
