@@ -90,7 +90,8 @@ class LinkRx:
     """Receive checks, time extension and time check of one link.
 
     feed() takes words in link order with the time base at which each word was sent; it returns the accepted
-    items (RxSingle and RxHeartbeat) of each completed good packet.
+    items (RxSingle and RxHeartbeat) of each completed good packet. disable() and enable() take effect between
+    two words.
     """
 
     def __init__(self, link, crystals_per_link, watchdog_limit, timebase):
@@ -105,6 +106,9 @@ class LinkRx:
         self.discarding = False
         self.arrival = 0
         self.error_events = 0
+        self.enabled = True
+        self.seen_while_disabled = False
+        self.last_while_disabled = False
 
     def _count(self, index, amount=1):
         self.counters[index] = (self.counters[index] + amount) & 0xFFFFFFFF
@@ -115,7 +119,28 @@ class LinkRx:
         self.words = []
         self.discarding = not through_last
 
+    def disable(self):
+        """Drop the open packet without counting, as a link disable does."""
+        self.enabled = False
+        self.words = []
+        self.seen_while_disabled = False
+        self.last_while_disabled = False
+
+    def enable(self, timebase):
+        """Enable the link, reloading R and N from the time base."""
+        self.enabled = True
+        self.reference = self.newest = timebase & TIME_MASK
+        self.expected = None
+
+        # Resync on the tlast seen while disabled, or keep skipping when no word came
+        if self.seen_while_disabled:
+            self.discarding = not self.last_while_disabled
+
     def feed(self, word, last, timebase):
+        if not self.enabled:
+            self.seen_while_disabled = True
+            self.last_while_disabled = bool(last)
+            return []
         if self.discarding:
             if last:
                 self.discarding = False

@@ -8,6 +8,9 @@ from .hist import Histogram
 from .link import CALIB_LATE, ENERGY_REJECTS, LATE_SINGLES, OVERFLOWS, RELEASED, LinkRx, RxHeartbeat, RxSingle
 from .timebase import TIME_MASK, unwrap
 
+# Floor of a merge with no lane enabled
+INFINITE = None
+
 # Per-stage counter indices
 STAGE = dict(BEFORE_START=0, AFTER_STOP=1, BETWEEN_FRAMES=2, MERGED=3, PROMPT_GROUPS=4, PROMPT_PAIRS=5,
              PROMPT_MULTIPLES=6, PROMPT_REJECTS=7, PROMPT_OVERFLOWS=8, DELAYED_GROUPS=9, DELAYED_PAIRS=10,
@@ -43,6 +46,16 @@ class Settings:
 
 
 @dataclass
+class LinkEnable:
+    """A LINK_ENABLE change as one link sees it."""
+
+    index: int         # first word the link takes in the new state
+    enabled: bool
+    timebase: int      # time base in the cycle of the change, unbounded
+    spread: int = 0    # LSB by which the change may reach the lane later than timebase
+
+
+@dataclass
 class Prediction:
     lanes: list
     merged: list
@@ -59,6 +72,12 @@ class Prediction:
     link_error_events: int
     packets_after: list
     crystal_counts: dict = None
+    # the gate opened and closed the frame, and the links whose counters depend on the cycle of an enable change
+    gate_opened: bool = False
+    gate_closed: bool = False
+    changed_links: tuple = ()
+    # per link, the singles that a disable may discard before RELEASED counts them
+    flushed: list = None
 
 
 class LinkModel:
@@ -74,16 +93,46 @@ class LinkModel:
         self.arrivals = []
         self.packets_after = []
         self.unbounded_reference = timebase0
+        self.initially_enabled = self.enabled = True
+        # (time base, arrival) of every reorder input, enable and disable
+        self.timeline = []
+
+    def disable(self, timebase):
+        self.enabled = False
+        self.rx.disable()
+        self._arrive(timebase, stream.LaneDisable(timebase))
+
+        # A disabled lane has an infinite floor, so it completes a pending swap at once
+        if self.banks.swap_time is not None:
+            self.banks.complete_swap(timebase)
+
+    def enable(self, timebase, spread=0):
+        self.enabled = True
+        self.rx.enable(timebase)
+        self.banks.newest = timebase & TIME_MASK
+        self._arrive(timebase, stream.LaneEnable(timebase, spread))
+
+    def change(self, change):
+        if change.enabled:
+            self.enable(change.timebase, change.spread)
+        else:
+            self.disable(change.timebase)
+
+    def _arrive(self, timebase, item):
+        self.arrivals.append(item)
+        self.timeline.append((timebase, item))
 
     def feed(self, word, last, timebase, counted=True, index=None):
         """timebase is the unbounded time base at which the word was sent."""
         self.unbounded_reference = timebase
         if index is not None:
             self.banks.word(index)
+            if not self.enabled and self.banks.swap_time is not None:
+                self.banks.complete_swap(timebase)
         for item in self.rx.feed(word, last, timebase & TIME_MASK):
             if isinstance(item, RxHeartbeat):
                 self.banks.observe(item.time, timebase)
-                self.arrivals.append(unwrap(item.time, timebase))
+                self._arrive(timebase, unwrap(item.time, timebase))
                 continue
             if not isinstance(item, RxSingle):
                 continue
@@ -103,13 +152,106 @@ class LinkModel:
             single = stream.Single(unwrap(t_cal, raw), self.link, item.crystal, e_cal, len(self.singles), raw,
                                    item.energy)
             self.singles.append(single)
-            self.arrivals.append(single)
+            self._arrive(timebase, single)
             if counted:
                 self.counted.append(single)
 
 
+def merge_floors(models, settings, first_time):
+    """Return the merge floor, as (time base, floor), after the start and after each cycle with lane inputs.
+
+    A lane's floor is T - HORIZON, following the time base less WATCHDOG_LIMIT while the lane is silent past the
+    limit. The floor of a merge with no lane enabled is INFINITE.
+    """
+    horizon, limit = settings.horizon, settings.watchdog_limit
+    newest = [first_time] * len(models)
+    enabled = [m.initially_enabled for m in models]
+
+    def floor(timebase):
+        lowest = INFINITE
+        for link, time in enumerate(newest):
+            if not enabled[link]:
+                continue
+            value = time - horizon
+            if timebase - time > limit:
+                value = max(value, timebase - limit)
+            lowest = value if lowest is INFINITE else min(lowest, value)
+        return lowest
+
+    events = sorted(((timebase, link, n, item) for link, m in enumerate(models)
+                     for n, (timebase, item) in enumerate(m.timeline)), key=lambda e: e[:3])
+    out = [(first_time, floor(first_time))]
+    for position, (timebase, link, _, item) in enumerate(events):
+        if isinstance(item, stream.LaneDisable):
+            enabled[link] = False
+        elif isinstance(item, stream.LaneEnable):
+            enabled[link], newest[link] = True, item.time
+        else:
+            newest[link] = max(newest[link], item.time if isinstance(item, stream.Single) else item)
+        if position + 1 == len(events) or events[position + 1][0] != timebase:
+            out.append((timebase, floor(timebase)))
+    return out
+
+
+def gate_items(merged, floors):
+    """Place merge floors among the merged singles: every single before a floor is earlier than it."""
+    items = []
+    position = 0
+    last = None
+    for value in floors:
+        if value is INFINITE:
+            items.append(stream.Floor())
+            last = None
+            continue
+        while position < len(merged) and merged[position].time < value:
+            items.append(merged[position])
+            position += 1
+        if value != last:
+            items.append(stream.Floor(value))
+            last = value
+    return items + merged[position:]
+
+
+def link_model(settings, link, words, banks, changes=(), mark=0):
+    """Receive, calibrate and reorder the words of one link, with its LinkEnable changes in word order.
+
+    The link starts in the state opposite to its first change, or as LINK_ENABLE in settings gives without one.
+    Singles of words from index mark on are counted for the gate. Returns the LinkModel, whose at_risk holds the
+    counted singles whose outcome depends on timing and flushed the singles that a disable may catch before
+    RELEASED counts them.
+    """
+    changes = list(changes)
+    start = words[0][2] if words else 0
+    model = LinkModel(settings, link, banks, start)
+    model.initially_enabled = not changes[0].enabled if changes else bool(settings.link_enable >> link & 1)
+    if changes and not model.initially_enabled:
+        model.disable(start)
+    if changes or model.initially_enabled:
+        for i, (word, last, timebase) in enumerate(words):
+            while changes and changes[0].index <= i:
+                model.change(changes.pop(0))
+            model.feed(word, last, timebase, i >= mark, i)
+            model.packets_after.append(model.rx.counters[0])
+        for change in changes:
+            model.change(change)
+
+    # Reorder the lane
+    result = stream.lane(model.arrivals, settings.horizon)
+    counted = {id(s) for s in model.counted}
+    model.at_risk = result.at_risk + [s for s in result.flushed + result.enable_risk if id(s) in counted]
+    model.flushed = result.flushed
+    gone = {id(s) for s in result.late + result.discarded}
+    if gone:
+        model.singles = [s for s in model.singles if id(s) not in gone]
+        model.counted = [s for s in model.counted if id(s) not in gone]
+    model.rx._count(LATE_SINGLES, len(result.late))
+    model.rx._count(OVERFLOWS, result.overflows)
+    model.rx.counters[RELEASED] = len(model.singles)
+    return model
+
+
 def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabled=False, marks=None, edges=(),
-            hist_errors=0, lmode_errors=0):
+            hist_errors=0, lmode_errors=0, enables=None, armed_at=None):
     """Predict one frame.
 
     link_words[l] is the list of (word, tlast, timebase) sent on link l, timebase unbounded; banks[l] the
@@ -117,37 +259,42 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     words sent after the frame arm) reach the gate, and each of them reaches the merge after the arm. edges are the
     gate edges (lmode.GateEdge) seen by the block; hist_errors and lmode_errors the error responses the memories
     gave during the frame.
+
+    enables[l], when given, lists the LinkEnable changes of link l in word order (see link_model). armed_at is
+    the time base at the arm, by default that of the last word sent before the marks.
     """
-    models = []
+    models, changed, at_risk, flushed = [], [], [], []
     for link in range(settings.links):
         words = link_words[link] if link < len(link_words) else []
-        start = words[0][2] if words else 0
-        model = LinkModel(settings, link, banks[link], start)
-        if settings.link_enable >> link & 1:
-            mark = marks[link] if marks else 0
-            for i, (word, last, timebase) in enumerate(words):
-                model.feed(word, last, timebase, i >= mark, i)
-                model.packets_after.append(model.rx.counters[0])
+        changes = list(enables[link]) if enables and link < len(enables) and enables[link] else []
+        mark = marks[link] if marks and link < len(marks) else 0
+        model = link_model(settings, link, words, banks[link], changes, mark)
+        at_risk += model.at_risk
+        flushed.append(len(model.flushed))
+        if changes:
+            changed.append(link)
         models.append(model)
-
-    at_risk = []
-    for model in models:
-        late, overflows, risk = stream.reorder(model.arrivals, settings.horizon)
-        at_risk += risk
-        if late:
-            gone = {id(s) for s in late}
-            model.singles = [s for s in model.singles if id(s) not in gone]
-            model.counted = [s for s in model.counted if id(s) not in gone]
-        model.rx._count(LATE_SINGLES, len(late))
-        model.rx._count(OVERFLOWS, overflows)
     lanes = [m.singles for m in models]
     for link in range(settings.links):
         at_risk += banks[link].at_risk
-    for model in models:
-        model.rx.counters[RELEASED] = len(model.singles)
 
+    # Gate the merged singles and floors after the arm
     merged = stream.merge([m.counted for m in models])
-    inside, gate_counters = stream.gate(merged, frame)
+    if armed_at is None and marks:
+        before = [link_words[l][m - 1][2] for l, m in enumerate(marks) if l < len(link_words)
+                  and 0 < m <= len(link_words[l])]
+        armed_at = max(before) if before else None
+    first_time = min((w[0][2] for w in link_words if w), default=0)
+    previous, after = None, []
+    for timebase, value in merge_floors(models, settings, first_time):
+        if armed_at is not None and timebase <= armed_at:
+            previous = value
+        else:
+            after.append(value)
+    if armed_at is not None and previous is INFINITE:
+        after.insert(0, INFINITE)
+        previous = None
+    inside, gate_counters, opened, closed = stream.frame_gate(gate_items(merged, after), frame, previous)
     stage = [0] * 32
     stage[0:4] = gate_counters
 
@@ -190,4 +337,5 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     return Prediction(lanes, merged, inside, stage, [m.rx.counters for m in models], prompt_pairs, delayed_pairs,
                       binned, hist_p, hist_d, records, at_risk, sum(m.rx.error_events for m in models),
                       [m.packets_after for m in models],
-                      stats.per_crystal(inside, settings.crystals_per_link))
+                      stats.per_crystal(inside, settings.crystals_per_link), opened, closed, tuple(changed),
+                      flushed)

@@ -38,57 +38,121 @@ RELEASE_ARRIVALS = 4
 RELEASE_LSB = 4000
 
 
-def reorder(arrivals, horizon, depth=32, margin=LATE_MARGIN):
-    """Return (late, overflows, at_risk) of one lane.
+@dataclass
+class LaneDisable:
+    """Link disable between two arrivals."""
 
-    arrivals holds the lane's singles (Single) and heartbeat times (unbounded int) in arrival order. A single is
-    late when it precedes T - HORIZON by more than margin, or precedes a floor raised by an overflow. A single
-    that meets a full buffer releases the older of itself and the oldest held single, which raises the floor.
-    Singles whose outcome depends on timing go to at_risk: those behind the newest single's time - HORIZON by up
-    to margin, and those that meet a buffer whose count depends on releases still under way. Test stimulus keeps
-    this list empty so that the merged stream does not depend on timing.
+    time: int          # time base at the disable, unbounded
+
+
+@dataclass
+class LaneEnable:
+    """Link enable between two arrivals."""
+
+    time: int          # time base loaded into T, unbounded
+    spread: int = 0    # LSB by which the enable may come later than time
+
+
+@dataclass
+class LaneResult:
+    late: list
+    overflows: int
+    at_risk: list
+    # singles held at a disable, discarded before RELEASED counts them
+    discarded: list
+    # singles released shortly before a disable, which the flush of the lane FIFO may or may not catch
+    flushed: list
+    # singles after an enable that are late or not depending on the cycle of the enable
+    enable_risk: list
+
+
+def lane(arrivals, horizon, depth=32, margin=LATE_MARGIN):
+    """Reorder outcome of one lane.
+
+    arrivals holds the lane's singles (Single), heartbeat times (unbounded int), LaneDisable and LaneEnable in
+    arrival order. A single is late when it precedes T - HORIZON by more than margin, or precedes a floor raised
+    by an overflow, or precedes the T - HORIZON loaded at the last enable. A single that meets a full buffer
+    releases the older of itself and the oldest held single, which raises the floor. Singles whose outcome
+    depends on timing go to at_risk: those behind the newest single's time - HORIZON by up to margin, and those
+    that meet a buffer whose count depends on releases still under way. Test stimulus keeps this list empty so
+    that the merged stream does not depend on timing.
     """
-    late, at_risk = [], []
+    late, at_risk, discarded, flushed, enable_risk = [], [], [], [], []
     overflows = 0
     newest = newest_single = raised = None
+    enable_floor, enable_spread = None, 0
     recent = deque(maxlen=RELEASE_ARRIVALS)
     held = []
+    accepted = []
     for item in arrivals:
+        # Flush the reorder buffer and the lane FIFO at a disable
+        if isinstance(item, LaneDisable):
+            if newest is not None:
+                surely = [s for s in held if s.time >= newest - horizon]
+                gone = {id(s) for s in surely}
+                discarded += surely
+                flushed += [s for s in accepted if id(s) not in gone and s.time >= newest - horizon - margin]
+            newest = newest_single = raised = enable_floor = None
+            recent.clear()
+            held, accepted = [], []
+            continue
+
+        # Start again from the time base at an enable
+        if isinstance(item, LaneEnable):
+            newest = item.time
+            enable_floor, enable_spread = item.time - horizon, item.spread
+            newest_single = raised = None
+            recent.clear()
+            held, accepted = [], []
+            continue
+
         recent.append(newest)
         if not isinstance(item, Single):
             newest = item if newest is None else max(newest, item)
             continue
         time = item.time
+        if enable_floor is not None and time < enable_floor:
+            late.append(item)
+            continue
         if (newest is not None and time < newest - horizon - margin) or (raised is not None and time < raised):
             late.append(item)
             continue
+        if enable_floor is not None and time < enable_floor + enable_spread:
+            enable_risk.append(item)
         if newest_single is not None and time < newest_single - horizon:
             at_risk.append(item)
         newest = time if newest is None else max(newest, time)
         newest_single = time if newest_single is None else max(newest_single, time)
+        accepted.append(item)
 
         # Keep the singles that may still be held, and count those surely held
         earlier = recent[0] if recent[0] is not None else newest
-        held = [t for t in held if t >= max(earlier, newest - RELEASE_LSB) - horizon]
-        surely = [t for t in held if t >= newest - horizon]
+        held = [s for s in held if s.time >= max(earlier, newest - RELEASE_LSB) - horizon]
+        surely = [s for s in held if s.time >= newest - horizon]
         if len(held) >= depth and len(surely) != len(held):
             at_risk.append(item)
         if len(surely) < depth:
-            held.append(time)
+            held.append(item)
             continue
 
         # Release the older of the new single and the oldest held one
         overflows += 1
-        oldest = min(surely)
+        oldest = min(surely, key=lambda s: s.time)
         held = surely
-        if time < oldest:
+        if time < oldest.time:
             released = time
         else:
             held.remove(oldest)
-            held.append(time)
-            released = oldest
+            held.append(item)
+            released = oldest.time
         raised = released if raised is None else max(raised, released)
-    return late, overflows, at_risk
+    return LaneResult(late, overflows, at_risk, discarded, flushed, enable_risk)
+
+
+def reorder(arrivals, horizon, depth=32, margin=LATE_MARGIN):
+    """Return (late, overflows, at_risk) of one lane, as lane() gives them."""
+    result = lane(arrivals, horizon, depth, margin)
+    return result.late, result.overflows, result.at_risk
 
 
 def merge(lanes):
@@ -122,23 +186,64 @@ class Frame:
         return (time - self.start) & TIME_MASK
 
 
-def gate(merged, frame):
-    """Split a merged stream of singles all merged after the arm into (inside, counters)."""
+@dataclass
+class Floor:
+    """Merge floor as an item of the frame gate; time None is the infinite floor of a merge with no lane."""
+
+    time: int = None
+
+
+def passes_frame(time, previous, frame):
+    """True when an item past the stop has passed the whole frame since the previous item."""
+    elapsed, before = frame.elapsed(time), frame.elapsed(previous)
+    wrapped = elapsed < before and elapsed < TIME_MOD // 2
+    return wrapped or (before < frame.length and not precedes(time, previous))
+
+
+def frame_gate(items, frame, previous=None):
+    """Return (passed, counters, opened, closed) of one armed frame.
+
+    items are the singles (Single) and merge floors (Floor) after the arm in merge order, previous the time of
+    the last item taken before the arm. Without it the previous item is taken just before the start, where the
+    merge floor is when it lags the time base.
+    """
     counters = [0] * 4
     passed = []
     state = "armed"
-    for single in merged:
-        t = single.time48
-        if state == "armed":
-            if precedes(t, frame.start & TIME_MASK):
-                counters[BEFORE_START] += 1
-                continue
-            state = "open"
-        if state == "open":
-            if frame.elapsed(t) < frame.length:
-                counters[MERGED] += 1
-                passed.append(single)
-                continue
+    opened = False
+    previous = frame.start - 1 if previous is None else previous
+    for item in items:
+        # Close at once on a merge with no lane
+        if isinstance(item, Floor) and item.time is None:
+            opened = opened or state == "armed"
             state = "closed"
-        counters[AFTER_STOP] += 1
+            continue
+
+        time = item.time
+        elapsed = frame.elapsed(time)
+        if state == "armed":
+            if elapsed < frame.length:
+                state, opened = "open", True
+            elif passes_frame(time, previous, frame):
+                state, opened = "closed", True
+        elif state == "open" and elapsed >= frame.length:
+            state = "closed"
+        previous = time
+        if not isinstance(item, Single):
+            continue
+
+        # Count the single by the gate state
+        if state == "open":
+            counters[MERGED] += 1
+            passed.append(item)
+        elif state == "armed":
+            counters[BEFORE_START] += 1
+        else:
+            counters[AFTER_STOP] += 1
+    return passed, counters, opened, state == "closed"
+
+
+def gate(merged, frame):
+    """Split a merged stream of singles all merged after the arm into (inside, counters)."""
+    passed, counters, _, _ = frame_gate(merged, frame)
     return passed, counters

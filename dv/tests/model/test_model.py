@@ -470,3 +470,217 @@ def test_stats_layout_and_counts():
     memory[stats.stage_counter_address(base, 4, C, 3)] = 9
     dump = stats.Dump(read, base, 4, C)
     assert dump.crystals == counts and dump.stage[3] == 9 and dump.links[0] == [0] * 16
+
+
+# Link disable and enable
+def _singles(sequence, times, link=0):
+    return lk.singles_packet(sequence, [(link * C + 7, 400, t & 0xFFFFFFFFF) for t in times])
+
+
+def test_disable_drops_open_packet_and_resyncs():
+    # The rest of a packet cut by a disable with no word during it is one framing error
+    r = rx()
+    t = 1 << 40
+    cut = _singles(3, [t, t + 10])
+    feed(r, cut[:2])
+    r.disable()
+    r.enable(t)
+    assert feed(r, cut[2:]) == []
+    assert r.counters[lk.FRAMING_ERRORS] == 1 and r.counters[lk.PACKETS] == 0
+    out = feed(r, _singles(50, [t + 20]))
+    assert [o.time for o in out] == [t + 20]
+    assert r.counters[lk.PACKETS] == 1 and r.counters[lk.SEQUENCE_GAPS] == 0
+
+
+def test_words_while_disabled_are_not_counted():
+    # Ending on tlast, the next word after the enable is a header
+    r = rx()
+    t = 1 << 40
+    feed(r, _singles(1, [t]))
+    r.disable()
+    assert feed(r, _singles(2, [t + 5]) + lk.heartbeat_packet(3, t + 6, crc_xor=1)) == []
+    r.enable(t)
+    out = feed(r, _singles(9, [t + 30]))
+    assert [o.time for o in out] == [t + 30]
+    assert r.counters[lk.PACKETS] == 2 and r.counters[lk.SINGLES] == 2
+    assert r.counters[lk.CRC_ERRORS] == 0 and r.counters[lk.SEQUENCE_GAPS] == 0
+
+
+def test_enable_inside_a_packet_skips_to_tlast():
+    # A last word without tlast while disabled drops words through the next tlast without counting
+    r = rx()
+    t = 1 << 40
+    packet = _singles(1, [t, t + 1, t + 2])
+    r.disable()
+    feed(r, packet[:2])
+    r.enable(t)
+    assert feed(r, packet[2:]) == []
+    assert r.counters[lk.FRAMING_ERRORS] == 0 and r.counters[lk.PACKETS] == 0
+    assert [o.time for o in feed(r, _singles(2, [t + 9]))] == [t + 9]
+
+
+def test_enable_keeps_skipping_after_framing_error():
+    # Skipping to tlast at the disable, with no word during it, goes on after the enable
+    r = rx()
+    t = 1 << 40
+    bad = _singles(1, [t, t + 1])
+    bad[0] = (bad[0][0] ^ 1 << 60, 0)
+    feed(r, bad[:2])
+    assert r.counters[lk.FRAMING_ERRORS] == 1
+    r.disable()
+    r.enable(t)
+    assert feed(r, bad[2:]) == []
+    assert r.counters[lk.FRAMING_ERRORS] == 1
+    assert [o.time for o in feed(r, _singles(2, [t + 9]))] == [t + 9]
+
+
+def test_enable_reloads_reference():
+    # R follows the time base at the enable, not the last single before the disable
+    old = (7 << 36) + 100
+    r = rx(timebase=old)
+    feed(r, _singles(1, [old]), timebase=old)
+    r.disable()
+    now = (9 << 36) + 500
+    r.enable(now)
+    assert r.reference == now and r.newest == now
+    out = feed(r, _singles(2, [now - 200]), timebase=now)
+    assert [o.time for o in out] == [now - 200]
+
+
+# Lane flush and reload
+def test_lane_disable_discards_held_singles():
+    horizon = 10240
+    released = [_s(100000, 0, arrival=0), _s(100100, 0, arrival=1)]
+    held = _s(115000, 0, arrival=2)
+    result = stream.lane(released + [120000, held, stream.LaneDisable(0)], horizon)
+    assert result.discarded == [held]
+    assert result.flushed == released
+    assert result.late == [] and result.at_risk == []
+
+
+def test_lane_enable_reloads_floor():
+    # T - HORIZON restarts from the time base at the enable, so an earlier single is late
+    horizon = 10240
+    before, late, kept, unsure = (_s(150000, 0, arrival=0), _s(189000, 0, arrival=1), _s(195000, 0, arrival=2),
+                                  _s(190000, 0, arrival=3))
+    arrivals = [before, 160000, stream.LaneDisable(0), stream.LaneEnable(200000, spread=1000), late, kept, unsure]
+    result = stream.lane(arrivals, horizon)
+    assert result.late == [late]
+    assert result.enable_risk == [unsure]
+    assert result.discarded == [before] and result.flushed == []
+
+
+# Frame gate with floors
+def test_gate_floor_opens_and_closes_empty_frame():
+    f = stream.Frame(1000, 2000)
+    passed, c, opened, closed = stream.frame_gate([stream.Floor(900), stream.Floor(2100)], f, previous=800)
+    assert passed == [] and c == [0, 0, 0, 0] and opened and closed
+    # a floor before the start alone leaves the frame armed
+    assert stream.frame_gate([stream.Floor(900)], f, previous=800)[2:] == (False, False)
+
+
+def test_gate_previous_item_inside_frame():
+    f = stream.Frame(1000, 2000)
+    # the previous item inside the frame and the next past the stop
+    assert stream.frame_gate([stream.Floor(2100)], f, previous=1500)[2:] == (True, True)
+    # a single past the stop counts after stop
+    passed, c, opened, closed = stream.frame_gate([_s(2100, 0)], f, previous=1500)
+    assert c == [0, 1, 0, 0] and closed
+    # a step back before the start is not a wrap, and the next floor past the stop is
+    assert stream.frame_gate([stream.Floor(500)], f, previous=1500)[2:] == (False, False)
+    assert stream.frame_gate([stream.Floor(500), stream.Floor(2100)], f, previous=1500)[2:] == (True, True)
+
+
+def test_gate_previous_item_past_stop():
+    f = stream.Frame(1000, 2000)
+    # an item further past the stop without a wrap leaves the frame armed
+    passed, c, opened, closed = stream.frame_gate([stream.Floor(2200), _s(2300, 0)], f, previous=2100)
+    assert c == [1, 0, 0, 0] and not opened
+    # after a step back before the start the frame opens on its first single
+    passed, c, opened, closed = stream.frame_gate([stream.Floor(500), _s(1500, 0), stream.Floor(2500)], f,
+                                                  previous=2100)
+    assert [s.time for s in passed] == [1500] and c == [0, 0, 0, 1] and opened and closed
+
+
+def test_gate_infinite_floor():
+    # A merge with no lane opens and closes an armed frame at once
+    f = stream.Frame(1000, 2000)
+    assert stream.frame_gate([stream.Floor()], f, previous=500)[2:] == (True, True)
+    # and closes an open one
+    passed, c, opened, closed = stream.frame_gate([_s(1200, 0), stream.Floor(), _s(1300, 0)], f, previous=500)
+    assert c == [0, 1, 0, 1] and closed
+
+
+# Pipeline with a link enabled again
+def _pipeline_settings(link_enable=0x3):
+    return pipeline.Settings(link_enable=link_enable, links=4)
+
+
+def _identity_banks():
+    banks = []
+    for _ in range(4):
+        b = calib.CalibBanks()
+        b.active = {k: calib.CalibEntry() for k in range(16)}
+        banks.append(b)
+    return banks
+
+
+def test_pipeline_reenabled_link():
+    # Link 1 is disabled after two packets, sends one packet while disabled and is enabled again between packets.
+    # Its single still held at the disable is discarded, the packet sent while disabled is not counted, and the
+    # first packet after the enable is taken whatever its sequence number.
+    t0 = 1 << 40
+    tick = 326
+    words = [[], []]
+    sequence = [0, 100]
+
+    def send(link, times, cycle):
+        packet = _singles(sequence[link], times, link)
+        sequence[link] += 1
+        words[link].extend((w, last, t0 + (cycle + n) * tick) for n, (w, last) in enumerate(packet))
+
+    # Heartbeats on link 0 keep the merge floor moving
+    for n in range(40):
+        words[0].extend((w, last, t0 + (10 * n + k) * tick) for k, (w, last) in enumerate(
+            lk.heartbeat_packet(n, t0 + 10 * n * tick)))
+    send(1, [t0 + 10], 0)
+    send(1, [t0 + 40 * tick], 40)
+    disabled_at = len(words[1])
+    send(1, [t0 + 60 * tick], 60)
+    enabled_at = len(words[1])
+    send(1, [t0 + 150 * tick, t0 + 151 * tick], 150)
+    words[1].extend((w, last, t0 + (250 + n) * tick) for n, (w, last) in enumerate(
+        lk.heartbeat_packet(sequence[1], t0 + 250 * tick)))
+    changes = [[], [pipeline.LinkEnable(disabled_at, False, t0 + 50 * tick),
+                    pipeline.LinkEnable(enabled_at, True, t0 + 100 * tick)]]
+    frame = stream.Frame(t0 + 140 * tick, t0 + 170 * tick, 1)
+    p = pipeline.predict(_pipeline_settings(), words, _identity_banks(), frame, enables=changes)
+    counters = p.link_counters[1]
+    assert counters[lk.PACKETS] == 4 and counters[lk.SINGLES] == 4
+    assert counters[lk.FRAMING_ERRORS] == 0 and counters[lk.SEQUENCE_GAPS] == 0
+    assert counters[lk.RELEASED] == 3 and counters[lk.LATE_SINGLES] == 0
+    assert [(s.link, s.time) for s in p.inside] == [(1, t0 + 150 * tick), (1, t0 + 151 * tick)]
+    assert p.changed_links == (1,) and p.gate_opened and p.gate_closed
+
+
+def test_pipeline_no_link_enabled_at_arm():
+    # A frame armed while no link is enabled opens and closes at once
+    t0 = 1 << 40
+    words = [[(w, last, t0 + n) for n, (w, last) in enumerate(lk.heartbeat_packet(0, t0))], []]
+    changes = [[pipeline.LinkEnable(len(words[0]), False, t0 + 100)], []]
+    frame = stream.Frame(t0 + 10**6, t0 + 2 * 10**6, 1)
+    p = pipeline.predict(_pipeline_settings(0x1), words, _identity_banks(), frame, enables=changes,
+                         marks=[len(words[0]), 0], armed_at=t0 + 200)
+    assert p.gate_opened and p.gate_closed and p.stage[:4] == [0, 0, 0, 0]
+
+
+def test_pipeline_swap_completes_on_disabled_lane():
+    # A swap armed while the lane is disabled completes at once
+    t0 = 1 << 40
+    beats = lk.heartbeat_packet(0, t0) + lk.heartbeat_packet(1, t0)
+    words = [[(w, last, t0 + n) for n, (w, last) in enumerate(beats)]]
+    banks = _identity_banks()
+    banks[0].schedule_swap(t0 + 10**6, 3, {k: calib.CalibEntry(time_offset=5) for k in range(16)})
+    changes = [[pipeline.LinkEnable(1, False, t0 + 1)]]
+    pipeline.predict(_pipeline_settings(), words, banks, stream.Frame(t0 + 10**7, t0 + 2 * 10**7), enables=changes)
+    assert banks[0].completions == 1 and banks[0].active[0].time_offset == 5

@@ -1,20 +1,22 @@
 """Probes where requests meet at the top level"""
 
 import dataclasses
+import itertools
 import random
 
 import numpy as np
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
+import env as tb_env
 import invariants
 import scenario as sc
 from env import Env, watchdog
 from model import lmode, pipeline, regs, stats, stimulus, stream
 from model import link as lk
-from model.calib import CalibEntry
-from model.timebase import TIME_MASK, unwrap
+from model.calib import CalibBanks, CalibEntry
+from model.timebase import TICKS_PER_CLOCK_X2, TIME_MASK, unwrap
 from top_tests import frame_records, full_check, point_and_line
 
 IDX = pipeline.STAGE
@@ -96,19 +98,132 @@ def plan_traffic(bench, rng, events, first, last, cuts):
         env.queue_plan(module.plan(events, env.timebase_of_cycle, first, last, link_list=links))
 
 
-def trim_link(bench, link, mark):
-    """Feed the model a link from its first packet boundary at or after word mark, as the block takes it after an
-    enable. Returns the number of words cut."""
+class EnableWatch:
+    """LINK_ENABLE changes as each link sees them, taken at the write handshake.
+
+    A change is placed at the word of the handshake cycle and may reach the lane as late as the write response,
+    because a write is acknowledged only once its register holds it. The watch belongs to one reset, because the
+    bench counts words from the last reset.
+    """
+
+    def __init__(self, env, state):
+        self.env = env
+        self.state = state
+        self.changes = [[] for _ in range(env.links)]
+        # changes placed where the counters of their link fit the model
+        self.placed = {}
+        self.waiting = []
+        self.task = cocotb.start_soon(self._run())
+
+    def _presented(self):
+        # Time base presented in the cycle that ended at this edge
+        return (self.env.timebase.doubled - TICKS_PER_CLOCK_X2) >> 1
+
+    async def _run(self):
+        dut = self.env.dut
+        address = data = None
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                address = int(dut.s_axil_awaddr.value) & 0xFFFFFF
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                data = int(dut.s_axil_wdata.value)
+            response = int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value)
+
+            # Take the word counts once the bench has stepped the links at this edge
+            if (address is not None and data is not None) or (response and self.waiting):
+                await ReadOnly()
+            if response and self.waiting:
+                self._respond(self._presented())
+            if address is not None and data is not None:
+                if address == regs.LINK_ENABLE:
+                    self.waiting.append((data & ALL_LINKS, self._first_words(), self._presented()))
+                else:
+                    self.waiting.append(None)
+                address = data = None
+
+    def _first_words(self):
+        # A word in the handshake cycle takes effect after the write, so it sees the new setting
+        presented = self._presented()
+        return [len(words) - (1 if words and words[-1][2] == presented else 0) for words in self.env.sent]
+
+    def _respond(self, timebase):
+        write = self.waiting.pop(0)
+        if write is None:
+            return
+        value, counts, handshake = write
+        for link in range(self.env.links):
+            if (value ^ self.state) >> link & 1:
+                self.changes[link].append(pipeline.LinkEnable(counts[link], bool(value >> link & 1), handshake,
+                                                              timebase - handshake))
+        self.state = value
+
+    def stop(self):
+        self.task.cancel()
+
+
+def predict(bench, frame, **kwargs):
+    """Predict a frame with the link enable changes the bench has seen."""
     env = bench.env
-    sent = env.sent[link]
-    cut = next((i for i in range(mark, len(sent)) if i == 0 or sent[i - 1][1]), len(sent))
-    env.sent[link] = sent[cut:]
-    if bench.marks:
-        bench.marks[link] = max(0, bench.marks[link] - cut)
-    # Keep earlier swaps on the same words
-    bench.swaps = [(time, [max(0, m - cut) if l == link else m for l, m in enumerate(marks)], tables)
-                   for time, marks, tables in bench.swaps]
-    return cut
+    watch = getattr(bench, "enable_watch", None)
+    edges = lmode.gate_edges(env.gate_samples) if tb_env.GATES_BUILT else ()
+    options = dict(hist_initial=bench.hist_initial, delayed_enabled=tb_env.DELAYED_BUILT, marks=bench.marks,
+                   edges=edges, hist_errors=env.hist.errors() - bench.errors_at_arm[0],
+                   lmode_errors=env.lmode.errors() - bench.errors_at_arm[1],
+                   enables=watch.changes if watch else None)
+    options.update(kwargs)
+    return pipeline.predict(bench.settings, [env.sent[l] for l in range(LINKS)], bench.banks(), frame, **options)
+
+
+def counter_mismatches(model, counters, span, flushed):
+    """Differences of one link's counters from its model. RELEASED may fall short by the singles a disable can
+    catch before it counts them, and PACKETS moves while it is read."""
+    out = []
+    for name in sc.LINK_CHECKED:
+        j = lk.LINK_COUNTER_NAMES.index(name)
+        expected = model.rx.counters[j]
+        low = expected - flushed if name == "RELEASED" else expected
+        if not low <= counters[j] <= expected:
+            out.append(f"{name} {counters[j]}, model {expected}" + (f" less up to {flushed}" if low < expected else ""))
+    before, after = span
+    counts = model.packets_after
+    low = counts[max(before - 64, 0) - 1] if before > 64 and counts else 0
+    high = counts[after - 1] if after and counts else 0
+    if not low <= counters[lk.PACKETS] <= high:
+        out.append(f"PACKETS {counters[lk.PACKETS]} outside [{low}, {high}]")
+    return out
+
+
+def check_changed_link(check, bench, link, counters, what):
+    """Compare the counters of a link enabled again with the model, trying each placement of its last changes
+    within their write windows, and keep the placement that fits for the next round. Returns the placed words."""
+    env = bench.env
+    watch = bench.enable_watch
+    words = env.sent[link]
+    changes = watch.changes[link]
+    fixed = watch.placed.get(link, [])
+    choices = []
+    for change in changes[len(fixed):]:
+        # Place the change at each word up to the write response, with the time base of that word's cycle
+        end = change.timebase + change.spread
+        last = max(change.index, sum(1 for w in words if w[2] <= end))
+        choices.append([dataclasses.replace(change, index=i, spread=0, timebase=min(max(
+            words[i][2] if i < len(words) else end, change.timebase), end)) for i in range(change.index, last + 1)])
+    first = None
+    for placement in itertools.product(*choices):
+        trial = fixed + list(placement)
+        model = pipeline.link_model(bench.settings, link, words, bench.banks()[link], trial)
+        problems = counter_mismatches(model, counters, bench.packet_spans[link], len(model.flushed))
+        if not problems:
+            watch.placed[link] = trial
+            return [c.index for c in trial]
+        first = first or problems
+    check.true(f"{what}: counters of link {link} differ from the model wherever its changes are placed in their "
+               f"write windows, with the changes at the handshakes: {first}", False)
+
+    # Keep the handshake placement for the next round
+    watch.placed[link] = fixed + [options[0] for options in choices]
+    return None
 
 
 def check_event_order(check, records):
@@ -120,10 +235,14 @@ def check_event_order(check, records):
 
 
 async def check_frame(bench, frame, exact_links=None, skip_stage=(), compare_records=True):
-    """Compare a frame with the model; return (check, prediction, stage, links, records)."""
+    """Compare a frame with the model; return (check, prediction, stage, links, records). The counters of a link
+    enabled or disabled since reset are left out, because they depend on the cycle in which the change reached
+    the link."""
     env = bench.env
     stage, links = await bench.read_counters()
-    prediction = bench.predict(frame)
+    prediction = predict(bench, frame)
+    if exact_links is None:
+        exact_links = [l for l in range(LINKS) if l not in prediction.changed_links]
     check = sc.Checker(env.log)
     check.true(f"stimulus left {len(prediction.at_risk)} singles whose outcome depends on timing",
                not prediction.at_risk)
@@ -147,21 +266,21 @@ async def check_frame(bench, frame, exact_links=None, skip_stage=(), compare_rec
 ENABLE_GAPS = (1, 2, 4, 8, 16, 32, 64)
 
 
-async def reenable_rounds(env, seed, rounds):
+async def reenable_rounds(env, seed, rounds, counters=False):
     """Run one frame per round, each armed right after the round's link was disabled and enabled again while its
-    source kept sending. A round is (link, gap in cycles, toggles, packet cut of the other links, extra lead)."""
+    source kept sending. A round is (link, gap in cycles, toggles, packet cut of the other links, extra lead). With
+    counters, the counters of the round's link are compared with the model as well."""
     bench = sc.Bench(env)
     await bench.bring_up()
+    bench.enable_watch = EnableWatch(env, bench.settings.link_enable)
     check = sc.Checker(env.log)
     rng = np.random.default_rng(seed)
     watch = WriteWatch(env)
     write = await write_cycles(env)
     frame_cycles = 1500
-    probed = set()
 
     for link, gap, toggles, slow_cut, extra in rounds:
         what = f"link {link} gap {gap}"
-        probed.add(link)
 
         # Send dense singles on the link and slower packets on the others, which back up its lane FIFO
         first = env.cycle + 2
@@ -179,7 +298,6 @@ async def reenable_rounds(env, seed, rounds):
             await env.wait_cycles(gap)
             on = env.host.init_write(regs.LINK_ENABLE, ALL_LINKS.to_bytes(4, "little"))
             await on.wait()
-            mark = len(env.sent[link])
             await off.wait()
             check.eq(f"{what}: LINK_ENABLE write responses", (int(off.data.resp), int(on.data.resp)),
                      (regs.OKAY, regs.OKAY))
@@ -193,16 +311,18 @@ async def reenable_rounds(env, seed, rounds):
         bench.last_events = events
         await finish_frame(bench, frame, 20000 + frame_cycles + DUMP_CYCLES)
 
-        # Predict the link from its first whole packet after the enable
-        cut = trim_link(bench, link, mark)
-        others = [l for l in range(LINKS) if l not in probed]
-        sub, prediction, stage, links, records = await check_frame(bench, frame, exact_links=others,
-                                                                   skip_stage=("BEFORE_START",))
+        # Predict every link with its disables and enables
+        sub, prediction, stage, links, records = await check_frame(bench, frame, skip_stage=("BEFORE_START",))
         check.errors += [f"{what}: {e}" for e in sub.errors]
         inside = sum(1 for s in prediction.inside if s.link == link)
         check.true(f"{what}: only {inside} singles of the link inside the frame", inside >= 50)
-        env.log.info("%s: model cut %d words, %d singles of the link inside the frame, %d mismatches so far", what,
-                     cut, inside, len(check.errors))
+        changes = bench.enable_watch.changes[link]
+        env.log.info("%s: enabled again at word %d, %d singles of the link inside the frame, %d mismatches so far",
+                     what, changes[-1].index, inside, len(check.errors))
+        if counters:
+            placed = check_changed_link(check, bench, link, links[link], what)
+            env.log.info("%s: counters of the link equal to the model with its changes at words %s", what, placed)
+    bench.enable_watch.stop()
     watch.stop()
     check.finish()
 
@@ -227,6 +347,16 @@ async def test_reenable_random(dut):
     env.log.info("rounds (link, gap, toggles, cut of the other links, extra lead): %s", rounds)
     await watchdog(reenable_rounds(env, 85, rounds), 12000 + len(rounds) * (8000 + DUMP_CYCLES),
                    "test_reenable_random")
+
+
+@cocotb.test()
+async def test_reenable_counters(dut):
+    """The first four rounds of test_reenable_before_arm, with the counters of the link enabled again compared with
+    the model for each placement of its changes between the write handshake and the write response."""
+    env = Env(dut, seed=81)
+    rounds = [(2, gap, 1, 48, 12) for gap in ENABLE_GAPS[:4]]
+    await watchdog(reenable_rounds(env, 81, rounds, counters=True), 12000 + len(rounds) * (8000 + DUMP_CYCLES),
+                   "test_reenable_counters")
 
 
 # Dropped gate edges around frame boundaries
@@ -511,6 +641,11 @@ async def test_gate_floor_ahead_of_timebase(dut):
         await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 2000,
                              "links quiet", step=4)
 
+        # Predict from here on, every link between packets, because the model takes one HORIZON
+        quiet = env.marks()
+        settings = dataclasses.replace(bench.settings, horizon=1)
+        enable_watch = EnableWatch(env, ALL_LINKS)
+
         # Send heartbeats ahead of the time base on every link in the same cycle
         first = env.cycle + 200
         times = []
@@ -540,6 +675,7 @@ async def test_gate_floor_ahead_of_timebase(dut):
                 await env.write(regs.LINK_ENABLE, ALL_LINKS & ~(1 << toggled))
                 await env.write(regs.LINK_ENABLE, ALL_LINKS)
             await env.write(regs.CONTROL, regs.CTRL_ARM)
+            marks, armed_at = env.marks(), env.timebase.now
             lead = start - env.timebase.now
             check.eq(f"{what}: ARM_ERROR", await env.read(regs.ARM_ERROR), 0)
             env.log.info("frame %d armed at cycle %d, %d cycles after heartbeat %d: start %d LSB ahead of the time "
@@ -550,20 +686,37 @@ async def test_gate_floor_ahead_of_timebase(dut):
             await env.wait_irq(regs.IRQ_FRAME_DONE, 3000 + DUMP_CYCLES)
             env.log.info("frame %d done at cycle %d", number, env.cycle)
 
-            # Expect an empty frame
+            # Predict the frame from the heartbeats and the enable changes
+            banks = []
+            for entries in bench.calib:
+                banks.append(CalibBanks(settings.horizon, settings.watchdog_limit))
+                banks[-1].active = dict(entries)
+            enables = [[dataclasses.replace(c, index=c.index - quiet[l]) for c in enable_watch.changes[l]]
+                       for l in range(LINKS)]
+            prediction = pipeline.predict(settings, [env.sent[l][quiet[l]:] for l in range(LINKS)], banks, frame,
+                                          hist_initial={0: {}, 1: {}}, marks=[m - q for m, q in zip(marks, quiet)],
+                                          enables=enables, armed_at=armed_at)
+            check.true(f"{what}: {len(prediction.at_risk)} singles whose outcome depends on timing",
+                       not prediction.at_risk)
+            check.eq(f"{what}: frame done vs the model's gate closing the frame", True, prediction.gate_closed)
+
+            # Compare the records and the gate counters
             await env.wait_cycles(200)
             await bench.ring.poll()
             records = frame_records(bench, frame)
             check.eq(f"{what}: records", [lmode.decode(r) for r in records],
-                     [lmode.decode(lmode.frame_open_record(start, number, stop)),
-                      lmode.decode(lmode.frame_close_record(stop, number))])
+                     [lmode.decode(r) for r in prediction.records])
             stage = await env.stage_counters()
             for name in ("BEFORE_START", "AFTER_STOP", "BETWEEN_FRAMES", "MERGED"):
-                check.eq(f"{what}: {name}", stage[IDX[name]], 0)
+                check.eq(f"{what}: {name}", stage[IDX[name]], prediction.stage[IDX[name]])
             check.eq(f"{what}: STATUS.ARMED, OPEN and CLOSING",
                      await env.read(regs.STATUS) & (regs.ST_ARMED | regs.ST_OPEN | regs.ST_CLOSING), 0)
+            env.log.info("%s: model gate %s, %d records", what,
+                         "opens and closes" if prediction.gate_opened and prediction.gate_closed else "stays armed",
+                         len(prediction.records))
 
         # Return to heartbeats at the time base and run a frame with traffic
+        enable_watch.stop()
         await env.wait_until(lambda: all(lane.ptr >= len(lane.words) for lane in env.lanes), 4000,
                              "end of the heartbeats ahead", step=16)
         await env.write(regs.HORIZON, bench.cfg.horizon)
@@ -650,7 +803,8 @@ def check_snapshot(check, snapshot, records):
     settings, dump = snapshot["settings"], snapshot["dump"]
     prediction = pipeline.predict(settings, snapshot["sent"], snapshot["banks"], snapshot["frame"],
                                   hist_initial={0: {}, 1: {}}, delayed_enabled=True, marks=snapshot["marks"],
-                                  hist_errors=snapshot["errors"][0], lmode_errors=snapshot["errors"][1])
+                                  hist_errors=snapshot["errors"][0], lmode_errors=snapshot["errors"][1],
+                                  enables=snapshot["enables"])
     check.true(f"stimulus left {len(prediction.at_risk)} singles whose outcome depends on timing",
                not prediction.at_risk)
     stage, links = dump.stage, dump.links
@@ -727,6 +881,7 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_
             env.ring_task = cocotb.start_soon(host.service())
 
         await take_ring()
+        bench.enable_watch = EnableWatch(env, bench.settings.link_enable)
         region, disabled, touched, done = 0, None, set(), 0
         env.log.info("seed %d: reset in frame %d, swap in frame %d, memory %d%% busy, read latency %d", seed,
                      reset_frame, swap_frame, env.hist.busy, env.hist.latency)
@@ -754,7 +909,6 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_
                     env.log.info("link %d disabled", disabled)
                 else:
                     await env.write(regs.LINK_ENABLE, ALL_LINKS)
-                    trim_link(bench, disabled, len(env.sent[disabled]))
                     bench.settings.link_enable = ALL_LINKS
                     env.log.info("link %d enabled", disabled)
                     disabled = None
@@ -821,10 +975,12 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_
                 env.stall_memory(False)
                 env.ring_task.cancel()
                 bench.ring.running = False
+                bench.enable_watch.stop()
                 bench = sc.Bench(env, cfg)
                 await bench.bring_up()
                 check.true("an output was active while rst_n was low", not env.quiet_error())
                 await take_ring()
+                bench.enable_watch = EnableWatch(env, bench.settings.link_enable)
                 state["paused"] = False
                 region, disabled, touched = 0, None, set()
                 continue
@@ -835,6 +991,7 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_
             settings = dataclasses.replace(bench.settings)
             snapshot = dict(
                 frame=frame, sent=[list(words) for words in env.sent], marks=list(bench.marks), settings=settings,
+                enables=[list(changes) for changes in bench.enable_watch.changes],
                 banks=bench.banks(), dump=bench.stats_dump(),
                 hist=(bench.histogram(settings.hist_base_prompt), bench.histogram(settings.hist_base_delayed)),
                 errors=(env.hist.errors() - bench.errors_at_arm[0], env.lmode.errors() - bench.errors_at_arm[1]),
@@ -856,6 +1013,7 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_
                          state["stalls"], state["cycles"], len(check.errors))
 
         stalls.cancel()
+        bench.enable_watch.stop()
         check.eq("frames done", done, STRESS_FRAMES - 1)
         check.true("no memory stall during the frames", state["stalls"] > 0)
         check.finish()
@@ -912,6 +1070,7 @@ async def test_swap_then_reenable(dut):
         others = [l for l in range(LINKS) if l != link]
 
         # Disable the link and arm a swap frame with new tables on every link
+        bench.enable_watch = EnableWatch(env, bench.settings.link_enable)
         bench.settings.link_enable = ALL_LINKS & ~(1 << link)
         await env.write(regs.LINK_ENABLE, bench.settings.link_enable)
         tables = stress_tables(random.Random(86), bench.scanner)
@@ -932,7 +1091,6 @@ async def test_swap_then_reenable(dut):
 
         # Enable the link while it sends, and run a frame on the new bank
         await env.write(regs.LINK_ENABLE, ALL_LINKS)
-        trim_link(bench, link, len(env.sent[link]))
         bench.settings.link_enable = ALL_LINKS
         bench.zero_histograms()
         frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
@@ -944,6 +1102,7 @@ async def test_swap_then_reenable(dut):
                  prediction.link_counters[link][lk.CALIB_LATE])
         env.log.info("frame after the enable: %d singles of link %d inside, mismatches %d", inside, link,
                      len(check.errors))
+        bench.enable_watch.stop()
         check.finish()
 
     await watchdog(body(), 50000, "test_swap_then_reenable")

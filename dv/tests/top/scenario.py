@@ -176,6 +176,7 @@ class Bench:
         self.frame_number = 0x40
         self.hist_initial = {0: {}, 1: {}}
         self.marks = None
+        self.enables = None
         self.released_at_arm = [0] * self.scanner.links
         self.packet_spans = None
         self.shadow = None
@@ -347,7 +348,7 @@ class Bench:
                                 hist_initial=hist_initial if hist_initial is not None else self.hist_initial,
                                 delayed_enabled=tb_env.DELAYED_BUILT, marks=self.marks, edges=edges,
                                 hist_errors=env.hist.errors() - self.errors_at_arm[0],
-                                lmode_errors=env.lmode.errors() - self.errors_at_arm[1])
+                                lmode_errors=env.lmode.errors() - self.errors_at_arm[1], enables=self.enables)
 
     def stats_dump(self):
         sc = self.scanner

@@ -15,12 +15,14 @@ for path in (ROOT / "dv" / "common", ROOT / "dv", HERE):
 import cocotb_tools.runner  # noqa: E402
 
 import runner  # noqa: E402
+from test_features import check, marked, split_parts  # noqa: E402
 
 BUILD_NAME = "probe"
 
 TESTS = (
     "test_reenable_before_arm",
     "test_reenable_random",
+    "test_reenable_counters",
     "test_gate_drops_across_close",
     "test_gate_drops_across_arm",
     "test_gate_drops_between_frames",
@@ -37,7 +39,11 @@ TESTS = (
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_reenable_counters": "a link disabled while the singles of a good packet are on their way to calibration "
+                              "counts them in SINGLES and drops some of them without counting (ENERGY_REJECTS 272, "
+                              "model 274, in the round with an 8-cycle gap)",
+}
 
 
 def run_one(name):
@@ -45,10 +51,29 @@ def run_one(name):
     return runner.run_top(BUILD_NAME, "probe_tests", HERE, name, runner.BUILD / BUILD_NAME / name, "probe")
 
 
-@pytest.mark.parametrize("name", [
-    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
-    for n in TESTS])
-def test_probe(name):
-    outcome, error = run_one(name)
-    assert name in outcome, f"{name} did not run ({error})"
-    assert outcome[name] is None, f"{name} failed: {outcome[name]}"
+# Split TESTS into three parts of about equal serial run time
+PART_STARTS = (
+    "test_reenable_before_arm",
+    "test_gate_drops_between_frames",
+    "test_stress_seed_4",
+)
+PARTS = [marked(names, KNOWN_ISSUES) for names in split_parts(TESTS, PART_STARTS)]
+
+
+# One class per part, because pytest-xdist with --dist loadscope keeps a class on one worker
+class TestProbePart1:
+    @pytest.mark.parametrize("name", PARTS[0])
+    def test_probe(self, name):
+        check(name, *run_one(name))
+
+
+class TestProbePart2:
+    @pytest.mark.parametrize("name", PARTS[1])
+    def test_probe(self, name):
+        check(name, *run_one(name))
+
+
+class TestProbePart3:
+    @pytest.mark.parametrize("name", PARTS[2])
+    def test_probe(self, name):
+        check(name, *run_one(name))
