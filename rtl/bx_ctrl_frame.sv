@@ -98,6 +98,7 @@ module bx_ctrl_frame
   logic [3:0] arm_reasons;
   logic [TIME_W:0] lead_plus_length;
   logic stop_in_margin;
+  logic swap_too_far;
 
   assign swap_pending_any = |(swap_pending_i & link_enable_i);
 
@@ -113,12 +114,17 @@ module bx_ctrl_frame
   // make them read as inside the frame.
   assign stop_in_margin = lead_plus_length[TIME_W] || (&lead_plus_length[TIME_W-1:ArmMarginLog2]);
 
+  // Keep a swap time less than 2^47 - 2^24 ahead of the time base
+  // Bank selection and swap completion compare times with S in serial order. A lane floor or raw time lagging
+  // the time base by up to the margin must still read as before S.
+  assign swap_too_far = lead_q[TIME_W-1] || (&lead_q[TIME_W-2:ArmMarginLog2]);
+
   // Collect the arm refusal reasons
   always_comb begin
     arm_reasons = '0;
     arm_reasons[0] = armed_at_write_q;
     arm_reasons[1] = !init_at_write_q;
-    arm_reasons[2] = (lead_q == '0) || (length_q == '0) || stop_in_margin;
+    arm_reasons[2] = (lead_q == '0) || (length_q == '0) || stop_in_margin || (swap_requested_q && swap_too_far);
     arm_reasons[3] = swap_requested_q && swap_pending_at_write_q;
   end
 
@@ -265,6 +271,8 @@ module bx_ctrl_frame
   cover property (@(posedge clk_i) disable iff (!rst_ni) arm_check_i && (arm_reasons != '0));
   CoverSwapArm :
   cover property (@(posedge clk_i) disable iff (!rst_ni) swap_arm_o);
+  CoverSwapTooFar :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arm_check_i && swap_requested_q && swap_too_far);
   CoverStatsDumpDone :
   cover property (@(posedge clk_i) disable iff (!rst_ni) frame_done);
   CoverInterrupt :

@@ -129,6 +129,10 @@
 #define BX_ARM_ERROR_TIME         (1u << 2)
 #define BX_ARM_ERROR_SWAP_PENDING (1u << 3)
 
+/* Frame arm limits, in time base LSB */
+#define BX_ARM_MARGIN      (UINT64_C(1) << 24)
+#define BX_SWAP_LEAD_LIMIT ((UINT64_C(1) << 47) - BX_ARM_MARGIN)
+
 /* Interrupt sources */
 #define BX_INT_FRAME_DONE    (1u << 0)
 #define BX_INT_ARM_REFUSED   (1u << 1)

@@ -267,6 +267,87 @@ async def test_swap_completed_before_time_base(dut):
     assert bench.model.counters[CALIB_LATE] == 31
 
 
+# Largest swap lead the frame arm accepts, and the lag of a lane floor behind the time base at the largest
+# watchdog limit and horizon and the most negative time offset
+SWAP_LEAD_LIMIT = (1 << 47) - (1 << 24)
+FLOOR_LAG = 500_000 + (1 << 20) - 1 + 1024
+OLD_OFFSET = 11
+NEW_OFFSET = -13
+
+
+def signed48(value):
+    value &= MASK48
+    return value - (1 << 48) if value >> 47 else value
+
+
+async def swap_far_ahead(dut, lead, seed):
+    """Arm a swap lead LSB ahead of the time base with the lane floor lagging it, send singles behind the time base,
+    and return the bench, S, whether the swap stayed pending and the time offset each single got."""
+    bench = CalibBench(dut, seed=seed, timebase=0x0F00_0000_0000)
+    await bench.start()
+    rng = bench.rng
+
+    # Load both banks with one time offset each
+    indices = random_indices(bench, 16)
+    for index in indices:
+        bench.write_entry(index, pack_entry(OLD_OFFSET, 1024, 0, 0, 1023))
+    await bench.settle()
+    await bench.arm(bench.timebase + 1000)
+    await bench.set_floor(bench.timebase + 1000)
+    for index in indices:
+        bench.write_entry(index, pack_entry(NEW_OFFSET, 1024, 0, 0, 1023))
+    await bench.settle()
+
+    # Arm with the floor as far behind the time base as a healthy lane can be
+    bench.timebase = (bench.timebase + 4 * FLOOR_LAG) & MASK48
+    bench.floor = (bench.timebase - FLOOR_LAG) & MASK48
+    await bench.run(4)
+    swap_time = (bench.timebase + lead) & MASK48
+    await bench.arm(swap_time)
+    await bench.run(4)
+    bench.model.floor(bench.floor)
+    pending = int(dut.swap_pending.value) == 1
+    dut._log.info("cycle %d: swap armed %#x LSB ahead of the time base, floor %d LSB behind it, pending %d",
+                  bench.cycle, lead, FLOOR_LAG, pending)
+
+    # Send singles up to the watchdog limit behind the time base
+    sent = [bench.single(bench.timebase - rng.randrange(0, 500_000), rng.choice(indices), energy=512)
+            for _ in range(60)]
+    bench.inputs.extend(sent)
+    await bench.settle()
+    pending = pending and int(dut.swap_pending.value) == 1
+    offsets = [signed48(item.time - single.time) for (_, item), single in zip(bench.outputs, sent)]
+    dut._log.info("%d singles out, %d with the old bank offset, swap pending %d", len(offsets),
+                  offsets.count(OLD_OFFSET), pending)
+    return bench, swap_time, pending, offsets
+
+
+@cocotb.test(**TIMEOUT)
+async def test_swap_far_ahead(dut):
+    """A swap armed at the largest lead the frame arm accepts stays pending, and singles behind the time base keep
+    the old bank until the floor reaches S."""
+    bench, swap_time, pending, offsets = await swap_far_ahead(dut, SWAP_LEAD_LIMIT - 1, seed=27)
+    assert pending and bench.model.pending, "swap completed with S almost 2^47 ahead"
+    assert offsets == [OLD_OFFSET] * 60, f"singles before S took offsets {sorted(set(offsets))}"
+    bench.check_outputs()
+
+    # Bring the time base and the floor to S
+    dut._log.info("time base and floor at S")
+    bench.timebase = (swap_time + 1000) & MASK48
+    bench.floor = swap_time
+    await bench.run(4)
+    bench.model.floor(bench.floor)
+    assert int(dut.swap_pending.value) == 0 and not bench.model.pending, "swap not completed at S"
+    indices = sorted({single.crystal & (CRYSTALS - 1) for single in bench.model.items})
+    bench.inputs.append(bench.single(swap_time, indices[0], energy=512))
+    bench.inputs.append(bench.single(swap_time - 1, indices[0], energy=512))
+    await bench.settle()
+    bench.check_outputs()
+    bench.check_counters()
+    assert bench.outputs[-1][1].time == (swap_time + NEW_OFFSET) & MASK48, "single at S missed the new bank"
+    assert bench.model.counters[CALIB_LATE] == 1
+
+
 @cocotb.test(**TIMEOUT)
 async def test_reset_mid_traffic(dut):
     """Reset with singles and a table request in flight, then both in the first cycle after reset."""

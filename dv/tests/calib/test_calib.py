@@ -19,6 +19,7 @@ TESTS = [
     "test_bank_swap_in_flight",
     "test_swap_expiry",
     "test_swap_completed_before_time_base",
+    "test_swap_far_ahead",
     "test_reset_mid_traffic",
 ]
 

@@ -12,6 +12,9 @@ TIME_MOD = 1 << 48
 # Arm margin: a frame must end at least this far short of a full turn from the time base
 ARM_MARGIN = 1 << 24
 
+# A swap arm must have its start less than this far ahead of the time base
+SWAP_LEAD_LIMIT = (1 << 47) - ARM_MARGIN
+
 # An accepted arm pulses arm_o, which clears the stage counters, in this cycle after its write handshake
 CLEAR_DELAY = 3
 
@@ -46,6 +49,8 @@ class FrameControl:
         if not self.init_done:
             reasons |= regs.ARM_ERR_INIT
         if lead == 0 or length == 0 or lead + length + ARM_MARGIN >= TIME_MOD:
+            reasons |= regs.ARM_ERR_TIMES
+        if swap and lead >= SWAP_LEAD_LIMIT:
             reasons |= regs.ARM_ERR_TIMES
         if swap and self.swap_pending:
             reasons |= regs.ARM_ERR_SWAP

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from ctrl_model import ARM_MARGIN, CLEAR_DELAY, TIME_MOD, FrameControl, regs
+from ctrl_model import ARM_MARGIN, CLEAR_DELAY, SWAP_LEAD_LIMIT, TIME_MOD, FrameControl, regs
 
 PULSES = ("frame_close_event_i", "hist_done_i", "lmode_done_i", "stats_done_i", "link_error_i")
 LEVELS = ("init_done_i", "swap_pending_i")
@@ -27,11 +27,13 @@ class Bench:
         self.arm_pulses = 0
         self.swap_arm_pulses = 0
         self.arm_cycles = []
+        self.read_handshake = None
+        self.timebase_step = 1
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         cocotb.start_soon(self._count_arms())
 
     def timebase(self, cycle):
-        return (TIMEBASE_START + cycle) % TIME_MOD
+        return (TIMEBASE_START + self.timebase_step * cycle) % TIME_MOD
 
     async def _count_arms(self):
         while True:
@@ -121,6 +123,7 @@ class Bench:
         dut.ar_valid_i.value = 1
         dut.r_ready_i.value = 1
         await self.wait_for("ar_ready_o", f"read handshake at 0x{address:x}")
+        self.read_handshake = self.cycle
         await self.tick()
         dut.ar_valid_i.value = 0
         await self.wait_for("r_valid_o", f"read data at 0x{address:x}")
@@ -325,6 +328,66 @@ async def test_arm_margin(dut):
             mismatches.append(mismatch)
     assert not mismatches, "; ".join(mismatches)
     assert 0 < accepted < len(cases), f"{accepted} of {len(cases)} arms accepted by the model"
+
+
+@cocotb.test()
+async def test_swap_arm_far_ahead(dut):
+    """Arms with and without CONTROL.SWAP at leads one below, at and one above the swap lead limit and 2^47."""
+    bench = Bench(dut)
+    mismatches = []
+    leads = (SWAP_LEAD_LIMIT - 1, SWAP_LEAD_LIMIT, SWAP_LEAD_LIMIT + 1, (1 << 47) - 1, 1 << 47, (1 << 47) + 1)
+    accepted_swaps = 0
+    for lead in leads:
+        for swap in (False, True):
+            await bench.reset(swap_pending=int(swap))
+            model = FrameControl()
+            model.init_done = True
+            handshake = bench.cycle + 40
+            start = bench.timebase(handshake) + lead
+            stop = start + 3_000_000
+            await bench.set_frame(start, stop)
+            await bench.arm(model, at_cycle=handshake, swap=swap, start=start, stop=stop)
+            label = f"lead {lead:#x}{' with SWAP' if swap else ''}"
+            mismatch = await bench.compare(model, label)
+
+            # Check the swap state the host sees
+            if mismatch is None:
+                status = await bench.read(regs.STATUS) & regs.ST_SWAP_PENDING
+                swap_done = await bench.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE
+                expected = (model.status() & regs.ST_SWAP_PENDING, model.int_status & regs.IRQ_SWAP_DONE)
+                if (status, swap_done) != expected:
+                    mismatch = (f"{label}: STATUS.SWAP_PENDING and SWAP_DONE {(status, swap_done)}, "
+                                f"expected {expected}")
+            accepted_swaps += model.swap_arms
+            bench.log.info("%s: ARM_ERROR 0x%x expected, %s", label, model.arm_error, mismatch or "matched")
+            if mismatch:
+                mismatches.append(mismatch)
+    assert not mismatches, "; ".join(mismatches)
+    assert accepted_swaps == 1, f"{accepted_swaps} swap arms accepted by the model"
+
+
+@cocotb.test()
+async def test_timebase_latch(dut):
+    """TIMEBASE_LO and TIMEBASE_HI reads while the time base carries into bit 32 every few cycles."""
+    bench = Bench(dut)
+    bench.timebase_step = 0x1000_0003
+    await bench.reset()
+    mismatches = []
+    carried = 0
+    for index in range(8):
+        low = await bench.read(regs.TIMEBASE_LO)
+        low_handshake = bench.read_handshake
+        sampled = bench.timebase(low_handshake + 1)
+        await bench.ticks(index)
+        high = await bench.read(regs.TIMEBASE_HI)
+        carried += (bench.timebase(bench.read_handshake) >> 32) != (sampled >> 32)
+        seen = (high << 32) | low
+        bench.log.info("TIMEBASE_LO read handshake in cycle %d: 0x%012x, expected 0x%012x", low_handshake, seen,
+                       sampled)
+        if seen != sampled:
+            mismatches.append(f"read {index}: 0x{seen:012x}, expected 0x{sampled:012x}")
+    assert not mismatches, "; ".join(mismatches)
+    assert carried > 0, "the time base never carried into bit 32 between a TIMEBASE_LO and a TIMEBASE_HI read"
 
 
 @cocotb.test()
