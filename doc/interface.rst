@@ -69,7 +69,8 @@ R          ``id`` (5), ``data`` (256), ``resp`` (2), ``last``
 ========== ===================================================================================================
 
 The scanner time base must never step backwards and must lead every raw time stamp that reaches the block. The gate
-inputs and the time base are sampled on every clock edge without synchronization.
+inputs and the time base are sampled on every clock edge without synchronization. The cycle whose time base
+each check uses is given in Time base sampling.
 
 Reset
 =====
@@ -175,6 +176,26 @@ to a ``tlast`` after a framing error. Otherwise it drops words without counting 
 a packet interrupted by a disable with no word during it therefore gives one framing error, and the link resyncs after
 the next ``tlast``.
 
+A ``LINK_ENABLE`` write whose write handshake is in cycle ``H`` reaches the links in cycle ``H + 2``. The new setting
+applies to every word that a link takes in cycle ``H + 1`` or later, and the word taken in cycle ``H`` is still handled
+with the old setting. ``TREADY_LOW``, the reorder buffer and the merge use the new setting from cycle ``H + 2``. A link
+disabled in cycle ``H + 2`` empties its receive buffer at the end of that cycle, so its ``tready`` can still be low in
+cycle ``H + 2`` and is high from cycle ``H + 3``.
+
+A good packet is counted in ``PACKETS`` and ``SINGLES`` in the cycle after its trailer handshake, before its payload
+words are accepted. Time base sampling gives the cycle in which a payload word is accepted, and when the receive buffer
+still holds words of earlier packets, a word is accepted no earlier than the cycle after the word before it. At a
+disable, a payload word that reaches its acceptance cycle by cycle ``H + 2`` is checked and passed on as usual. Every
+later payload word of a good packet is discarded without counting, so its single is counted in ``SINGLES`` and in no
+later counter. Without hold-ups, payload word ``i`` of a packet whose trailer handshake is in cycle ``k`` is discarded
+in this way when ``k + i >= H - 2``.
+
+An accepted single is calibrated whatever the link enable, and is counted in ``CALIB_LATE`` or ``ENERGY_REJECTS`` as
+usual. A kept single reaches the reorder buffer five cycles after its acceptance, later when the lane is held, and is
+discarded without counting when the link is disabled in that cycle. When the enable that follows has its write
+handshake in cycle ``H'`` with ``H' <= H + 5``, the singles accepted from cycle ``H' - 3`` to cycle ``H + 2`` reach the
+reorder buffer after the enable and are taken like new singles.
+
 A framing error that ends on a word with ``tlast`` discards through that word. A framing error seen on a header resyncs
 at the next word after ``tlast``. Bad CRC and framing errors do not change the expected sequence number. The first good
 packet after reset or link enable is accepted with any sequence number and sets the expected value. ``SINGLES`` counts
@@ -205,6 +226,37 @@ interrupt source. While stalled, the lane sets ``R`` to the time base, and at le
 buffer a heartbeat at ``timebase - WATCHDOG_LIMIT + HORIZON``, so held singles leave first and the lane floor follows
 ``timebase - WATCHDOG_LIMIT``. The stall ends when an accepted single or heartbeat brings ``N`` within the limit. A
 disabled link has an infinite floor and never holds up the merge.
+
+Time base sampling
+------------------
+
+Each use of the time base takes the value that ``timebase_i`` held in one cycle, which the table gives relative to an
+event at the ports. For the receive path, ``k`` is the cycle of a packet's trailer handshake and ``i`` is the position
+of a word among the packet's payload words, starting at 0.
+
+============================================== ==========================================================
+Use                                            Time base of cycle
+============================================== ==========================================================
+Time check and extension of payload word ``i`` ``k + 2 + i``
+``CALIB_LATE`` check of payload word ``i``     ``k + 4 + i``
+Lane stall entry in cycle ``c``                ``c - 2``
+``R`` set in a stalled cycle ``c``             ``c - 1``
+``R`` and ``N`` at link enable                 the ``LINK_ENABLE`` write handshake
+``T`` at link enable                           two cycles after the ``LINK_ENABLE`` write handshake
+Frame arm ``lead``                             the ``CONTROL`` write handshake
+``TIMEBASE_LO`` and ``TIMEBASE_HI``            the cycle after the ``TIMEBASE_LO`` read address handshake
+Gate edge stamp                                the cycle in which ``gate_i`` first shows the new level
+============================================== ==========================================================
+
+A single or heartbeat in payload word ``i`` is accepted in cycle ``k + 5 + i`` and moves ``R`` and ``N`` at the end of
+that cycle. A lane enters the stalled state in cycle ``c`` when the time base of cycle ``c - 2`` is more than
+``WATCHDOG_LIMIT`` past ``N`` (as Link watchdog defines it) and no single or heartbeat is accepted in cycle ``c - 1``
+or ``c``. ``LINK_STALLED`` holds the stall from cycle ``c + 1``, and ``WATCHDOG`` and ``INT_STATUS.LINK_WATCHDOG``
+from cycle ``c + 2``. The lane leaves the stalled state in the cycle after an acceptance.
+
+These cycles hold when the receive buffer holds no word of an earlier packet at the trailer handshake and nothing holds
+the lane. Backpressure behind the link receiver, or a synthetic heartbeat taking the lane for a cycle, delays every
+step that a word has not yet taken by the length of the hold.
 
 Calibration
 ===========
@@ -265,8 +317,9 @@ it sent. A single whose calibrated time precedes the lane floor is late. It is d
 
 When a link is disabled, the singles and floors its lane holds in the reorder buffer and the lane FIFO are discarded
 without counting, also when the link is enabled again before they reach the merge. Singles already counted in
-``RELEASED`` stay counted. After an enable the lane holds up the merge until its FIFO is empty and its first floor has
-arrived, and its floor starts again from the reloaded ``T - HORIZON``.
+``RELEASED`` stay counted. Singles that have left the lane for the merge tree are not discarded, and the frame gate
+counts them like any other single. After an enable the lane holds up the merge until its FIFO is empty and its first
+floor has arrived, and its floor starts again from the reloaded ``T - HORIZON``.
 
 Merge and frame gate
 ====================
@@ -283,8 +336,8 @@ time ``t`` is inside the frame when ``(t - S) mod 2^48 < F``. The gate at the me
 armed frame. Before the first item inside the frame it emits a frame open item, and before the first item whose elapsed
 time ``(t - S) mod 2^48`` is at least ``F`` it emits a frame close item (after frame open). Items here are singles and
 the merge floor, so a silent frame still opens and closes. The open and close items carry the start and stop times. A
-disabled lane's items are discarded without counting. Between a frame close and the next open the gate emits nothing,
-and every single is dropped and counted by reason:
+disabled lane's items that have not left the lane are discarded without counting (see Reorder). Between a frame close
+and the next open the gate emits nothing, and every single is dropped and counted by reason:
 
 ===================== =======================================================================
 Counter               Singles dropped
@@ -303,10 +356,22 @@ it at the first item past the stop that has passed the whole frame. This is the 
 - its elapsed time is below the previous item's and below 2^47 (the items have wrapped past the stop), or
 - the previous item was inside the frame and the item does not precede it.
 
-For the first item after the arm, the previous item is the last item taken before the arm. It can already be inside the
-frame when the merge floor leads the time base. A step back with an elapsed time of 2^47 or more, which a link enabled
-just before the arm can cause, is not taken as a wrap. If you arm a frame while no link is enabled, it opens and closes
-at once.
+For the first item after the arm, the previous item is the last item taken before the arm. The gate takes singles and
+floors between frames too, so at the first arm after reset this is the last of them taken since reset. When the gate
+has taken none, the first item after the arm has no previous item and opens the frame only when it is inside it. The
+previous item can already be inside the frame when the merge floor leads the time base. A step back with an elapsed
+time of 2^47 or more, which a link enabled just before the arm can cause, is not taken as a wrap. If you arm a frame
+while no link is enabled, it opens and closes at once. ``LINK_ENABLE`` is locked from an accepted arm until frame
+done, so the link enables that hold at the arm's write handshake stay in force until frame done, and a disable never
+closes a frame.
+
+The merge floor steps back only after a link enable, when the lane's first floor (the reloaded ``T - HORIZON``) lies
+before floors already passed. Inside an open frame, a floor that steps back to before ``S`` closes the frame, and the
+frame's later singles are counted in ``AFTER_STOP``. This needs a frame that opens before the enabled lane's first floor
+passes the gate. Every item ahead of that floor left its lane no later than five cycles after the enable reached the
+merge, and because the time base leads every raw time stamp, no item leads the time base by more than 1023 LSB (the
+largest calibration time offset). The case therefore cannot arise when the arm's write handshake is at least 8 cycles
+after the enable's and ``lead`` is at least 1024.
 
 Coincidence engines
 ===================
@@ -739,7 +804,8 @@ Bit Reason
 === ==========================================================================================
 0   a frame is armed, open or closing (frame done has not been raised since the last arm)
 1   the counter initialization sweep has not finished
-2   ``lead`` is zero, ``F`` is zero, or ``lead + F`` is 2^48 - 2^24 or more
+2   ``lead`` is zero, ``F`` is zero, ``lead + F`` is 2^48 - 2^24 or more, or ``CONTROL.SWAP`` is set and
+    ``lead`` is 2^47 - 2^24 or more
 3   ``CONTROL.SWAP`` is set and a previous swap is still pending
 === ==========================================================================================
 
@@ -747,6 +813,11 @@ Reason 2 keeps the stop more than 2^24 LSB (about 134 us) behind the time base o
 to the frame gate at the arm lags the time base by at most ``WATCHDOG_LIMIT``, ``HORIZON`` and the calibration
 offset together, plus its wait in the link and lane buffers. That is far less than the margin, so such a time never
 reads as inside the frame. A frame can still be up to 2^48 - 2^24 - 1 - ``lead`` LSB long, well past 2^47.
+
+A swap needs the tighter lead limit because bank selection and swap completion compare raw times and lane floors
+with ``S`` in serial order. Times that lag the time base by up to the margin must read as before ``S``, or the lane
+would take the new bank and raise ``SWAP_DONE`` long before the frame opens. The frame gate, list mode and statistics
+measure elapsed time from ``S``, so without ``CONTROL.SWAP`` only the limit on ``lead + F`` applies.
 
 The arm itself is acknowledged without SLVERR either way. An accepted arm clears the per-stage counters and ``LOST_*``
 and locks the configuration. A frame closes in-band: every unit finishes when the frame close item reaches it (the
