@@ -52,7 +52,7 @@ First review
        drops minutes of data.
      - major
      - The gate uses elapsed time from start. An arm is refused unless the start is ahead of the time base and the
-       lead plus the length is below 2^48.
+       lead plus the length is below 2^48 - 2^24 (case T14).
      - ``dv/tests/merge`` test_long_frame_near_wrap, ``dv/tests/top`` test_register_access_rules
    * - R6
      - With the histogram stalled, the delayed engine's original buffer fills and drops singles at rated load.
@@ -252,3 +252,20 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        is cut in the third cycle after the arm's handshake.
      - ``dv/tests/lor``, ``dv/tests/coinc`` and ``dv/tests/lmode`` test_clear_cut, ``dv/tests/top``
        test_arm_meets_stage_event
+   * - T14
+     - A swap frame is armed with its start 2,278,500 LSB ahead of the time base and its stop 2,000 LSB behind it,
+       so the lead plus the length is just below 2^48. The merge floor, 26,515 LSB behind the time base at the arm,
+       reads as inside the frame, so the frame opens and closes within 70 cycles with 2 of its 2,251,799 time tags.
+     - major
+     - An arm is refused unless the lead plus the length is below 2^48 - 2^24, which keeps the stop more than 2^24
+       LSB behind the time base, far beyond the lag of any time in flight.
+     - ``dv/tests/ctrl`` test_arm_margin, test_arm_lead, ``dv/tests/top`` test_arm_while_swap_pending
+   * - T15
+     - A frame is armed with ``CONTROL.SWAP`` and its start 2^47 + 1,000 LSB ahead of the time base, or 2^47 - 1
+       ahead with the lane floor 1.5 million LSB behind the time base. Bank selection and swap completion compare
+       with the start in serial order, so it reads as passed. The swap completes at once and every single before
+       the start takes the new bank, while the frame gate waits about 18.8 minutes for the start.
+     - major
+     - An arm with ``CONTROL.SWAP`` is refused with ``ARM_ERROR`` bit 2 when its lead is 2^47 - 2^24 or more, so
+       every lane floor and raw time in flight at the arm reads as before the start.
+     - ``dv/tests/ctrl`` test_swap_arm_far_ahead, ``dv/tests/calib`` test_swap_far_ahead
