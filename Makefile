@@ -72,7 +72,7 @@ formal:
 formal-long:
 	cd formal/hist/long && sby -f -d $(abspath $(BUILD))/formal/hist_long_merge_shallow hist_long.sby merge_shallow
 
-.PHONY: synth pnr gates soak randoms formal-long
+.PHONY: synth pnr gates soak randoms formal-long lmode-long
 
 # Synthesize the 24-link build and time it at the slow corner
 synth:
@@ -100,6 +100,11 @@ gates:
 # Run one long frame of uncorrelated singles at 24 links and score its delayed pairs
 randoms:
 	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests/top/run_randoms.py -q -s \
+	  -p no:cacheprovider
+
+# Hold the list-mode input with the ring full for about 2^25 records, outside make test
+lmode-long:
+	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests/lmode/run_lmode_long.py -q -s \
 	  -p no:cacheprovider
 
 # Run the 24-link coincidence load for over 1 ms in one frame, outside make test

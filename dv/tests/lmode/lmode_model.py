@@ -30,6 +30,7 @@ class Item:
     energy_b: int = 0
     tof: int = 0
     tof_bin: int = 0
+    repeat: int = 1
 
     def pack(self):
         """Return the packed bx_record_item_t value."""
@@ -50,10 +51,11 @@ class Frame:
 
 @dataclass
 class Expected:
-    """One expected record with the gate levels in force at its position."""
+    """One expected record with the gate levels in force at its position, or a run of equal ones."""
     value: int
     levels: int
     record_class: int
+    repeat: int = 1
 
 
 def field_of(value, low, width):
@@ -136,8 +138,8 @@ class Model:
         is_open = False
         tag = 1
 
-        def emit(value, record_class=CLASS_OTHER):
-            self.records.append(Expected(value, levels, record_class))
+        def emit(value, record_class=CLASS_OTHER, repeat=1):
+            self.records.append(Expected(value, levels, record_class, repeat))
 
         def flush(limit):
             # Write gate and time tags due at or before the elapsed time limit, earliest first
@@ -181,7 +183,7 @@ class Model:
                     if item_elapsed < length:
                         flush(item_elapsed)
                 if item.kind == ITEM_SINGLE:
-                    emit(event_record(item), item.pair_class)
+                    emit(event_record(item), item.pair_class, item.repeat)
         return self.records
 
 
@@ -215,7 +217,7 @@ def check_stream(actual, expected, frame_number_of=None):
     A loss record must account for the run of expected records missing just before the next written
     one, by class, and be followed by a gate state record with that record's time and gate levels. The
     gate state record of dropped gate edges is uncounted: it is either the one written after the loss
-    record or dropped with the records around it.
+    record or dropped with the records around it. An expected run of equal records must be lost whole.
     Returns (written events by class, lost by class, loss records seen)."""
     position = 0
     lost = [0, 0, 0]
@@ -231,7 +233,7 @@ def check_stream(actual, expected, frame_number_of=None):
             seen = [0, 0, 0, 0]
             while sum(seen[:3]) < sum(counts):
                 assert position < len(expected), f"loss record {counts} runs past the expected stream"
-                seen[expected[position].record_class] += 1
+                seen[expected[position].record_class] += expected[position].repeat
                 position += 1
             assert seen[:3] == counts, f"loss record counts {counts}, dropped run holds {seen[:3]}"
             if frame_number_of is not None:
@@ -258,6 +260,7 @@ def check_stream(actual, expected, frame_number_of=None):
             index += 1
             continue
         assert position < len(expected), f"record {value:032x} beyond the expected stream"
+        assert expected[position].repeat == 1, f"record {index} written from a run that should be lost whole"
         want = expected[position].value
         if kind == REC_CLOSE and record_type(want) == REC_CLOSE:
             want |= (min(frame_lost[0], (1 << 24) - 1) << 64) | (min(frame_lost[1], (1 << 24) - 1) << 88)

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 from lmode_model import (CLASS_DELAYED, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE,
@@ -24,6 +24,11 @@ STATUS_IDLE = 1 << 25
 STATUS_LOSS_FIRST = 1 << 26
 
 
+def buffer_size(length_word):
+    """Buffer size in bytes from length bits 23:5, a length below 32 taken as 32."""
+    return max(length_word & 0xFFFFE0, 32)
+
+
 def pause_pattern(seed, ready_fraction):
     """Endless pause pattern with the given fraction of ready cycles."""
     rng = random.Random(seed)
@@ -35,7 +40,7 @@ class Env:
     """Clock, memory, host ring and monitors around the harness."""
 
     def __init__(self, dut, seed, ring_size=8, buffer_bytes=1024, ready_fraction=0.6,
-                 idle_timeout=0, cycle_limit=200_000):
+                 idle_timeout=0, cycle_limit=200_000, clock_impl="py"):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
@@ -45,6 +50,7 @@ class Env:
         self.ready_fraction = ready_fraction
         self.idle_timeout = idle_timeout
         self.cycle_limit = cycle_limit
+        self.clock_impl = clock_impl
         self.cycle = 0
         self.records = []
         self.statuses = []
@@ -66,10 +72,15 @@ class Env:
         self.dump_region = None
         self.dump_done_pulses = 0
         self.peak_writes = 0
+        self.consumer_offset = 0
+        self.descriptor_words = None
+        self.writes_pending = 0
+        self.awake = Event()
+        self.awake.set()
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns", impl=self.clock_impl).start())
         self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
                           reset_active_level=False, size=1 << 24)
         for interface in (self.ram.write_if, self.ram.read_if):
@@ -104,12 +115,17 @@ class Env:
         cocotb.start_soon(self.monitor())
 
     def write_ring(self):
-        """Give each descriptor slot its own buffer, some placed to straddle a 4 KiB page."""
+        """Give each descriptor slot its own buffer, some placed to straddle a 4 KiB page. descriptor_words, when
+        set, gives each slot's raw address and length words, with bits the block ignores."""
         self.buffers = {}
         for slot in range(self.ring_size):
             address = BUFFER_REGION + slot * 0x4000 + (0x0 if slot % 2 == 0 else 0xE60)
-            self.buffers[slot] = (address, self.buffer_bytes)
-            descriptor = address.to_bytes(8, "little") + self.buffer_bytes.to_bytes(4, "little") + bytes(4)
+            address_word, length_word = address, self.buffer_bytes
+            if self.descriptor_words:
+                high, length_word = self.descriptor_words[slot]
+                address_word |= high << 40
+            self.buffers[slot] = (address, buffer_size(length_word))
+            descriptor = address_word.to_bytes(8, "little") + length_word.to_bytes(4, "little") + bytes(4)
             self.ram.write(self.ring_base + 16 * slot, descriptor)
 
     async def reset(self):
@@ -133,6 +149,8 @@ class Env:
         last_producer = 0
         done_before = False
         while True:
+            if not self.awake.is_set():
+                await self.awake.wait()
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.cycle += 1
@@ -207,7 +225,8 @@ class Env:
                     status_writes.append(entry)
                 writes.append(entry)
                 w_queue.append(entry)
-            self.peak_writes = max(self.peak_writes, len(writes) - acked)
+            self.writes_pending = len(writes) - acked
+            self.peak_writes = max(self.peak_writes, self.writes_pending)
             if dut.m_axi_wvalid.value and dut.m_axi_wready.value:
                 w_beats.append((int(dut.m_axi_wstrb.value), bool(dut.m_axi_wlast.value)))
             # Match data beats to addresses in order; AXI lets a beat arrive ahead of its address
@@ -234,6 +253,8 @@ class Env:
         """Collect completed buffers when the producer moves and return them while allowed."""
         dut = self.dut
         while True:
+            if not self.awake.is_set():
+                await self.awake.wait()
             await RisingEdge(dut.clk)
             if not dut.rst_n.value:
                 continue
@@ -254,13 +275,43 @@ class Env:
                 self.records.extend(records)
                 self.ram.write(self.ring_base + 16 * slot + 12, bytes(4))
                 self.produced += 1
-            if self.auto_return and self.consumer != self.produced:
-                self.consumer = self.produced
+            target = (self.produced + self.consumer_offset) & 0xFFFFFFFF
+            if self.auto_return and self.consumer != target:
+                self.consumer = target
                 dut.consumer.value = self.consumer
 
     def return_buffers(self):
-        self.consumer = self.produced
+        self.consumer = (self.produced + self.consumer_offset) & 0xFFFFFFFF
         self.dut.consumer.value = self.consumer
+
+    async def fast_forward(self, cycles):
+        """Let the harness run for a number of cycles with every per-cycle coroutine asleep, and fail if the
+        block started a transfer on the memory port meanwhile, which those coroutines would have missed."""
+        dut = self.dut
+        channels = (self.ram.write_if.aw_channel, self.ram.write_if.w_channel, self.ram.read_if.ar_channel)
+        for channel in channels:
+            channel.clear_pause_generator()
+            channel.pause = False
+
+        # Wait for every response, because the monitor must see each one to match the later ones
+        await self.wait_for(lambda: self.writes_pending == 0 and dut.r_head_q.value == dut.r_tail_q.value, 5000,
+                            "every response before the fast-forward")
+        await ReadOnly()
+        assert not (dut.m_axi_awvalid.value or dut.m_axi_wvalid.value or dut.m_axi_arvalid.value), \
+            "memory request pending at the start of a fast-forward"
+        requests = int(dut.requests.value)
+        self.awake.clear()
+        await RisingEdge(dut.clk)
+        await Timer(10 * cycles, unit="ns")
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.requests.value) == requests and not dut.m_axi_awvalid.value and \
+            not dut.m_axi_wvalid.value and not dut.m_axi_arvalid.value, \
+            "the block started a memory transfer during the fast-forward"
+        await RisingEdge(dut.clk)
+        self.awake.set()
+        for offset, channel in enumerate(channels):
+            channel.set_pause_generator(pause_pattern(self.seed + 11 + offset, self.ready_fraction))
 
     async def arm(self, frame):
         dut = self.dut
@@ -1085,3 +1136,155 @@ async def test_clear_cut(dut):
         if clear_at in events and clear_at + 1 in events:
             pairs_seen += 1
     assert pairs_seen, "no clear placed with error responses in its own cycle and the next"
+
+
+LOSS_FIELD_MAX = (1 << 24) - 1
+
+
+def event_item(rng, time, pair_class):
+    return Item(ITEM_SINGLE, time, pair_class=pair_class, crystal_a=rng.randrange(1 << 18),
+                crystal_b=rng.randrange(1 << 18), energy_a=rng.randrange(1024), energy_b=rng.randrange(1024),
+                tof=rng.randint(-1000, 1000), tof_bin=rng.randrange(41))
+
+
+async def hold_event(env, item, count, margin=2000):
+    """Offer one event item until exactly count have been taken, fast-forwarding all but the last margin, and
+    return the item as a run of that many records."""
+    dut = env.dut
+    taken = int(dut.in_accepted.value)
+    dut.timebase.value = env.timebase = (item.time + 1) & TIME_MASK
+    dut.in_item.value = item.pack()
+    dut.in_valid.value = 1
+    await env.fast_forward(count - margin)
+    dut.in_valid.value = 0
+    await ClockCycles(dut.clk, 2)
+    held = int(dut.in_accepted.value) - taken
+    env.log.info("%d of %d records taken in a fast-forward of %d cycles", held, count, count - margin)
+    assert 0 < held <= count, f"{held} records taken for a run of {count}"
+    await env.drive([item] * (count - held), gap=(0, 0))
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.in_accepted.value) - taken == count, f"{int(dut.in_accepted.value) - taken} records taken"
+    item.repeat = count
+    return item
+
+
+@cocotb.test()
+async def test_close_loss_saturation(dut):
+    """Prompt events lost past 2^24 - 1 in one frame saturate the frame close record's prompt total, while a
+    delayed total one below the limit is written as it is. The loss record and LOST_* keep the full counts."""
+    # Run the clock in the simulator, because a Python clock would wake the test on every edge of the runs
+    env = Env(dut, seed=113, ring_size=2, buffer_bytes=64, ready_fraction=1.0, clock_impl="gpi")
+    await env.start()
+    env.auto_return = False
+    cocotb.start_soon(env.host())
+    frame = Frame(start=17_000_000, stop=17_000_000 + 150_000_000, number=22)
+    await env.arm(frame)
+
+    # Fill both buffers with prompt events, so every delayed event of the frame falls in the run below
+    rng = env.rng
+    items = [Item(ITEM_OPEN, frame.start)]
+    items += [event_item(rng, frame.start + 1000 * (k + 1), CLASS_PROMPT) for k in range(12)]
+    await env.drive(items)
+    await env.wait_for(lambda: env.produced == 2, 5000, "ring full")
+    env.log.info("ring full after %d buffers, holding the input for %d prompt and %d delayed events",
+                 env.produced, LOSS_FIELD_MAX + 1000, LOSS_FIELD_MAX - 1)
+
+    # Hold the ring full through both runs
+    prompt_run = await hold_event(env, event_item(rng, frame.start + 20_000, CLASS_PROMPT), LOSS_FIELD_MAX + 1000)
+    delayed_run = await hold_event(env, event_item(rng, frame.start + 30_000, CLASS_DELAYED), LOSS_FIELD_MAX - 1)
+    items += [prompt_run, delayed_run]
+    await ClockCycles(dut.clk, 20)
+    env.return_buffers()
+    env.auto_return = True
+    tail = [event_item(rng, frame.start + 40_000 + 1000 * k, CLASS_PROMPT) for k in range(12)]
+    tail.append(Item(ITEM_CLOSE, frame.stop))
+    await env.drive(tail)
+    items += tail
+    await finish_frame(env)
+
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    env.log.info("written %s, lost %s in %d loss records", written, lost, losses)
+    assert lost[0] > LOSS_FIELD_MAX and lost[1] == LOSS_FIELD_MAX - 1, f"lost {lost}"
+    close = env.records[-1]
+    assert record_type(close) == REC_CLOSE, f"last record {close:032x}"
+    totals = [field_of(close, 64, 24), field_of(close, 88, 24)]
+    assert totals == [LOSS_FIELD_MAX, LOSS_FIELD_MAX - 1], f"frame close totals {totals}"
+    counts = env.counters()
+    assert counts[0:2] == written and counts[2:5] == lost, f"counters {counts}, written {written}, lost {lost}"
+
+
+async def watch_descriptor_reads(env, reads):
+    """Require every descriptor read to be the next index in order, at its slot, and owned by the block under the
+    RING_CONSUMER value of its cycle, modulo 2^32."""
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if not (dut.rst_n.value and dut.m_axi_arvalid.value and dut.m_axi_arready.value):
+            continue
+        index = len(reads)
+        consumer = int(dut.consumer.value)
+        address = int(dut.m_axi_araddr.value)
+        expected = (env.ring_base + 16 * (index % env.ring_size)) & ~31
+        assert address == expected, f"descriptor {index} read at {address:x}, expected {expected:x}"
+        assert (index - consumer) % (1 << 32) < env.ring_size, \
+            f"descriptor {index} read while RING_CONSUMER is {consumer:#x}"
+        reads.append(consumer)
+
+
+@cocotb.test()
+async def test_consumer_wrap(dut):
+    """RING_CONSUMER starts three below 2^32 and the host keeps three buffers back, so the block owns one
+    descriptor at a time, and ownership is decided modulo 2^32 while the consumer wraps to zero."""
+    env = Env(dut, seed=127, ring_size=4, buffer_bytes=256)
+    await env.start()
+    env.consumer_offset = -3
+    env.return_buffers()
+    reads = []
+    cocotb.start_soon(watch_descriptor_reads(env, reads))
+    cocotb.start_soon(env.host())
+    frame = Frame(start=18_000_000, stop=18_000_000 + 130_000_000, number=23)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=160, markers=False, before=0)
+    await env.drive(items, gap=(20, 40))
+    await finish_frame(env)
+
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    env.log.info("%d buffers, %d descriptor reads, consumer %#x to %#x, written %s, lost %s in %d loss records",
+                 env.produced, len(reads), reads[0], env.consumer, written, lost, losses)
+    assert env.produced >= 6 and env.consumer == env.produced - 3, \
+        f"{env.produced} buffers, RING_CONSUMER {env.consumer:#x} has not wrapped past zero"
+    assert len(reads) in (env.produced, env.produced + 1), f"{len(reads)} descriptor reads, {env.produced} buffers"
+    counts = env.counters()
+    assert counts[0:2] == written and counts[2:5] == lost, f"counters {counts}, written {written}, lost {lost}"
+    producer_memory = int.from_bytes(env.ram.read(PRODUCER_ADDRESS, 4), "little")
+    assert producer_memory == env.produced == int(dut.producer.value), \
+        f"producer in memory {producer_memory}, port {int(dut.producer.value)}, {env.produced} buffers"
+
+
+@cocotb.test()
+async def test_descriptor_ignored_bits(dut):
+    """Descriptors with address bits 63:40, length bits 31:24 and length bits 4:0 set, and lengths below 32. Each
+    buffer is filled to its size from length bits 23:5, with a length below 32 taken as 32."""
+    env = Env(dut, seed=131, ring_size=4, buffer_bytes=64)
+    rng = env.rng
+    env.descriptor_words = [(rng.randrange(1, 1 << 24), (rng.randrange(1, 256) << 24) | 160 | rng.randrange(1, 32)),
+                            (rng.randrange(1, 1 << 24), (rng.randrange(1, 256) << 24) | 16),
+                            (rng.randrange(1, 1 << 24), (rng.randrange(1, 256) << 24) | 64 | rng.randrange(1, 32)),
+                            (rng.randrange(1, 1 << 24), rng.randrange(1, 256) << 24)]
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=19_000_000, stop=19_000_000 + 130_000_000, number=24)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=80, markers=False, before=0)
+    await env.drive(items, gap=(2, 8))
+    await finish_frame(env)
+
+    check_stream(env.records, Model().run(items, frame, env.edges), frame.number)
+    sizes = [env.buffers[k % env.ring_size][1] for k in range(len(env.statuses))]
+    filled = [status & 0xFFFFFF for status in env.statuses]
+    env.log.info("buffer sizes %s, bytes written %s", sizes[:env.ring_size], filled)
+    assert filled[:-1] == sizes[:-1], f"bytes written {filled}, buffer sizes {sizes}"
+    assert env.statuses[-1] & STATUS_FRAME_END and 0 < filled[-1] <= sizes[-1]

@@ -78,6 +78,10 @@ module tb_lmode
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
 
+    // Input and memory request handshakes since reset, for stretches the testbench does not follow cycle by cycle
+    output logic [31:0] in_accepted,
+    output logic [31:0] requests,
+
     // Block side of the B and R channels, for the monitor
     output logic       lm_bvalid,
     output logic       lm_bready,
@@ -212,6 +216,20 @@ module tb_lmode
       if (axi_rsp.r_valid && axi_req.r_ready) begin
         r_head_q <= r_head_q + 1;
       end
+    end
+  end
+
+  // Count input and request handshakes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_accepted <= '0;
+      requests <= '0;
+    end else begin
+      if (in_valid && in_ready) begin
+        in_accepted <= in_accepted + 32'd1;
+      end
+      requests <= requests + 32'(m_axi_awvalid && m_axi_awready) + 32'(m_axi_wvalid && m_axi_wready) +
+          32'(m_axi_arvalid && m_axi_arready);
     end
   end
 

@@ -25,6 +25,8 @@ TESTS = [
     "test_gate_drops_between_frames",
     "test_gate_edges_queued_at_open",
     "test_clear_cut",
+    "test_consumer_wrap",
+    "test_descriptor_ignored_bits",
 ]
 
 # Known issues: test name -> the defect that makes it fail

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from lor_model import (DELAYED, KIND_CLOSE, KIND_MARKER, KIND_OPEN, KIND_SINGLE, PROMPT, RECORD_FIELDS, TIME_MOD,
-                       Geometry, Item, Single, expected_frame, signed, span_table, unpack)
+                       Geometry, Item, Single, bin_pair, expected_frame, signed, span_table, unpack)
 
 LINKS = int(os.environ.get("LOR_LINKS", "24"))
 CRYSTALS = int(os.environ.get("LOR_CRYSTALS", "256"))
@@ -596,3 +596,102 @@ async def test_clear_cut(dut):
         if clear_at in events and clear_at + 1 in events:
             pairs_seen += 1
     assert pairs_seen, "no clear placed with drops in its own cycle and the next"
+
+
+
+def plane_wrap_geometry(rng, transaxial_count, tof_bins):
+    """Rings 0 to 127 repeated over the local indices, and a ring-difference table whose plane offsets put the
+    plane sums of chosen ring pairs on both sides of zero and at the signed 18-bit limits."""
+    crystal_map = [((k % 128) << 9) | rng.randrange(min(512, transaxial_count)) for k in range(CRYSTALS)]
+    ring_diff = [0] * 512
+    targets = {}
+    limits = [-(1 << 17), (1 << 17) - 1, -(1 << 17) + 1]
+    for delta in range(-127, 128):
+        # Place the zero crossing at a ring r0 of this difference, or use an 18-bit limit
+        lowest = max(0, -delta)
+        highest = min(127, 127 - delta)
+        if rng.random() < 0.15:
+            offset = rng.choice(limits)
+            r0 = rng.randint(lowest, highest)
+        else:
+            r0 = rng.randint(lowest, highest)
+            offset = -(2 * r0 + delta) - rng.randint(0, 1)
+        ring_diff[delta + 256] = (1 << 31) | (offset & 0x3FFFF) | (rng.getrandbits(13) << 18)
+        targets[delta] = (offset, r0, lowest, highest)
+
+    # Reach the lowest sum at rings 0 and 0, and the highest near ring 127
+    for delta, offset, r0 in ((0, -(1 << 17), 0), (1, (1 << 17) - 1, 126), (-1, -(1 << 17) + 1, 1)):
+        ring_diff[delta + 256] = (1 << 31) | (offset & 0x3FFFF)
+        targets[delta] = (offset, r0, *targets[delta][2:])
+    return Geometry(crystals=CRYSTALS, links=LINKS, transaxial_count=transaxial_count,
+                    radial_bins=transaxial_count - 1, module_base=[rng.randrange(transaxial_count)
+                                                                   for _ in range(LINKS)],
+                    crystal_map=crystal_map, ring_diff=ring_diff, tof_width=rng.randint(1, 1023) // tof_bins + 1,
+                    tof_bins=tof_bins, hist_base=[rng.getrandbits(40) & ~0x1F, rng.getrandbits(40) & ~0x1F]), targets
+
+
+def plane_wrap_stream(rng, targets, start, count):
+    """Pairs whose ring sum lies within two rings of each difference's zero crossing or anywhere at a limit."""
+    local_bits = CRYSTALS.bit_length() - 1
+    items = [Item(KIND_OPEN, start)]
+    time = start
+    deltas = list(targets)
+    for _ in range(count):
+        delta = rng.choice(deltas)
+        _, r0, lowest, highest = targets[delta]
+        ring_a = min(max(r0 + rng.randint(-2, 2), lowest), highest)
+        ring_b = ring_a + delta
+        # Pick links in order, so the lower global index carries ring_a
+        link_a = rng.randrange(LINKS - 1)
+        link_b = rng.randrange(link_a + 1, LINKS)
+        crystal_a = (link_a << local_bits) | (ring_a + 128 * rng.randint(0, CRYSTALS // 128 - 1))
+        crystal_b = (link_b << local_bits) | (ring_b + 128 * rng.randint(0, CRYSTALS // 128 - 1))
+        time += rng.randint(0, 4)
+        tof = rng.randint(-500, 500)
+        first = Single(time % TIME_MOD, crystal_a, rng.getrandbits(10), link_a)
+        second = Single((time + tof) % TIME_MOD, crystal_b, rng.getrandbits(10), link_b)
+        if tof < 0:
+            first, second = Single(time % TIME_MOD, crystal_b, second.energy, link_b), \
+                Single((time - tof) % TIME_MOD, crystal_a, first.energy, link_a)
+        items.append(Item(KIND_SINGLE, time % TIME_MOD, first, second))
+    items.append(Item(KIND_CLOSE, (time + 1000) % TIME_MOD))
+    return items
+
+
+def plane_sums(geo, items):
+    """Signed plane sums of the pairs the model keeps, before the modulo."""
+    sums = []
+    for item in items:
+        if item.kind != KIND_SINGLE or bin_pair(geo, item, PROMPT)[0]:
+            continue
+        low, high = sorted((item.first.crystal, item.second.crystal))
+        ring_a = (geo.crystal_map[low & (CRYSTALS - 1)] >> 9) & 0x7F
+        ring_b = (geo.crystal_map[high & (CRYSTALS - 1)] >> 9) & 0x7F
+        sums.append(signed(geo.ring_diff[ring_b - ring_a + 256] & 0x3FFFF, 18) + ring_a + ring_b)
+    return sums
+
+
+@cocotb.test()
+async def test_plane_wrap(dut):
+    """Plane sums that go below zero wrap modulo 2^18, at small and at the largest sinogram sizes."""
+    bench = Bench(dut, 99)
+    rng = bench.rng
+    await bench.start()
+    for label, transaxial_count, tof_bins in (("small sinogram", 202, 13), ("largest sinogram", 4094, 41)):
+        geo, targets = plane_wrap_geometry(rng, transaxial_count, tof_bins)
+        bench.set_geometry(geo)
+        await bench.load_tables(geo)
+        bench.bin_ready = lambda cycle: rng.random() < 0.8
+        start = rng.getrandbits(48)
+        prompt = plane_wrap_stream(rng, targets, start, 300)
+        delayed = plane_wrap_stream(rng, targets, start, 200)
+        sums = plane_sums(geo, prompt + delayed)
+
+        # Require the stimulus to reach both sides of the wrap and the signed limits
+        wrapped = sum(1 for value in sums if value < 0)
+        assert -1 in sums and 0 in sums, f"{label}: no plane sum of exactly -1 and 0"
+        assert wrapped >= 100 and min(sums) == -(1 << 17), f"{label}: {wrapped} wrapped sums, lowest {min(sums)}"
+        assert max(sums) > (1 << 17), f"{label}: highest plane sum {max(sums)}"
+        bench.log.info("%s: %d pairs, %d plane sums below zero, lowest %d, highest %d", label, len(sums), wrapped,
+                       min(sums), max(sums))
+        await run_frame(bench, geo, prompt, delayed, start, label)

@@ -24,11 +24,11 @@ SOURCES = [
 ]
 
 TESTS = ["test_tables", "test_random_geometry", "test_tof_edges", "test_interleave", "test_backpressure",
-         "test_reset_mid_traffic", "test_throughput", "test_clear_cut"]
+         "test_reset_mid_traffic", "test_throughput", "test_clear_cut", "test_plane_wrap"]
 
 # Builds: 24 links of 256 crystals, and the smallest link count with the largest crystal map
 BUILDS = {"l24_c256": (24, 256), "l4_c8192": (4, 8192)}
-LARGE_TESTS = ["test_random_geometry", "test_tof_edges", "test_backpressure"]
+LARGE_TESTS = ["test_random_geometry", "test_tof_edges", "test_backpressure", "test_plane_wrap"]
 
 
 def run_case(build, testcase):
