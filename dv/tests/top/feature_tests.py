@@ -12,7 +12,7 @@ from env import Env, watchdog
 from model import calib, lmode, pipeline, regs
 from model import link as lk
 from model.calib import CalibEntry
-from model.timebase import TICKS_PER_CLOCK_X2, TimeBase, distance
+from model.timebase import TICKS_PER_CLOCK_X2, TIME_MASK, TIME_MOD, TimeBase, distance
 from top_tests import frame_records, full_check, point_and_line
 
 IDX = pipeline.STAGE
@@ -79,9 +79,16 @@ async def test_link_disable_and_enable(dut):
     async def body():
         bench, check, rng = await bench_up(env, 42)
 
-        # Disable link 3 and send it singles and bad packets through a whole frame
+        # Disable link 3 between packets, so the model knows its last word before the disable
+        await quiet_link(env, 3)
+        bench.enables = [[] for _ in range(4)]
+        bench.enables[3].append(pipeline.LinkEnable(len(env.sent[3]), False, env.timebase.now))
         await env.write(regs.LINK_ENABLE, 0x7)
         bench.settings.link_enable = 0x7
+        env.auto_heartbeat[3] = True
+        env.wake_lanes()
+
+        # Send it singles and bad packets through a whole frame
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         frozen = await env.link_counters(3)
         env.tready_low = [0] * 4
@@ -106,25 +113,22 @@ async def test_link_disable_and_enable(dut):
         await env.wait_until(lambda: env.lanes[3].ptr >= len(env.lanes[3].words) and not env.lanes[3].valid, 2000,
                              "link 3 quiet")
         await env.wait_cycles(8)
+        first_word = len(env.sent[3])
+        bench.enables[3].append(pipeline.LinkEnable(first_word, True, env.timebase.now))
         await env.write(regs.LINK_ENABLE, 0xF)
         bench.settings.link_enable = 0xF
-        first_word = len(env.sent[3])
-        before = await env.link_counters(3)
         env.auto_heartbeat[3] = True
         env.wake_lanes()
         env.log.info("link 3 enabled at cycle %d after %d words", env.cycle, first_word)
         bench.zero_histograms()
         frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
 
-        # Predict link 3 from its first word after the enable
-        env.sent[3] = env.sent[3][first_word:]
-        bench.marks[3] -= first_word
+        # Predict link 3 from reset with its disable and enable
         sub, prediction, stage, links = await full_check(bench, frame, exact_links=[0, 1, 2])
         check.errors += sub.errors
         for name in sc.LINK_CHECKED:
             j = lk.LINK_COUNTER_NAMES.index(name)
-            check.eq(f"re-enabled link 3 counter {name} since the enable", (links[3][j] - before[j]) & 0xFFFFFFFF,
-                     prediction.link_counters[3][j])
+            check.eq(f"re-enabled link 3 counter {name}", links[3][j], prediction.link_counters[3][j])
         merged = sum(1 for s in prediction.inside if s.link == 3)
         check.true(f"too few singles of link 3 inside the frame ({merged})", merged >= 20)
         env.log.info("frame %d: %d singles of link 3 merged after the enable", frame.number, merged)
@@ -1515,9 +1519,9 @@ def release_at(queue, cycle):
     queue[0] = (cycle,) + tuple(queue[0][1:])
 
 
-async def silent_frame(env, bench, number):
+async def silent_frame(env, bench, number, ahead=60000):
     """Arm a frame that opens and closes at once, because no link is enabled."""
-    start = env.timebase.now + 60000
+    start = env.timebase.now + ahead
     await bench.arm(start, start + 30000, number)
 
 
@@ -1570,11 +1574,13 @@ async def test_arm_meets_frame_done(dut):
         await bench.ring.poll()
 
         # Sweep the arm across the cycle that raises FRAME_DONE
+        # Each timed arm reuses the frame registers of the frame before it, which are locked until frame done, so
+        # that frame starts far enough ahead to leave the timed arm's start ahead of the time base too.
         outcomes = {}
         for target in (-2, -1, 0, 1, 2):
             number += 1
             await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-            await silent_frame(env, bench, number)
+            await silent_frame(env, bench, number, ahead=1 << 40)
             queue = await hold_last_dump_response(env, bench, limit)
             cycle = await settle(env)
             rises = len(watch.irq_rises)
@@ -2275,12 +2281,14 @@ async def test_arm_meets_stage_event(dut):
     await watchdog(body(), 60000, "test_arm_meets_stage_event")
 
 
-async def first_held(env, watch, send, address, read_delay, recover, guess=1, limit=6):
+async def first_held(env, watch, send, address, read_delay, recover, guess=1, limit=6, settle_cycles=None):
     """Return how many cycles after its reference cycle a register first holds an event.
 
     send() makes one event and returns its planned reference cycle and a function that gives the actual one once
     it has passed, and recover() lets the event pass before the next. Each read is timed one cycle further towards
-    the edge, so a few events find it.
+    the edge, so a few events find it. Nothing may change the register between the baseline read and the event
+    but the event. With settle_cycles given, the register is read again that many cycles after the probe and must
+    then differ from the baseline, which catches a baseline made stale by a clear.
     """
     held = {}
     offset = guess
@@ -2288,6 +2296,11 @@ async def first_held(env, watch, send, address, read_delay, recover, guess=1, li
         before = await env.read(address)
         planned, actual = await send()
         accepted, value = await timed_read(env, watch, planned + offset - 1 - read_delay, address)
+        if settle_cycles is not None:
+            await env.wait_cycles(settle_cycles)
+            settled = await env.read(address)
+            assert settled != before, (f"0x{address:x} still reads its baseline {before} {settle_cycles} cycles "
+                                       "after the probe, so the baseline did not hold before the event")
         await recover()
         seen = accepted + 1 - actual()
         held[seen] = value != before
@@ -2515,22 +2528,21 @@ async def test_arm_meets_list_mode_error(dut):
 
         # Measure when LMODE_ERRORS holds an error response, one frame per response
         async def response():
-            nonlocal number
-            number += 1
-            await silent_frame_done(env, bench, number, limit)
             await held.catch()
             return await held.release()
 
+        # Arm the next frame only after the probe read, because its arm clears LMODE_ERRORS
         async def recover():
+            nonlocal number
             await env.wait_cycles(held.lead + 20)
+            number += 1
+            await silent_frame_done(env, bench, number, limit)
 
-        delay = await first_held(env, watch, response, address, read_delay, recover, guess=3)
+        delay = await first_held(env, watch, response, address, read_delay, recover, guess=3, settle_cycles=20)
         env.log.info("LMODE_ERRORS holds an error response %d cycles after its handshake", delay)
 
         # Sweep the arm across the cycle that counts the response, each arm's frame completing the next buffer
         outcomes = {}
-        number += 1
-        await silent_frame_done(env, bench, number, limit)
         for target in (-6, -5, -4, -3, -2, -1, 0, 1, 2):
             number += 1
             await held.catch()
@@ -2909,104 +2921,169 @@ async def test_idle_timeout_meets_record(dut):
     await watchdog(body(), 30000, "test_idle_timeout_meets_record")
 
 
+# Margin the arm keeps between the stop and the time base of the arm
+ARM_MARGIN = 1 << 24
+
+
+def arm_times_refused(start, stop, timebase):
+    """Whether an arm with these frame registers and time base is refused with ARM_ERROR bit 2."""
+    lead = (start - timebase) & TIME_MASK
+    length = (stop - start) & TIME_MASK
+    return lead == 0 or length == 0 or lead + length >= TIME_MOD - ARM_MARGIN
+
+
+async def held_time_base(env, check, cycles=200):
+    """Hold the time base, check that TIMEBASE reads the held value cycles later, and return that value."""
+    timebase = env.timebase
+    timebase.held = True
+    held = timebase.now
+    await env.wait_cycles(cycles)
+    low = await env.read(regs.TIMEBASE_LO)
+    seen = (await env.read(regs.TIMEBASE_HI)) << 32 | low
+    check.eq(f"TIMEBASE {cycles} cycles into a hold of the time base", seen, held & TIME_MASK)
+    env.log.info("time base held at 0x%012x from cycle %d", held & TIME_MASK, env.cycle - cycles)
+    return held
+
+
+async def arm_at_margin(env, check, what, start, stop, timebase, control, expected):
+    """Write the frame registers and CONTROL; check the response, ARM_ERROR and ARM_REFUSED of the arm."""
+    await env.write(regs.INT_STATUS, regs.IRQ_ARM_REFUSED)
+    for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                            (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF)):
+        await env.write(register, value)
+    lead = (start - timebase) & TIME_MASK
+    length = (stop - start) & TIME_MASK
+    env.log.info("%s: lead %d, F %d, lead + F = 2^48 - %d", what, lead, length, TIME_MOD - lead - length)
+    check.eq(f"{what}: response", await env.write_resp(regs.CONTROL, control), regs.OKAY)
+    check.eq(f"{what}: ARM_ERROR", await env.read(regs.ARM_ERROR), expected)
+    status = await env.read(regs.INT_STATUS)
+    check.eq(f"{what}: ARM_REFUSED (INT_STATUS 0x{status:x})", bool(status & regs.IRQ_ARM_REFUSED), expected != 0)
+
+
 @cocotb.test()
 async def test_arm_while_swap_pending(dut):
-    """A swap frame whose stop lies just behind the time base at its arm, so that it closes long before the lane
-    floors reach S and its swap is still pending at frame done. An arm with CONTROL.SWAP is then refused with
-    ARM_ERROR bit 3, and one without it is accepted. The pending swap keeps its own S, so the next frame's singles
-    take the new bank from S on, as the model predicts."""
+    """A swap frame is armed, and arms with and without CONTROL.SWAP while its swap is pending are refused with
+    ARM_ERROR 0x9 and 0x1. The frame then matches the model, with SWAP_DONE raised before FRAME_DONE. With the time
+    base held, an arm with CONTROL.SWAP whose stop lies 2,000 LSB behind the time base is refused with bit 2 alone
+    and changes nothing, a stop exactly 2^24 LSB behind is refused and one 2^24 + 1 LSB behind is accepted."""
     env = Env(dut, seed=72)
-    lead = int(7000 * 325.5)
 
     async def body():
         bench, check, rng = await bench_up(env, 72)
-        watch = PortWatch(env)
-        write_delay, _ = await issue_delays(env, watch)
+        env.timebase = SteppedTimeBase(env)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         old = bench.calib
         new = [{k: dataclasses.replace(e, energy_gain=e.energy_gain + 150, window_high=900) for k, e in entries.items()}
                for entries in old]
         await bench.load_shadow(new)
         bench.shadow = new
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
 
-        # Arm a swap frame from S around the time range to 2,000 LSB behind the time base of the arm
+        # Arm a swap frame with S well ahead, so its swap stays pending through the next arms
+        lead_cycles, frame_cycles = 1500, 3000
         number = bench.frame_number
         bench.frame_number += 1
         bench.released_at_arm = await bench.released()
         bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
-        issue = env.cycle + 100
-        now = env.timebase_of_cycle(issue + write_delay)
-        swap_time, stop = now + lead, now - 2000
-        for register, value in ((regs.FRAME_START_LO, swap_time & 0xFFFFFFFF),
-                                (regs.FRAME_START_HI, swap_time >> 32 & 0xFFFF),
-                                (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF),
-                                (regs.FRAME_NUMBER, number)):
-            await env.write(register, value)
-        handshake, _ = await timed_write(env, watch, issue, regs.CONTROL, regs.CTRL_ARM | regs.CTRL_SWAP)
+        swap_time = env.timebase_of_cycle(env.cycle + lead_cycles)
+        stop = swap_time + int(frame_cycles * 325.5)
+        await bench.arm(swap_time, stop, number, swap=True)
         bench.marks = env.marks()
+        bench.swap_time = swap_time
         bench.swaps.append((swap_time, bench.marks, new))
-        check.eq("ARM_ERROR of the swap frame", await env.read(regs.ARM_ERROR), 0)
         frame = sc.stream.Frame(swap_time, stop, number)
-        env.log.info("frame %d armed in cycle %d with S 0x%012x, %d LSB ahead, and stop 0x%012x", number, handshake,
-                     swap_time & sc.TIME_MASK, lead, stop & sc.TIME_MASK)
-        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000 + 2 * sc.stats.dump_beats(4, bench.scanner.crystals_per_link))
-        await env.wait_cycles(300)
-        await bench.ring.poll()
+        status = await env.read(regs.STATUS)
+        check.eq(f"STATUS.ARMED and SWAP_PENDING after the swap arm (STATUS 0x{status:x})",
+                 status & (regs.ST_ARMED | regs.ST_SWAP_PENDING), regs.ST_ARMED | regs.ST_SWAP_PENDING)
 
-        # Check the closed frame with its swap still pending
-        ahead = swap_time - env.timebase.now
-        env.log.info("frame %d done at cycle %d, %d LSB before S", number, env.cycle, ahead)
-        check.true(f"time base past S - HORIZON at frame done ({ahead} LSB before S)", ahead > bench.cfg.horizon)
-        check.true("SWAP_PENDING clear at frame done", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
-        check.eq("SWAP_DONE at frame done", await env.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE, 0)
-        sub, prediction, _, _ = await full_check(bench, frame)
-        check.errors += sub.errors
-        tags = [lmode.decode(r)["index"] for r in frame_records(bench, frame) if lmode.record_type(r) == lmode.TIME_TAG]
-        expected = sum(1 for r in prediction.records if lmode.record_type(r) == lmode.TIME_TAG)
-        env.log.info("frame %d: time tags %s written of %d due", number, tags, expected)
+        # Refuse arms with and without CONTROL.SWAP while the swap is pending
+        for control, expected in ((regs.CTRL_ARM | regs.CTRL_SWAP, regs.ARM_ERR_BUSY | regs.ARM_ERR_SWAP),
+                                  (regs.CTRL_ARM, regs.ARM_ERR_BUSY)):
+            what = f"arm{' with CONTROL.SWAP' if control & regs.CTRL_SWAP else ''} while the swap is pending"
+            await env.write(regs.INT_STATUS, regs.IRQ_ARM_REFUSED)
+            check.eq(f"{what}: response", await env.write_resp(regs.CONTROL, control), regs.OKAY)
+            check.eq(f"{what}: ARM_ERROR", await env.read(regs.ARM_ERROR), expected)
+            check.true(f"{what}: ARM_REFUSED not raised", await env.read(regs.INT_STATUS) & regs.IRQ_ARM_REFUSED)
         check.eq("shadow bank write with the swap pending", await env.write_resp(regs.calib(0, 0), 0), regs.SLVERR)
+        status = await env.read(regs.STATUS)
+        check.eq(f"STATUS.ARMED and SWAP_PENDING after the refused arms (STATUS 0x{status:x})",
+                 status & (regs.ST_ARMED | regs.ST_SWAP_PENDING), regs.ST_ARMED | regs.ST_SWAP_PENDING)
+        ahead = swap_time - env.timebase.now
+        check.true(f"time base at S before the refused arms were done ({ahead} LSB before S)", ahead > 0)
+        env.log.info("frame %d armed with a swap at S 0x%012x, arms refused %d LSB before S", number,
+                     swap_time & TIME_MASK, ahead)
 
-        # Refuse an arm with CONTROL.SWAP, then accept one without it
-        start = env.timebase_of_cycle(env.cycle + 400)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-        for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
-                                (regs.FRAME_STOP_LO, swap_time & 0xFFFFFFFF),
-                                (regs.FRAME_STOP_HI, swap_time >> 32 & 0xFFFF)):
-            await env.write(register, value)
-        check.eq("swap arm with a swap pending: response",
-                 await env.write_resp(regs.CONTROL, regs.CTRL_ARM | regs.CTRL_SWAP), regs.OKAY)
-        check.eq("ARM_ERROR of a swap arm with a swap pending", await env.read(regs.ARM_ERROR), regs.ARM_ERR_SWAP)
-        check.true("ARM_REFUSED not raised by a swap arm with a swap pending",
-                   await env.read(regs.INT_STATUS) & regs.IRQ_ARM_REFUSED)
-        check.eq("STATUS.ARMED after the refused arm", await env.read(regs.STATUS) & regs.ST_ARMED, 0)
-        bench.zero_histograms()
-        frame_cycles = int((swap_time - env.timebase_of_cycle(env.cycle + 300)) / 325.5) + 1500
+        # Send the frame's traffic, keeping singles clear of S by more than the reorder span
+        first = env.cycle + 2
+        events, _ = bench.phantom(rng, max(env.timebase_of_cycle(first + 50), swap_time - 300000), stop + 100000,
+                                  4e6, 1e6)
+        events = [e for e in events if abs(e.time - swap_time) > 12000]
+        last = first + int((stop - env.timebase.now) / 325.5) + 600
+        bench.plan(events, rng, first, last)
+        env.log.info("traffic planned for cycles %d to %d (%d events)", first, last, len(events))
 
-        def make(start, stop, first_time):
-            events, _ = bench.phantom(rng, max(first_time, swap_time - 500000), stop + 100000, 4e6, 1e6)
-            return [e for e in events if abs(e.time - swap_time) > 12000]
+        # Require SWAP_DONE in a read that still shows FRAME_DONE clear
+        limit = last - env.cycle + 20000
+        begin = env.cycle
+        status = 0
+        while not status & (regs.IRQ_SWAP_DONE | regs.IRQ_FRAME_DONE):
+            assert env.cycle - begin < limit, f"neither SWAP_DONE nor FRAME_DONE within {limit} cycles"
+            await env.wait_cycles(20)
+            status = await env.read(regs.INT_STATUS)
+        check.eq(f"SWAP_DONE and FRAME_DONE in the first read with either (INT_STATUS 0x{status:x})",
+                 status & (regs.IRQ_SWAP_DONE | regs.IRQ_FRAME_DONE), regs.IRQ_SWAP_DONE)
+        env.log.info("SWAP_DONE read at cycle %d, %d LSB past S", env.cycle, env.timebase.now - swap_time)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, limit + 2 * sc.stats.dump_beats(4, bench.scanner.crystals_per_link))
+        env.log.info("frame %d done at cycle %d", number, env.cycle)
+        await env.wait_until(env.links_idle, 20000, "end of link traffic")
+        await env.wait_cycles(300 + bench.cfg.horizon // 300)
+        await bench.ring.poll()
+        check.eq("SWAP_PENDING after frame done", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
 
-        frame = await bench.run_frame(make, rng, lead_cycles=300, frame_cycles=frame_cycles)
-        sub, prediction, _, _ = await full_check(bench, frame)
+        # Check the frame against the model, its singles all from the new bank
+        sub, prediction, stage, _ = await full_check(bench, frame)
         check.errors += sub.errors
-        status = await env.read(regs.INT_STATUS)
-        check.true(f"SWAP_DONE not raised in the next frame (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
-        check.eq("SWAP_PENDING after the next frame", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
-
-        # Require singles from both banks in the model, each as its raw time against S selects
         cpl = bench.scanner.crystals_per_link
-        used = {False: 0, True: 0}
         for single in prediction.inside:
-            bank = new if single.raw_time >= swap_time else old
-            entry = bank[single.link][single.crystal & (cpl - 1)]
-            check.eq(f"model energy of the single at raw 0x{single.raw_time & sc.TIME_MASK:x}", single.energy,
+            entry = new[single.link][single.crystal & (cpl - 1)]
+            check.eq(f"model energy of the single at raw 0x{single.raw_time & TIME_MASK:x}", single.energy,
                      entry.apply(single.raw_time, single.raw_energy)[1])
-            used[single.raw_time >= swap_time] += 1
-        check.true(f"model singles in the frame from the old and the new bank: {used}", min(used.values()) >= 20)
-        env.log.info("frame %d: %d singles from the old bank and %d from the new", frame.number, used[False],
-                     used[True])
+        check.true(f"{len(prediction.inside)} model singles in the frame, fewer than 20", len(prediction.inside) >= 20)
+        check.true("no single merged in the frame, so the counter check below could not fail",
+                   stage[IDX["MERGED"]] > 0)
         bench.swap_done()
-        watch.stop()
+
+        # Refuse an arm with CONTROL.SWAP whose stop lies 2,000 LSB behind the held time base
+        held = await held_time_base(env, check)
+        counters = await env.stage_counters()
+        swap_time = held + 2278500
+        assert arm_times_refused(swap_time, held - 2000, held)
+        await arm_at_margin(env, check, "swap arm with its stop 2,000 LSB behind the time base", swap_time,
+                            held - 2000, held, regs.CTRL_ARM | regs.CTRL_SWAP, regs.ARM_ERR_TIMES)
+        status = await env.read(regs.STATUS)
+        check.eq(f"STATUS.ARMED and SWAP_PENDING after the refused swap arm (STATUS 0x{status:x})",
+                 status & (regs.ST_ARMED | regs.ST_SWAP_PENDING), 0)
+        check.eq("stage counters after the refused arm", await env.stage_counters(), counters)
+        local, entry = next(iter(bench.shadow[0].items()))
+        check.eq("shadow bank low word write after the refused swap arm",
+                 await env.write_resp(regs.calib(0, local), entry.pack() & 0xFFFFFFFF), regs.OKAY)
+        check.eq("shadow bank high word write after the refused swap arm",
+                 await env.write_resp(regs.calib(0, local, True), entry.pack() >> 32), regs.OKAY)
+
+        # Refuse a stop exactly 2^24 LSB behind the time base, and accept one 2^24 + 1 LSB behind
+        margins = (ARM_MARGIN, ARM_MARGIN + 1)
+        assert [arm_times_refused(swap_time, held - behind, held) for behind in margins] == [True, False]
+        for behind in margins:
+            refused = arm_times_refused(swap_time, held - behind, held)
+            await arm_at_margin(env, check, f"arm with its stop {behind} LSB behind the time base", swap_time,
+                                held - behind, held, regs.CTRL_ARM, regs.ARM_ERR_TIMES if refused else 0)
+
+        # Let the time base run, and require the accepted frame armed and not yet open
+        env.timebase.held = False
+        await env.wait_cycles(400)
+        status = await env.read(regs.STATUS)
+        check.eq(f"STATUS 400 cycles after the arm at the margin (STATUS 0x{status:x})",
+                 status & (regs.ST_ARMED | regs.ST_OPEN | regs.ST_CLOSING), regs.ST_ARMED)
+        check.eq("FRAME_DONE after the arm at the margin", await env.read(regs.INT_STATUS) & regs.IRQ_FRAME_DONE, 0)
         check.finish()
 
     await watchdog(body(), 40000, "test_arm_while_swap_pending")

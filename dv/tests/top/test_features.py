@@ -58,14 +58,7 @@ TESTS = (
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_arm_while_swap_pending": "the swap frame, whose stop lies behind the time base at its arm, writes 2 time "
-                                   "tags before its frame close record, where all 2,251,799 tags due inside the "
-                                   "frame are due before it. The refused and accepted arms and the next frame pass",
-    "test_arm_meets_list_mode_error": "an error response counted in LMODE_ERRORS in the fourth cycle after an "
-                                      "accepted arm's handshake is cleared, where only events up to the third cycle "
-                                      "are",
-}
+KNOWN_ISSUES = {}
 
 
 def run_one(name, test_module="feature_tests", label="features"):
@@ -73,10 +66,54 @@ def run_one(name, test_module="feature_tests", label="features"):
     return runner.run_top(BUILD_NAME, test_module, HERE, name, runner.BUILD / BUILD_NAME / name, label)
 
 
-@pytest.mark.parametrize("name", [
-    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
-    for n in TESTS])
-def test_feature(name):
-    outcome, error = run_one(name)
+def split_parts(tests, starts):
+    """Cut tests into parts, each from its start up to the next part's start."""
+    bounds = [tests.index(name) for name in starts] + [len(tests)]
+    assert bounds[0] == 0 and bounds == sorted(bounds), f"part starts {starts} out of the order of the tests"
+    return [tests[bounds[index]:bounds[index + 1]] for index in range(len(starts))]
+
+
+def marked(names, known_issues):
+    """The test names as parameters, with the known issues marked."""
+    return [pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=known_issues[n])) if n in known_issues else n
+            for n in names]
+
+
+def check(name, outcome, error):
     assert name in outcome, f"{name} did not run ({error})"
     assert outcome[name] is None, f"{name} failed: {outcome[name]}"
+
+
+# Split TESTS into four parts of about equal serial run time
+PART_STARTS = (
+    "test_link_stalled_register",
+    "test_reset_during_dump",
+    "test_arm_meets_frame_done",
+    "test_frame_after_half_range_pause",
+)
+PARTS = [marked(names, KNOWN_ISSUES) for names in split_parts(TESTS, PART_STARTS)]
+
+
+# One class per part, because pytest-xdist with --dist loadscope keeps a class on one worker
+class TestFeaturesPart1:
+    @pytest.mark.parametrize("name", PARTS[0])
+    def test_feature(self, name):
+        check(name, *run_one(name))
+
+
+class TestFeaturesPart2:
+    @pytest.mark.parametrize("name", PARTS[1])
+    def test_feature(self, name):
+        check(name, *run_one(name))
+
+
+class TestFeaturesPart3:
+    @pytest.mark.parametrize("name", PARTS[2])
+    def test_feature(self, name):
+        check(name, *run_one(name))
+
+
+class TestFeaturesPart4:
+    @pytest.mark.parametrize("name", PARTS[3])
+    def test_feature(self, name):
+        check(name, *run_one(name))

@@ -16,6 +16,9 @@ import cocotb_tools.runner  # noqa: E402
 
 import runner  # noqa: E402
 
+# Share the part helpers of the feature tests
+from test_features import check, marked, split_parts  # noqa: E402
+
 BUILD_NAME = "spec"
 
 TESTS = (
@@ -41,10 +44,22 @@ def run_one(name):
     return runner.run_top(BUILD_NAME, "spec_tests", HERE, name, runner.BUILD / BUILD_NAME / name, "spec")
 
 
-@pytest.mark.parametrize("name", [
-    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
-    for n in TESTS])
-def test_spec(name):
-    outcome, error = run_one(name)
-    assert name in outcome, f"{name} did not run ({error})"
-    assert outcome[name] is None, f"{name} failed: {outcome[name]}"
+# Split TESTS into two parts of about equal serial run time
+PART_STARTS = (
+    "test_link_format_cases",
+    "test_config_write_meets_frame_done",
+)
+PARTS = [marked(names, KNOWN_ISSUES) for names in split_parts(TESTS, PART_STARTS)]
+
+
+# One class per part, because pytest-xdist with --dist loadscope keeps a class on one worker
+class TestSpecPart1:
+    @pytest.mark.parametrize("name", PARTS[0])
+    def test_spec(self, name):
+        check(name, *run_one(name))
+
+
+class TestSpecPart2:
+    @pytest.mark.parametrize("name", PARTS[1])
+    def test_spec(self, name):
+        check(name, *run_one(name))
