@@ -110,7 +110,29 @@ Features and error cases
      - ``ctrl_tests.py::test_arm_at_frame_done``, ``ctrl_tests.py::test_clear_meets_event``,
        ``ctrl_tests.py::test_arm_lead``, ``ctrl_tests.py::test_arm_at_init_done``,
        ``ctrl_tests.py::test_swap_arm_at_swap_done``, ``ctrl_tests.py::test_lock_at_arm_and_frame_done``,
-       ``ctrl_tests.py::test_calib_write_at_swap_done``
+       ``ctrl_tests.py::test_calib_write_at_swap_done``, ``ctrl_tests.py::test_timebase_latch``
+   * - Frame arm time rule (lead plus length plus the margin at 2^48 - 1, 2^48 and 2^48 + 1, a lead past 2^47, a
+       frame longer than 2^47 LSB)
+     - ``bx_ctrl_frame.CoverArmRefused``
+     - ``ctrl_tests.py::test_arm_margin``, ``ctrl_tests.py::test_arm_lead``,
+       ``feature_tests.py::test_arm_while_swap_pending``
+   * - A swap armed near or past half the time range ahead of the time base
+     - ``bx_ctrl_frame.CoverSwapTooFar``
+     - ``ctrl_tests.py::test_swap_arm_far_ahead``, ``calib_tests.py::test_swap_far_ahead``
+   * - A plane sum below zero, which wraps modulo 2^18 (sums of -1, 0 and -2^17 and up to 2^17 + 252, at 202
+       transaxial positions with 13 TOF bins and at 4,094 with 41)
+     - none
+     - ``lor_tests.py::test_plane_wrap``
+   * - ``RING_CONSUMER`` from 2^32 - 3 wrapping past zero, every descriptor read checked for ownership modulo 2^32
+     - none
+     - ``lmode_tests.py::test_consumer_wrap``
+   * - Descriptor address bits 63:40, length bits 31:24 and 4:0 set, and lengths below 32
+     - none
+     - ``lmode_tests.py::test_descriptor_ignored_bits``
+   * - Loss totals of the frame close record saturating at 2^24 - 1, with the loss record and ``LOST_*`` holding
+       the full counts (2^24 + 999 prompt and 2^24 - 2 delayed events lost, run by ``make lmode-long``)
+     - none
+     - ``run_lmode_long.py::test_close_loss_saturation``
    * - MSHR exhaustion
      - ``bx_hist_lookup.CoverMshrExhausted``, ``bx_hist_mshr.CoverAllBusy``
      - ``cocotb_hist.py::test_mshr_exhaustion``, ``top_tests.py::test_r10_memory_stall_no_deadlock``
@@ -306,6 +328,30 @@ with the model.
      - Frame arm, Meeting requests
      - ``feature_tests.py::test_arm_meets_stage_event``, ``lor_tests.py::test_clear_cut``,
        ``coinc_tests.py::test_clear_cut``, ``lmode_tests.py::test_clear_cut``
+   * - An accepted arm from six cycles before to two cycles after the cycle that counts an error response to a
+       descriptor read in ``LMODE_ERRORS``, which counts through a late register
+     - Frame arm, Meeting requests
+     - ``feature_tests.py::test_arm_meets_list_mode_error``
+   * - A stop 2,000 LSB and exactly 2^24 LSB behind a held time base refused with ``ARM_ERROR`` bit 2 and nothing
+       changed, and one 2^24 + 1 LSB behind accepted
+     - Frame arm
+     - ``feature_tests.py::test_arm_while_swap_pending``
+   * - Arms with and without ``CONTROL.SWAP`` while a swap frame is armed and its swap is pending, refused with
+       ``ARM_ERROR`` 0x9 and 0x1, the frame checked against the model and ``SWAP_DONE`` raised before ``FRAME_DONE``
+     - Frame arm, Meeting requests
+     - ``feature_tests.py::test_arm_while_swap_pending``
+   * - A record that reaches list mode in the cycle ``IDLE_TIMEOUT`` runs out, or one or two cycles either side,
+       alone, in twos and in threes
+     - Descriptor ring, Meeting requests
+     - ``feature_tests.py::test_idle_timeout_meets_record``
+   * - A heartbeat accepted from six cycles before to two cycles after the cycle a silent link crosses
+       ``WATCHDOG_LIMIT``
+     - Link watchdog, Meeting requests
+     - ``feature_tests.py::test_watchdog_meets_accept``
+   * - Singles before ``S`` calibrated from two cycles before to two cycles after the time base reaches
+       ``S + 2 * WATCHDOG_LIMIT``, and a time base held one LSB short of it
+     - Bank selection
+     - ``feature_tests.py::test_late_check_expiry``
    * - ``CONTROL.SWAP`` written without ``ARM``
      - Registers, Meeting requests
      - ``feature_tests.py::test_swap_without_arm``
@@ -571,14 +617,26 @@ The wrap test loads counters near 2^32 into the simulator's copy of the counter 
 word, because a wrap by counting would take 2^32 events. The stray read test holds every ready of the bench memory low
 while its beat is presented, so no read address can take the beat's ID first.
 
+Four tests time two events against each other. ``test_idle_timeout_meets_record`` drives links 0 and 2 alone and
+places every heartbeat itself, so each pair reaches list mode a fixed number of cycles after the heartbeats that pass
+the floor over it. It checks that number from the data burst of every buffer completed idle, and compares the buffers
+with the grouping the model gives. ``test_watchdog_meets_accept`` takes the crossing as the cycle before
+``LINK_STALLED`` first shows the stall. It bounds the acceptance of a heartbeat by the cycle before ``PACKETS`` holds
+it and the cycle before ``TIME_ERRORS`` holds one that fails the time check, and expects an outcome only where both
+bounds lie on the same side of the crossing, so four cycles around the crossing stay unchecked.
+``test_late_check_expiry`` holds the time base still and steps it forward, measures how many cycles after a step the
+receive time check sees it, and predicts each single with the model from the time base that many cycles earlier.
+``test_arm_meets_list_mode_error`` returns a buffer between frames, holds the data of the descriptor read that
+follows, and gives it an error response in the cycle it chooses.
+
 These features have no top-level test:
 
-* ``IDLE_TIMEOUT`` expiry and a record in one cycle, and the watchdog limit crossed as a single is accepted, because
-  no test times these events against each other.
-* A frame arm without ``CONTROL.SWAP`` while an earlier swap is pending, because the swap completes once every lane
-  floor has passed its start time, which happens before the frame armed with it can close.
-* The moment the ``CALIB_LATE`` check expires, at twice ``WATCHDOG_LIMIT`` after a swap, which
-  ``calib_tests.py::test_swap_expiry`` covers. The top level tests only that the check is off long after.
+* A plane sum below zero, because no span table used at the top level gives one (``lor_tests.py::test_plane_wrap``).
+* The frame close record's loss totals saturating at 2^24 - 1, because a frame must lose 2^24 events
+  (``run_lmode_long.py::test_close_loss_saturation``, outside ``make test``).
+* The block's own descriptor index wrapping at 2^32, which takes 2^32 buffers, about 1.3e10 cycles. No register sets
+  the index, so no test reaches it. ``lmode_tests.py::test_consumer_wrap`` wraps ``RING_CONSUMER`` instead.
+* The exact cycles in which ``STATUS.OPEN`` and ``CLOSING`` change, because the host cannot see the frame items.
 
 Targets at 24 links
 ===================
