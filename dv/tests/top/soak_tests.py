@@ -1,6 +1,5 @@
 """Borax-CP soak run at 24 links"""
 
-import math
 import time
 
 import numpy as np
@@ -9,15 +8,12 @@ import cocotb
 from cocotb.triggers import Timer
 
 import env as tb_env
-import scenario as sc
 from env import Env, watchdog
-from model import coinc, pipeline, stimulus
-from model.timebase import TIME_MASK
 from top_tests import full_check, frame_records
-from top24_tests import (LINKS, READ_LATENCY, bring_up, check_no_loss, check_records_and_sums, cycle_of,
-                         full_radial, in_window_singles, read_accepts, seconds, sustained_frame)
+from top24_tests import (LINKS, READ_LATENCY, check_coincidence_rate, check_no_loss, check_records_and_sums,
+                         check_true_pairs, coincidence_bench, coincidence_stimulus, cycle_of, read_accepts,
+                         sustained_frame)
 
-IDX = pipeline.STAGE
 SEED = 47
 HIST_MSHRS = 32
 BLOCK_CYCLES = 40000
@@ -98,21 +94,6 @@ async def watch_tready(env, every=1000):
             seen = total
 
 
-def missing_true_pairs(events, truth, frame, crystals_per_link):
-    """Count the true pairs inside the frame and those absent from the prompt events with their TOF."""
-    found = {(e["crystal_a"], e["crystal_b"], e["tof"]) for e in events if e["pair_class"] == coinc.PROMPT}
-    inside = missing = 0
-    for t1, c1, t2, c2 in truth:
-        if not (frame.contains(t1 & TIME_MASK) and frame.contains(t2 & TIME_MASK)):
-            continue
-        if c1 // crystals_per_link == c2 // crystals_per_link:
-            continue
-        inside += 1
-        (ta, a), (tb, b) = sorted(((t1, c1), (t2, c2)), key=lambda item: item[1])
-        missing += (a, b, tb - ta) not in found
-    return inside, missing
-
-
 def log_mshr_summary(env, levels, first):
     """Log the reads outstanding of the whole frame, per block and as runs with every MSHR busy."""
     starts, lengths = full_runs(levels, HIST_MSHRS)
@@ -144,38 +125,13 @@ async def test_soak_coincidences_24(dut):
     wall = time.monotonic()
 
     async def body():
-        scanner = stimulus.Scanner(links=LINKS, rings=2)
         window = 100
-        bench = sc.Bench(env, full_radial(scanner, window=window, identity_time=True))
-        await bring_up(env, bench, wall)
-        env.set_busy(10)
-        rng = np.random.default_rng(SEED)
+        scanner, bench, rng = await coincidence_bench(env, window, SEED, wall)
 
         # Split the load evenly between trues and randoms
         target = 40e6
-        pair_rate = 20e6
-        tau = (window + 1) * 8e-12
-        singles_total = math.sqrt((target - pair_rate) / (2 * tau * (1 - 1 / LINKS)))
-        single_rate = (singles_total - 2 * pair_rate) / LINKS
-        env.log.info("phantom: %.1f M pairs/s, %.2f M uncorrelated singles/s per link, %.1f M singles/s in all, "
-                     "frame of %d cycles", pair_rate / 1e6, single_rate / 1e6, singles_total / 1e6, SOAK_CYCLES)
-
-        # Place the sources within 100 mm of the axis, so every true pair fits the window and the radial range
-        points = [(0.0, 0.0, 0), (40.0, -30.0, 1), (-60.0, 20.0, 0)]
-        points += stimulus.line_points(-80.0, 40.0, 80.0, -30.0, 1, 9)
-        truth = []
-
-        def make(start, stop, first_time):
-            begin, end = max(first_time, start - 60000), stop + 60000
-            generated = time.monotonic()
-            events, pairs = stimulus.pairs(rng, scanner, pair_rate, begin, end, points)
-            for event in events:
-                event.energy = min(max(event.energy, 340), 520)
-            truth.extend(pairs)
-            events += in_window_singles(rng, scanner, [single_rate] * LINKS, begin, end)
-            env.log.info("stimulus: %d events with %d true pairs made in %.0f s", len(events), len(pairs),
-                         time.monotonic() - generated)
-            return events
+        env.log.info("soak frame of %d cycles", SOAK_CYCLES)
+        make, truth = coincidence_stimulus(env, scanner, rng, window, target, 20e6)
 
         # Run the frame with the reads outstanding logged as it goes
         monitors = [cocotb.start_soon(report_mshrs(env)), cocotb.start_soon(watch_tready(env))]
@@ -194,20 +150,11 @@ async def test_soak_coincidences_24(dut):
         check.eq("histogram reads outstanding after frame done", outstanding_after, 0)
 
         # Find every true pair inside the frame with its TOF
-        inside, missing = missing_true_pairs(events, truth, frame, scanner.crystals_per_link)
-        env.log.info("true pairs inside the frame: %d, %d of them missing from list mode", inside, missing)
-        check.eq("true pairs missing from list mode with their TOF", missing, 0)
+        inside = check_true_pairs(check, env, events, truth, frame, scanner.crystals_per_link)
         check.true("no true pair inside the frame", inside > 0)
 
         # Measure the coincidence rate
-        span = seconds(SOAK_CYCLES)
-        written = stage[IDX["RECORDS_PROMPT"]] + stage[IDX["RECORDS_DELAYED"]]
-        rate = written / span
-        env.log.info("coincidences written: %d prompt, %d delayed, %.2f M/s in all over %.1f us "
-                     "(engines: %d prompt, %d delayed pairs)", stage[IDX["RECORDS_PROMPT"]],
-                     stage[IDX["RECORDS_DELAYED"]], rate / 1e6, span * 1e6, stage[IDX["PROMPT_PAIRS"]],
-                     stage[IDX["DELAYED_PAIRS"]])
-        check.true(f"coincidence rate {rate / 1e6:.2f} M/s outside 40 M/s +-5%", abs(rate - target) <= 0.05 * target)
+        check_coincidence_rate(check, env, stage, SOAK_CYCLES, target)
 
         # Measure the histogram reads outstanding over the frame
         first = cycle_of(env, frame.start) + 200

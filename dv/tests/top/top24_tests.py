@@ -116,6 +116,75 @@ def check_records_and_sums(check, bench, records):
     return events
 
 
+async def coincidence_bench(env, window, seed, wall):
+    """Bring up all links with identity time calibration under memory backpressure, and return (scanner, bench, rng)."""
+    scanner = stimulus.Scanner(links=LINKS, rings=2)
+    bench = sc.Bench(env, full_radial(scanner, window=window, identity_time=True))
+    await bring_up(env, bench, wall)
+    env.set_busy(10)
+    return scanner, bench, np.random.default_rng(seed)
+
+
+def coincidence_stimulus(env, scanner, rng, window, target, pair_rate):
+    """True pairs at pair_rate and uncorrelated singles whose randoms bring the coincidences to target per second.
+
+    Returns the make function for run_frame and the list it fills with (t_a, crystal_a, t_b, crystal_b) per pair.
+    """
+    tau = (window + 1) * 8e-12
+    singles_total = math.sqrt((target - pair_rate) / (2 * tau * (1 - 1 / LINKS)))
+    single_rate = (singles_total - 2 * pair_rate) / LINKS
+    env.log.info("phantom: %.1f M pairs/s, %.2f M uncorrelated singles/s per link, %.1f M singles/s in all",
+                 pair_rate / 1e6, single_rate / 1e6, singles_total / 1e6)
+
+    # Place the sources within 100 mm of the axis, so every true pair fits the window and the radial range
+    points = [(0.0, 0.0, 0), (40.0, -30.0, 1), (-60.0, 20.0, 0)]
+    points += stimulus.line_points(-80.0, 40.0, 80.0, -30.0, 1, 9)
+    truth = []
+
+    def make(start, stop, first_time):
+        begin, end = max(first_time, start - 60000), stop + 60000
+        generated = time.monotonic()
+        events, pairs = stimulus.pairs(rng, scanner, pair_rate, begin, end, points)
+        for event in events:
+            event.energy = min(max(event.energy, 340), 520)
+        truth.extend(pairs)
+        events += in_window_singles(rng, scanner, [single_rate] * LINKS, begin, end)
+        env.log.info("stimulus: %d events with %d true pairs made in %.0f s", len(events), len(pairs),
+                     time.monotonic() - generated)
+        return events
+
+    return make, truth
+
+
+def check_coincidence_rate(check, env, stage, cycles, target):
+    """Log the coincidences written over the frame and check their rate within 5% of target per second."""
+    span = seconds(cycles)
+    rate = (stage[IDX["RECORDS_PROMPT"]] + stage[IDX["RECORDS_DELAYED"]]) / span
+    env.log.info("coincidences written: %d prompt, %d delayed, %.2f M/s in all over %.2f us "
+                 "(engines: %d prompt, %d delayed pairs)", stage[IDX["RECORDS_PROMPT"]],
+                 stage[IDX["RECORDS_DELAYED"]], rate / 1e6, span * 1e6, stage[IDX["PROMPT_PAIRS"]],
+                 stage[IDX["DELAYED_PAIRS"]])
+    check.true(f"coincidence rate {rate / 1e6:.2f} M/s outside {target / 1e6:.0f} M/s +-5%",
+               abs(rate - target) <= 0.05 * target)
+
+
+def check_true_pairs(check, env, events, truth, frame, crystals_per_link):
+    """Check that every true pair inside the frame is a prompt event with its TOF, and return their count."""
+    found = {(e["crystal_a"], e["crystal_b"], e["tof"]) for e in events if e["pair_class"] == coinc.PROMPT}
+    inside = missing = 0
+    for t1, c1, t2, c2 in truth:
+        if not (frame.contains(t1 & TIME_MASK) and frame.contains(t2 & TIME_MASK)):
+            continue
+        if c1 // crystals_per_link == c2 // crystals_per_link:
+            continue
+        inside += 1
+        (ta, a), (tb, b) = sorted(((t1, c1), (t2, c2)), key=lambda item: item[1])
+        missing += (a, b, tb - ta) not in found
+    env.log.info("true pairs inside the frame: %d, %d of them missing from list mode", inside, missing)
+    check.eq("true pairs missing from list mode with their TOF", missing, 0)
+    return inside
+
+
 @cocotb.test()
 async def test_rated_load_24(dut):
     """24 links at 12 M singles/s each for a few microseconds: no loss from the links to the window engines."""
@@ -235,34 +304,12 @@ async def test_sustained_coincidences_24(dut):
     wall = time.monotonic()
 
     async def body():
-        scanner = stimulus.Scanner(links=LINKS, rings=2)
         window = 100
-        bench = sc.Bench(env, full_radial(scanner, window=window, identity_time=True))
-        await bring_up(env, bench, wall)
-        env.set_busy(10)
-        rng = np.random.default_rng(42)
+        scanner, bench, rng = await coincidence_bench(env, window, 42, wall)
 
         # Split the load evenly between trues and randoms
         target = 40e6
-        pair_rate = 20e6
-        tau = (window + 1) * 8e-12
-        singles_total = math.sqrt((target - pair_rate) / (2 * tau * (1 - 1 / LINKS)))
-        single_rate = (singles_total - 2 * pair_rate) / LINKS
-        env.log.info("phantom: %.1f M pairs/s, %.2f M uncorrelated singles/s per link, %.1f M singles/s in all",
-                     pair_rate / 1e6, single_rate / 1e6, singles_total / 1e6)
-
-        # Sources within 100 mm of the axis, so every true pair fits the window and the radial range
-        points = [(0.0, 0.0, 0), (40.0, -30.0, 1), (-60.0, 20.0, 0)]
-        points += stimulus.line_points(-80.0, 40.0, 80.0, -30.0, 1, 9)
-        truth = []
-
-        def make(start, stop, first_time):
-            begin, end = max(first_time, start - 60000), stop + 60000
-            events, pairs = stimulus.pairs(rng, scanner, pair_rate, begin, end, points)
-            for event in events:
-                event.energy = min(max(event.energy, 340), 520)
-            truth.extend(pairs)
-            return events + in_window_singles(rng, scanner, [single_rate] * LINKS, begin, end)
+        make, truth = coincidence_stimulus(env, scanner, rng, window, target, 20e6)
 
         frame = await sustained_frame(env, bench, make, rng, SUSTAINED_CYCLES)
         check, prediction, stage, links = await full_check(bench, frame)
@@ -271,27 +318,10 @@ async def test_sustained_coincidences_24(dut):
         events = check_records_and_sums(check, bench, records)
 
         # Find every true pair inside the frame with its TOF
-        found = {(e["crystal_a"], e["crystal_b"], e["tof"]) for e in events if e["pair_class"] == coinc.PROMPT}
-        cpl = scanner.crystals_per_link
-        missing = 0
-        inside = 0
-        for t1, c1, t2, c2 in truth:
-            if not (frame.contains(t1 & TIME_MASK) and frame.contains(t2 & TIME_MASK)) or c1 // cpl == c2 // cpl:
-                continue
-            inside += 1
-            (ta, a), (tb, b) = sorted(((t1, c1), (t2, c2)), key=lambda item: item[1])
-            missing += (a, b, tb - ta) not in found
-        env.log.info("true pairs inside the frame: %d, %d of them missing from list mode", inside, missing)
-        check.eq("true pairs missing from list mode with their TOF", missing, 0)
+        check_true_pairs(check, env, events, truth, frame, scanner.crystals_per_link)
 
         # Measure the coincidence rate and the histogram reads in flight
-        span = seconds(SUSTAINED_CYCLES)
-        written = stage[IDX["RECORDS_PROMPT"]] + stage[IDX["RECORDS_DELAYED"]]
-        rate = written / span
-        env.log.info("coincidences written: %d prompt, %d delayed, %.2f M/s in all over %.2f us "
-                     "(engines: %d prompt, %d delayed pairs)", stage[IDX["RECORDS_PROMPT"]],
-                     stage[IDX["RECORDS_DELAYED"]], rate / 1e6, span * 1e6, stage[IDX["PROMPT_PAIRS"]],
-                     stage[IDX["DELAYED_PAIRS"]])
+        check_coincidence_rate(check, env, stage, SUSTAINED_CYCLES, target)
         first = cycle_of(env, frame.start) + 200
         last = cycle_of(env, frame.stop)
         mean, peak = env.hist.reads_in_flight(first, last)
@@ -299,7 +329,6 @@ async def test_sustained_coincidences_24(dut):
         env.log.info("histogram reads in flight over cycles %d to %d: mean %.1f, peak %d (expected about 13 at "
                      "%d cycles latency; %d reads, %.1f by Little's law)", first, last, mean, peak, READ_LATENCY,
                      reads, reads / (last - first + 1) * READ_LATENCY)
-        check.true(f"coincidence rate {rate / 1e6:.2f} M/s outside 40 M/s +-5%", abs(rate - target) <= 0.05 * target)
         check.true(f"histogram reads in flight peaked at {peak}, above the 32 MSHRs", peak <= 32)
         env.log.info("test wall time %.0f s, %d cycles", time.monotonic() - wall, env.cycle)
         check.finish()
