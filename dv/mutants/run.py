@@ -17,7 +17,7 @@ CI_UNITS = ["common", "link_rx", "calib", "reorder", "merge", "coinc", "delay", 
 
 ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
-COPIED = ["rtl", "dv", "syn/models"]
+COPIED = ["rtl", "dv", "syn/models", "formal/hist"]
 SETTLED = ("equivalent", "waived", "gone", "build-error")
 
 

@@ -26,6 +26,42 @@ KNOWN_ISSUES = {}
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 
+def range_params(names):
+    return [pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
+            for n in names]
+
+
+def run_range_build(name):
+    """Build bx_top with one range build and run its register and phantom tests."""
+    build = bx_build.RANGE_BUILDS[name]
+    print(f"building {name}: {build}", flush=True)
+    start = time.monotonic()
+    runner.run(f"ranges_{name}", "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"], "ranges_tests",
+               HERE, parameters=build.parameters(), build_args=("--build-jobs", "2", "--timing"),
+               extra_env={"BX_RANGE_BUILD": name},
+               no_coverage="each range build repeats RTL that the 4-link build covers, and instrumenting all four "
+                           "would not fit the test budget")
+    print(f"{name}: compile and run took {time.monotonic() - start:.0f} s", flush=True)
+
+
+# Split the range builds into two classes, because pytest-xdist with --dist loadscope keeps a class on one worker,
+# and place them ahead of the quick model checks
+RANGE_NAMES = list(bx_build.RANGE_BUILDS)
+HALF = (len(RANGE_NAMES) + 1) // 2
+
+
+class TestRangeBuildsFirst:
+    @pytest.mark.parametrize("name", range_params(RANGE_NAMES[:HALF]))
+    def test_range_build(self, name):
+        run_range_build(name)
+
+
+class TestRangeBuildsSecond:
+    @pytest.mark.parametrize("name", range_params(RANGE_NAMES[HALF:]))
+    def test_range_build(self, name):
+        run_range_build(name)
+
+
 def test_range_builds_cover_the_ranges():
     """The builds reach both ends and the middle of every range, with an odd link count among them."""
     builds = list(bx_build.RANGE_BUILDS.values())
@@ -75,19 +111,3 @@ def test_delay_line_model_early_decision():
     dropped, at_risk = coinc.delay_line(singles, 500, 2600, 4, 4)
     print(f"dropped {sorted(dropped)}, at risk {[s.time for s in at_risk]}")
     assert dropped == {4, 5, 6, 7} and [s.time for s in at_risk] == [2640]
-
-
-@pytest.mark.parametrize("name", [
-    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
-    for n in bx_build.RANGE_BUILDS])
-def test_range_build(name):
-    """Build bx_top with one range build and run its register and phantom tests."""
-    build = bx_build.RANGE_BUILDS[name]
-    print(f"building {name}: {build}", flush=True)
-    start = time.monotonic()
-    runner.run(f"ranges_{name}", "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"], "ranges_tests",
-               HERE, parameters=build.parameters(), build_args=("--build-jobs", "2", "--timing"),
-               extra_env={"BX_RANGE_BUILD": name},
-               no_coverage="each range build repeats RTL that the 4-link build covers, and instrumenting all four "
-                           "would not fit the test budget")
-    print(f"{name}: compile and run took {time.monotonic() - start:.0f} s", flush=True)
