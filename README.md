@@ -81,6 +81,10 @@ path such as `/tmp`, because the flow's ABC hangs on a long one.
 | `make synth` | synthesizes the 24-link bx_top with the stock OpenROAD flow on ASAP7 (`syn/config.mk`, `syn/constraint.sdc`) and times its data pins at the slow corner |
 | `make pnr` | lays out every unit with the same config and SDC, the larger units at a reduced build (`PNR_UNITS` in the Makefile), times the ports against the unit's own clock tree after clock tree synthesis (`syn/clock_latency.tcl`), and checks routing, DRC and setup and hold at WC and BC (`syn/check_layout.py`) |
 | `make gates` | synthesizes the 4-link build and runs its netlist in Icarus and Verilator (`dv/tests/gates/README.md`) |
+| `make soak` | one 400,000-cycle frame (1.04 ms) of the 24-link coincidence load of test_sustained_coincidences_24, checked against the model, with the histogram reads outstanding logged as it runs (about 8 minutes) |
+| `make randoms` | one 800,000-cycle frame (2.08 ms) of uncorrelated singles at 24 links, its delayed pairs scored per sector pair, by sector difference and by chi-square (about 16 minutes) |
+| `make lmode-long` | holds the bx_lmode input with the ring full for about 2^25 records, so the frame close record's loss totals pass 2^24 - 1 (about 6 minutes) |
+| `make formal-long` | the MSHR merging induction at the shallow build's cache sizes (`formal/hist/long`, about 4 minutes) |
 
 `syn/synth.sh UNIT [BUILD] [timing]` synthesizes and times one unit alone at a build of `rtl/bx_pkg.sv` (`DEFAULT`,
 `SMALL` or `SHALLOW`), and with `timing` only times a netlist already synthesized.
@@ -92,14 +96,19 @@ Simulation, proofs and CI:
 | Figure | Result | Measured by |
 |---|---|---|
 | Top-level tests, 4 links | 20 of 20 pass, with histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
-| Feature tests, 4 links | 30 of 30 pass, each driving one feature of the specification through the ports and checking it against the model, including host writes timed to the cycle of an event, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
+| Feature tests, 4 links | 35 of 35 pass, each driving one feature of the specification through the ports and checking it against the model, including host writes and arms timed to the cycle of an event, the idle timeout and the watchdog crossing timed against a record and an accept, the arm margin, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
+| Specification tests, 4 links | 8 of 8 pass: every link format and receive case, the 2^35 extension edge, calibration field ends, reorder overflow order, the delayed window edges, addresses above 4 GiB and across 4 KiB, descriptor ownership, a configuration write at frame done, the time base latch and host port orderings | `make test` (`dv/tests/top/test_spec.py`) |
 | Probes, 4 links | 12 of 12 pass: links disabled and enabled again before an arm, runs of dropped gate edges across the frame start and stop, a merge floor ahead of the time base, a swap with a disabled link, and back-to-back frames with host requests between them, memory stalls, a small ring held by the host and resets in a frame, each frame against the model under a cycle watchdog | `make test` (`dv/tests/top/test_probe.py`) |
 | Constrained-random tests, 4 links | 12 of 12 fixed seeds pass: 6 draw every run-time setting and compare with the model exactly, 6 draw `HORIZON` and `WATCHDOG_LIMIT` over their full ranges and are checked by timing-free invariants | `make test` (`dv/tests/top/test_random.py`) |
 | Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_ranges.py`) |
 | Singles, 24 links, 40,000 cycles in one frame | 291.0 M singles/s into the window engines (11.66 to 13.21 M/s per link, Poisson), tready never low, every loss, overflow, late and watchdog counter zero, merged singles, dump, list mode and histograms equal to the model | `make test` (`test_top24.py`, test_sustained_singles_24) |
 | Coincidences, 24 links, 104 us | 40.99 M/s prompt plus delayed (3,203 prompt, 1,067 delayed), no loss record, list mode and both histograms equal to the model, each histogram sum equal to its list-mode count | `make test` (`test_top24.py`, test_sustained_coincidences_24) |
+| Coincidences, 24 links, one 1.04 ms frame | 39.93 M/s prompt plus delayed (31,107 prompt, 10,487 delayed), tready never low, every loss, overflow, late and watchdog counter zero, 20,932 true pairs all found with their TOF, no loss record, list mode and both histograms equal to the model, each histogram sum equal to its list-mode count, no histogram read outstanding after frame done | `make soak` |
+| Histogram reads outstanding over 1.04 ms at 40 M/s, 120-cycle read latency, random backpressure | mean 13.7, peak 32; all 32 busy in 1,583 of 399,801 cycles (0.40%), in 161 runs of 9.8 cycles mean and 37 at most, each shorter than a third of the read latency, with no trend from one 40,000-cycle block to the next | `make soak` |
 | Histogram reads in flight at 41 M/s, 120-cycle read latency, random backpressure | mean 14.1, peak 32 (about 13 expected) | `make test` (`test_top24.py`, test_sustained_coincidences_24) |
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
+| Randoms chi-square, 24 links | 257.0 over the 276 sector pairs, between the 0.1% and 99.9% points (209.1 and 354.3); mean z by sector difference within +-0.95 | `make test` (`test_top24.py`, test_randoms_24_chi_square) |
+| Randoms, 24 links, 800,000 cycles (2.08 ms), seed 59 | 38,989 delayed pairs of different sectors against 39,284 expected (142 per sector pair), total at z -1.27; 0 pairs beyond 3 sigma (0.71 by chance), 5 beyond 2 sigma (12.0 by chance); chi-square 243.9 (points 209.1 and 354.3); largest mean z by sector difference +2.60 times the root of its pairs (difference 18, bound 4.09), difference 15 at -0.25; list mode equal to the model | `make randoms` |
 | Unit and top-level tests | 239 pass and 1 listed known issue, in 33 minutes on 8 cores with coverage on and a layout run beside them | `make test` |
 | Mutants | 32 rows: 29 killed, 1 waived with its reason, and 2 gone after their lines were rewritten, each replaced by a new draw | `make mutants` |
 | Coverage | lines 99.7%, branches 99.4%, 146 of 146 cover points hit | `make test coverage` |
@@ -107,7 +116,9 @@ Simulation, proofs and CI:
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through lanes, tree and gate, 4 links | bounded, 10 cycles | `make formal` (`merge/bmc`, `merge/tree_bmc`) |
 | Histogram read and write order of a line | proved unbounded (abc pdr) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
-| MSHR merging keeps every increment | bounded, 21 cycles (bitwuzla) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/bmc`) |
+| MSHR merging keeps every increment | proved unbounded (k-induction, depth 4) at 2 sets, 1 way, 2 MSHRs (yices, 12 s) and at 2 sets, 2 ways, 4 MSHRs, a pending table of 4 and a write queue of 3 (bitwuzla, 29 s); bounded, 21 cycles, without the helper invariants (bitwuzla, 486 s) | `make formal` (`hist/merge`, `hist/merge_wide`, `hist/bmc`) |
+| MSHR merging at the shallow build's cache sizes (4 sets, 4 ways, 8 MSHRs, a pending table of 8, a write queue of 4) | proved unbounded (k-induction, depth 4, bitwuzla), 225 s | `make formal-long` |
+| List-mode loss totals past 2^24 - 1 | 16,778,226 prompt and 16,777,214 delayed events lost in one frame, close record totals 16,777,215 and 16,777,214, loss record and `LOST_*` equal to the full counts | `make lmode-long` |
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
 
@@ -151,16 +162,17 @@ are from before their last fixes and were not measured again. `SHALLOW` also giv
 
 | Issue | Reason |
 |---|---|
-| `test_randoms_24` fails its 3-sigma check on 2 of 276 sector pairs (0-15: 22 delayed pairs against 10.2 expected, z 3.67; 3-18: 23 against 11.9, z 3.21), against 0.90 pairs expected beyond 3 sigma by chance | the seed was fixed before the first run, the total count is at z -0.12 and list mode equals the model, so this is taken as a chance exceedance; the test is listed in `KNOWN_ISSUES` of `test_top24.py` |
+| `test_randoms_24` fails its 3-sigma check on 2 of 276 sector pairs (0-15: 22 delayed pairs against 10.2 expected, z 3.67; 3-18: 23 against 11.9, z 3.21), against 0.90 pairs expected beyond 3 sigma by chance | the seed was fixed before the first run, the total count is at z -0.12, the chi-square of the 276 pairs is 257.0 (points 209.1 and 354.3) and list mode equals the model, and the ten times longer frame of `make randoms` has no pair beyond 3 sigma and a mean z of -0.25 at sector difference 15, so this is taken as a chance exceedance; the test is listed in `KNOWN_ISSUES` of `test_top24.py` |
+| The randoms statistic measures S from the same frame's dump, so the shared-single variance term partly cancels: the per-pair sigma is about 1.7% too wide (the chi-square averages about 271 rather than 276) and the total's sigma about 17% too wide | the variance E(1 + 2W(S_a + S_b)) is kept as the test has always used it; a 30% bias in the nine pairs of one sector difference is caught by `make randoms` (10.25 against the bound 4.09) but not by the CI length (2.49) |
 | The randoms target is measured at 198 M singles/s with a 0.5 ns window, not at 288 M/s | at 288 M/s the narrowest window gives about 80 M coincidences/s, twice the rated load the test must stay within |
 | Merge order and conservation through lanes and tree are not proved unbounded, the bounded check (10 cycles) does not fill every buffer twice (about 25 cycles needed), and the proofs hold every lane enabled, so the lane flush after a disable is covered by simulation only | abc pdr did not converge in 25 minutes at 3 to 6-bit time, and k-induction with helper invariants did not decide (`merge/tree`, listed in `formal/run.sh`) |
-| MSHR merging (no increment dropped or doubled) is not proved unbounded, and its bounded check (21 cycles) fills the MSHRs and pipeline twice but not the pending table (cycle 21) or the write-back queue (cycle 26) | abc pdr did not converge in 15 minutes, k-induction needs helper invariants not yet written, and each further cycle doubles the run time |
-| Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy |
+| The MSHR merging proofs use 2-bit counters and two counters a line, tie the counter clear low, and cover neither the saturation and error counters nor bx_hist_watch | the narrowing keeps the induction within seconds; the counters and the clear are covered by the unit and top-level tests |
+| Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 37 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict; the six full-range seeds check invariants instead, and their missing-pair check covers only the crystals the dump settles, while list-mode loss, saturation and delay-line drops were not reached by them |
 | `make pnr` has passed for two units of the eleven, each on its RTL before its last changes (bx_link_rx, and bx_coinc at the shallow build), so release 1.0 is not marked | Each layout took two to four hours here with several running at once, and detailed routing needs 3 to 11 GB per unit. The runs of this round reached global routing with positive setup and hold slack at WC: bx_calib +182 ps and +19.8 ps after its table macros were placed in two rows, its ports on one edge and its macro clock pins clustered within 40 um (flop clock latency 454 to 544 ps, against 705 to 1,340 ps before), bx_merge SMALL +558 ps and +46 ps, and, on RTL before this round's lane, engine and list-mode fixes, bx_reorder +632 ps and +37 ps, bx_lor +213 ps and +106 ps and bx_delay SHALLOW +522 ps and +26 ps (`5_global_route.rpt` of `make pnr`). bx_ctrl SMALL needed a die sized for its 5,652 ports (`CORE_UTILIZATION` 8) and passed clock tree synthesis. Detailed routing of bx_calib ran out of memory beside other routers, and every other run was stopped before it finished (bx_hist SHALLOW at 70% of its first routing pass, bx_stats SMALL and bx_lmode in placement). |
 | The full-block synthesis and the Verilator gate-level test are of the RTL of an earlier release candidate, before the fixes in rows T1 to T13 of `doc/design_review.rst`, the reset copies and the histogram build sizes | full synthesis takes two and a half hours and the gate-level Verilator build 40 minutes; the changed units were synthesized alone (table above), and the Icarus reset and register tests of `make gates` were run again on a 4-link netlist with the reset copies |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
-| These features have no top-level test: `IDLE_TIMEOUT` expiry and a record in one cycle, the watchdog limit crossed as a single is accepted, an arm without `CONTROL.SWAP` while an earlier swap is pending, and the moment the `CALIB_LATE` check expires | no test times the first two against each other, the swap completes before the frame armed with it can close, and the expiry at twice `WATCHDOG_LIMIT` is covered by `calib_tests.py::test_swap_expiry` only (`doc/test_plan.rst`) |
+| These features have no top-level test: a plane sum below zero, the loss totals saturating at 2^24 - 1, and the block's own descriptor index wrapping at 2^32 | no span table used at the top level gives a negative plane sum, and the others need 2^24 lost events or 2^32 buffers; the first two are tested in the unit benches (`lor_tests.py::test_plane_wrap`, `make lmode-long`), and no register sets the descriptor index, so its wrap is not tested (`doc/test_plan.rst`) |
+| `test_watchdog_meets_accept` leaves four cycles around the watchdog crossing unchecked | no register shows when a heartbeat is accepted, so the test bounds it between `PACKETS` and `TIME_ERRORS` and expects an outcome only where both bounds agree |
 | The reference model has no rule for a link enabled again (its resync, the reload of the lane times from the time base, the discarded lane items) and no floor items in the frame gate | the probes cut a re-enabled link's words at its first packet boundary after the enable, and the floor probe's expected records follow the specification's Frames section by hand |
-| The top-level test of the counter clear cut (`test_arm_meets_stage_event`) times a directly counted event (`HIST_ERRORS`) only | with every link disabled, as the timing needs, no counter that counts through a late register moves; those counters are covered by the `test_clear_cut` unit tests of bx_lor, bx_coinc and bx_lmode |
