@@ -371,7 +371,8 @@ frame's later singles are counted in ``AFTER_STOP``. This needs a frame that ope
 passes the gate. Every item ahead of that floor left its lane no later than five cycles after the enable reached the
 merge, and because the time base leads every raw time stamp, no item leads the time base by more than 1023 LSB (the
 largest calibration time offset). The case therefore cannot arise when the arm's write handshake is at least 8 cycles
-after the enable's and ``lead`` is at least 1024.
+after the enable's and ``lead`` is at least 1024, and you must arm a frame that way after enabling a link. The arm
+check does not enforce it.
 
 Coincidence engines
 ===================

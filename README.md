@@ -174,5 +174,7 @@ are from before their last fixes and were not measured again. `SHALLOW` also giv
 | The full-block synthesis and the Verilator gate-level test are of the RTL of an earlier release candidate, before the fixes in rows T1 to T13 of `doc/design_review.rst`, the reset copies and the histogram build sizes | full synthesis takes two and a half hours and the gate-level Verilator build 40 minutes; the changed units were synthesized alone (table above), and the Icarus reset and register tests of `make gates` were run again on a 4-link netlist with the reset copies |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
 | These features have no top-level test: a plane sum below zero, the loss totals saturating at 2^24 - 1, and the block's own descriptor index wrapping at 2^32 | no span table used at the top level gives a negative plane sum, and the others need 2^24 lost events or 2^32 buffers; the first two are tested in the unit benches (`lor_tests.py::test_plane_wrap`, `make lmode-long`), and no register sets the descriptor index, so its wrap is not tested (`doc/test_plan.rst`) |
+| A frame armed within 8 cycles of a `LINK_ENABLE` write that enables a link, with its start less than 1,024 LSB ahead of the time base, can open on items of the other lanes and then close when the enabled lane's first floor steps back before the start, so its later singles count in `AFTER_STOP` (found by reading the RTL, not simulated) | the specification's Frames section makes it a rule for the host and the arm check does not enforce it; a minimum lead of about 2^13 LSB in the arm check would, and it changes the tests that arm with shorter leads |
+| A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
 | `test_watchdog_meets_accept` leaves four cycles around the watchdog crossing unchecked | no register shows when a heartbeat is accepted, so the test bounds it between `PACKETS` and `TIME_ERRORS` and expects an outcome only where both bounds agree |
 | The reference model has no rule for a link enabled again (its resync, the reload of the lane times from the time base, the discarded lane items) and no floor items in the frame gate | the probes cut a re-enabled link's words at its first packet boundary after the enable, and the floor probe's expected records follow the specification's Frames section by hand |
