@@ -79,11 +79,19 @@ class RxSingle:
     energy: int
     link: int
     arrival: int
+    cycle: int = None      # acceptance cycle, when the words carry cycles
 
 
 @dataclass
 class RxHeartbeat:
     time: int
+    cycle: int = None
+
+
+# Cycles from a trailer handshake to the acceptance of payload word 0
+ACCEPT_DELAY = 5
+# Cycles from a LINK_ENABLE write handshake to the links
+ENABLE_DELAY = 2
 
 
 class LinkRx:
@@ -92,6 +100,10 @@ class LinkRx:
     feed() takes words in link order with the time base at which each word was sent; it returns the accepted
     items (RxSingle and RxHeartbeat) of each completed good packet. disable() and enable() take effect between
     two words.
+
+    When feed() is given the cycle of each word, every payload word gets its acceptance cycle, and cut, when set,
+    is the last cycle in which a payload word is still accepted before a disable. A later payload word of a good
+    packet is discarded without counting. hold delays every acceptance by that many cycles.
     """
 
     def __init__(self, link, crystals_per_link, watchdog_limit, timebase):
@@ -109,6 +121,10 @@ class LinkRx:
         self.enabled = True
         self.seen_while_disabled = False
         self.last_while_disabled = False
+        self.cut = None
+        self.hold = 0
+        self.last_accept = None
+        self.cut_words = 0
 
     def _count(self, index, amount=1):
         self.counters[index] = (self.counters[index] + amount) & 0xFFFFFFFF
@@ -123,6 +139,7 @@ class LinkRx:
         """Drop the open packet without counting, as a link disable does."""
         self.enabled = False
         self.words = []
+        self.last_accept = None
         self.seen_while_disabled = False
         self.last_while_disabled = False
 
@@ -136,7 +153,7 @@ class LinkRx:
         if self.seen_while_disabled:
             self.discarding = not self.last_while_disabled
 
-    def feed(self, word, last, timebase):
+    def feed(self, word, last, timebase, cycle=None):
         if not self.enabled:
             self.seen_while_disabled = True
             self.last_while_disabled = bool(last)
@@ -163,9 +180,29 @@ class LinkRx:
             self._framing(False)
             return []
         words, self.words = self.words, []
-        return self._packet(words, timebase)
+        return self._packet(words, timebase, cycle)
 
-    def _packet(self, words, timebase):
+    def _accept_cycles(self, count, cycle):
+        """Acceptance cycles of the payload words of a good packet whose trailer handshake is in cycle."""
+        if cycle is None:
+            return [None] * count
+        out = []
+        for i in range(count):
+            accept = cycle + ACCEPT_DELAY + i + self.hold
+            if self.last_accept is not None:
+                accept = max(accept, self.last_accept + 1)
+            self.last_accept = accept
+            out.append(accept)
+        return out
+
+    def _kept(self, accept):
+        # Discard the payload words that a disable overtakes before their acceptance
+        if self.cut is None or accept is None or accept <= self.cut:
+            return True
+        self.cut_words += 1
+        return False
+
+    def _packet(self, words, timebase, cycle=None):
         head = words[0]
         ptype, sequence, count = (head >> 40) & 0xFF, (head >> 24) & 0xFFFF, head & 0xFF
         if crc32_words(words[:-1]) != words[-1] & 0xFFFFFFFF:
@@ -179,17 +216,21 @@ class LinkRx:
             self._count(LOST_PACKETS, (sequence - self.expected) & 0xFFFF)
             self.error_events += 1
         self.expected = (sequence + 1) & 0xFFFF
+        accepts = self._accept_cycles(count, cycle)
         out = []
         if ptype == TYPE_EPOCH:
-            self.reference = (words[1] & 0xFFF) << 36
+            if self._kept(accepts[0]):
+                self.reference = (words[1] & 0xFFF) << 36
         elif ptype == TYPE_HEARTBEAT:
             time = words[1] & TIME_MASK
-            if self._time_ok(time, timebase):
+            if self._kept(accepts[0]) and self._time_ok(time, timebase):
                 self.reference = self.newest = time
-                out.append(RxHeartbeat(time))
+                out.append(RxHeartbeat(time, accepts[0]))
         else:
             self._count(SINGLES, count)
-            for word in words[1:-1]:
+            for word, accept in zip(words[1:-1], accepts):
+                if not self._kept(accept):
+                    continue
                 crystal, energy, stamp = decode_single(word)
                 if crystal >> self.local_bits != self.link:
                     self._count(RANGE_ERRORS)
@@ -199,7 +240,7 @@ class LinkRx:
                 if not self._time_ok(time, timebase):
                     continue
                 self.reference = self.newest = time
-                out.append(RxSingle(time, crystal, energy, self.link, self.arrival))
+                out.append(RxSingle(time, crystal, energy, self.link, self.arrival, accept))
                 self.arrival += 1
         return out
 

@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 from . import coinc, lmode, lor, stats, stream
 from .calib import CalibBanks
 from .hist import Histogram
-from .link import CALIB_LATE, ENERGY_REJECTS, LATE_SINGLES, OVERFLOWS, RELEASED, LinkRx, RxHeartbeat, RxSingle
+from .link import (CALIB_LATE, ENABLE_DELAY, ENERGY_REJECTS, LATE_SINGLES, OVERFLOWS, RELEASED, LinkRx, RxHeartbeat,
+                   RxSingle)
 from .timebase import TIME_MASK, unwrap
 
 # Floor of a merge with no lane enabled
@@ -45,14 +46,27 @@ class Settings:
         self.geometry.local_bits = self.crystals_per_link.bit_length() - 1
 
 
+# Cycles from the acceptance of a kept single to the reorder buffer
+REORDER_DELAY = 5
+
+
 @dataclass
 class LinkEnable:
-    """A LINK_ENABLE change as one link sees it."""
+    """A LINK_ENABLE change as one link sees it.
+
+    With cycle, the change follows the rules of the write handshake: the link takes words after that cycle in the
+    new state, R and N load the time base of that cycle, and the lane changes two cycles later with T loaded from
+    the time base of that cycle. hold is a hold-up behind the link receiver, in cycles, that delays the payload
+    words still in the receive path.
+    """
 
     index: int         # first word the link takes in the new state
     enabled: bool
     timebase: int      # time base in the cycle of the change, unbounded
     spread: int = 0    # LSB by which the change may reach the lane later than timebase
+    cycle: int = None  # cycle of the write handshake, in the numbering of the word cycles
+    hold: int = 0
+    lane_timebase: int = None  # time base loaded into T, two cycles after the handshake
 
 
 @dataclass
@@ -96,43 +110,80 @@ class LinkModel:
         self.initially_enabled = self.enabled = True
         # (time base, arrival) of every reorder input, enable and disable
         self.timeline = []
+        # (cycle, rank, order, time base, arrival) of the reorder inputs and lane changes when the words carry cycles
+        self.scheduled = []
+        # kept singles that reached the reorder buffer of a disabled lane, and those accepted before a disable
+        # that reached it after the next enable
+        self.dropped = []
+        self.survived = []
 
-    def disable(self, timebase):
+    def disable(self, timebase, cycle=None):
         self.enabled = False
         self.rx.disable()
-        self._arrive(timebase, stream.LaneDisable(timebase))
+        self._arrive(timebase, stream.LaneDisable(timebase), None if cycle is None else cycle + ENABLE_DELAY, 0)
 
         # A disabled lane has an infinite floor, so it completes a pending swap at once
         if self.banks.swap_time is not None:
             self.banks.complete_swap(timebase)
 
-    def enable(self, timebase, spread=0):
+    def enable(self, timebase, spread=0, cycle=None, lane_timebase=None):
         self.enabled = True
         self.rx.enable(timebase)
-        self.banks.newest = timebase & TIME_MASK
-        self._arrive(timebase, stream.LaneEnable(timebase, spread))
+        lane_time = timebase if lane_timebase is None else lane_timebase
+        self.banks.newest = lane_time & TIME_MASK
+        self._arrive(lane_time, stream.LaneEnable(lane_time, spread), None if cycle is None else cycle + ENABLE_DELAY,
+                     0)
 
     def change(self, change):
         if change.enabled:
-            self.enable(change.timebase, change.spread)
+            self.enable(change.timebase, change.spread, change.cycle, change.lane_timebase)
         else:
-            self.disable(change.timebase)
+            self.disable(change.timebase, change.cycle)
 
-    def _arrive(self, timebase, item):
-        self.arrivals.append(item)
-        self.timeline.append((timebase, item))
+    def _arrive(self, timebase, item, cycle=None, rank=1):
+        if cycle is None:
+            self.arrivals.append(item)
+            self.timeline.append((timebase, item))
+            return
+        self.scheduled.append((cycle, rank, len(self.scheduled), timebase, item))
 
-    def feed(self, word, last, timebase, counted=True, index=None):
-        """timebase is the unbounded time base at which the word was sent."""
+    def settle(self):
+        """Put the reorder inputs and lane changes in cycle order, and drop the kept singles that reach the
+        reorder buffer while the link is disabled. A change comes first in its own cycle."""
+        enabled = self.initially_enabled
+        latest = disabled_at = None
+        for cycle, rank, _, timebase, item in sorted(self.scheduled, key=lambda e: e[:3]):
+            if isinstance(item, stream.LaneDisable):
+                enabled, disabled_at = False, cycle
+            elif isinstance(item, stream.LaneEnable):
+                enabled = True
+            elif not enabled:
+                if isinstance(item, stream.Single):
+                    self.dropped.append(item)
+                continue
+            elif isinstance(item, stream.Single) and disabled_at is not None and cycle <= disabled_at + REORDER_DELAY:
+                self.survived.append(item)
+            latest = timebase if latest is None else max(latest, timebase)
+            self.arrivals.append(item)
+            self.timeline.append((latest, item))
+        self.scheduled = []
+        if self.dropped:
+            gone = {id(s) for s in self.dropped}
+            self.singles = [s for s in self.singles if id(s) not in gone]
+            self.counted = [s for s in self.counted if id(s) not in gone]
+
+    def feed(self, word, last, timebase, counted=True, index=None, cycle=None):
+        """timebase is the unbounded time base at which the word was sent, cycle the cycle of its handshake."""
         self.unbounded_reference = timebase
         if index is not None:
             self.banks.word(index)
             if not self.enabled and self.banks.swap_time is not None:
                 self.banks.complete_swap(timebase)
-        for item in self.rx.feed(word, last, timebase & TIME_MASK):
+        for item in self.rx.feed(word, last, timebase & TIME_MASK, cycle):
+            reach = None if item.cycle is None else item.cycle + REORDER_DELAY
             if isinstance(item, RxHeartbeat):
                 self.banks.observe(item.time, timebase)
-                self._arrive(timebase, unwrap(item.time, timebase))
+                self._arrive(timebase, unwrap(item.time, timebase), reach)
                 continue
             if not isinstance(item, RxSingle):
                 continue
@@ -152,7 +203,7 @@ class LinkModel:
             single = stream.Single(unwrap(t_cal, raw), self.link, item.crystal, e_cal, len(self.singles), raw,
                                    item.energy)
             self.singles.append(single)
-            self._arrive(timebase, single)
+            self._arrive(timebase, single, reach)
             if counted:
                 self.counted.append(single)
 
@@ -215,6 +266,9 @@ def gate_items(merged, floors):
 def link_model(settings, link, words, banks, changes=(), mark=0):
     """Receive, calibrate and reorder the words of one link, with its LinkEnable changes in word order.
 
+    When the words carry cycles, every change must carry the cycle of its write handshake, and the model follows
+    the payload words and kept singles cycle by cycle around each change.
+
     The link starts in the state opposite to its first change, or as LINK_ENABLE in settings gives without one.
     Singles of words from index mark on are counted for the gate. Returns the LinkModel, whose at_risk holds the
     counted singles whose outcome depends on timing and flushed the singles that a disable may catch before
@@ -222,18 +276,30 @@ def link_model(settings, link, words, banks, changes=(), mark=0):
     """
     changes = list(changes)
     start = words[0][2] if words else 0
+    cycles = bool(words) and len(words[0]) > 3
+    if cycles and any(c.cycle is None for c in changes):
+        raise ValueError(f"link {link}: the words carry cycles and a link enable change has none")
     model = LinkModel(settings, link, banks, start)
     model.initially_enabled = not changes[0].enabled if changes else bool(settings.link_enable >> link & 1)
     if changes and not model.initially_enabled:
-        model.disable(start)
+        model.disable(start, words[0][3] - ENABLE_DELAY - 1 if cycles else None)
     if changes or model.initially_enabled:
-        for i, (word, last, timebase) in enumerate(words):
+        for i, entry in enumerate(words):
+            word, last, timebase = entry[:3]
             while changes and changes[0].index <= i:
                 model.change(changes.pop(0))
-            model.feed(word, last, timebase, i >= mark, i)
+
+            # Stop accepting payload words two cycles after the next disable's handshake
+            if cycles:
+                coming = next((c for c in changes if not c.enabled), None)
+                model.rx.cut = None if coming is None else coming.cycle + ENABLE_DELAY
+                model.rx.hold = 0 if coming is None else coming.hold
+            model.feed(word, last, timebase, i >= mark, i, entry[3] if cycles else None)
             model.packets_after.append(model.rx.counters[0])
         for change in changes:
             model.change(change)
+    if cycles:
+        model.settle()
 
     # Reorder the lane
     result = stream.lane(model.arrivals, settings.horizon)
@@ -254,7 +320,8 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
             hist_errors=0, lmode_errors=0, enables=None, armed_at=None):
     """Predict one frame.
 
-    link_words[l] is the list of (word, tlast, timebase) sent on link l, timebase unbounded; banks[l] the
+    link_words[l] is the list of (word, tlast, timebase) sent on link l, timebase unbounded, with the cycle of
+    each word's handshake as a fourth element when the enable changes carry cycles; banks[l] the
     CalibBanks of link l as seen by the frame's singles. Only singles of words from index marks[l] on (the
     words sent after the frame arm) reach the gate, and each of them reaches the merge after the arm. edges are the
     gate edges (lmode.GateEdge) seen by the block; hist_errors and lmode_errors the error responses the memories
@@ -285,15 +352,19 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
                   and 0 < m <= len(link_words[l])]
         armed_at = max(before) if before else None
     first_time = min((w[0][2] for w in link_words if w), default=0)
-    previous, after = None, []
+    previous, after, taken = None, [], False
     for timebase, value in merge_floors(models, settings, first_time):
         if armed_at is not None and timebase <= armed_at:
-            previous = value
+            previous, taken = value, True
         else:
             after.append(value)
-    if armed_at is not None and previous is INFINITE:
+    if taken and previous is INFINITE:
         after.insert(0, INFINITE)
         previous = None
+
+    # An arm before the first word follows a gate that has taken nothing since reset
+    if armed_at is not None and not taken:
+        previous = stream.NO_ITEM
     inside, gate_counters, opened, closed = stream.frame_gate(gate_items(merged, after), frame, previous)
     stage = [0] * 32
     stage[0:4] = gate_counters

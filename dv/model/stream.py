@@ -200,12 +200,16 @@ def passes_frame(time, previous, frame):
     return wrapped or (before < frame.length and not precedes(time, previous))
 
 
+# Previous item of a gate that has taken no item since reset
+NO_ITEM = "none"
+
+
 def frame_gate(items, frame, previous=None):
     """Return (passed, counters, opened, closed) of one armed frame.
 
     items are the singles (Single) and merge floors (Floor) after the arm in merge order, previous the time of
     the last item taken before the arm. Without it the previous item is taken just before the start, where the
-    merge floor is when it lags the time base.
+    merge floor is when it lags the time base. With NO_ITEM the first item opens the frame only when it is inside.
     """
     counters = [0] * 4
     passed = []
@@ -224,7 +228,7 @@ def frame_gate(items, frame, previous=None):
         if state == "armed":
             if elapsed < frame.length:
                 state, opened = "open", True
-            elif passes_frame(time, previous, frame):
+            elif previous is not NO_ITEM and passes_frame(time, previous, frame):
                 state, opened = "closed", True
         elif state == "open" and elapsed >= frame.length:
             state = "closed"

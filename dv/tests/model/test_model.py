@@ -684,3 +684,101 @@ def test_pipeline_swap_completes_on_disabled_lane():
     changes = [[pipeline.LinkEnable(1, False, t0 + 1)]]
     pipeline.predict(_pipeline_settings(), words, banks, stream.Frame(t0 + 10**7, t0 + 2 * 10**7), enables=changes)
     assert banks[0].completions == 1 and banks[0].active[0].time_offset == 5
+
+
+# Link enable changes at their write handshake cycles
+def _cycled(packets, t0, tick=326):
+    """Words of back-to-back packets from cycle 0 on, as (word, tlast, timebase, cycle)."""
+    words = [w for packet in packets for w in packet]
+    return [(w, last, t0 + n * tick, n) for n, (w, last) in enumerate(words)]
+
+
+def _window_banks(low=0):
+    b = calib.CalibBanks()
+    b.active = {k: calib.CalibEntry(window_low=low) for k in range(16)}
+    return b
+
+
+def _change(words, cycle, enabled, t0, tick=326):
+    index = sum(1 for w in words if w[3] <= cycle)
+    return pipeline.LinkEnable(index, enabled, t0 + cycle * tick, cycle=cycle, lane_timebase=t0 + (cycle + 2) * tick)
+
+
+def test_accept_cycles_follow_the_word_before():
+    # A short packet right behind a long one waits for the long one's payload words
+    t0 = 1 << 40
+    r = rx(timebase=t0)
+    words = _cycled([_singles(0, [t0 + n for n in range(10)]), _singles(1, [t0 + 20])], t0)
+    out = []
+    for word, last, timebase, cycle in words:
+        out += r.feed(word, last, timebase, cycle)
+    first_trailer, second_trailer = 11, 14
+    assert [o.cycle for o in out[:10]] == [first_trailer + 5 + i for i in range(10)]
+    assert out[10].cycle == max(second_trailer + 5, out[9].cycle + 1)
+
+
+def test_disable_discards_payload_words_not_yet_accepted():
+    # Payload word i of a packet with its trailer in cycle k is discarded when k + i >= H - 2, counted in SINGLES
+    # and in no later counter, so ENERGY_REJECTS counts only the words accepted by cycle H + 2
+    t0 = 1 << 40
+    words = _cycled([_singles(0, [t0 + n for n in range(4)])], t0)
+    trailer = 5
+    disable = trailer + 2 + 2
+    changes = [_change(words, disable, False, t0)]
+    model = pipeline.link_model(_pipeline_settings(0x1), 0, words, _window_banks(low=500), changes)
+    counters = model.rx.counters
+    assert counters[lk.PACKETS] == 1 and counters[lk.SINGLES] == 4
+    assert counters[lk.ENERGY_REJECTS] == 2 and counters[lk.RELEASED] == 0
+    assert model.rx.cut_words == 2
+
+
+@pytest.mark.parametrize("gap, survivors", [(3, 2), (5, 1), (6, 0)])
+def test_short_disable_keeps_singles_still_on_their_way(gap, survivors):
+    # With the enable at H' <= H + 5, the singles accepted from H' - 3 to H + 2 reach the reorder buffer after it
+    t0 = 1 << 40
+    tick = 326
+    words = _cycled([_singles(0, [t0 + 40 * tick + n for n in range(6)])], t0, tick)
+    trailer = 7
+    disable = trailer + 4
+    enable = disable + gap
+    changes = [_change(words, disable, False, t0, tick), _change(words, enable, True, t0, tick)]
+    model = pipeline.link_model(_pipeline_settings(0x1), 0, words, _window_banks(), changes)
+    accepted = [trailer + 5 + i for i in range(6) if trailer + 5 + i <= disable + 2]
+    kept = [a for a in accepted if a >= enable - 3]
+    assert len(kept) == survivors
+    assert model.rx.counters[lk.SINGLES] == 6 and model.rx.cut_words == 6 - len(accepted)
+    assert model.rx.counters[lk.RELEASED] == survivors
+    assert [s.time - t0 - 40 * tick for s in model.singles] == [a - trailer - 5 for a in kept]
+    assert len(model.dropped) == len(accepted) - survivors and len(model.survived) == survivors
+
+
+def test_enable_loads_lane_two_cycles_after_the_handshake():
+    # T takes the time base two cycles after the handshake, so a single just behind it less HORIZON is late
+    t0 = 1 << 40
+    tick = 326
+    horizon = _pipeline_settings().horizon
+    enable = 20
+    lane_time = t0 + (enable + 2) * tick
+    words = _cycled([lk.heartbeat_packet(0, t0)] + [_singles(1 + n, [lane_time - horizon + d]) for n, d in
+                                                     enumerate((-1, 0))], t0, tick)
+    # The words before the enable arrive while the link is disabled, so the enable is placed after them
+    words = [(w, last, t0 + (enable + 1 + n) * tick, enable + 1 + n) for n, (w, last, _, _) in enumerate(words)]
+    changes = [pipeline.LinkEnable(0, True, t0 + enable * tick, cycle=enable, lane_timebase=lane_time)]
+    model = pipeline.link_model(_pipeline_settings(0x0), 0, words, _window_banks(), changes)
+    assert model.rx.counters[lk.LATE_SINGLES] == 1 and model.rx.counters[lk.RELEASED] == 1
+
+
+def test_gate_without_previous_item_opens_only_inside():
+    # A gate that has taken no item since reset does not pass a frame on an item past the stop
+    f = stream.Frame(1000, 2000)
+    passed, c, opened, closed = stream.frame_gate([_s(2100, 0), stream.Floor(2200)], f, previous=stream.NO_ITEM)
+    assert c == [1, 0, 0, 0] and not opened and not closed
+    passed, c, opened, closed = stream.frame_gate([_s(1100, 0), stream.Floor(2200)], f, previous=stream.NO_ITEM)
+    assert c == [0, 0, 0, 1] and opened and closed
+
+
+def test_gate_floor_stepping_back_closes_open_frame():
+    # A floor stepping back before the start inside an open frame closes it, and later singles are after stop
+    f = stream.Frame(1000, 2000)
+    passed, c, opened, closed = stream.frame_gate([_s(1100, 0), stream.Floor(900), _s(1200, 1)], f, previous=950)
+    assert [s.time for s in passed] == [1100] and c == [0, 1, 0, 1] and closed

@@ -98,21 +98,35 @@ def plan_traffic(bench, rng, events, first, last, cuts):
         env.queue_plan(module.plan(events, env.timebase_of_cycle, first, last, link_list=links))
 
 
+def with_cycles(env, words):
+    """Add to each (word, tlast, timebase) the cycle of its handshake, in the numbering of env.cycle."""
+    doubled, now = env.timebase.doubled, env.cycle
+    out = []
+    for word in words:
+        # The time base presented in cycle n is half the doubled count after cycle n - 1, rounded down
+        distance = doubled - 2 * word[2]
+        back = distance // TICKS_PER_CLOCK_X2
+        if distance - back * TICKS_PER_CLOCK_X2 > 1:
+            raise AssertionError(f"word at time base 0x{word[2]:x} does not fall on a cycle, so the time base "
+                                 "jumped and word cycles are unknown")
+        out.append((*word[:3], now + 1 - back))
+    return out
+
+
 class EnableWatch:
     """LINK_ENABLE changes as each link sees them, taken at the write handshake.
 
-    A change is placed at the word of the handshake cycle and may reach the lane as late as the write response,
-    because a write is acknowledged only once its register holds it. The watch belongs to one reset, because the
-    bench counts words from the last reset.
+    A change applies to the words a link takes after the handshake cycle, so its index counts the words taken up
+    to and including that cycle. The watch belongs to one reset, because the bench counts words from the last
+    reset.
     """
 
     def __init__(self, env, state):
         self.env = env
         self.state = state
         self.changes = [[] for _ in range(env.links)]
-        # changes placed where the counters of their link fit the model
+        # hold-ups of the disables where the counters of their link fit the model
         self.placed = {}
-        self.waiting = []
         self.task = cocotb.start_soon(self._run())
 
     def _presented(self):
@@ -128,34 +142,24 @@ class EnableWatch:
                 address = int(dut.s_axil_awaddr.value) & 0xFFFFFF
             if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
                 data = int(dut.s_axil_wdata.value)
-            response = int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value)
+            if address is None or data is None:
+                continue
 
             # Take the word counts once the bench has stepped the links at this edge
-            if (address is not None and data is not None) or (response and self.waiting):
+            if address == regs.LINK_ENABLE:
                 await ReadOnly()
-            if response and self.waiting:
-                self._respond(self._presented())
-            if address is not None and data is not None:
-                if address == regs.LINK_ENABLE:
-                    self.waiting.append((data & ALL_LINKS, self._first_words(), self._presented()))
-                else:
-                    self.waiting.append(None)
-                address = data = None
+                self._change(data & ALL_LINKS)
+            address = data = None
 
-    def _first_words(self):
-        # A word in the handshake cycle takes effect after the write, so it sees the new setting
-        presented = self._presented()
-        return [len(words) - (1 if words and words[-1][2] == presented else 0) for words in self.env.sent]
-
-    def _respond(self, timebase):
-        write = self.waiting.pop(0)
-        if write is None:
-            return
-        value, counts, handshake = write
-        for link in range(self.env.links):
+    def _change(self, value):
+        env = self.env
+        handshake = self._presented()
+        for link in range(env.links):
             if (value ^ self.state) >> link & 1:
-                self.changes[link].append(pipeline.LinkEnable(counts[link], bool(value >> link & 1), handshake,
-                                                              timebase - handshake))
+                # The lane loads T from the time base two cycles after the handshake
+                self.changes[link].append(pipeline.LinkEnable(
+                    len(env.sent[link]), bool(value >> link & 1), handshake, cycle=env.cycle,
+                    lane_timebase=handshake + TICKS_PER_CLOCK_X2))
         self.state = value
 
     def stop(self):
@@ -172,7 +176,8 @@ def predict(bench, frame, **kwargs):
                    lmode_errors=env.lmode.errors() - bench.errors_at_arm[1],
                    enables=watch.changes if watch else None)
     options.update(kwargs)
-    return pipeline.predict(bench.settings, [env.sent[l] for l in range(LINKS)], bench.banks(), frame, **options)
+    words = [with_cycles(env, env.sent[l]) if watch else env.sent[l] for l in range(LINKS)]
+    return pipeline.predict(bench.settings, words, bench.banks(), frame, **options)
 
 
 def counter_mismatches(model, counters, span, flushed):
@@ -194,34 +199,38 @@ def counter_mismatches(model, counters, span, flushed):
     return out
 
 
+# Hold-ups behind the link receiver that a disable may meet, in cycles. The ports do not show them, so the
+# counters are compared for each hold-up up to this bound, the exact rule first.
+HOLD_LIMIT = 4
+
+
 def check_changed_link(check, bench, link, counters, what):
-    """Compare the counters of a link enabled again with the model, trying each placement of its last changes
-    within their write windows, and keep the placement that fits for the next round. Returns the placed words."""
+    """Compare the counters of a link enabled again with the model, with each change at the word of its write
+    handshake. The disables are tried with each hold-up up to HOLD_LIMIT, the smallest first, and the hold-ups that
+    fit are kept for the next round. Returns those hold-ups."""
     env = bench.env
     watch = bench.enable_watch
-    words = env.sent[link]
+    words = with_cycles(env, env.sent[link])
     changes = watch.changes[link]
     fixed = watch.placed.get(link, [])
-    choices = []
-    for change in changes[len(fixed):]:
-        # Place the change at each word up to the write response, with the time base of that word's cycle
-        end = change.timebase + change.spread
-        last = max(change.index, sum(1 for w in words if w[2] <= end))
-        choices.append([dataclasses.replace(change, index=i, spread=0, timebase=min(max(
-            words[i][2] if i < len(words) else end, change.timebase), end)) for i in range(change.index, last + 1)])
+    choices = [[change] if change.enabled else [dataclasses.replace(change, hold=h) for h in range(HOLD_LIMIT + 1)]
+               for change in changes[len(fixed):]]
     first = None
-    for placement in itertools.product(*choices):
+    for placement in sorted(itertools.product(*choices), key=lambda p: sum(c.hold for c in p)):
         trial = fixed + list(placement)
         model = pipeline.link_model(bench.settings, link, words, bench.banks()[link], trial)
         problems = counter_mismatches(model, counters, bench.packet_spans[link], len(model.flushed))
         if not problems:
             watch.placed[link] = trial
-            return [c.index for c in trial]
+            env.log.info("link %d: %d payload words discarded at its disables, %d kept singles dropped at its lane "
+                         "and %d taken after an enable", link, model.rx.cut_words, len(model.dropped),
+                         len(model.survived))
+            return [c.hold for c in trial if not c.enabled]
         first = first or problems
-    check.true(f"{what}: counters of link {link} differ from the model wherever its changes are placed in their "
-               f"write windows, with the changes at the handshakes: {first}", False)
+    check.true(f"{what}: counters of link {link} differ from the model with its changes at their write handshakes "
+               f"and any hold-up up to {HOLD_LIMIT} cycles at its disables, without hold-ups: {first}", False)
 
-    # Keep the handshake placement for the next round
+    # Keep the exact rule for the next round
     watch.placed[link] = fixed + [options[0] for options in choices]
     return None
 
@@ -236,8 +245,7 @@ def check_event_order(check, records):
 
 async def check_frame(bench, frame, exact_links=None, skip_stage=(), compare_records=True):
     """Compare a frame with the model; return (check, prediction, stage, links, records). The counters of a link
-    enabled or disabled since reset are left out, because they depend on the cycle in which the change reached
-    the link."""
+    enabled or disabled since reset are left out, because hold-ups that the ports do not show can move them."""
     env = bench.env
     stage, links = await bench.read_counters()
     prediction = predict(bench, frame)
@@ -266,10 +274,11 @@ async def check_frame(bench, frame, exact_links=None, skip_stage=(), compare_rec
 ENABLE_GAPS = (1, 2, 4, 8, 16, 32, 64)
 
 
-async def reenable_rounds(env, seed, rounds, counters=False):
+async def reenable_rounds(env, seed, rounds, counters=False, rate=60e6, cut=4):
     """Run one frame per round, each armed right after the round's link was disabled and enabled again while its
-    source kept sending. A round is (link, gap in cycles, toggles, packet cut of the other links, extra lead). With
-    counters, the counters of the round's link are compared with the model as well."""
+    source kept sending. A round is (link, gap in cycles, toggles, packet cut of the other links, extra lead). The
+    round's link sends singles at rate with packets cut every cut cycles. With counters, the counters of the round's
+    link are compared with the model as well."""
     bench = sc.Bench(env)
     await bench.bring_up()
     bench.enable_watch = EnableWatch(env, bench.settings.link_enable)
@@ -287,8 +296,8 @@ async def reenable_rounds(env, seed, rounds, counters=False):
         last = first + 400 + toggles * (gap + 2 * write) + 6 * write + extra + frame_cycles + 600
         begin, end = env.timebase_of_cycle(first), env.timebase_of_cycle(last - 150)
         events, _ = bench.phantom(rng, begin, end, 8e6, 2e6)
-        events += stimulus.singles(rng, bench.scanner, 60e6, begin, end, link_list=[link])
-        plan_traffic(bench, rng, events, first, last, {l: 4 if l == link else slow_cut for l in range(LINKS)})
+        events += stimulus.singles(rng, bench.scanner, rate, begin, end, link_list=[link])
+        plan_traffic(bench, rng, events, first, last, {l: cut if l == link else slow_cut for l in range(LINKS)})
         await env.wait_cycles(400)
 
         # Disable the link and enable it again gap cycles later
@@ -320,8 +329,10 @@ async def reenable_rounds(env, seed, rounds, counters=False):
         env.log.info("%s: enabled again at word %d, %d singles of the link inside the frame, %d mismatches so far",
                      what, changes[-1].index, inside, len(check.errors))
         if counters:
-            placed = check_changed_link(check, bench, link, links[link], what)
-            env.log.info("%s: counters of the link equal to the model with its changes at words %s", what, placed)
+            holds = check_changed_link(check, bench, link, links[link], what)
+            if holds is not None:
+                env.log.info("%s: counters of the link equal to the model with hold-ups of %s cycles at its "
+                             "disables", what, holds)
     bench.enable_watch.stop()
     watch.stop()
     check.finish()
@@ -357,6 +368,19 @@ async def test_reenable_counters(dut):
     rounds = [(2, gap, 1, 48, 12) for gap in ENABLE_GAPS[:4]]
     await watchdog(reenable_rounds(env, 81, rounds, counters=True), 12000 + len(rounds) * (8000 + DUMP_CYCLES),
                    "test_reenable_counters")
+
+
+@cocotb.test()
+async def test_reenable_long_packets(dut):
+    """Links disabled for a few cycles while they send long packets at a high rate, so the enable can come while
+    singles accepted before the disable are still on their way to the reorder buffer. The counters of the link
+    enabled again equal the model, with the changes at their write handshakes."""
+    env = Env(dut, seed=88)
+    rand = random.Random(88)
+    rounds = [(rand.randrange(LINKS), rand.choice((1, 1, 2, 4)), rand.choice((1, 2)), 48, 12) for _ in range(6)]
+    env.log.info("rounds (link, gap, toggles, cut of the other links, extra lead): %s", rounds)
+    await watchdog(reenable_rounds(env, 88, rounds, counters=True, rate=150e6, cut=40),
+                   12000 + len(rounds) * (8000 + DUMP_CYCLES), "test_reenable_long_packets")
 
 
 # Dropped gate edges around frame boundaries
@@ -693,7 +717,8 @@ async def test_gate_floor_ahead_of_timebase(dut):
                 banks[-1].active = dict(entries)
             enables = [[dataclasses.replace(c, index=c.index - quiet[l]) for c in enable_watch.changes[l]]
                        for l in range(LINKS)]
-            prediction = pipeline.predict(settings, [env.sent[l][quiet[l]:] for l in range(LINKS)], banks, frame,
+            words = [with_cycles(env, env.sent[l][quiet[l]:]) for l in range(LINKS)]
+            prediction = pipeline.predict(settings, words, banks, frame,
                                           hist_initial={0: {}, 1: {}}, marks=[m - q for m, q in zip(marks, quiet)],
                                           enables=enables, armed_at=armed_at)
             check.true(f"{what}: {len(prediction.at_risk)} singles whose outcome depends on timing",
@@ -990,7 +1015,8 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_
             done += 1
             settings = dataclasses.replace(bench.settings)
             snapshot = dict(
-                frame=frame, sent=[list(words) for words in env.sent], marks=list(bench.marks), settings=settings,
+                frame=frame, sent=[with_cycles(env, words) for words in env.sent], marks=list(bench.marks),
+                settings=settings,
                 enables=[list(changes) for changes in bench.enable_watch.changes],
                 banks=bench.banks(), dump=bench.stats_dump(),
                 hist=(bench.histogram(settings.hist_base_prompt), bench.histogram(settings.hist_base_delayed)),

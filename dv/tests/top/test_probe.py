@@ -15,6 +15,8 @@ for path in (ROOT / "dv" / "common", ROOT / "dv", HERE):
 import cocotb_tools.runner  # noqa: E402
 
 import runner  # noqa: E402
+
+# Share the part helpers of the feature tests
 from test_features import check, marked, split_parts  # noqa: E402
 
 BUILD_NAME = "probe"
@@ -23,6 +25,7 @@ TESTS = (
     "test_reenable_before_arm",
     "test_reenable_random",
     "test_reenable_counters",
+    "test_reenable_long_packets",
     "test_gate_drops_across_close",
     "test_gate_drops_across_arm",
     "test_gate_drops_between_frames",
@@ -39,11 +42,7 @@ TESTS = (
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_reenable_counters": "a link disabled while the singles of a good packet are on their way to calibration "
-                              "counts them in SINGLES and drops some of them without counting (ENERGY_REJECTS 272, "
-                              "model 274, in the round with an 8-cycle gap)",
-}
+KNOWN_ISSUES = {}
 
 
 def run_one(name):
