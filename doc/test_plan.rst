@@ -532,6 +532,15 @@ with the model.
    * - The same with random links, gaps, double toggles, packet cuts and leads
      - Receive checks, Reorder
      - ``probe_tests.py::test_reenable_random``
+   * - The first four rounds of ``test_reenable_before_arm``, with the counters of the link enabled again equal to
+       the model with each change at its write handshake cycle
+     - Receive checks, Reorder
+     - ``probe_tests.py::test_reenable_counters``
+   * - Links disabled for 3 to 6 cycles while they send packets of about 15 singles at 150 M singles/s, so singles
+       accepted before a disable reach the reorder buffer after the enable, with the link's counters equal to the
+       model
+     - Receive checks, Reorder
+     - ``probe_tests.py::test_reenable_long_packets``
    * - A run of dropped gate edges over a frame stop, and the frame after it
      - Records, Loss
      - ``probe_tests.py::test_gate_drops_across_close``
@@ -608,10 +617,13 @@ build ``spec``. The eight take about two minutes of simulation together.
 A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
 build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog.
 A frame that lost records is checked as an ordered subset of the model's, with its loss records equal to ``LOST_*``
-and the close record's totals. The model has no rule for a link enabled again, so the probes cut that link's words at
-its first packet boundary after the enable. The floor probe sends heartbeats 40,000 LSB ahead of the time base, beyond
-the rule that the time base leads every raw stamp, because within that rule the merge floor cannot lead the time base
-by more than the calibration offset, and its expected records follow Frames by hand.
+and the close record's totals. The model places each link enable change at the cycle of its ``LINK_ENABLE`` write
+handshake and follows every payload word by its acceptance cycle. Hold-ups behind the link receiver do not show at
+the ports, so the counters of a link enabled again are compared for each hold-up of up to 4 cycles at its disables,
+the exact rule first, and ``RELEASED`` may fall short by the singles that the flush of the lane FIFO can catch. The
+floor probe sends heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw
+stamp, because within that rule the merge floor cannot lead the time base by more than the calibration offset. The
+model predicts its frames from the merge floor and the last item taken before each arm.
 
 The wrap test loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal RAM
 word, because a wrap by counting would take 2^32 events. The stray read test holds every ready of the bench memory low

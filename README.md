@@ -98,7 +98,7 @@ Simulation, proofs and CI:
 | Top-level tests, 4 links | 20 of 20 pass, with histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
 | Feature tests, 4 links | 35 of 35 pass, each driving one feature of the specification through the ports and checking it against the model, including host writes and arms timed to the cycle of an event, the idle timeout and the watchdog crossing timed against a record and an accept, the arm margin, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
 | Specification tests, 4 links | 8 of 8 pass: every link format and receive case, the 2^35 extension edge, calibration field ends, reorder overflow order, the delayed window edges, addresses above 4 GiB and across 4 KiB, descriptor ownership, a configuration write at frame done, the time base latch and host port orderings | `make test` (`dv/tests/top/test_spec.py`) |
-| Probes, 4 links | 12 of 12 pass: links disabled and enabled again before an arm, runs of dropped gate edges across the frame start and stop, a merge floor ahead of the time base, a swap with a disabled link, and back-to-back frames with host requests between them, memory stalls, a small ring held by the host and resets in a frame, each frame against the model under a cycle watchdog | `make test` (`dv/tests/top/test_probe.py`) |
+| Probes, 4 links | 14 of 14 pass: links disabled and enabled again before an arm, with the link's counters equal to the model and short disables that leave singles on their way, runs of dropped gate edges across the frame start and stop, a merge floor ahead of the time base, a swap with a disabled link, and back-to-back frames with host requests between them, memory stalls, a small ring held by the host and resets in a frame, each frame against the model under a cycle watchdog | `make test` (`dv/tests/top/test_probe.py`) |
 | Constrained-random tests, 4 links | 12 of 12 fixed seeds pass: 6 draw every run-time setting and compare with the model exactly, 6 draw `HORIZON` and `WATCHDOG_LIMIT` over their full ranges and are checked by timing-free invariants | `make test` (`dv/tests/top/test_random.py`) |
 | Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_ranges.py`) |
 | Singles, 24 links, 40,000 cycles in one frame | 291.0 M singles/s into the window engines (11.66 to 13.21 M/s per link, Poisson), tready never low, every loss, overflow, late and watchdog counter zero, merged singles, dump, list mode and histograms equal to the model | `make test` (`test_top24.py`, test_sustained_singles_24) |
@@ -177,4 +177,4 @@ are from before their last fixes and were not measured again. `SHALLOW` also giv
 | A frame armed within 8 cycles of a `LINK_ENABLE` write that enables a link, with its start less than 1,024 LSB ahead of the time base, can open on items of the other lanes and then close when the enabled lane's first floor steps back before the start, so its later singles count in `AFTER_STOP` (found by reading the RTL, not simulated) | the specification's Frames section makes it a rule for the host and the arm check does not enforce it; a minimum lead of about 2^13 LSB in the arm check would, and it changes the tests that arm with shorter leads |
 | A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
 | `test_watchdog_meets_accept` leaves four cycles around the watchdog crossing unchecked | no register shows when a heartbeat is accepted, so the test bounds it between `PACKETS` and `TIME_ERRORS` and expects an outcome only where both bounds agree |
-| The reference model has no rule for a link enabled again (its resync, the reload of the lane times from the time base, the discarded lane items) and no floor items in the frame gate | the probes cut a re-enabled link's words at its first packet boundary after the enable, and the floor probe's expected records follow the specification's Frames section by hand |
+| The counters of a link disabled and enabled again are compared with the model allowing a hold-up of up to 4 cycles at each disable, and `RELEASED` may fall short by the singles a lane FIFO flush can catch | hold-ups behind the link receiver and the lane FIFO flush do not show at the ports; every round run fits without a hold-up |
