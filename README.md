@@ -129,7 +129,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 |---|---|---|
 | Full 24-link bx_top, hierarchical synthesis (RTL before the fixes listed under Known issues) | 1,692,974 cells including 614 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 52 fakeregfile_64x64), 194,534 flops, 1,822,322 um2 with the macros; 2 h 21 min and 5.2 GB in Yosys | `make synth` |
 | Full 24-link bx_top, setup at WC before placement | as synthesized -249.7 ns and 128,410 failing endpoints, set by the synchronized reset driving 38,071 sinks from one unbuffered net; after 3,779 buffers in 160 trees and `repair_design`, no failing endpoint: worst +771 ps on the AXI4-Lite path through bx_ctrl (`lite_req_i` to `lite_rsp_o`, the one combinational port-to-port path, 253 ps) and +815 ps between flops (bx_coinc decision to the row compare) | `make synth` |
-| Layout, bx_link_rx at the default build (RTL before its CRC restart and link disable changes) | every net routed, no router DRC violation; 8,861 cells, 2 macros, 1,739 um2; setup +258 ps at WC and +807 ps at BC, hold +50 ps at WC and +8 ps at BC; clock latency at the flops 197 to 217 ps | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_link_rx at the default build (the current RTL of bx_link_rx, bx_pkg and the common cells) | every net routed, no router DRC violation; 9,052 cells, 2 macros, 1,761 um2; setup +605 ps at WC and +831 ps at BC, hold +34 ps at WC and +13 ps at BC; clock latency at the flops 198 to 223 ps; 68 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
 | Layout, bx_coinc at the shallow build (RTL before its frame-open floor and counter clear changes) | every net routed, no router DRC violation; 14,406 cells, 1,916 um2; setup +620 ps at WC and +928 ps at BC, hold +43 ps at WC and +19 ps at BC; clock latency at the flops 199 to 222 ps | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement | as synthesized -8,291 ps; after buffering +763 ps and no failing endpoint. The largest copy drives 1,744 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `syn/synth.sh bx_top SMALL` |
 | Gate level, 4-link netlist (same RTL as the full synthesis): 492,675 cells, 61,191 flops, 134 macros | 4 of 4 pass: the two-state cell models against the PDK models (192 cells), every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model | `make gates` |
