@@ -1111,3 +1111,165 @@ async def test_reorder_overflow_order(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_reorder_overflow_order")
+
+
+async def arm_with_write_behind(env, watch, number, value):
+    """Arm a frame with a LINK_ENABLE write presented right behind the CONTROL write; return the cycles between
+    their write handshakes and the responses of both."""
+    start = env.timebase.now + 60000
+    stop = start + 30000
+    for address, data in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                          (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF),
+                          (regs.FRAME_NUMBER, number)):
+        await env.write(address, data)
+
+    # Queue both writes at once, so the second waits only for the host port
+    count = len(watch.writes)
+    arm = env.host.init_write(regs.CONTROL, regs.CTRL_ARM.to_bytes(4, "little"))
+    behind = env.host.init_write(regs.LINK_ENABLE, value.to_bytes(4, "little"))
+    await arm.wait()
+    await behind.wait()
+    await ft.settle(env)
+    gap = watch.writes[count + 1] - watch.writes[count]
+    return gap, int(arm.data.resp), int(behind.data.resp)
+
+
+@cocotb.test()
+async def test_link_enable_locked_in_frame(dut):
+    """A LINK_ENABLE write that disables link 3 while a frame with traffic on every link is open gets SLVERR and
+    changes nothing, so the frame matches the model with link 3 enabled throughout, and the same write after frame
+    done is taken. LINK_ENABLE writes right behind an arm's write handshake and in the cycle before and the cycle of
+    frame done are refused, and one in the cycle after frame done is taken."""
+    env = Env(dut, seed=79)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(79)
+        all_links = (1 << env.links) - 1
+        disabled = all_links & ~(1 << 3)
+        times = {}
+        seen = {}
+
+        def make(start, stop, first_time):
+            times["start"], times["stop"] = start, stop
+            events, _ = bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000)
+            return events
+
+        async def disable_in_frame():
+            # Write LINK_ENABLE a third of the way into the open frame
+            await env.wait_until(lambda: "start" in times and env.timebase.now >= times["start"]
+                                 + (times["stop"] - times["start"]) // 3, 6000, "a third of the frame", step=8)
+            seen["status"] = await env.read(regs.STATUS)
+            seen["time"] = env.timebase.now
+            seen["response"] = await env.write_resp(regs.LINK_ENABLE, disabled)
+            seen["held"] = await env.read(regs.LINK_ENABLE)
+            env.log.info("LINK_ENABLE 0x%x written at time 0x%x: response %d, reads 0x%x", disabled, seen["time"],
+                         seen["response"], seen["held"])
+
+        # Run a frame with traffic on every link and the write inside it
+        task = cocotb.start_soon(disable_in_frame())
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=3000)
+        await task
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+        check.eq("STATUS.ARMED and OPEN at the LINK_ENABLE write", seen["status"] & (regs.ST_ARMED | regs.ST_OPEN),
+                 regs.ST_ARMED | regs.ST_OPEN)
+        check.eq("response to LINK_ENABLE written in the open frame", seen["response"], regs.SLVERR)
+        check.eq("LINK_ENABLE after the refused write", seen["held"], all_links)
+        later = sum(1 for s in prediction.inside if s.link == 3 and s.time > seen["time"])
+        check.true(f"too few singles of link 3 inside the frame after the write ({later})", later >= 10)
+        env.log.info("frame %d: %d singles of link 3 inside the frame after the refused disable", frame.number, later)
+
+        # Write the same value after frame done
+        check.eq("response to LINK_ENABLE written after frame done",
+                 await env.write_resp(regs.LINK_ENABLE, disabled), regs.OKAY)
+        check.eq("LINK_ENABLE after frame done", await env.read(regs.LINK_ENABLE), disabled)
+        env.ring_task.cancel()
+        await bench.ring.poll()
+
+        # Measure the host port and the irq delay on LINK_ERROR events of link 0
+        watch = ft.PortWatch(env)
+        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        await ft.quiet_link(env, 0)
+        events = ft.CrcEvents(env, bench, watch, 0)
+        await events.measure()
+        write_delay, read_delay = await ft.issue_delays(env, watch)
+        delay = await ft.interrupt_delay(env, watch, events, read_delay)
+        env.auto_heartbeat[0] = True
+        env.wake_lanes()
+
+        # Disable every link, so each later frame opens and closes at its arm
+        await env.write(regs.LINK_ENABLE, 0)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        packets = [await env.read(regs.link_counter(link, lk.PACKETS)) for link in range(env.links)]
+        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+        lead = 40
+
+        # Arm with an enable of every link right behind, and measure the cycles from the last dump response to irq
+        number = 0x70
+        gap, armed, response = await arm_with_write_behind(env, watch, number, all_links)
+        check.eq("response to the arm", armed, regs.OKAY)
+        check.eq("ARM_ERROR of the arm", await env.read(regs.ARM_ERROR), 0)
+        check.eq(f"response to LINK_ENABLE written {gap} cycles after the arm", response, regs.SLVERR)
+        check.eq(f"LINK_ENABLE after a write {gap} cycles after the arm", await env.read(regs.LINK_ENABLE), 0)
+        env.log.info("LINK_ENABLE write handshake %d cycles after the arm's, response %d", gap, response)
+        queue = await ft.hold_last_dump_response(env, bench, limit)
+        cycle = await ft.settle(env)
+        rises = len(watch.irq_rises)
+        ft.release_at(queue, cycle + lead)
+        await env.wait_cycles(lead + 40)
+        assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
+        done = watch.irq_rises[rises] - (cycle + lead)
+        env.log.info("irq %d cycles after the last dump response, %d after INT_STATUS", done, delay)
+        await bench.ring.poll()
+
+        # Sweep a LINK_ENABLE write across the cycle that raises FRAME_DONE
+        held = 0
+        offsets = []
+        for target, value in ((-1, all_links), (0, all_links), (1, 1)):
+            number += 1
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+            await ft.silent_frame(env, bench, number)
+            queue = await ft.hold_last_dump_response(env, bench, limit)
+            cycle = await ft.settle(env)
+            rises = len(watch.irq_rises)
+            ft.release_at(queue, cycle + lead)
+            handshake, response = await ft.timed_write(env, watch, cycle + lead + done - delay - 1 + target
+                                                       - write_delay, regs.LINK_ENABLE, value)
+            await env.wait_cycles(40)
+            if not check.true(f"write at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
+                continue
+            offset = handshake - (watch.irq_rises[rises] - delay - 1)
+            offsets.append(offset)
+            enables = await env.read(regs.LINK_ENABLE)
+            env.log.info("LINK_ENABLE write %+d cycles from frame done: response %d, LINK_ENABLE 0x%x", offset,
+                         response, enables)
+            if offset <= 0:
+                check.eq(f"LINK_ENABLE write {offset:+d} cycles from frame done: response", response, regs.SLVERR)
+                check.eq(f"LINK_ENABLE after a write {offset:+d} cycles from frame done", enables, held)
+            else:
+                check.eq(f"LINK_ENABLE write {offset:+d} cycles from frame done: response", response, regs.OKAY)
+                check.eq(f"LINK_ENABLE after a write {offset:+d} cycles from frame done", enables, value)
+                held = value
+            await bench.ring.poll()
+        check.eq("LINK_ENABLE writes placed from frame done", offsets, [-1, 0, 1])
+        watch.stop()
+
+        # Check that links 1 to 3 counted no packet while disabled
+        for link in range(1, env.links):
+            check.eq(f"link {link} PACKETS while disabled", await env.read(regs.link_counter(link, lk.PACKETS)),
+                     packets[link])
+
+        # Check each frame armed with no link enabled holds only its open and close records
+        frames = sc.frames_of(bench.ring.records())
+        for frame_number in range(0x70, number + 1):
+            decoded = [lmode.decode(r) for r in frames.get(frame_number, [])]
+            check.eq(f"records of frame 0x{frame_number:x}", [d["type"] for d in decoded],
+                     ["frame_open", "frame_close"])
+        check.finish()
+
+    await watchdog(body(), 90000, "test_link_enable_locked_in_frame")

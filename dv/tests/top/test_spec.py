@@ -27,6 +27,7 @@ TESTS = (
     "test_addresses_above_4gib",
     "test_descriptor_ownership",
     "test_config_write_meets_frame_done",
+    "test_link_enable_locked_in_frame",
     "test_timebase_latch_and_tags",
     "test_host_port_and_reset_cases",
     "test_reorder_overflow_order",
