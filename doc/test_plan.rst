@@ -602,6 +602,12 @@ with the model.
        ``INT_STATUS`` read around it, and frames armed with no link enabled
      - Meeting requests, Frames
      - ``spec_tests.py::test_config_write_meets_frame_done``
+   * - A ``LINK_ENABLE`` write that disables one link inside an open frame with traffic on every link, refused with
+       SLVERR and the frame matching the model, and taken after frame done. ``LINK_ENABLE`` writes four cycles after
+       an arm's write handshake (the earliest the host port accepts), in the cycle before and in the cycle that raises
+       ``FRAME_DONE`` refused, and one in the cycle after it taken
+     - Registers, Frames, Meeting requests
+     - ``spec_tests.py::test_link_enable_locked_in_frame``
    * - ``TIMEBASE_HI`` latched across a time-base jump, two time tags, and gate edges exactly at the start, the first
        tag and the stop
      - Registers, Records
@@ -612,7 +618,7 @@ with the model.
      - ``spec_tests.py::test_host_port_and_reset_cases``
 
 A test named ``spec_tests.py::<test>`` lies in ``dv/tests/top/spec_tests.py`` and is run by ``test_spec.py`` on the
-build ``spec``. The eight take about two minutes of simulation together.
+build ``spec``. The nine take about two and a half minutes of simulation together.
 
 A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
 build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog.
