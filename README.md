@@ -97,7 +97,7 @@ Simulation, proofs and CI:
 |---|---|---|
 | Top-level tests, 4 links | 20 of 20 pass, with histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
 | Feature tests, 4 links | 35 of 35 pass, each driving one feature of the specification through the ports and checking it against the model, including host writes and arms timed to the cycle of an event, the idle timeout and the watchdog crossing timed against a record and an accept, the arm margin, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
-| Specification tests, 4 links | 8 of 8 pass: every link format and receive case, the 2^35 extension edge, calibration field ends, reorder overflow order, the delayed window edges, addresses above 4 GiB and across 4 KiB, descriptor ownership, a configuration write at frame done, the time base latch and host port orderings | `make test` (`dv/tests/top/test_spec.py`) |
+| Specification tests, 4 links | 9 of 9 pass: every link format and receive case, the 2^35 extension edge, calibration field ends, reorder overflow order, the delayed window edges, addresses above 4 GiB and across 4 KiB, descriptor ownership, a configuration write at frame done, the `LINK_ENABLE` lock, the time base latch and host port orderings | `make test` (`dv/tests/top/test_spec.py`) |
 | Probes, 4 links | 14 of 14 pass: links disabled and enabled again before an arm, with the link's counters equal to the model and short disables that leave singles on their way, runs of dropped gate edges across the frame start and stop, a merge floor ahead of the time base, a swap with a disabled link, and back-to-back frames with host requests between them, memory stalls, a small ring held by the host and resets in a frame, each frame against the model under a cycle watchdog | `make test` (`dv/tests/top/test_probe.py`) |
 | Constrained-random tests, 4 links | 12 of 12 fixed seeds pass: 6 draw every run-time setting and compare with the model exactly, 6 draw `HORIZON` and `WATCHDOG_LIMIT` over their full ranges and are checked by timing-free invariants | `make test` (`dv/tests/top/test_random.py`) |
 | Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_ranges.py`) |
