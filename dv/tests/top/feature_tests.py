@@ -1519,6 +1519,21 @@ def release_at(queue, cycle):
     queue[0] = (cycle,) + tuple(queue[0][1:])
 
 
+async def host_timing(env, bench, watch):
+    """Measure the host port delays and the irq delay on LINK_ERROR events of link 0, then let link 0 run again."""
+    await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
+    await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+    await quiet_link(env, 0)
+    events = CrcEvents(env, bench, watch, 0)
+    await events.measure()
+    write_delay, read_delay = await issue_delays(env, watch)
+    delay = await interrupt_delay(env, watch, events, read_delay)
+    env.log.info("irq follows INT_STATUS by %d cycles", delay)
+    env.auto_heartbeat[0] = True
+    env.wake_lanes()
+    return write_delay, read_delay, delay
+
+
 async def silent_frame(env, bench, number, ahead=60000):
     """Arm a frame that opens and closes at once, because no link is enabled."""
     start = env.timebase.now + ahead
@@ -1539,17 +1554,8 @@ async def test_arm_meets_frame_done(dut):
         lead = 40
         limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
 
-        # Measure the host port and the irq delay on LINK_ERROR events of link 0
-        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-        await quiet_link(env, 0)
-        events = CrcEvents(env, bench, watch, 0)
-        await events.measure()
-        write_delay, read_delay = await issue_delays(env, watch)
-        delay = await interrupt_delay(env, watch, events, read_delay)
-        env.log.info("irq follows INT_STATUS by %d cycles", delay)
-        env.auto_heartbeat[0] = True
-        env.wake_lanes()
+        # Measure the host port and the irq delay
+        write_delay, read_delay, delay = await host_timing(env, bench, watch)
 
         # Disable every link, so each frame opens and closes at its arm
         await env.write(regs.LINK_ENABLE, 0)

@@ -677,16 +677,8 @@ async def test_config_write_meets_frame_done(dut):
         lead = 40
         limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
 
-        # Measure the host port and the irq delay on LINK_ERROR events of link 0
-        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-        await ft.quiet_link(env, 0)
-        events = ft.CrcEvents(env, bench, watch, 0)
-        await events.measure()
-        write_delay, read_delay = await ft.issue_delays(env, watch)
-        delay = await ft.interrupt_delay(env, watch, events, read_delay)
-        env.auto_heartbeat[0] = True
-        env.wake_lanes()
+        # Measure the host port and the irq delay
+        write_delay, read_delay, delay = await ft.host_timing(env, bench, watch)
 
         # Disable every link, so each frame opens and closes at its arm
         await env.write(regs.LINK_ENABLE, 0)
@@ -1189,17 +1181,9 @@ async def test_link_enable_locked_in_frame(dut):
         env.ring_task.cancel()
         await bench.ring.poll()
 
-        # Measure the host port and the irq delay on LINK_ERROR events of link 0
+        # Measure the host port and the irq delay
         watch = ft.PortWatch(env)
-        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_ERROR)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-        await ft.quiet_link(env, 0)
-        events = ft.CrcEvents(env, bench, watch, 0)
-        await events.measure()
-        write_delay, read_delay = await ft.issue_delays(env, watch)
-        delay = await ft.interrupt_delay(env, watch, events, read_delay)
-        env.auto_heartbeat[0] = True
-        env.wake_lanes()
+        write_delay, read_delay, delay = await ft.host_timing(env, bench, watch)
 
         # Disable every link, so each later frame opens and closes at its arm
         await env.write(regs.LINK_ENABLE, 0)
