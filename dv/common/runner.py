@@ -166,3 +166,25 @@ def run_top(build_name, test_module, module_dir, testcase, folder, label, build_
         error = exc
     print(f"{label}: build and run took {time.monotonic() - started:.0f} s", flush=True)
     return read_outcomes(folder.glob("*.result.xml")), error
+
+
+def run_top24(test_module, module_dir, testcase, folder, label):
+    """Run tests of the 24-link bx_top bench in folder, on the one build that every 24-link run shares."""
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in folder.glob("*result*.xml"):
+        stale.unlink()
+    error = None
+    started = time.monotonic()
+    print(f"{label}: running {testcase or 'every test'} in {folder}", flush=True)
+    try:
+        # BX_BUILD_JOBS limits the C++ compile on a shared machine, and 0 takes every core
+        run("top24", "tb_top", read_filelist("bx_top.f") + [module_dir / "tb_top.sv"], test_module, module_dir,
+            parameters={"FULL_BUILD": 1}, testcase=testcase,
+            build_args=("--build-jobs", os.environ.get("BX_BUILD_JOBS", "0"), "--timing"), check=False,
+            no_coverage="the instrumented 24-link model takes longer to compile than the CI budget allows, "
+                        "and the same RTL is covered by the 4-link build", test_dir=folder)
+    except (AssertionError, RuntimeError, SystemExit) as exc:
+        # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
+        error = exc
+    print(f"{label}: build and run took {time.monotonic() - started:.0f} s", flush=True)
+    return read_outcomes(folder.glob("*result*.xml")), error

@@ -1,8 +1,6 @@
 """Long randoms run of bx_top at 24 links"""
 
-import os
 import sys
-import time
 from pathlib import Path
 
 import pytest
@@ -27,26 +25,7 @@ TESTS = [
 @pytest.fixture(scope="module")
 def results():
     """Run the long frame on the 24-link build of test_top24.py, in a folder of its own."""
-    folder = runner.BUILD / "randoms"
-    folder.mkdir(parents=True, exist_ok=True)
-    for stale in folder.glob("*result*.xml"):
-        stale.unlink()
-    error = None
-    started = time.monotonic()
-    print(f"randoms: running {', '.join(TESTS)}, results in {folder}", flush=True)
-    try:
-        # Build exactly as test_top24.py does, so both share one model
-        runner.run("top24", "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"], "randoms_tests", HERE,
-                   parameters={"FULL_BUILD": 1}, testcase=TESTS,
-                   build_args=("--build-jobs", os.environ.get("BX_BUILD_JOBS", "0"), "--timing"), check=False,
-                   no_coverage="the instrumented 24-link model takes longer to compile than the CI budget allows, "
-                               "and the same RTL is covered by the 4-link build",
-                   test_dir=folder)
-    except (AssertionError, RuntimeError, SystemExit) as exc:
-        # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
-        error = exc
-    print(f"randoms: build and run took {time.monotonic() - started:.0f} s", flush=True)
-    return runner.read_outcomes(folder.glob("*result*.xml")), error
+    return runner.run_top24("randoms_tests", HERE, TESTS, runner.BUILD / "randoms", "randoms")
 
 
 @pytest.mark.parametrize("name", [

@@ -34,22 +34,8 @@ TESTS = [
 @pytest.fixture(scope="module")
 def results():
     """Build bx_top with the default configuration (24 links) and run every test in one simulator invocation."""
-    # Under pytest the cocotb runner names the results file after the pytest test that built the fixture
-    build = runner.BUILD / "top24"
-    for stale in build.glob("*result*.xml"):
-        stale.unlink()
-    error = None
-    try:
-        # BX_BUILD_JOBS limits the C++ compile on a shared machine, and 0 takes every core
-        runner.run("top24", "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"], "top24_tests", HERE,
-                   parameters={"FULL_BUILD": 1}, testcase=os.environ.get("BX_TOP24_TESTS") or None,
-                   build_args=("--build-jobs", os.environ.get("BX_BUILD_JOBS", "0"), "--timing"), check=False,
-                   no_coverage="the instrumented 24-link model takes longer to compile than the CI budget allows, "
-                               "and the same RTL is covered by the 4-link build")
-    except (AssertionError, RuntimeError, SystemExit) as exc:
-        # Under pytest the cocotb runner exits on a failed test, after it has written the results file
-        error = exc
-    return runner.read_outcomes(build.glob("*result*.xml")), error
+    return runner.run_top24("top24_tests", HERE, os.environ.get("BX_TOP24_TESTS") or None, runner.BUILD / "top24",
+                            "top24")
 
 
 @pytest.mark.parametrize("name", [
