@@ -53,12 +53,12 @@ macro models and cell model writer are unchanged.
 
 ## Run time
 
-The figures below are for the 4-link netlist of 492,675 cells, on a shared machine with two build jobs. The ranges
-come from two runs under different loads.
+The figures below come from three runs on 4-link netlists of 492,675 and 499,725 cells, on a shared machine with
+two build jobs and under different loads.
 
 | Step | Time | Peak memory |
 |---|---|---|
 | Icarus compile | 88 to 172 s | 5.4 GB |
 | Icarus simulation | 3 to 5 cycles per second | |
-| Verilator build | 38 minutes (25 to verilate, 12 to compile) | 4.6 GB |
-| Verilator simulation of `test_e2e_pairs` | 13,240 cycles in 16 to 36 s (370 to 810 cycles per second) | |
+| Verilator build | 34 to 38 minutes (about 25 to verilate and 12 to compile) | 4.6 to 4.7 GB |
+| Verilator simulation of `test_e2e_pairs` | 13,240 cycles in 16 to 51 s (260 to 810 cycles per second) | |
