@@ -146,7 +146,9 @@ def read_outcomes(results_files):
             failure = case.find("failure")
             if failure is None:
                 failure = case.find("error")
-            outcome[case.get("name")] = None if failure is None else (failure.get("message") or "failed")
+            if failure is None:
+                failure = case.find("skipped")
+            outcome[case.get("name")] = None if failure is None else (failure.get("message") or "failed or skipped")
     return outcome
 
 

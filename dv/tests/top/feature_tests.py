@@ -3045,9 +3045,11 @@ async def test_arm_while_swap_pending(dut):
         await bench.ring.poll()
         check.eq("SWAP_PENDING after frame done", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
 
-        # Check the frame against the model, its singles all from the new bank
+        # Check the frame against the model
         sub, prediction, stage, _ = await full_check(bench, frame)
         check.errors += sub.errors
+
+        # Check the stimulus reaches the swap: the model takes every single of the frame from the new bank
         cpl = bench.scanner.crystals_per_link
         for single in prediction.inside:
             entry = new[single.link][single.crystal & (cpl - 1)]

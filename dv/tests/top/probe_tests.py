@@ -199,9 +199,10 @@ def counter_mismatches(model, counters, span, flushed):
     return out
 
 
-# Hold-ups behind the link receiver that a disable may meet, in cycles. The ports do not show them, so the
-# counters are compared for each hold-up up to this bound, the exact rule first.
-HOLD_LIMIT = 4
+# Hold-ups behind the link receiver that a disable may meet, in cycles
+# The specification's disable rule holds with nothing holding the lane, and every round of the probes meets it, so
+# the counters must fit the exact rule. A larger bound would let a disable applied a few cycles off pass.
+HOLD_LIMIT = 0
 
 
 def check_changed_link(check, bench, link, counters, what):
@@ -363,7 +364,7 @@ async def test_reenable_random(dut):
 @cocotb.test()
 async def test_reenable_counters(dut):
     """The first four rounds of test_reenable_before_arm, with the counters of the link enabled again compared with
-    the model for each placement of its changes between the write handshake and the write response."""
+    the model, each change at its write handshake cycle."""
     env = Env(dut, seed=81)
     rounds = [(2, gap, 1, 48, 12) for gap in ENABLE_GAPS[:4]]
     await watchdog(reenable_rounds(env, 81, rounds, counters=True), 12000 + len(rounds) * (8000 + DUMP_CYCLES),

@@ -482,6 +482,8 @@ async def test_addresses_above_4gib(dut):
                    len(prediction.hist_prompt.counts) > 20)
 
         # Check every histogram access lands in its class's region, with an MSHR index as the read ID
+        check.true("no histogram read seen", len(watch.hist) > 0)
+        check.true("no descriptor read seen", len(watch.lmode) > 0)
         for cycle, ident, address in watch.hist:
             check.true(f"histogram read ID {ident} at cycle {cycle}", ident < 32)
             check.true(f"histogram read of 0x{address:x} at cycle {cycle} outside both histograms",
@@ -640,6 +642,7 @@ async def test_descriptor_ownership(dut):
         early = [cycle for cycle, _ in watch.lmode if cycle <= before_arm]
         check.eq("descriptor reads before the first arm", early, [])
         await bench.swap_frame()
+        check.true("no descriptor read seen after the first arm", any(cycle > before_arm for cycle, _ in watch.lmode))
 
         # Hold the fourth buffer of the frame until the ring has run full
         bench.ring.long_index = bench.ring.consumed + 3

@@ -542,7 +542,10 @@ async def test_randoms_24(dut):
         global randoms_24
         check, bench, frame, events, window = await randoms_frame(env, 43, RANDOMS_CYCLES, wall)
         result = score_randoms(env, bench, frame, events, window)
-        randoms_24 = result
+
+        # Hand the scores on only from a frame that matched the model, so the chi-square test fails on any other
+        if not check.errors:
+            randoms_24 = result
         check.true(f"total delayed count {result.total_seen:.0f} more than 3 sigma from {result.total_expected:.1f}",
                    abs(result.total_seen - result.total_expected) <= 3 * result.total_sigma)
         for score, a, b, got, expected in result.scores:
@@ -558,7 +561,8 @@ async def test_randoms_24(dut):
 async def test_randoms_24_chi_square(dut):
     """The chi-square of the 276 sector pairs of test_randoms_24 lies between its 0.1% and 99.9% points."""
     result = randoms_24
-    assert result is not None, "test_randoms_24 left no sector pair scores, so it must run first in this invocation"
+    assert result is not None, "test_randoms_24 left no sector pair scores: it did not run first in this " \
+                               "invocation, or its frame did not match the model"
     assert len(result.scores) == LINKS * (LINKS - 1) // 2, f"{len(result.scores)} sector pairs scored"
     dut._log.info("chi-square %.1f over %d sector pairs, 0.1%% point %.1f, 99.9%% point %.1f", result.chi_square,
                   len(result.scores), result.chi_low, result.chi_high)
