@@ -414,11 +414,11 @@ Counter (prompt and delayed each)        Counts
 An engine's output floor is the earliest event time it can still emit: the time of its oldest opener whose pairs have
 not all been sent, or its input floor when it holds no single. The input floor is the time of the last single or marker
 received since the frame open. Until the first one arrives the engine has no floor and sends no marker, because a frame
-can open more than 2^47 LSB after the previous one. The engine sends the floor as a marker in a cycle in which it sends no pair and the floor differs from the last
-marker sent, also while its input is stalled. Frame open and frame close items pass in order, with the input item's
-time in ``event_time`` and its single in ``first``. Before a frame item passes, every open window is decided. ``PAIRS``
-counts pairs as they leave the engine, and the other counters count a group when it is decided. A group that overflows
-counts in ``GROUPS`` and ``OVERFLOWS`` but not in ``REJECTS``.
+can open more than 2^47 LSB after the previous one. The engine sends the floor as a marker in a cycle in which it sends
+no pair and the floor differs from the last marker sent, also while its input is stalled. Frame open and frame close
+items pass in order, with the input item's time in ``event_time`` and its single in ``first``. Before a frame item
+passes, every open window is decided. ``PAIRS`` counts pairs as they leave the engine, and the other counters count a
+group when it is decided. A group that overflows counts in ``GROUPS`` and ``OVERFLOWS`` but not in ``REJECTS``.
 
 The delayed engine has its own policy (``POLICY.DELAYED``), reset to take-all, which keeps the delayed rate at
 ``2 (W + 1) S_a S_b`` per sector pair, with the singles rates ``S`` in singles per LSB, because the window holds both
@@ -531,8 +531,7 @@ no read outstanding is dropped and counted in ``HIST_ERRORS``. The prompt and de
 For each frame and class: the sum of the histogram's counters plus the class's saturation count equals the class's
 list-mode events written plus events lost.
 
-The miss, merge and write-back protocol is defined in the histogram protocol section of the histogram document
-(doc/hist_protocol.rst).
+The histogram cache protocol document (``doc/hist_protocol.rst``) defines the miss, merge and write-back protocol.
 
 List mode
 =========
@@ -606,9 +605,9 @@ and after a buffer is returned to a full ring) the input waits for that read.
 
 A gate tag is written before the first event, stream floor or time tag whose elapsed time is at or after the tag's
 stamp, and at equal elapsed times the time tag goes first. Only edges stamped inside the frame are written. Edges
-stamped before the start or at or after the stop only update the gate levels. A full gate-edge FIFO drops the edge,
-and counts it as an other record lost only when it is stamped inside the armed frame. An edge that arrives while earlier dropped edges are still waiting to be reported is
-dropped as well, even when the FIFO has room.
+stamped before the start or at or after the stop only update the gate levels. A full gate-edge FIFO drops the edge, and
+counts it as an other record lost only when it is stamped inside the armed frame. An edge that arrives while earlier
+dropped edges are still waiting to be reported is dropped as well, even when the FIFO has room.
 
 Loss
 ----

@@ -3,8 +3,9 @@ Borax-CP test plan
 ======================
 
 Borax-CP is verified in simulation by one cocotb testbench for each unit and by the top-level testbench at four links,
-both checked against the reference model or an independent model in the test. A second top-level build at 24 links runs
-the rated load and the customer's three targets, and four more builds cover the ranges of the build configuration. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
+both checked against the reference model or an independent model in the test. A second top-level build at 24 links
+runs the rated load and the customer's three targets, and four more builds cover the ranges of the build
+configuration. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
 are checked in every test.
 
 Coverage is measured on the same runs. The target is 90% of the RTL's lines and branches after the exclusions in
@@ -132,7 +133,7 @@ Features and error cases
    * - Loss totals of the frame close record saturating at 2^24 - 1, with the loss record and ``LOST_*`` holding
        the full counts (2^24 + 999 prompt and 2^24 - 2 delayed events lost, run by ``make lmode-long``)
      - none
-     - ``run_lmode_long.py::test_close_loss_saturation``
+     - ``lmode_tests.py::test_close_loss_saturation``
    * - MSHR exhaustion
      - ``bx_hist_lookup.CoverMshrExhausted``, ``bx_hist_mshr.CoverAllBusy``
      - ``cocotb_hist.py::test_mshr_exhaustion``, ``top_tests.py::test_r10_memory_stall_no_deadlock``
@@ -246,15 +247,15 @@ Features and error cases
 Features at the top level
 =========================
 
-The features of the specification are driven through the ports of bx_top at four links and checked against the
-model by the top-level tests in the table, and the features that have no top-level test follow it. A test named
+The features of the specification are driven through the ports of bx_top at four links and checked against the model
+by the top-level tests in the table, and the features that have no top-level test follow it. A test named
 ``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
-named ``top_tests.py::<test>`` is run by ``test_top.py``. Each feature test runs in its own simulator invocation on the
-build ``features``. The first seventeen take about 3.5 minutes of simulation together, and the eleven timing,
-counter, table, ring and time range tests added after them about 2.5 minutes more when run one by one. You run them
-with::
+named ``top_tests.py::<test>`` is run by ``test_top.py``. A test named ``gate_tests.py::<test>`` is run by
+``test_gate.py``. Each feature and gate test runs in its own simulator invocation on the build ``features``.
+``test_features.py`` splits its 33 tests into four parts of about equal run time, one test class each, and
+``--dist loadscope`` keeps each class on one worker. You run the four parts side by side with::
 
-    BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 2
+    BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 4 --dist loadscope
 
 A frame check compares list mode, both histograms, the per-crystal dump and the per-link and per-stage counters with
 the model, and it fails when the stimulus leaves a single whose outcome depends on timing. The model takes a single
@@ -262,17 +263,26 @@ that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and a single that
 overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
 dependent, so a test that needs late singles or overflows places them well clear of those limits.
 
-Three tests place a host write in a chosen cycle relative to an event of the block. The testbench measures its own
-latencies first: from a queued link packet to its trailer, from the trailer to ``irq_o``, from issuing a write or a
-read to its handshake, and how many cycles ``irq_o`` follows ``INT_STATUS``, found with reads timed around an event
-(a read returns the value held in the cycle after its address was accepted). A write belongs to the cycle in which
-its address and data handshakes have both completed, and an event to the cycle before ``INT_STATUS`` or the counter
-first holds it. Each test then sweeps the write from two cycles before the event (six for the counter) to two
-cycles after it. The other two fail unless they placed writes at -1, 0 and +1, and the counter test fails unless it
-placed arms at -4 and -3, where the clear in the third cycle after the handshake cuts. The counter event is a
-histogram read beat whose ID has no read outstanding, presented while the master is idle between frames. For the arm, the testbench holds the write response of the last statistics dump burst, so
-frame done follows its release by a fixed number of cycles, and every link is disabled, so each frame opens and
-closes at its arm.
+Six tests place a host write in a chosen cycle relative to an event of the block. They are
+``test_clear_meets_event``, ``test_arm_meets_frame_done``, ``test_arm_meets_stage_event`` and
+``test_arm_meets_list_mode_error`` in ``feature_tests.py``, and ``test_config_write_meets_frame_done`` and
+``test_link_enable_locked_in_frame`` in ``spec_tests.py``. Each test first measures the testbench latencies it needs.
+These are the cycles from a queued link packet to its trailer, from the trailer to ``irq_o`` and from issuing a write
+or a read to its handshake, and how many cycles ``irq_o`` follows ``INT_STATUS`` or a counter first shows its event.
+The last two are found with reads timed around an event (a read returns the value held in the cycle after its
+address was accepted). A write belongs to the cycle in which its address and data handshakes have both completed,
+and an event to the cycle before ``INT_STATUS`` or the counter first holds it.
+
+Each test then sweeps the write from two cycles before the event (six for a counter) to two cycles after it, except
+``test_link_enable_locked_in_frame``, which places its writes at exactly -1, 0 and +1. ``test_clear_meets_event``,
+``test_arm_meets_frame_done`` and ``test_config_write_meets_frame_done`` fail unless they placed writes at -1, 0
+and +1. The two counter tests fail unless they placed arms at -4 and -3, where the clear in the third cycle after the
+handshake cuts. One counter event is a histogram read beat whose ID has no read outstanding, presented while the
+master is idle between frames. The other is an error response to the descriptor read that follows a buffer returned
+between frames, whose data the testbench holds until the cycle it chooses. Around frame done, the testbench holds the
+write response of the last statistics dump burst, so frame done follows its release by a fixed number of cycles.
+Every sweep but that of ``test_clear_meets_event`` runs with every link disabled, so each frame opens and closes at
+its arm.
 
 The two tests past half the time range jump the time base by 2^46 LSB at a time with every link quiet, as the time
 tag test does, instead of running 18.8 minutes. The window engines receive no item between frames, so a continuous
@@ -424,6 +434,9 @@ with the model.
    * - Singles at raw times ``S - 1``, ``S`` and ``S + 1`` of a swap
      - Bank selection
      - ``feature_tests.py::test_swap_at_exact_start``
+   * - A swap armed while one link is disabled, completed with that link taking the new bank as well
+     - Bank selection
+     - ``gate_tests.py::test_swap_with_disabled_link``
    * - Late singles and reorder overflow
      - Reorder
      - ``feature_tests.py::test_late_singles_and_reorder_overflow``,
@@ -437,6 +450,9 @@ with the model.
    * - ``BETWEEN_FRAMES``, and a frame that no single reaches
      - Frames
      - ``feature_tests.py::test_between_frames_and_silent_frame``
+   * - A frame armed with every link disabled, opening and closing at once and raising ``FRAME_DONE``
+     - Frames
+     - ``gate_tests.py::test_frame_with_no_link``
    * - A frame armed more than 2^47 LSB after the previous frame
      - Frames, Frame arm
      - ``feature_tests.py::test_frame_after_half_range_pause``
@@ -603,8 +619,8 @@ with the model.
      - Meeting requests, Frames
      - ``spec_tests.py::test_config_write_meets_frame_done``
    * - A ``LINK_ENABLE`` write that disables one link inside an open frame with traffic on every link, refused with
-       SLVERR and the frame matching the model, and taken after frame done. ``LINK_ENABLE`` writes four cycles after
-       an arm's write handshake (the earliest the host port accepts), in the cycle before and in the cycle that raises
+       SLVERR and the frame matching the model, and the same write taken after frame done. Writes four cycles after
+       an arm's write handshake (the earliest the host port accepts) and in the cycle before and the cycle that raises
        ``FRAME_DONE`` refused, and one in the cycle after it taken
      - Registers, Frames, Meeting requests
      - ``spec_tests.py::test_link_enable_locked_in_frame``
@@ -618,24 +634,25 @@ with the model.
      - ``spec_tests.py::test_host_port_and_reset_cases``
 
 A test named ``spec_tests.py::<test>`` lies in ``dv/tests/top/spec_tests.py`` and is run by ``test_spec.py`` on the
-build ``spec``. The nine take about two and a half minutes of simulation together.
+build ``spec``. ``test_spec.py`` splits the nine into two parts in the same way as the feature tests. The nine
+take about two and a half minutes of simulation together.
 
 A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
 build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog.
 A frame that lost records is checked as an ordered subset of the model's, with its loss records equal to ``LOST_*``
 and the close record's totals. The model places each link enable change at the cycle of its ``LINK_ENABLE`` write
-handshake and follows every payload word by its acceptance cycle. Hold-ups behind the link receiver do not show at
-the ports, so the counters of a link enabled again are compared for each hold-up of up to 4 cycles at its disables,
-the exact rule first, and ``RELEASED`` may fall short by the singles that the flush of the lane FIFO can catch. The
-floor probe sends heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw
-stamp, because within that rule the merge floor cannot lead the time base by more than the calibration offset. The
-model predicts its frames from the merge floor and the last item taken before each arm.
+handshake and follows every payload word by its acceptance cycle. The counters of a link enabled again must match
+the model with each disable applied exactly at its write handshake. ``RELEASED`` may fall short by the singles that
+the flush of the lane FIFO can catch, because that flush depends on timing the ports do not show. The floor probe sends heartbeats 40,000 LSB ahead of the time base,
+beyond the rule that the time base leads every raw stamp, because within that rule the merge floor cannot lead the
+time base by more than the calibration offset. The model predicts its frames from the merge floor and the last item
+taken before each arm.
 
 The wrap test loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal RAM
 word, because a wrap by counting would take 2^32 events. The stray read test holds every ready of the bench memory low
 while its beat is presented, so no read address can take the beat's ID first.
 
-Four tests time two events against each other. ``test_idle_timeout_meets_record`` drives links 0 and 2 alone and
+Three more tests time two events against each other. ``test_idle_timeout_meets_record`` drives links 0 and 2 alone and
 places every heartbeat itself, so each pair reaches list mode a fixed number of cycles after the heartbeats that pass
 the floor over it. It checks that number from the data burst of every buffer completed idle, and compares the buffers
 with the grouping the model gives. ``test_watchdog_meets_accept`` takes the crossing as the cycle before
@@ -644,16 +661,15 @@ it and the cycle before ``TIME_ERRORS`` holds one that fails the time check, and
 bounds lie on the same side of the crossing, so four cycles around the crossing stay unchecked.
 ``test_late_check_expiry`` holds the time base still and steps it forward, measures how many cycles after a step the
 receive time check sees it, and predicts each single with the model from the time base that many cycles earlier.
-``test_arm_meets_list_mode_error`` returns a buffer between frames, holds the data of the descriptor read that
-follows, and gives it an error response in the cycle it chooses.
 
 These features have no top-level test:
 
 * A plane sum below zero, because no span table used at the top level gives one (``lor_tests.py::test_plane_wrap``).
 * The frame close record's loss totals saturating at 2^24 - 1, because a frame must lose 2^24 events
-  (``run_lmode_long.py::test_close_loss_saturation``, outside ``make test``).
+  (``lmode_tests.py::test_close_loss_saturation``, run by ``make lmode-long`` outside ``make test``).
 * The block's own descriptor index wrapping at 2^32, which takes 2^32 buffers, about 1.3e10 cycles. No register sets
-  the index, so no test reaches it. ``lmode_tests.py::test_consumer_wrap`` wraps ``RING_CONSUMER`` instead.
+  the index, so no test reaches it. ``lmode_tests.py::test_consumer_wrap`` and
+  ``spec_tests.py::test_descriptor_ownership`` wrap ``RING_CONSUMER`` instead.
 * The exact cycles in which ``STATUS.OPEN`` and ``CLOSING`` change, because the host cannot see the frame items.
 
 Targets at 24 links

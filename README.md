@@ -177,5 +177,6 @@ each layout build has the same start and end points as at the default build. `SH
 | These features have no top-level test: a plane sum below zero, the loss totals saturating at 2^24 - 1, and the block's own descriptor index wrapping at 2^32 | no span table used at the top level gives a negative plane sum, and the others need 2^24 lost events or 2^32 buffers; the first two are tested in the unit benches (`lor_tests.py::test_plane_wrap`, `make lmode-long`), and no register sets the descriptor index, so its wrap is not tested (`doc/test_plan.rst`) |
 | A frame armed within 8 cycles of a `LINK_ENABLE` write that enables a link, with its start less than 1,024 LSB ahead of the time base, can open on items of the other lanes and then close when the enabled lane's first floor steps back before the start, so its later singles count in `AFTER_STOP` (found by reading the RTL, not simulated) | the specification's Frames section makes it a rule for the host and the arm check does not enforce it; a minimum lead of about 2^13 LSB in the arm check would, and it changes the tests that arm with shorter leads |
 | A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
-| `test_watchdog_meets_accept` leaves four cycles around the watchdog crossing unchecked | no register shows when a heartbeat is accepted, so the test bounds it between `PACKETS` and `TIME_ERRORS` and expects an outcome only where both bounds agree |
-| The counters of a link disabled and enabled again are compared with the model allowing a hold-up of up to 4 cycles at each disable, and `RELEASED` may fall short by the singles a lane FIFO flush can catch | hold-ups behind the link receiver and the lane FIFO flush do not show at the ports; every round run fits without a hold-up |
+| `test_watchdog_meets_accept` leaves four cycles around the watchdog crossing unchecked, and it and `test_late_check_expiry` take the cycles from the time base to the stall and to the time checks from measurements of the block, not from the specification's Time base sampling table | the tests were written before that table; a block with one more register stage on the time base in every path would still pass them |
+| A review of this round's new tests found checks weaker than they could be: `test_descriptor_ownership` compares only `MERGED` and the pair counters exactly, `test_config_write_meets_frame_done` compares the frame open and close records with each other and not with the programmed times, `test_idle_timeout_meets_record` checks that the record-to-burst lag is constant but not its value, the probes' `EnableWatch` would also record a refused `LINK_ENABLE` write, and the soak's peak check would pass on an empty log of reads | each still checks the rest of its frame against the model; they are to be tightened in the next round |
+| `RELEASED` of a link disabled and enabled again may fall short of the model by the singles a lane FIFO flush can catch | the flush depends on timing the ports do not show; every other counter of the link must match the model exactly |
