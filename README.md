@@ -130,7 +130,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Full 24-link bx_top, hierarchical synthesis (RTL before the fixes listed under Known issues) | 1,692,974 cells including 614 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 52 fakeregfile_64x64), 194,534 flops, 1,822,322 um2 with the macros; 2 h 21 min and 5.2 GB in Yosys | `make synth` |
 | Full 24-link bx_top, setup at WC before placement | as synthesized -249.7 ns and 128,410 failing endpoints, set by the synchronized reset driving 38,071 sinks from one unbuffered net; after 3,779 buffers in 160 trees and `repair_design`, no failing endpoint: worst +771 ps on the AXI4-Lite path through bx_ctrl (`lite_req_i` to `lite_rsp_o`, the one combinational port-to-port path, 253 ps) and +815 ps between flops (bx_coinc decision to the row compare) | `make synth` |
 | Layout, bx_link_rx at the default build (the current RTL of bx_link_rx, bx_pkg and the common cells) | every net routed, no router DRC violation; 9,052 cells, 2 macros, 1,761 um2; setup +605 ps at WC and +831 ps at BC, hold +34 ps at WC and +13 ps at BC; clock latency at the flops 198 to 223 ps; 68 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
-| Layout, bx_coinc at the shallow build (RTL before its frame-open floor and counter clear changes) | every net routed, no router DRC violation; 14,406 cells, 1,916 um2; setup +620 ps at WC and +928 ps at BC, hold +43 ps at WC and +19 ps at BC; clock latency at the flops 199 to 222 ps | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
+| Layout, bx_coinc at the shallow build (the current RTL of bx_coinc, bx_pkg and the common cells) | every net routed, no router DRC violation; 14,202 cells, 1,899 um2; setup +563 ps at WC and +955 ps at BC, hold +34 ps at WC and +17 ps at BC; clock latency at the flops 187 to 224 ps; 86 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (RTL before the two frame arm refusals in bx_ctrl_frame, rows T14 and T15) | as synthesized -8,637 ps; after buffering +771 ps and no failing endpoint, worst path `lite_req_i` to `lite_rsp_o` (253 ps port to port). The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
 | Gate level, 4-link netlist (RTL before the two frame arm refusals in bx_ctrl_frame, rows T14 and T15): 499,725 cells, 62,449 flops, 134 macros | 4 of 4 pass: the two-state cell models against the PDK models (192 cells), every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model | `make gates` |
 
@@ -171,7 +171,7 @@ each layout build has the same start and end points as at the default build. `SH
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 37 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict; the six full-range seeds check invariants instead, and their missing-pair check covers only the crystals the dump settles, while list-mode loss, saturation and delay-line drops were not reached by them |
-| `make pnr` has passed for two units of the eleven, each on its RTL before its last changes (bx_link_rx, and bx_coinc at the shallow build), so release 1.0 is not marked | Each layout took two to four hours here with several running at once, and detailed routing needs 3 to 11 GB per unit. The runs of this round reached global routing with positive setup and hold slack at WC: bx_calib +182 ps and +19.8 ps after its table macros were placed in two rows, its ports on one edge and its macro clock pins clustered within 40 um (flop clock latency 454 to 544 ps, against 705 to 1,340 ps before), bx_merge SMALL +558 ps and +46 ps, and, on RTL before this round's lane, engine and list-mode fixes, bx_reorder +632 ps and +37 ps, bx_lor +213 ps and +106 ps and bx_delay SHALLOW +522 ps and +26 ps (`5_global_route.rpt` of `make pnr`). bx_ctrl SMALL needed a die sized for its 5,652 ports (`CORE_UTILIZATION` 8) and passed clock tree synthesis. Detailed routing of bx_calib ran out of memory beside other routers, and every other run was stopped before it finished (bx_hist SHALLOW at 70% of its first routing pass, bx_stats SMALL and bx_lmode in placement). |
+| `make pnr` has passed for two units of the eleven on the current RTL (bx_link_rx, and bx_coinc at the shallow build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB, more than the other layouts and tests on this machine could leave it, at 80% of its first pass with 1,043 violations after 104 minutes, so it was stopped (`5_global_route.rpt` of `make pnr`). The first run failed on clock skew and the second ran out of memory. Its table macros fill most of the die, so the next attempt is a smaller floorplan that cuts the router's memory. Of the other units, earlier runs reached global routing with positive setup and hold at WC (bx_merge SMALL +558 ps and +46 ps, and on older RTL bx_reorder +632 ps and +37 ps, bx_lor +213 ps and +106 ps, bx_delay SHALLOW +522 ps and +26 ps); bx_ctrl SMALL needs a die sized for its 5,652 ports (`CORE_UTILIZATION` 8); bx_lmode, bx_stats SMALL and bx_hist SHALLOW have not been laid out. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
 | The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T15 of `doc/design_review.rst`, the reset copies and the histogram build sizes, and `make gates` is of the RTL before rows T14 and T15 (both in bx_ctrl_frame) | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it; every unit was synthesized alone on the current RTL (table above), and `make gates` takes about 75 minutes |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
 | These features have no top-level test: a plane sum below zero, the loss totals saturating at 2^24 - 1, and the block's own descriptor index wrapping at 2^32 | no span table used at the top level gives a negative plane sum, and the others need 2^24 lost events or 2^32 buffers; the first two are tested in the unit benches (`lor_tests.py::test_plane_wrap`, `make lmode-long`), and no register sets the descriptor index, so its wrap is not tested (`doc/test_plan.rst`) |
