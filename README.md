@@ -109,10 +109,10 @@ Simulation, proofs and CI:
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
 | Randoms chi-square, 24 links | 257.0 over the 276 sector pairs, between the 0.1% and 99.9% points (209.1 and 354.3); mean z by sector difference within +-0.95 | `make test` (`test_top24.py`, test_randoms_24_chi_square) |
 | Randoms, 24 links, 800,000 cycles (2.08 ms), seed 59 | 38,989 delayed pairs of different sectors against 39,284 expected (142 per sector pair), total at z -1.27; 0 pairs beyond 3 sigma (0.71 by chance), 5 beyond 2 sigma (12.0 by chance); chi-square 243.9 (points 209.1 and 354.3); largest mean z by sector difference +2.60 times the root of its pairs (difference 18, bound 4.09), difference 15 at -0.25; list mode equal to the model | `make randoms` |
-| Unit and top-level tests | 239 pass and 1 listed known issue, in 33 minutes on 8 cores with coverage on and a layout run beside them | `make test` |
+| Unit and top-level tests | 286 pass and 1 listed known issue, in 25 minutes on 8 cores with coverage on and a layout run of 3 threads beside them | `make test` |
 | Mutants | 32 rows: 29 killed, 1 waived with its reason, and 2 gone after their lines were rewritten, each replaced by a new draw | `make mutants` |
-| Coverage | lines 99.7%, branches 99.4%, 146 of 146 cover points hit | `make test coverage` |
-| CI | about 39 minutes on 8 cores from a clean clone, with a layout run beside it | `make ci` |
+| Coverage | lines 99.7%, branches 99.4%, 147 of 147 cover points hit | `make test coverage` |
+| CI | 32 minutes on 8 cores from a clean clone with an empty HOME, with a layout run of 3 threads beside it (lint 2 minutes, elab 2, formal 11 and tests 25 side by side, then mutants 6 and coverage) | `make ci` |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through lanes, tree and gate, 4 links | bounded, 10 cycles | `make formal` (`merge/bmc`, `merge/tree_bmc`) |
 | Histogram read and write order of a line | proved unbounded (abc pdr) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
