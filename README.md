@@ -171,7 +171,7 @@ each layout build has the same start and end points as at the default build. `SH
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 37 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict; the six full-range seeds check invariants instead, and their missing-pair check covers only the crystals the dump settles, while list-mode loss, saturation and delay-line drops were not reached by them |
-| `make pnr` has passed for two units of the eleven on the current RTL (bx_link_rx, and bx_coinc at the shallow build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB, more than the other layouts and tests on this machine could leave it, at 80% of its first pass with 1,043 violations after 104 minutes, so it was stopped (`5_global_route.rpt` of `make pnr`). The first run failed on clock skew and the second ran out of memory. Its table macros fill most of the die, so the next attempt is a smaller floorplan that cuts the router's memory. Of the other units, earlier runs reached global routing with positive setup and hold at WC (bx_merge SMALL +558 ps and +46 ps, and on older RTL bx_reorder +632 ps and +37 ps, bx_lor +213 ps and +106 ps, bx_delay SHALLOW +522 ps and +26 ps); bx_ctrl SMALL needs a die sized for its 5,652 ports (`CORE_UTILIZATION` 8); bx_lmode, bx_stats SMALL and bx_hist SHALLOW have not been laid out. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
+| `make pnr` has passed for two units of the eleven on the current RTL (bx_link_rx, and bx_coinc at the shallow build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB, more than the other layouts and tests on this machine could leave it, at 80% of its first pass with 1,043 violations after 104 minutes, so it was stopped (`5_global_route.rpt` of `make pnr`). The first run failed on clock skew and the second ran out of memory. Its table macros fill most of the die, so the next attempt is a smaller floorplan that cuts the router's memory. Of the other units, earlier runs reached global routing with positive setup and hold at WC (bx_merge SMALL +558 ps and +46 ps, bx_reorder on the current RTL +528 ps with no hold violation, its detailed routing unfinished when the run was stopped, and on older RTL bx_lor +213 ps and +106 ps, bx_delay SHALLOW +522 ps and +26 ps); bx_ctrl SMALL needs a die sized for its 5,652 ports (`CORE_UTILIZATION` 8); bx_lmode, bx_stats SMALL and bx_hist SHALLOW have not been laid out. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
 | The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T15 of `doc/design_review.rst`, the reset copies and the histogram build sizes, and `make gates` is of the RTL before rows T14 and T15 (both in bx_ctrl_frame) | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it; every unit was synthesized alone on the current RTL (table above), and `make gates` takes about 75 minutes |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
 | These features have no top-level test: a plane sum below zero, the loss totals saturating at 2^24 - 1, and the block's own descriptor index wrapping at 2^32 | no span table used at the top level gives a negative plane sum, and the others need 2^24 lost events or 2^32 buffers; the first two are tested in the unit benches (`lor_tests.py::test_plane_wrap`, `make lmode-long`), and no register sets the descriptor index, so its wrap is not tested (`doc/test_plan.rst`) |
