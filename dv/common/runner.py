@@ -152,26 +152,9 @@ def read_outcomes(results_files):
     return outcome
 
 
-def run_top(build_name, test_module, module_dir, testcase, folder, label, build_jobs="2"):
+def run_top(build_name, test_module, module_dir, testcase, folder, label, build_jobs="2", parameters=None,
+            no_coverage=None):
     """Run tests of the bx_top bench in their own folder of a shared build, and return (outcomes, error)."""
-    folder.mkdir(parents=True, exist_ok=True)
-    for stale in folder.glob("*.result.xml"):
-        stale.unlink()
-    error = None
-    started = time.monotonic()
-    print(f"{label}: running {testcase}", flush=True)
-    try:
-        run(build_name, "tb_top", read_filelist("bx_top.f") + [module_dir / "tb_top.sv"], test_module, module_dir,
-            testcase=testcase, build_args=("--build-jobs", build_jobs, "--timing"), check=False, test_dir=folder)
-    except (AssertionError, RuntimeError, SystemExit) as exc:
-        # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
-        error = exc
-    print(f"{label}: build and run took {time.monotonic() - started:.0f} s", flush=True)
-    return read_outcomes(folder.glob("*.result.xml")), error
-
-
-def run_top24(test_module, module_dir, testcase, folder, label):
-    """Run tests of the 24-link bx_top bench in folder, on the one build that every 24-link run shares."""
     folder.mkdir(parents=True, exist_ok=True)
     for stale in folder.glob("*result*.xml"):
         stale.unlink()
@@ -179,14 +162,20 @@ def run_top24(test_module, module_dir, testcase, folder, label):
     started = time.monotonic()
     print(f"{label}: running {testcase or 'every test'} in {folder}", flush=True)
     try:
-        # BX_BUILD_JOBS limits the C++ compile on a shared machine, and 0 takes every core
-        run("top24", "tb_top", read_filelist("bx_top.f") + [module_dir / "tb_top.sv"], test_module, module_dir,
-            parameters={"FULL_BUILD": 1}, testcase=testcase,
-            build_args=("--build-jobs", os.environ.get("BX_BUILD_JOBS", "0"), "--timing"), check=False,
-            no_coverage="the instrumented 24-link model takes longer to compile than the CI budget allows, "
-                        "and the same RTL is covered by the 4-link build", test_dir=folder)
+        run(build_name, "tb_top", read_filelist("bx_top.f") + [module_dir / "tb_top.sv"], test_module, module_dir,
+            parameters=parameters, testcase=testcase, build_args=("--build-jobs", build_jobs, "--timing"),
+            check=False, no_coverage=no_coverage, test_dir=folder)
     except (AssertionError, RuntimeError, SystemExit) as exc:
         # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
         error = exc
     print(f"{label}: build and run took {time.monotonic() - started:.0f} s", flush=True)
     return read_outcomes(folder.glob("*result*.xml")), error
+
+
+def run_top24(test_module, module_dir, testcase, folder, label):
+    """Run tests of the 24-link bx_top bench in folder, on the one build that every 24-link run shares."""
+    # BX_BUILD_JOBS limits the C++ compile on a shared machine, and 0 takes every core
+    return run_top("top24", test_module, module_dir, testcase, folder, label,
+                   build_jobs=os.environ.get("BX_BUILD_JOBS", "0"), parameters={"FULL_BUILD": 1},
+                   no_coverage="the instrumented 24-link model takes longer to compile than the CI budget allows, "
+                               "and the same RTL is covered by the 4-link build")

@@ -26,6 +26,9 @@ BUFFER_BASE = 0x10000
 class RingHost:
     """Host side of the descriptor ring."""
 
+    ring_base = RING_BASE
+    producer_address = PRODUCER_ADDRESS
+
     def __init__(self, env, size=8, length=1024):
         self.env = env
         self.size = size
@@ -40,11 +43,11 @@ class RingHost:
 
     def install(self):
         for i in range(self.size):
-            self.env.memory.write(RING_BASE + 16 * i, lmode.descriptor(self.buffer_address(i), self.length))
-        self.env.memory.write(PRODUCER_ADDRESS, bytes(4))
+            self.env.memory.write(self.ring_base + 16 * i, lmode.descriptor(self.buffer_address(i), self.length))
+        self.env.memory.write(self.producer_address, bytes(4))
 
     def produced(self):
-        return int.from_bytes(self.env.memory.read(PRODUCER_ADDRESS, 4), "little")
+        return int.from_bytes(self.env.memory.read(self.producer_address, 4), "little")
 
     async def poll(self):
         produced = self.produced()
@@ -52,9 +55,9 @@ class RingHost:
             return
         memory = self.env.memory
         while self.consumed != produced:
-            buf = lmode.read_buffer(memory.read, RING_BASE, self.size, self.consumed)
+            buf = lmode.read_buffer(memory.read, self.ring_base, self.size, self.consumed)
             self.buffers.append(buf)
-            memory.write(RING_BASE + 16 * (self.consumed % self.size),
+            memory.write(self.ring_base + 16 * (self.consumed % self.size),
                          lmode.descriptor(self.buffer_address(self.consumed), self.length))
             self.consumed = (self.consumed + 1) & 0xFFFFFFFF
         if self.returning:

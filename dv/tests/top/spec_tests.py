@@ -344,29 +344,11 @@ def in_region(address, base, size):
 class HighRing(sc.RingHost):
     """Descriptor ring above 4 GiB whose descriptors carry buffer addresses with bits 4:0 set."""
 
+    ring_base = HIGH_RING
+    producer_address = HIGH_PRODUCER
+
     def buffer_address(self, index):
         return HIGH_BUFFERS + (index % self.size) * BUFFER_STRIDE + BUFFER_OFFSET + 0x15
-
-    def install(self):
-        for i in range(self.size):
-            self.env.memory.write(HIGH_RING + 16 * i, lmode.descriptor(self.buffer_address(i), self.length))
-        self.env.memory.write(HIGH_PRODUCER, bytes(4))
-
-    def produced(self):
-        return int.from_bytes(self.env.memory.read(HIGH_PRODUCER, 4), "little")
-
-    async def poll(self):
-        produced = self.produced()
-        if produced == self.consumed:
-            return
-        memory = self.env.memory
-        while self.consumed != produced:
-            self.buffers.append(lmode.read_buffer(memory.read, HIGH_RING, self.size, self.consumed))
-            memory.write(HIGH_RING + 16 * (self.consumed % self.size),
-                         lmode.descriptor(self.buffer_address(self.consumed), self.length))
-            self.consumed = (self.consumed + 1) & 0xFFFFFFFF
-        if self.returning:
-            await self.give_back()
 
     def beats(self):
         """Lines the block may write as buffer data."""
