@@ -2341,16 +2341,16 @@ class PacketEvents:
         self.env.queue_packet(self.link, words, cycle)
         return lambda: self.watch.trailers[self.link][index]
 
-    def sender(self, make):
-        """Return a send() for first_held that queues make() lead cycles ahead."""
 
-        async def send():
-            cycle = await settle(self.env)
-            words = make()
-            trailer = await self.queue(words, cycle + self.lead)
-            return cycle + self.lead + len(words) - 1, trailer
+# Time base sampling of payload word 0, in cycles after its trailer handshake
+TIME_CHECK_SAMPLE = 2
+LATE_CHECK_SAMPLE = 4
+ACCEPT = lk.ACCEPT_DELAY
 
-        return send
+# Stall entry in cycle c takes the time base of c - 2, LINK_STALLED shows it from c + 1 and WATCHDOG from c + 2
+STALL_SAMPLE = 2
+STALLED_SHOWN = 1
+WATCHDOG_SHOWN = 2
 
 
 def heartbeat_words(env, link):
@@ -2367,9 +2367,9 @@ def crossing_cycle(env, newest, limit):
 
 @cocotb.test()
 async def test_watchdog_meets_accept(dut):
-    """A heartbeat on a silent link accepted from six cycles before to two cycles after the cycle in which the link
-    crosses WATCHDOG_LIMIT. Accepted by that cycle, it keeps the lane out of the stalled state, and accepted later
-    it finds the lane stalled, counted in WATCHDOG and raising LINK_WATCHDOG."""
+    """A heartbeat on a silent link accepted from six cycles before to two cycles after the cycle in which the lane
+    would enter the stalled state. Accepted by that cycle, it keeps the lane out of the stall, and accepted later it
+    finds the lane stalled, counted in WATCHDOG and raising LINK_WATCHDOG."""
     env = Env(dut, seed=70)
     limit = 60000
 
@@ -2384,80 +2384,58 @@ async def test_watchdog_meets_accept(dut):
         await quiet_link(env, link)
         events = PacketEvents(env, watch, link)
 
-        async def recover():
-            await env.wait_cycles(20)
-
-        # Bound the acceptance of a heartbeat by its count in PACKETS and by the time check of one that fails it
-        packets = await first_held(env, watch, events.sender(lambda: heartbeat_words(env, link)),
-                                   regs.link_counter(link, lk.PACKETS), read_delay, recover)
-        failed = await first_held(env, watch, events.sender(
-            lambda: lk.heartbeat_packet(env.next_sequence(link), env.timebase.now - 3 * limit)),
-            regs.link_counter(link, lk.TIME_ERRORS), read_delay, recover, guess=4)
-        env.log.info("PACKETS holds a heartbeat %d cycles and TIME_ERRORS a failed one %d cycles after its trailer",
-                     packets, failed)
-
-        # Measure twice when LINK_STALLED first shows the stall, against the crossing the time base gives
         async def silence():
             cycle = await settle(env)
             newest = env.timebase.now
             await events.queue(lk.heartbeat_packet(env.next_sequence(link), newest), cycle + 2)
-            crossing = crossing_cycle(env, newest, limit)
-            return crossing, lambda: crossing
+            entry = crossing_cycle(env, newest, limit) + STALL_SAMPLE
+            return entry, lambda: entry
 
         async def end_stall():
             await events.queue(heartbeat_words(env, link), env.cycle + 1)
             await env.wait_cycles(30)
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
 
+        # Check the cycles in which the registers first show a stall
         await end_stall()
-        shifts = [await first_held(env, watch, silence, regs.LINK_STALLED, read_delay, end_stall, guess=3) - 1
-                  for _ in range(2)]
-        check.eq("cycles from the time base crossing to the stall, measured twice", shifts[0], shifts[1])
-        shift = shifts[0]
-        env.log.info("the lane stalls %d cycles after the first cycle whose time base is past the limit", shift)
+        for name, address, shown in (("LINK_STALLED", regs.LINK_STALLED, STALLED_SHOWN),
+                                     ("WATCHDOG", regs.link_counter(link, lk.WATCHDOG), WATCHDOG_SHOWN),
+                                     ("INT_STATUS", regs.INT_STATUS, WATCHDOG_SHOWN)):
+            first = await first_held(env, watch, silence, address, read_delay, end_stall, guess=shown)
+            env.log.info("%s first shows the stall %d cycles after its entry", name, first)
+            check.eq(f"cycles from the stall entry to the first cycle {name} shows it", first, shown)
 
-        # Sweep the heartbeat across the crossing of the one before it
+        # Sweep the heartbeat's acceptance across the stall entry that the heartbeat before it sets up
         outcomes = {}
         for target in range(-6, 3):
             await env.write(regs.INT_STATUS, regs.IRQ_ALL)
             before = await env.read(regs.link_counter(link, lk.WATCHDOG))
             check.eq(f"LINK_STALLED before the heartbeat at {target:+d}", await env.read(regs.LINK_STALLED), 0)
-            cycle = await settle(env)
-            newest = env.timebase.now
-            await events.queue(lk.heartbeat_packet(env.next_sequence(link), newest), cycle + 2)
-            crossing = crossing_cycle(env, newest, limit) + shift
-            trailer_at = crossing + target - (packets - 1)
+            entry, _ = await silence()
+            planned = entry + target - ACCEPT
             trailer = await events.queue(lk.heartbeat_packet(env.next_sequence(link), env.timebase_of_cycle(
-                trailer_at - 2)), trailer_at - 2)
-            await wait_for_cycle(env, crossing + 40)
+                planned - 2)), planned - 2)
+            await wait_for_cycle(env, entry + 40)
 
             # Keep the link sending while the counters are read
             env.auto_heartbeat[link] = True
             env.wake_lanes()
-            earliest, latest = trailer() + packets - 1, trailer() + failed - 1
+            check.eq(f"trailer of the heartbeat at {target:+d}", trailer(), planned)
+            accepted = trailer() + ACCEPT
+            stalled = accepted > entry
             entered = (await env.read(regs.link_counter(link, lk.WATCHDOG)) - before) & COUNTER_MASK
             status = await env.read(regs.INT_STATUS)
-            outcomes[earliest - crossing] = entered
-            env.log.info("heartbeat accepted from %+d to %+d cycles from the crossing: WATCHDOG +%d, INT_STATUS 0x%x",
-                         earliest - crossing, latest - crossing, entered, status)
-            check.eq(f"LINK_WATCHDOG against WATCHDOG for a heartbeat at {target:+d}",
-                     bool(status & regs.IRQ_LINK_WATCHDOG), bool(entered))
+            outcomes[accepted - entry] = entered
+            env.log.info("heartbeat accepted %+d cycles from the stall entry: WATCHDOG +%d, INT_STATUS 0x%x",
+                         accepted - entry, entered, status)
+            check.eq(f"WATCHDOG entries for a heartbeat accepted {accepted - entry:+d} cycles from the stall entry",
+                     entered, int(stalled))
+            check.eq(f"LINK_WATCHDOG for a heartbeat accepted {accepted - entry:+d} cycles from the stall entry",
+                     bool(status & regs.IRQ_LINK_WATCHDOG), stalled)
             check.eq(f"LINK_STALLED after a heartbeat at {target:+d}", await env.read(regs.LINK_STALLED), 0)
-
-            # Expect the outcome only where both bounds of the acceptance agree
-            if latest <= crossing:
-                check.eq(f"WATCHDOG entries for a heartbeat accepted by {latest - crossing:+d} cycles from the "
-                         "crossing", entered, 0)
-            elif earliest > crossing:
-                check.eq(f"WATCHDOG entries for a heartbeat accepted {earliest - crossing:+d} cycles after the "
-                         "crossing", entered, 1)
             await quiet_link(env, link)
-
-        # Require one boundary, with trials on both sides of the cycles the bounds leave open
-        order = [outcomes[o] for o in sorted(outcomes)]
-        check.eq(f"stalls by acceptance cycle {sorted(outcomes.items())} change once", order, sorted(order))
-        check.true(f"no heartbeat surely accepted by the crossing: {sorted(outcomes)}",
-                   min(outcomes) <= -(failed - packets))
-        check.true(f"no heartbeat surely accepted after the crossing: {sorted(outcomes)}", max(outcomes) >= 1)
+        check.true(f"heartbeats accepted at {sorted(outcomes)}, not at 0 and +1 from the stall entry",
+                   {0, 1} <= set(outcomes))
         watch.stop()
         check.finish()
 
@@ -2630,41 +2608,11 @@ async def quiet_links(env):
     await env.wait_cycles(4)
 
 
-async def refresh_links(env, watch):
-    """Send one heartbeat at the held time base on every link, so no lane stays stalled."""
-    for link in range(env.links):
-        await PacketEvents(env, watch, link).queue(heartbeat_words(env, link), env.cycle + 1)
-    await env.wait_cycles(30)
-
-
-async def time_base_lag(env, watch, time_lag, limit):
-    """Step the held time base by 2 * limit and find how many cycles after the step the receive time check first
-    sees it, from heartbeats checked one to eight cycles after the step, two per link. Leave the time base held."""
-    held_at = env.timebase.now
-    step = await settle(env) + 40
-    for link in range(env.links):
-        for offset in (link + 1, link + 5):
-            trailer_at = step + offset - (time_lag - 1)
-            await PacketEvents(env, watch, link).queue(lk.heartbeat_packet(env.next_sequence(link), held_at),
-                                                       trailer_at - 2)
-    before = [await env.read(regs.link_counter(link, lk.TIME_ERRORS)) for link in range(env.links)]
-    env.timebase.steps[step] = (held_at + 2 * limit, True)
-    await wait_for_cycle(env, step + 30)
-    failed = []
-    for link in range(env.links):
-        count = (await env.read(regs.link_counter(link, lk.TIME_ERRORS)) - before[link]) & COUNTER_MASK
-        failed += [link + 5] if count == 1 else [link + 1, link + 5] if count == 2 else []
-    assert failed and all(o in failed for o in range(min(failed), 9)), f"time check failures at {failed}"
-    env.log.info("the time check first sees a step of the time base %d cycles after it", min(failed))
-    await refresh_links(env, watch)
-    return min(failed)
-
-
-async def late_check_frame(env, bench, watch, number, places, read_delay, lags, hold, check):
+async def late_check_frame(env, bench, watch, number, places, hold, check):
     """Arm a swap frame with the time base held just before S, complete the swap on every lane with a single whose
     offset takes the lane floor past S, then step the time base to S + 2 * WATCHDOG_LIMIT, less one LSB and held
-    when hold is set, with one single before S on each link calibrated around the cycle the block first sees the
-    step. Return the measured lags and the outcomes by place."""
+    when hold is set, with one single before S on each link whose late check samples the time base around the step.
+    Return the outcomes by place."""
     limit = bench.cfg.watchdog_limit
     cpl = bench.scanner.crystals_per_link
     timebase = env.timebase
@@ -2672,16 +2620,6 @@ async def late_check_frame(env, bench, watch, number, places, read_delay, lags, 
     timebase.held = True
     env.log.info("time base held at 0x%012x from cycle %d", timebase.now, env.cycle)
     events = [PacketEvents(env, watch, link) for link in range(env.links)]
-
-    async def recover():
-        await env.wait_cycles(20)
-
-    # Measure the receive time check and how late it sees the time base
-    if lags is None:
-        time_lag = await first_held(env, watch, events[0].sender(
-            lambda: probe_single(env, cpl, 0, PROBE, timebase.now - 5 * limit)),
-            regs.link_counter(0, lk.TIME_ERRORS), read_delay, recover, guess=3)
-        seen_lag = await time_base_lag(env, watch, time_lag, limit)
     held_at = timebase.now
     start = held_at + 1
 
@@ -2708,24 +2646,14 @@ async def late_check_frame(env, bench, watch, number, places, read_delay, lags, 
     check.eq(f"frame {number}: SWAP_PENDING with every lane floor past S",
              await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
     check.true(f"frame {number}: SWAP_DONE not raised", await env.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE)
-
-    # Measure when CALIB_LATE holds a single of link 0
-    if lags is None:
-        late_lag = await first_held(env, watch, events[0].sender(
-            lambda: probe_single(env, cpl, 0, PROBE, start - 2)), regs.link_counter(0, lk.CALIB_LATE), read_delay,
-            recover, guess=time_lag + 2)
-        lags = (time_lag, late_lag, seen_lag)
-        env.log.info("TIME_ERRORS holds a single %d cycles and CALIB_LATE %d cycles after its trailer", time_lag,
-                     late_lag)
-    time_lag, late_lag, seen_lag = lags
     before = [[await env.read(regs.link_counter(link, j)) for j in LATE_CHECK_COUNTERS] for link in range(env.links)]
 
-    # Step the time base with one single before S calibrated around the cycle the block sees the step
+    # Step the time base with one single before S whose late check samples the cycle place from the step
     step = await settle(env) + 60
-    trailers = []
+    planned, trailers = [], []
     for link, place in enumerate(places):
-        trailer_at = step + seen_lag + place - (late_lag - 1)
-        trailers.append(await events[link].queue(probe_single(env, cpl, link, PROBE, start - 2), trailer_at - 2))
+        planned.append(step + place - LATE_CHECK_SAMPLE)
+        trailers.append(await events[link].queue(probe_single(env, cpl, link, PROBE, start - 2), planned[-1] - 2))
     target = start + 2 * limit - (1 if hold else 0)
     timebase.steps[step] = (target, hold)
     await wait_for_cycle(env, step + 40)
@@ -2735,12 +2663,13 @@ async def late_check_frame(env, bench, watch, number, places, read_delay, lags, 
         env.auto_heartbeat[link] = True
     env.wake_lanes()
 
-    # Predict each single from the time base the block sees in its receive and calibration cycles
+    # Predict each single from the time base of its time check and late check cycles
     outcomes = {}
     names = [lk.LINK_COUNTER_NAMES[j] for j in LATE_CHECK_COUNTERS]
     for link in range(env.links):
         trailer = trailers[link]()
-        received, calibrated = trailer + time_lag - 1 - seen_lag, trailer + late_lag - 1 - seen_lag
+        check.eq(f"link {link}: trailer of the single", trailer, planned[link])
+        received, calibrated = trailer + TIME_CHECK_SAMPLE, trailer + LATE_CHECK_SAMPLE
         if distance(start - 2, timebase.presented(received, held_at, target, step, hold)) > limit:
             expected = lk.TIME_ERRORS
         else:
@@ -2751,20 +2680,20 @@ async def late_check_frame(env, bench, watch, number, places, read_delay, lags, 
         moved = [(a - b) & COUNTER_MASK for a, b in zip(after, before[link])]
         place = calibrated - step
         outcomes[(hold, place)] = moved
-        env.log.info("link %d: single calibrated %+d cycles from the step the block sees, %s", link, place,
+        env.log.info("link %d: single late checked %+d cycles from the step, %s", link, place,
                      dict(zip(names, moved)))
-        check.eq(f"link {link}: {names} for a single calibrated {place:+d} cycles from the step{' held' * hold}",
+        check.eq(f"link {link}: {names} for a single late checked {place:+d} cycles from the step{' held' * hold}",
                  moved, [int(j == expected) for j in LATE_CHECK_COUNTERS])
     await env.wait_irq(regs.IRQ_FRAME_DONE, 20000)
-    return lags, outcomes
+    return outcomes
 
 
 @cocotb.test()
 async def test_late_check_expiry(dut):
-    """Singles whose raw time precedes S, calibrated from two cycles before to two cycles after the time base
+    """Singles whose raw time precedes S, late checked from two cycles before to two cycles after the time base
     reaches S + 2 * WATCHDOG_LIMIT: they count in CALIB_LATE before that cycle, and from that cycle on the check has
     expired, so they reach the reorder buffer and are late behind the floor. A time base held one LSB short keeps the
-    check on. The block sees the time base some cycles late, which the receive time check measures first."""
+    check on, and a single whose time check already sees that time base fails it."""
     env = Env(dut, seed=73)
 
     async def body():
@@ -2775,14 +2704,11 @@ async def test_late_check_expiry(dut):
         check = sc.Checker(env.log)
         env.timebase = SteppedTimeBase(env)
         watch = PortWatch(env)
-        _, read_delay = await issue_delays(env, watch)
-        lags = None
         outcomes = {}
         for number, places, hold in ((0x50, (-2, -1, 0, 1), False), (0x51, (-1, 0, 1, 2), True)):
-            lags, seen = await late_check_frame(env, bench, watch, number, places, read_delay, lags, hold, check)
-            outcomes.update(seen)
-        check.true(f"singles placed at {sorted(outcomes)}, not at -1 and 0 of a step to S + 2 * WATCHDOG_LIMIT",
-                   {(False, -1), (False, 0)} <= set(outcomes))
+            outcomes.update(await late_check_frame(env, bench, watch, number, places, hold, check))
+        check.true(f"singles placed at {sorted(outcomes)}, not on both sides of the step and of the held time check",
+                   {(False, -1), (False, 0), (True, 1), (True, 2)} <= set(outcomes))
         watch.stop()
         check.finish()
 
