@@ -2726,11 +2726,17 @@ def group_by_buffer(buffers):
     return out
 
 
+# A record goes into its buffer no earlier than the cycle after its trigger heartbeat is accepted, and the list-mode
+# timing gives no later bound, so the idle expiry is bounded below only
+IDLE_EXPIRY_LAG = ACCEPT + 1
+
+
 @cocotb.test()
 async def test_idle_timeout_meets_record(dut):
     """Events reach list mode alone or in twos and threes, IDLE_TIMEOUT - 2 to IDLE_TIMEOUT + 2 cycles apart. A
     record that arrives in the cycle the idle count runs out goes into the buffer and starts the count again, and one
-    a cycle later starts a new buffer, as the model groups them."""
+    a cycle later starts a new buffer, as the model groups them. Each idle buffer's status, and a padded last beat,
+    are written only after the earliest cycle its idle count can run out."""
     env = Env(dut, seed=71)
     timeout = 64
     groups = [(timeout - 2,), (timeout - 1,), (timeout,), (timeout + 1,), (timeout + 2,), (timeout, timeout),
@@ -2837,13 +2843,31 @@ async def test_idle_timeout_meets_record(dut):
             env.log.info("triggers %s cycles apart: buffers %s, the model %s", gaps, seen, expected)
             check.eq(f"buffers of records {gaps} cycles apart", seen, expected)
 
-            # Time each buffer's data burst, less a cycle per beat after the first, against its last record's trigger
+            # Time each idle buffer's writes against the trigger of its last record
             for members in seen:
                 buffer = buffers[members[-1]]
+                if not buffer.status & lmode.STATUS_IDLE:
+                    continue
+                trigger = arrivals[members[-1]]
                 lines = range(buffer.address >> 5, (buffer.address + buffer.length) >> 5)
                 writes = [cycle for cycle, _, line, _ in env.lmode.write_log if line in lines and cycle > base]
-                if buffer.status & lmode.STATUS_IDLE and writes:
-                    lags.add(max(writes) - (len(writes) - 1) - arrivals[members[-1]])
+                if not check.true(f"buffer {buffer.index}: no data write seen", writes):
+                    continue
+                lags.add(max(writes) - (len(writes) - 1) - trigger)
+                descriptor = sc.RING_BASE + 16 * (buffer.index % bench.ring.size)
+                status_strobe = 0xF << (descriptor % 32 + 12)
+                status = [cycle for cycle, _, line, strobe in env.lmode.write_log
+                          if line == descriptor >> 5 and strobe == status_strobe and cycle >= max(writes)]
+                if not check.true(f"buffer {buffer.index}: no status write seen", status):
+                    continue
+                expiry = trigger + IDLE_EXPIRY_LAG + timeout
+                env.log.info("buffer %d: idle expiry from cycle %d, last data beat in %d, status in %d",
+                             buffer.index, expiry, max(writes), status[0])
+                check.true(f"buffer {buffer.index}: status written in cycle {status[0]}, not after the earliest "
+                           f"idle expiry {expiry}", status[0] > expiry)
+                if len(buffer.records) % 2:
+                    check.true(f"buffer {buffer.index}: padded last beat written in cycle {max(writes)}, before the "
+                               f"earliest idle expiry {expiry}", max(writes) >= expiry)
         env.log.info("data burst of each idle buffer after the trigger of its last record: %s cycles", sorted(lags))
         check.eq(f"cycles from the last record's trigger to its idle buffer's data burst {sorted(lags)}", len(lags), 1)
         check.true(f"no group placed a record exactly IDLE_TIMEOUT after another: {outcomes}",
