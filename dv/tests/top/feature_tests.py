@@ -2205,6 +2205,14 @@ class StrayBeats:
         self.present = self.watch.hist_beats[beat] - (cycle + self.lead)
         self.env.log.info("stray beat taken %d cycles after its ready cycle", self.present)
 
+    async def prepare(self):
+        pass
+
+    async def release(self):
+        """Queue one beat; return its planned handshake and a function giving the actual one once taken."""
+        cycle, beat = await self.send()
+        return cycle + self.lead + self.present, lambda: self.watch.hist_beats[beat]
+
 
 async def counter_delay(env, watch, beats, read_delay):
     """Return the cycles from a stray beat's handshake to the first cycle HIST_ERRORS holds it."""
@@ -2224,6 +2232,46 @@ async def counter_delay(env, watch, beats, read_delay):
     return first
 
 
+async def arm_sweep(env, bench, watch, check, counter, events, delay, write_delay, number):
+    """Arm a frame from six cycles before to two cycles after the cycle in which an event counts in a stage counter,
+    with every link disabled so each frame closes at its arm, and check that the event survives only an arm whose
+    clear comes before it. events.prepare() readies the next event, and events.release() presents it and returns its
+    planned handshake and a function giving the actual one. The counter first holds an event delay cycles after its
+    handshake."""
+    address = regs.stage_counter(IDX[counter])
+    limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+    outcomes = {}
+    for target in (-6, -5, -4, -3, -2, -1, 0, 1, 2):
+        number += 1
+        await events.prepare()
+        start = env.timebase.now + 60000
+        for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                                (regs.FRAME_STOP_LO, (start + 30000) & 0xFFFFFFFF),
+                                (regs.FRAME_STOP_HI, (start + 30000) >> 32 & 0xFFFF), (regs.FRAME_NUMBER, number)):
+            await env.write(register, value)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Take the event as counted in the cycle before the counter first holds it
+        planned, actual = await events.release()
+        counted = planned + delay - 1
+        handshake, response = await timed_write(env, watch, counted + target - write_delay, regs.CONTROL,
+                                                regs.CTRL_ARM)
+        await env.wait_cycles(events.lead + 20)
+        check.eq(f"arm at {target:+d}: response", response, regs.OKAY)
+        check.eq(f"arm at {target:+d}: ARM_ERROR", await env.read(regs.ARM_ERROR), 0)
+        counted = actual() + delay - 1
+        offset = handshake - counted
+        seen = await env.read(address)
+        outcomes[offset] = seen
+        env.log.info("arm handshake %+d cycles from the counted event: %s %d", offset, counter, seen)
+        check.eq(f"{counter} after an arm {offset:+d} cycles from the counted event", seen,
+                 int(regs.survives_arm_clear(counted, handshake)))
+        await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
+        await bench.ring.poll()
+    cut = {-regs.ARM_CLEAR_LAG - 1, -regs.ARM_CLEAR_LAG}
+    check.true(f"arms placed at {sorted(outcomes)}, not at {sorted(cut)}", cut <= set(outcomes))
+
+
 @cocotb.test()
 async def test_arm_meets_stage_event(dut):
     """An accepted arm with its handshake from six cycles before to two cycles after the cycle in which a stray
@@ -2235,8 +2283,6 @@ async def test_arm_meets_stage_event(dut):
         bench, check, _ = await bench_up(env, 68, swap_frame=False)
         env.ring_task.cancel()
         watch = PortWatch(env)
-        address = regs.stage_counter(IDX["HIST_ERRORS"])
-        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
 
         # Disable every link, so no pair reaches the histogram and each frame opens and closes at its arm
         await env.write(regs.LINK_ENABLE, 0)
@@ -2250,37 +2296,7 @@ async def test_arm_meets_stage_event(dut):
         delay = await counter_delay(env, watch, beats, read_delay)
         env.log.info("HIST_ERRORS holds a stray beat %d cycles after its handshake", delay)
 
-        # Sweep the arm across the cycle that counts the beat
-        outcomes = {}
-        number = 0x70
-        for target in (-6, -5, -4, -3, -2, -1, 0, 1, 2):
-            number += 1
-            start = env.timebase.now + 60000
-            for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32),
-                                    (regs.FRAME_STOP_LO, (start + 30000) & 0xFFFFFFFF),
-                                    (regs.FRAME_STOP_HI, (start + 30000) >> 32), (regs.FRAME_NUMBER, number)):
-                await env.write(register, value & 0xFFFF if register == regs.FRAME_START_HI else value)
-            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-
-            # Take the beat as counted in the cycle before HIST_ERRORS first holds it
-            cycle, beat = await beats.send()
-            counted = cycle + beats.lead + beats.present + delay - 1
-            handshake, response = await timed_write(env, watch, counted + target - write_delay, regs.CONTROL,
-                                                    regs.CTRL_ARM)
-            await env.wait_cycles(beats.lead + 20)
-            check.eq(f"arm at {target:+d}: response", response, regs.OKAY)
-            check.eq(f"arm at {target:+d}: ARM_ERROR", await env.read(regs.ARM_ERROR), 0)
-            counted = watch.hist_beats[beat] + delay - 1
-            offset = handshake - counted
-            seen = await env.read(address)
-            outcomes[offset] = seen
-            env.log.info("arm handshake %+d cycles from the counted beat: HIST_ERRORS %d", offset, seen)
-            check.eq(f"HIST_ERRORS after an arm {offset:+d} cycles from the counted beat", seen,
-                     int(regs.survives_arm_clear(counted, handshake)))
-            await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
-            await bench.ring.poll()
-        cut = {-regs.ARM_CLEAR_LAG - 1, -regs.ARM_CLEAR_LAG}
-        check.true(f"arms placed at {sorted(outcomes)}, not at {sorted(cut)}", cut <= set(outcomes))
+        await arm_sweep(env, bench, watch, check, "HIST_ERRORS", beats, delay, write_delay, 0x70)
         watch.stop()
         check.finish()
 
@@ -2452,7 +2468,7 @@ class HeldDescriptorRead:
         self.env, self.bench, self.watch = env, bench, watch
         self.entry = None
 
-    async def catch(self):
+    async def prepare(self):
         """Return the buffers the block has completed and hold the descriptor read that follows."""
         env, slave = self.env, self.env.lmode
         await self.bench.ring.poll()
@@ -2512,7 +2528,7 @@ async def test_arm_meets_list_mode_error(dut):
 
         # Measure when LMODE_ERRORS holds an error response, one frame per response
         async def response():
-            await held.catch()
+            await held.prepare()
             return await held.release()
 
         # Arm the next frame only after the probe read, because its arm clears LMODE_ERRORS
@@ -2525,38 +2541,8 @@ async def test_arm_meets_list_mode_error(dut):
         delay = await first_held(env, watch, response, address, read_delay, recover, guess=3, settle_cycles=20)
         env.log.info("LMODE_ERRORS holds an error response %d cycles after its handshake", delay)
 
-        # Sweep the arm across the cycle that counts the response, each arm's frame completing the next buffer
-        outcomes = {}
-        for target in (-6, -5, -4, -3, -2, -1, 0, 1, 2):
-            number += 1
-            await held.catch()
-            start = env.timebase.now + 60000
-            for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF),
-                                    (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
-                                    (regs.FRAME_STOP_LO, (start + 30000) & 0xFFFFFFFF),
-                                    (regs.FRAME_STOP_HI, (start + 30000) >> 32 & 0xFFFF), (regs.FRAME_NUMBER, number)):
-                await env.write(register, value)
-            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-
-            # Take the response as counted in the cycle before LMODE_ERRORS first holds it
-            planned, beat = await held.release()
-            counted = planned + delay - 1
-            handshake, response_code = await timed_write(env, watch, counted + target - write_delay, regs.CONTROL,
-                                                         regs.CTRL_ARM)
-            await env.wait_cycles(held.lead + 20)
-            check.eq(f"arm at {target:+d}: response", response_code, regs.OKAY)
-            check.eq(f"arm at {target:+d}: ARM_ERROR", await env.read(regs.ARM_ERROR), 0)
-            counted = beat() + delay - 1
-            offset = handshake - counted
-            seen = await env.read(address)
-            outcomes[offset] = seen
-            env.log.info("arm handshake %+d cycles from the counted response: LMODE_ERRORS %d", offset, seen)
-            check.eq(f"LMODE_ERRORS after an arm {offset:+d} cycles from the counted response", seen,
-                     int(regs.survives_arm_clear(counted, handshake)))
-            await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
-            await bench.ring.poll()
-        cut = {-regs.ARM_CLEAR_LAG - 1, -regs.ARM_CLEAR_LAG}
-        check.true(f"arms placed at {sorted(outcomes)}, not at {sorted(cut)}", cut <= set(outcomes))
+        # Sweep the arm, each arm's frame completing the next buffer
+        await arm_sweep(env, bench, watch, check, "LMODE_ERRORS", held, delay, write_delay, number)
         watch.stop()
         check.finish()
 
