@@ -354,13 +354,15 @@ with the model.
        alone, in twos and in threes
      - Descriptor ring, Meeting requests
      - ``feature_tests.py::test_idle_timeout_meets_record``
-   * - A heartbeat accepted from six cycles before to two cycles after the cycle a silent link crosses
-       ``WATCHDOG_LIMIT``
-     - Link watchdog, Meeting requests
+   * - A heartbeat accepted from six cycles before to two cycles after the cycle in which a silent link's lane
+       would enter the stalled state, and the cycles in which ``LINK_STALLED``, ``WATCHDOG`` and ``LINK_WATCHDOG``
+       first show a stall
+     - Link watchdog, Time base sampling, Meeting requests
      - ``feature_tests.py::test_watchdog_meets_accept``
-   * - Singles before ``S`` calibrated from two cycles before to two cycles after the time base reaches
-       ``S + 2 * WATCHDOG_LIMIT``, and a time base held one LSB short of it
-     - Bank selection
+   * - Singles before ``S`` whose late check samples the time base from two cycles before to two cycles after it
+       reaches ``S + 2 * WATCHDOG_LIMIT``, and a time base held one LSB short of it, where the last single's time
+       check already sees the step and fails
+     - Bank selection, Time base sampling
      - ``feature_tests.py::test_late_check_expiry``
    * - ``CONTROL.SWAP`` written without ``ARM``
      - Registers, Meeting requests
@@ -654,13 +656,16 @@ while its beat is presented, so no read address can take the beat's ID first.
 
 Three more tests time two events against each other. ``test_idle_timeout_meets_record`` drives links 0 and 2 alone and
 places every heartbeat itself, so each pair reaches list mode a fixed number of cycles after the heartbeats that pass
-the floor over it. It checks that number from the data burst of every buffer completed idle, and compares the buffers
-with the grouping the model gives. ``test_watchdog_meets_accept`` takes the crossing as the cycle before
-``LINK_STALLED`` first shows the stall. It bounds the acceptance of a heartbeat by the cycle before ``PACKETS`` holds
-it and the cycle before ``TIME_ERRORS`` holds one that fails the time check, and expects an outcome only where both
-bounds lie on the same side of the crossing, so four cycles around the crossing stay unchecked.
-``test_late_check_expiry`` holds the time base still and steps it forward, measures how many cycles after a step the
-receive time check sees it, and predicts each single with the model from the time base that many cycles earlier.
+the floor over it. It compares the buffers with the grouping the model gives and checks that the data burst of every
+buffer completed idle follows its last trigger by the same number of cycles. The specification gives no cycle in which a
+record goes into its buffer, so that number is bounded below only. A record goes in no earlier than the cycle after its
+trigger is accepted. Each idle buffer's status write must therefore come after the cycle ``IDLE_TIMEOUT`` cycles later,
+and a padded last beat no earlier than that cycle. ``test_watchdog_meets_accept`` and ``test_late_check_expiry`` take
+every cycle from the Time base sampling table. The watchdog test places each heartbeat's acceptance relative to the
+cycle in which the lane would enter the stalled state, two cycles after the first cycle whose time base is past the
+limit, and checks all nine outcomes of its sweep and the cycles in which the registers first show a stall. The late
+check test holds the time base still, steps it forward, and predicts each single with the model from the time base of
+the cycles its time check and its late check sample.
 
 These features have no top-level test:
 
