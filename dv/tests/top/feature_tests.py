@@ -2206,7 +2206,7 @@ class StrayBeats:
         self.env.log.info("stray beat taken %d cycles after its ready cycle", self.present)
 
     async def prepare(self):
-        pass
+        """Nothing to ready, because a beat needs no earlier step."""
 
     async def release(self):
         """Queue one beat; return its planned handshake and a function giving the actual one once taken."""
@@ -2296,6 +2296,7 @@ async def test_arm_meets_stage_event(dut):
         delay = await counter_delay(env, watch, beats, read_delay)
         env.log.info("HIST_ERRORS holds a stray beat %d cycles after its handshake", delay)
 
+        # Sweep the arm across the cycle that counts the beat
         await arm_sweep(env, bench, watch, check, "HIST_ERRORS", beats, delay, write_delay, 0x70)
         watch.stop()
         check.finish()
@@ -2541,7 +2542,7 @@ async def test_arm_meets_list_mode_error(dut):
         delay = await first_held(env, watch, response, address, read_delay, recover, guess=3, settle_cycles=20)
         env.log.info("LMODE_ERRORS holds an error response %d cycles after its handshake", delay)
 
-        # Sweep the arm, each arm's frame completing the next buffer
+        # Sweep the arm across the cycle that counts the response, each arm's frame completing the next buffer
         await arm_sweep(env, bench, watch, check, "LMODE_ERRORS", held, delay, write_delay, number)
         watch.stop()
         check.finish()
