@@ -64,6 +64,9 @@ module bx_ctrl_frame
   // Arm margin behind the time base, 2^24 LSB
   localparam int unsigned ArmMarginLog2 = 24;
 
+  // Shortest lead of the start over the time base, 2^10 LSB
+  localparam int unsigned ArmLeadLog2 = 10;
+
   // Frame state
   logic frame_busy_q;
   logic frame_closing_q;
@@ -99,6 +102,7 @@ module bx_ctrl_frame
   logic [TIME_W:0] lead_plus_length;
   logic stop_in_margin;
   logic swap_too_far;
+  logic lead_short;
 
   assign swap_pending_any = |(swap_pending_i & link_enable_i);
 
@@ -119,12 +123,18 @@ module bx_ctrl_frame
   // the time base by up to the margin must still read as before S.
   assign swap_too_far = lead_q[TIME_W-1] || (&lead_q[TIME_W-2:ArmMarginLog2]);
 
+  // Keep the start at least 2^10 LSB ahead of the time base
+  // Every item that reaches the gate before the first floor of a link just enabled was stamped before the arm, so
+  // it leads the time base of the arm by at most the largest calibration offset. A frame opened on such an item
+  // would close when that floor steps back before the start.
+  assign lead_short = (lead_q[TIME_W-1:ArmLeadLog2] == '0);
+
   // Collect the arm refusal reasons
   always_comb begin
     arm_reasons = '0;
     arm_reasons[0] = armed_at_write_q;
     arm_reasons[1] = !init_at_write_q;
-    arm_reasons[2] = (lead_q == '0) || (length_q == '0) || stop_in_margin || (swap_requested_q && swap_too_far);
+    arm_reasons[2] = lead_short || (length_q == '0) || stop_in_margin || (swap_requested_q && swap_too_far);
     arm_reasons[3] = swap_requested_q && swap_pending_at_write_q;
   end
 
@@ -271,6 +281,8 @@ module bx_ctrl_frame
   cover property (@(posedge clk_i) disable iff (!rst_ni) arm_check_i && (arm_reasons != '0));
   CoverSwapArm :
   cover property (@(posedge clk_i) disable iff (!rst_ni) swap_arm_o);
+  CoverLeadShort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arm_check_i && lead_short && (lead_q != '0));
   CoverSwapTooFar :
   cover property (@(posedge clk_i) disable iff (!rst_ni) arm_check_i && swap_requested_q && swap_too_far);
   CoverStatsDumpDone :

@@ -83,6 +83,22 @@ ARM_ERR_SWAP = 1 << 3
 # An accepted arm clears the per-stage counters and LOST_* this many cycles after its write handshake
 ARM_CLEAR_LAG = 3
 
+# Frame arm time limits, in LSB
+ARM_MARGIN = 1 << 24
+ARM_LEAD_MIN = 1 << 10
+SWAP_LEAD_LIMIT = (1 << 47) - ARM_MARGIN
+_TIME_MOD = 1 << 48
+
+
+def arm_times_refused(start, stop, timebase, swap=False):
+    """Whether an arm with these frame registers is refused with ARM_ERROR bit 2, timebase being the time base of
+    its write handshake."""
+    lead = (start - timebase) % _TIME_MOD
+    length = (stop - start) % _TIME_MOD
+    if lead < ARM_LEAD_MIN or length == 0 or lead + length >= _TIME_MOD - ARM_MARGIN:
+        return True
+    return swap and lead >= SWAP_LEAD_LIMIT
+
 
 def survives_arm_clear(event_cycle, arm_handshake):
     """Whether a stage counter event stays counted after an accepted arm, by the cycles of both."""

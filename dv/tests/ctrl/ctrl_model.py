@@ -6,14 +6,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from model import regs  # noqa: E402
+from model.regs import ARM_LEAD_MIN, ARM_MARGIN, SWAP_LEAD_LIMIT, arm_times_refused  # noqa: E402,F401
 
 TIME_MOD = 1 << 48
-
-# Arm margin: a frame must end at least this far short of a full turn from the time base
-ARM_MARGIN = 1 << 24
-
-# A swap arm must have its start less than this far ahead of the time base
-SWAP_LEAD_LIMIT = (1 << 47) - ARM_MARGIN
 
 # An accepted arm pulses arm_o, which clears the stage counters, in this cycle after its write handshake
 CLEAR_DELAY = 3
@@ -41,16 +36,12 @@ class FrameControl:
         self.swap_arms = 0
 
     def reasons(self, frame_start, frame_stop, timebase, swap):
-        lead = (frame_start - timebase) % TIME_MOD
-        length = (frame_stop - frame_start) % TIME_MOD
         reasons = 0
         if self.armed:
             reasons |= regs.ARM_ERR_BUSY
         if not self.init_done:
             reasons |= regs.ARM_ERR_INIT
-        if lead == 0 or length == 0 or lead + length + ARM_MARGIN >= TIME_MOD:
-            reasons |= regs.ARM_ERR_TIMES
-        if swap and lead >= SWAP_LEAD_LIMIT:
+        if arm_times_refused(frame_start, frame_stop, timebase, swap):
             reasons |= regs.ARM_ERR_TIMES
         if swap and self.swap_pending:
             reasons |= regs.ARM_ERR_SWAP

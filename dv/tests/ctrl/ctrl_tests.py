@@ -4,7 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from ctrl_model import ARM_MARGIN, CLEAR_DELAY, SWAP_LEAD_LIMIT, TIME_MOD, FrameControl, regs
+from ctrl_model import ARM_LEAD_MIN, ARM_MARGIN, CLEAR_DELAY, SWAP_LEAD_LIMIT, TIME_MOD, FrameControl, regs
 
 PULSES = ("frame_close_event_i", "hist_done_i", "lmode_done_i", "stats_done_i", "link_error_i")
 LEVELS = ("init_done_i", "swap_pending_i")
@@ -268,11 +268,12 @@ async def test_clear_meets_event(dut):
 
 @cocotb.test()
 async def test_arm_lead(dut):
-    """Arms with a lead of 0, 1 and 2 LSB and a frame stop at and just before the time base, all taken at the
-    write handshake."""
+    """Arms with a lead of 0, one below, at and one above the shortest lead, and a frame stop at and just before the
+    time base, all taken at the write handshake."""
     bench = Bench(dut)
     mismatches = []
-    for lead, stop_ahead in ((0, 3000), (1, 3000), (2, 3000), (1000, 0), (1000, -1)):
+    leads = (0, ARM_LEAD_MIN - 1, ARM_LEAD_MIN, ARM_LEAD_MIN + 1)
+    for lead, stop_ahead in [(lead, 3000) for lead in leads] + [(2000, 0), (2000, -1)]:
         await bench.reset()
         model = FrameControl()
         model.init_done = True
@@ -301,10 +302,10 @@ async def test_arm_margin(dut):
     bench = Bench(dut)
     mismatches = []
     cases = []
-    for lead in (1000, (1 << 47) + 5):
+    for lead in (2000, (1 << 47) + 5):
         for total in (TIME_MOD - 1, TIME_MOD, TIME_MOD + 1):
             cases.append((lead, total - ARM_MARGIN - lead))
-    cases.append((1000, (1 << 47) + 12345))
+    cases.append((2000, (1 << 47) + 12345))
     accepted = 0
     for lead, length in cases:
         await bench.reset()
@@ -328,6 +329,48 @@ async def test_arm_margin(dut):
             mismatches.append(mismatch)
     assert not mismatches, "; ".join(mismatches)
     assert 0 < accepted < len(cases), f"{accepted} of {len(cases)} arms accepted by the model"
+
+
+@cocotb.test()
+async def test_arm_lead_after_enable(dut):
+    """Arms one below and at the shortest lead, long after any link enable and four cycles after a LINK_ENABLE
+    write that enables a link, with and without CONTROL.SWAP."""
+    bench = Bench(dut)
+    mismatches = []
+    accepted = 0
+    for enable in (False, True):
+        for lead in (ARM_LEAD_MIN - 1, ARM_LEAD_MIN):
+            for swap in (False, True):
+                await bench.reset(swap_pending=int(swap))
+                model = FrameControl()
+                model.init_done = True
+                handshake = bench.cycle + 80
+                start = bench.timebase(handshake) + lead
+                stop = start + 3_000_000
+                await bench.set_frame(start, stop)
+
+                # Disable a link, then enable it again four cycles before the arm
+                if enable:
+                    response, _ = await bench.write(regs.LINK_ENABLE, 0b0111)
+                    assert response == regs.OKAY, f"LINK_ENABLE disable answered {response}"
+                    response, _ = await bench.write(regs.LINK_ENABLE, 0b1111, at_cycle=handshake - 4)
+                    assert response == regs.OKAY, f"LINK_ENABLE enable answered {response}"
+                label = (f"lead {lead}{' with SWAP' if swap else ''}, "
+                         f"{'4 cycles after' if enable else 'without'} a link enable")
+                await bench.arm(model, at_cycle=handshake, swap=swap, start=start, stop=stop)
+                mismatch = await bench.compare(model, label)
+
+                # Check that a refused arm left the configuration unlocked
+                response, handshake = await bench.write(regs.HORIZON, 5000)
+                locked = model.run([(handshake, "config", {})])[0][1]
+                if mismatch is None and response != (regs.SLVERR if locked else regs.OKAY):
+                    mismatch = f"{label}: HORIZON write after the arm answered {response}, locked {locked}"
+                accepted += model.arms
+                bench.log.info("%s: ARM_ERROR 0x%x expected, %s", label, model.arm_error, mismatch or "matched")
+                if mismatch:
+                    mismatches.append(mismatch)
+    assert not mismatches, "; ".join(mismatches)
+    assert accepted == 4, f"{accepted} of 8 arms accepted by the model"
 
 
 @cocotb.test()
