@@ -269,3 +269,12 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - An arm with ``CONTROL.SWAP`` is refused with ``ARM_ERROR`` bit 2 when its lead is 2^47 - 2^24 or more, so
        every lane floor and raw time in flight at the arm reads as before the start.
      - ``dv/tests/ctrl`` test_swap_arm_far_ahead, ``dv/tests/calib`` test_swap_far_ahead
+   * - T16
+     - Link 3 is enabled while singles calibrated up to 1023 LSB ahead of a held time base pass the merge, and a frame
+       is armed three cycles later with its start 64 LSB ahead of the time base. The frame opens on a single of
+       another lane and closes when the enabled lane's first floor steps back before the start, so 1 single is
+       merged and 184 count in ``AFTER_STOP``.
+     - major
+     - An arm is refused with ``ARM_ERROR`` bit 2 when its lead is below 2^10. Every item that can pass the gate
+       before the enabled lane's first floor leads the time base of the arm by at most 1023 LSB.
+     - ``dv/tests/ctrl`` test_arm_lead, test_arm_lead_after_enable, ``dv/tests/top`` test_arm_lead_after_enable

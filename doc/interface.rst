@@ -366,13 +366,14 @@ done, so the link enables that hold at the arm's write handshake stay in force u
 closes a frame.
 
 The merge floor steps back only after a link enable, when the lane's first floor (the reloaded ``T - HORIZON``) lies
-before floors already passed. Inside an open frame, a floor that steps back to before ``S`` closes the frame, and the
-frame's later singles are counted in ``AFTER_STOP``. This needs a frame that opens before the enabled lane's first floor
-passes the gate. Every item ahead of that floor left its lane no later than five cycles after the enable reached the
-merge, and because the time base leads every raw time stamp, no item leads the time base by more than 1023 LSB (the
-largest calibration time offset). The case therefore cannot arise when the arm's write handshake is at least 8 cycles
-after the enable's and ``lead`` is at least 1024, and you must arm a frame that way after enabling a link. The arm
-check does not enforce it.
+before floors already passed. Inside an open frame, a floor that steps back to before ``S`` would close the frame, and
+the frame's later singles would be counted in ``AFTER_STOP``. The lower limit that the arm check puts on ``lead`` (see
+Frame arm) keeps a frame from opening before the enabled lane's first floor has passed the gate. Every item ahead of
+that floor left its lane no later than five cycles after the enable reached the merge. A word takes at least ten cycles
+from the link port to leaving its lane, and the arm's write handshake comes at least three cycles after the enable's,
+so every such item was made from a time stamp or a time base value taken before the arm's handshake. Because the time
+base leads every raw time stamp, no such item leads the time base of the arm by more than 1023 LSB (the largest
+calibration time offset), and a frame that starts 1024 LSB or more ahead of it cannot open on one.
 
 Coincidence engines
 ===================
@@ -804,12 +805,15 @@ Bit Reason
 === ==========================================================================================
 0   a frame is armed, open or closing (frame done has not been raised since the last arm)
 1   the counter initialization sweep has not finished
-2   ``lead`` is zero, ``F`` is zero, ``lead + F`` is 2^48 - 2^24 or more, or ``CONTROL.SWAP`` is set and
-    ``lead`` is 2^47 - 2^24 or more
+2   ``lead`` is below 2^10, ``F`` is zero, ``lead + F`` is 2^48 - 2^24 or more, or ``CONTROL.SWAP`` is set
+    and ``lead`` is 2^47 - 2^24 or more
 3   ``CONTROL.SWAP`` is set and a previous swap is still pending
 === ==========================================================================================
 
-Reason 2 keeps the stop more than 2^24 LSB (about 134 us) behind the time base of the arm. A time still on its way
+The lower limit on ``lead`` keeps the start ahead of every item that can still pass the frame gate before the first
+floor of a link enabled just before the arm, as Frames explains, so you can arm at once after a ``LINK_ENABLE`` write.
+
+Reason 2 also keeps the stop more than 2^24 LSB (about 134 us) behind the time base of the arm. A time still on its way
 to the frame gate at the arm lags the time base by at most ``WATCHDOG_LIMIT``, ``HORIZON`` and the calibration
 offset together, plus its wait in the link and lane buffers. That is far less than the margin, so such a time never
 reads as inside the frame. A frame can still be up to 2^48 - 2^24 - 1 - ``lead`` LSB long, well past 2^47.
@@ -817,7 +821,8 @@ reads as inside the frame. A frame can still be up to 2^48 - 2^24 - 1 - ``lead``
 A swap needs the tighter lead limit because bank selection and swap completion compare raw times and lane floors
 with ``S`` in serial order. Times that lag the time base by up to the margin must read as before ``S``, or the lane
 would take the new bank and raise ``SWAP_DONE`` long before the frame opens. The frame gate, list mode and statistics
-measure elapsed time from ``S``, so without ``CONTROL.SWAP`` only the limit on ``lead + F`` applies.
+measure elapsed time from ``S``, so without ``CONTROL.SWAP`` only the lower limit on ``lead`` and the limit on
+``lead + F`` apply.
 
 The arm itself is acknowledged without SLVERR either way. An accepted arm clears the per-stage counters and ``LOST_*``
 and locks the configuration. A frame closes in-band: every unit finishes when the frame close item reaches it (the
@@ -893,6 +898,9 @@ Frame arm and frame done                               An arm whose handshake is
                                                        ``STATUS.ARMED`` clear is not refused for that reason.
 Interrupt event and W1C write in one cycle             The bit stays set.
 ``CONTROL.SWAP`` written without ``ARM``               Nothing is armed, and the write is acknowledged with OKAY.
+``LINK_ENABLE`` write that enables a link, then an arm The arm is checked like any other. A frame it arms opens only
+                                                       after the enabled lane's first floor has passed the frame gate,
+                                                       however few cycles separate the two write handshakes.
 Frame arm while an earlier swap is pending             The arm is refused with ``ARM_ERROR`` bit 0, and also bit 3 with
                                                        ``CONTROL.SWAP``. A swap is complete before the frame armed with it
                                                        is done, because the frame can pass its stop only once every

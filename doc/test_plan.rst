@@ -117,6 +117,11 @@ Features and error cases
      - ``bx_ctrl_frame.CoverArmRefused``
      - ``ctrl_tests.py::test_arm_margin``, ``ctrl_tests.py::test_arm_lead``,
        ``feature_tests.py::test_arm_while_swap_pending``
+   * - A lead of 0 and one below, at and one above 2^10 LSB, long after any link enable and four cycles after a
+       ``LINK_ENABLE`` write that enables a link, with and without ``CONTROL.SWAP``
+     - ``bx_ctrl_frame.CoverLeadShort``
+     - ``ctrl_tests.py::test_arm_lead``, ``ctrl_tests.py::test_arm_lead_after_enable``,
+       ``feature_tests.py::test_arm_lead_after_enable``
    * - A swap armed near or past half the time range ahead of the time base
      - ``bx_ctrl_frame.CoverSwapTooFar``
      - ``ctrl_tests.py::test_swap_arm_far_ahead``, ``calib_tests.py::test_swap_far_ahead``
@@ -252,7 +257,7 @@ by the top-level tests in the table, and the features that have no top-level tes
 ``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
 named ``top_tests.py::<test>`` is run by ``test_top.py``. A test named ``gate_tests.py::<test>`` is run by
 ``test_gate.py``. Each feature and gate test runs in its own simulator invocation on the build ``features``.
-``test_features.py`` splits its 33 tests into four parts of about equal run time, one test class each, and
+``test_features.py`` splits its 34 tests into four parts of about equal run time, one test class each, and
 ``--dist loadscope`` keeps each class on one worker. You run the four parts side by side with::
 
     BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 4 --dist loadscope
@@ -358,6 +363,11 @@ with the model.
        ``WATCHDOG_LIMIT``
      - Link watchdog, Meeting requests
      - ``feature_tests.py::test_watchdog_meets_accept``
+   * - Link 3 enabled while singles calibrated up to 1023 LSB ahead of a held time base pass the merge, and a frame
+       armed three cycles later. A lead of 64 LSB is refused with ``ARM_ERROR`` bit 2 and changes nothing, and a
+       lead of 2^10 LSB is accepted with every single sent inside the frame in ``MERGED`` and none in ``AFTER_STOP``
+     - Frames, Frame arm, Meeting requests
+     - ``feature_tests.py::test_arm_lead_after_enable``
    * - Singles before ``S`` calibrated from two cycles before to two cycles after the time base reaches
        ``S + 2 * WATCHDOG_LIMIT``, and a time base held one LSB short of it
      - Bank selection
@@ -660,7 +670,13 @@ with the grouping the model gives. ``test_watchdog_meets_accept`` takes the cros
 it and the cycle before ``TIME_ERRORS`` holds one that fails the time check, and expects an outcome only where both
 bounds lie on the same side of the crossing, so four cycles around the crossing stay unchecked.
 ``test_late_check_expiry`` holds the time base still and steps it forward, measures how many cycles after a step the
-receive time check sees it, and predicts each single with the model from the time base that many cycles earlier.
+receive time check sees it, and predicts each single with the model from the time base that many cycles earlier. It
+arms its swap frames at the shortest lead and then steps the held time base to one LSB before ``S``.
+
+``test_arm_lead_after_enable`` holds the time base still, because at the steady rate of 325.5 LSB per cycle every
+item that can pass the gate before the enabled lane's first floor lags the time base of the arm by more than 1023
+LSB, so no lead would let the frame open early. With the time base held, a lead below 1024 LSB would let the frame
+open on a ramp single and close at that floor.
 
 These features have no top-level test:
 

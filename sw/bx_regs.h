@@ -130,6 +130,7 @@
 #define BX_ARM_ERROR_SWAP_PENDING (1u << 3)
 
 /* Frame arm limits, in time base LSB */
+#define BX_ARM_LEAD_MIN    (UINT64_C(1) << 10)
 #define BX_ARM_MARGIN      (UINT64_C(1) << 24)
 #define BX_SWAP_LEAD_LIMIT ((UINT64_C(1) << 47) - BX_ARM_MARGIN)
 
