@@ -2661,10 +2661,11 @@ async def time_base_lag(env, watch, time_lag, limit):
 
 
 async def late_check_frame(env, bench, watch, number, places, read_delay, lags, hold, check):
-    """Arm a swap frame with the time base held just before S, complete the swap on every lane with a single whose
-    offset takes the lane floor past S, then step the time base to S + 2 * WATCHDOG_LIMIT, less one LSB and held
-    when hold is set, with one single before S on each link calibrated around the cycle the block first sees the
-    step. Return the measured lags and the outcomes by place."""
+    """Arm a swap frame the shortest lead ahead of the held time base and step the held time base to just before
+    S, complete the swap on every lane with a single whose offset takes the lane floor past S, then step the time
+    base to S + 2 * WATCHDOG_LIMIT, less one LSB and held when hold is set, with one single before S on each link
+    calibrated around the cycle the block first sees the step. Return the measured lags and the outcomes by
+    place."""
     limit = bench.cfg.watchdog_limit
     cpl = bench.scanner.crystals_per_link
     timebase = env.timebase
@@ -2682,15 +2683,20 @@ async def late_check_frame(env, bench, watch, number, places, read_delay, lags, 
             lambda: probe_single(env, cpl, 0, PROBE, timebase.now - 5 * limit)),
             regs.link_counter(0, lk.TIME_ERRORS), read_delay, recover, guess=3)
         seen_lag = await time_base_lag(env, watch, time_lag, limit)
-    held_at = timebase.now
-    start = held_at + 1
+    start = timebase.now + regs.ARM_LEAD_MIN
 
-    # Arm a swap at S one LSB ahead of the time base
+    # Arm a swap at S the shortest lead ahead of the time base
     await bench.load_shadow([{PRIME: PRIME_ENTRY, PROBE: PROBE_ENTRY} for _ in range(env.links)])
     await env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE)
     await bench.arm(start, start + 3 * limit, number, swap=True)
     check.true(f"frame {number}: SWAP_PENDING not set by the swap arm",
                await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+
+    # Hold the time base one LSB before S from here on
+    held_at = start - 1
+    timebase.steps[env.cycle + 1] = (held_at, True)
+    await env.wait_cycles(4)
+    env.log.info("time base stepped to S - 1 and held from cycle %d", env.cycle - 3)
 
     # Complete the swap on every lane with calibrated times S + 200 l + 1
     banks = []
@@ -2927,17 +2933,6 @@ async def test_idle_timeout_meets_record(dut):
     await watchdog(body(), 30000, "test_idle_timeout_meets_record")
 
 
-# Margin the arm keeps between the stop and the time base of the arm
-ARM_MARGIN = 1 << 24
-
-
-def arm_times_refused(start, stop, timebase):
-    """Whether an arm with these frame registers and time base is refused with ARM_ERROR bit 2."""
-    lead = (start - timebase) & TIME_MASK
-    length = (stop - start) & TIME_MASK
-    return lead == 0 or length == 0 or lead + length >= TIME_MOD - ARM_MARGIN
-
-
 async def held_time_base(env, check, cycles=200):
     """Hold the time base, check that TIMEBASE reads the held value cycles later, and return that value."""
     timebase = env.timebase
@@ -3064,7 +3059,7 @@ async def test_arm_while_swap_pending(dut):
         held = await held_time_base(env, check)
         counters = await env.stage_counters()
         swap_time = held + 2278500
-        assert arm_times_refused(swap_time, held - 2000, held)
+        assert regs.arm_times_refused(swap_time, held - 2000, held, swap=True)
         await arm_at_margin(env, check, "swap arm with its stop 2,000 LSB behind the time base", swap_time,
                             held - 2000, held, regs.CTRL_ARM | regs.CTRL_SWAP, regs.ARM_ERR_TIMES)
         status = await env.read(regs.STATUS)
@@ -3078,10 +3073,10 @@ async def test_arm_while_swap_pending(dut):
                  await env.write_resp(regs.calib(0, local, True), entry.pack() >> 32), regs.OKAY)
 
         # Refuse a stop exactly 2^24 LSB behind the time base, and accept one 2^24 + 1 LSB behind
-        margins = (ARM_MARGIN, ARM_MARGIN + 1)
-        assert [arm_times_refused(swap_time, held - behind, held) for behind in margins] == [True, False]
+        margins = (regs.ARM_MARGIN, regs.ARM_MARGIN + 1)
+        assert [regs.arm_times_refused(swap_time, held - behind, held) for behind in margins] == [True, False]
         for behind in margins:
-            refused = arm_times_refused(swap_time, held - behind, held)
+            refused = regs.arm_times_refused(swap_time, held - behind, held)
             await arm_at_margin(env, check, f"arm with its stop {behind} LSB behind the time base", swap_time,
                                 held - behind, held, regs.CTRL_ARM, regs.ARM_ERR_TIMES if refused else 0)
 
@@ -3095,3 +3090,143 @@ async def test_arm_while_swap_pending(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_arm_while_swap_pending")
+
+
+
+# Arm lead after a link enable
+SHORT_LEAD = 64
+RAMP_SINGLES = 120
+RAMP_STEP = 8
+FRAME_SINGLES = 10
+FRAME_LENGTH = 300_000
+
+
+def ramp_packets(env, cpl, link, last_raw):
+    """Packets of PRIME singles whose raw times climb by RAMP_STEP to last_raw, 30 singles to a packet."""
+    raws = [last_raw - RAMP_STEP * (RAMP_SINGLES - 1 - j) for j in range(RAMP_SINGLES)]
+    return [lk.singles_packet(env.next_sequence(link), [(link * cpl + PRIME, 420, raw) for raw in raws[n:n + 30]])
+            for n in range(0, RAMP_SINGLES, 30)]
+
+
+async def enable_then_arm(env, watch, cpl, number, lead, check):
+    """Hold the time base, send a ramp of singles calibrated up to 1023 LSB ahead of it on links 0 to 2 while link 3
+    is disabled, then write LINK_ENABLE to enable link 3 and CONTROL.ARM right behind it. Return the frame, ARM_ERROR
+    and the stage counters read just before the two writes."""
+    await quiet_links(env)
+    await env.write(regs.LINK_ENABLE, 0x7)
+    await env.wait_cycles(40)
+    env.timebase.held = True
+    held = env.timebase.now
+    frame = sc.stream.Frame(held + lead, held + lead + FRAME_LENGTH, number)
+    for register, value in ((regs.FRAME_START_LO, frame.start & 0xFFFFFFFF),
+                            (regs.FRAME_START_HI, frame.start >> 32 & 0xFFFF),
+                            (regs.FRAME_STOP_LO, frame.stop & 0xFFFFFFFF),
+                            (regs.FRAME_STOP_HI, frame.stop >> 32 & 0xFFFF), (regs.FRAME_NUMBER, number),
+                            (regs.INT_STATUS, regs.IRQ_ALL)):
+        await env.write(register, value)
+
+    # Send the ramp, which reaches the held time base plus 1023 after calibration
+    first = env.cycle + 2
+    for link in range(3):
+        for words in ramp_packets(env, cpl, link, held):
+            env.queue_packet(link, words, first)
+    await env.wait_cycles(100)
+    counters = await env.stage_counters()
+
+    # Enable link 3 and arm with the shortest gap the host port allows
+    count = len(watch.writes)
+    enable = env.host.init_write(regs.LINK_ENABLE, (0xF).to_bytes(4, "little"))
+    arm = env.host.init_write(regs.CONTROL, regs.CTRL_ARM.to_bytes(4, "little"))
+    await enable.wait()
+    await arm.wait()
+    await settle(env)
+    gap = watch.writes[count + 1] - watch.writes[count]
+    check.eq(f"frame {number}: LINK_ENABLE and CONTROL responses", (int(enable.data.resp), int(arm.data.resp)),
+             (regs.OKAY, regs.OKAY))
+    error = await env.read(regs.ARM_ERROR)
+    env.log.info("frame %d: arm %d cycles after the enable of link 3, lead %d LSB over the held time base "
+                 "0x%012x: ARM_ERROR 0x%x", number, gap, lead, held & TIME_MASK, error)
+    check.eq(f"frame {number}: ARM_ERROR of an arm with a lead of {lead} LSB", error,
+             regs.ARM_ERR_TIMES if regs.arm_times_refused(frame.start, frame.stop, held) else 0)
+    return frame, error, counters
+
+
+async def run_after_arm(env, frame, cpl):
+    """Let the time base run, send FRAME_SINGLES singles inside the frame on every link, and return their raw
+    times."""
+    env.timebase.held = False
+    for link in range(env.links):
+        env.auto_heartbeat[link] = True
+    env.wake_lanes()
+    raws = []
+    for j in range(FRAME_SINGLES):
+        for link in range(env.links):
+            raw = frame.start + 20000 + 25000 * j + 100 * link
+            cycle = env.cycle + int((raw + 200 - env.timebase.now) / 325.5) + 1
+            env.queue_packet(link, probe_single(env, cpl, link, PROBE, raw), cycle)
+            raws.append(raw)
+    return raws
+
+
+@cocotb.test()
+async def test_arm_lead_after_enable(dut):
+    """With the time base held and singles calibrated up to 1023 LSB ahead of it passing the merge, link 3 is
+    enabled and a frame armed right behind the enable. An arm with a lead of 64 LSB is refused with ARM_ERROR bit 2
+    and changes nothing. An arm at the shortest lead is accepted, and its frame holds every single sent inside it
+    and counts none in AFTER_STOP."""
+    env = Env(dut, seed=93)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(horizon=1, identity_time=True))
+        for entries in bench.calib:
+            entries[PRIME], entries[PROBE] = PRIME_ENTRY, PROBE_ENTRY
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        env.timebase = SteppedTimeBase(env)
+        watch = PortWatch(env)
+        cpl = bench.scanner.crystals_per_link
+        limit = 20000 + 2 * sc.stats.dump_beats(env.links, cpl)
+        accepted = 0
+        for lead in (SHORT_LEAD, regs.ARM_LEAD_MIN):
+            number = bench.frame_number
+            bench.frame_number += 1
+            frame, error, before = await enable_then_arm(env, watch, cpl, number, lead, check)
+            what = f"frame {number} (lead {lead})"
+
+            # Check that a refused arm changed nothing
+            if error:
+                after = await env.stage_counters()
+                status = await env.read(regs.STATUS)
+                check.eq(f"{what}: STATUS.ARMED after the refused arm", status & regs.ST_ARMED, 0)
+                check.true(f"{what}: ARM_REFUSED not raised", await env.read(regs.INT_STATUS) & regs.IRQ_ARM_REFUSED)
+                check.true(f"{what}: stage counters cleared by the refused arm ({before} then {after})",
+                           all(a >= b for a, b in zip(after, before)) and after[IDX["MERGED"]] == before[IDX["MERGED"]])
+                check.eq(f"{what}: HORIZON write after the refused arm", await env.write_resp(regs.HORIZON, 1),
+                         regs.OKAY)
+                await run_after_arm(env, frame, cpl)
+                await env.wait_cycles(2000)
+                check.eq(f"{what}: STATUS.ARMED after the traffic", await env.read(regs.STATUS) & regs.ST_ARMED, 0)
+                continue
+
+            # Run the frame and compare its counters with the singles the model places inside it
+            accepted += 1
+            raws = await run_after_arm(env, frame, cpl)
+            await env.wait_irq(regs.IRQ_FRAME_DONE, limit)
+            stage = await env.stage_counters()
+            inside = sum(1 for raw in raws if frame.contains(PROBE_ENTRY.apply(raw, 420)[0]))
+            held = frame.start - lead
+            ramp = [PRIME_ENTRY.apply(raw, 420)[0] for _ in range(3) for raw in
+                    range(held - RAMP_STEP * (RAMP_SINGLES - 1), held + 1, RAMP_STEP)]
+            ramp_inside = sum(1 for time in ramp if frame.contains(time))
+            env.log.info("%s: MERGED %d, AFTER_STOP %d, BEFORE_START %d, %d singles sent inside the frame", what,
+                         stage[IDX["MERGED"]], stage[IDX["AFTER_STOP"]], stage[IDX["BEFORE_START"]], inside)
+            check.eq(f"{what}: AFTER_STOP", stage[IDX["AFTER_STOP"]], 0)
+            # Ramp singles inside the frame count when they reach the gate after the arm, which timing decides
+            check.true(f"{what}: MERGED {stage[IDX['MERGED']]}, outside the {inside} singles sent inside the frame "
+                       f"plus up to {ramp_inside} of the ramp", inside <= stage[IDX["MERGED"]] <= inside + ramp_inside)
+            await bench.ring.poll()
+        check.eq("arms accepted", accepted, 1)
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 60000, "test_arm_lead_after_enable")

@@ -52,6 +52,7 @@ TESTS = (
     "test_arm_while_swap_pending",
     "test_late_check_expiry",
     "test_arm_meets_list_mode_error",
+    "test_arm_lead_after_enable",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
