@@ -17,6 +17,7 @@ RECORD_NAMES = {1: "event", 2: "time_tag", 3: "gate_tag", 4: "loss", 5: "frame_o
 TAG_PERIOD = 125_000_000
 RECORD_BYTES = 16
 SAT24 = (1 << 24) - 1
+INDEX_MASK = (1 << 32) - 1
 
 # Status word bits
 STATUS_BYTES_MASK = (1 << 24) - 1
@@ -213,6 +214,58 @@ def read_buffer(read, ring_base, ring_size, index):
     data = read(address, count * RECORD_BYTES)
     records = [int.from_bytes(data[i * 16:(i + 1) * 16], "little") for i in range(count)]
     return Buffer(index, address, length, status, records)
+
+
+def held_close(records, written, frame, levels, lost_before=(0, 0)):
+    """Return the records of a frame whose ring runs full after its first written records and gets a buffer back
+    only after the frame's last record, with the events lost by class and the other records lost.
+
+    Every record after the written ones but the frame close is lost. The returned buffer takes a loss record, a
+    gate state record with the levels and the stop time, and the frame close record. lost_before holds the loss
+    totals of the prompt and delayed class already counted in the frame, which the frame close record carries on
+    from and saturates.
+    """
+    dropped = records[written:-1]
+    lost = [sum(1 for r in dropped if record_type(r) == EVENT and decode(r)["pair_class"] == cls) for cls in (0, 1)]
+    other = sum(1 for r in dropped if record_type(r) != EVENT)
+    tail = [loss_record(lost[0], lost[1], other, frame.number), gate_state_record(frame.stop, levels),
+            frame_close_record(frame.stop, frame.number, lost_before[0] + lost[0], lost_before[1] + lost[1])]
+    return records[:written] + tail, lost, other
+
+
+class DescriptorRing:
+    """Descriptor indices of the block from a first index, which is zero after reset."""
+
+    def __init__(self, size, first=0):
+        self.size = size
+        self.producer = first & INDEX_MASK
+        self.completed = []
+
+    def owned(self, index, consumer):
+        return (index - consumer) & INDEX_MASK < self.size
+
+    def slot(self, index):
+        return index % self.size
+
+    def complete(self, records, frame_end=False, idle=False):
+        """Complete the next buffer with records; return its index and status word."""
+        status = STATUS_DONE | len(records) * RECORD_BYTES
+        if frame_end:
+            status |= STATUS_FRAME_END
+        if idle:
+            status |= STATUS_IDLE
+        if records and record_type(records[0]) == LOSS:
+            status |= STATUS_LOSS
+        index = self.producer
+        self.completed.append((index, status, list(records)))
+        self.producer = (index + 1) & INDEX_MASK
+        return index, status
+
+    def fill(self, records, per_buffer, frame_end=True):
+        """Complete buffers of per_buffer records each from records, the last one at frame close."""
+        for first in range(0, len(records), per_buffer):
+            chunk = records[first:first + per_buffer]
+            self.complete(chunk, frame_end and first + per_buffer >= len(records))
 
 
 def idle_buffers(arrivals, timeout):
