@@ -123,7 +123,7 @@ Features and error cases
    * - A plane sum below zero, which wraps modulo 2^18 (sums of -1, 0 and -2^17 and up to 2^17 + 252, at 202
        transaxial positions with 13 TOF bins and at 4,094 with 41)
      - none
-     - ``lor_tests.py::test_plane_wrap``
+     - ``lor_tests.py::test_plane_wrap``, ``release_tests.py::test_plane_sum_below_zero``
    * - ``RING_CONSUMER`` from 2^32 - 3 wrapping past zero, every descriptor read checked for ownership modulo 2^32
      - none
      - ``lmode_tests.py::test_consumer_wrap``
@@ -133,7 +133,7 @@ Features and error cases
    * - Loss totals of the frame close record saturating at 2^24 - 1, with the loss record and ``LOST_*`` holding
        the full counts (2^24 + 999 prompt and 2^24 - 2 delayed events lost, run by ``make lmode-long``)
      - none
-     - ``lmode_tests.py::test_close_loss_saturation``
+     - ``lmode_tests.py::test_close_loss_saturation``, ``release_tests.py::test_loss_totals_saturate``
    * - MSHR exhaustion
      - ``bx_hist_lookup.CoverMshrExhausted``, ``bx_hist_mshr.CoverAllBusy``
      - ``cocotb_hist.py::test_mshr_exhaustion``, ``top_tests.py::test_r10_memory_stall_no_deadlock``
@@ -632,10 +632,36 @@ with the model.
        cases, ``STATUS.OPEN`` and ``CLOSING``, and a reset with a link inside a packet and a host write in flight
      - Registers, Frame arm, Reset
      - ``spec_tests.py::test_host_port_and_reset_cases``
+   * - Plane sums below zero from a ring-difference table with offsets of -2^17, -5 to -2 and near 2^17, in prompt
+       and delayed pairs of all four rings, down to -2^17 and at -1, 0 and 2^17, with both histograms placed above
+       64 GiB for the planes near 2^18
+     - Geometry, Sinogram index, Histogram
+     - ``release_tests.py::test_plane_sum_below_zero``
+   * - Frame close loss totals passing 2^24 - 1 and held there while ``LOST_PROMPT`` and ``LOST_DELAYED`` count on,
+       a loss record with the losses of its own run, and the frame close record held for a returned buffer
+     - Records, Loss, Registers
+     - ``release_tests.py::test_loss_totals_saturate``
+   * - The block's descriptor index from 2^32 - 2 across zero, with the status words, producer index and
+       ``RING_PRODUCER`` after the wrap, at most four descriptor reads while four are owned, and no held buffer
+       written until ``RING_CONSUMER`` passes zero
+     - Descriptor ring, Loss
+     - ``release_tests.py::test_descriptor_index_wrap``
 
 A test named ``spec_tests.py::<test>`` lies in ``dv/tests/top/spec_tests.py`` and is run by ``test_spec.py`` on the
 build ``spec``. ``test_spec.py`` splits the nine into two parts in the same way as the feature tests. The nine
 take about two and a half minutes of simulation together.
+
+A test named ``release_tests.py::<test>`` lies in ``dv/tests/top/release_tests.py`` and is run by ``test_release.py``
+on the build ``release``. Two of them start from a state loaded into the simulator's copy of the list-mode flops,
+because reaching it by counting takes 2^24 lost events or 2^32 buffers. ``test_loss_totals_saturate`` loads the frame
+loss totals of the frame close record (``frame_lost_prompt_q`` and ``frame_lost_delayed_q`` in ``bx_lmode_place``) and
+the ``LOST_PROMPT`` and ``LOST_DELAYED`` counters (``counters_q`` 2 and 3 in ``bx_lmode``) after the frame open record
+has been completed alone by the idle timeout and before the first single of the frame is stamped.
+``test_descriptor_index_wrap`` loads every flop that holds the descriptor index (``fetch_index_q`` and
+``receive_index_q`` in ``bx_lmode_fetch``, ``buffer_index_q`` and ``next_index_q`` in ``bx_lmode_place``,
+``producer_q`` and ``producer_shown_q`` in ``bx_lmode_write``) after reset and before the first arm, when no
+descriptor has been read. In both, the model starts from the loaded values, and a register read checks the load
+before the test goes on.
 
 A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
 build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog.
@@ -662,15 +688,8 @@ bounds lie on the same side of the crossing, so four cycles around the crossing 
 ``test_late_check_expiry`` holds the time base still and steps it forward, measures how many cycles after a step the
 receive time check sees it, and predicts each single with the model from the time base that many cycles earlier.
 
-These features have no top-level test:
-
-* A plane sum below zero, because no span table used at the top level gives one (``lor_tests.py::test_plane_wrap``).
-* The frame close record's loss totals saturating at 2^24 - 1, because a frame must lose 2^24 events
-  (``lmode_tests.py::test_close_loss_saturation``, run by ``make lmode-long`` outside ``make test``).
-* The block's own descriptor index wrapping at 2^32, which takes 2^32 buffers, about 1.3e10 cycles. No register sets
-  the index, so no test reaches it. ``lmode_tests.py::test_consumer_wrap`` and
-  ``spec_tests.py::test_descriptor_ownership`` wrap ``RING_CONSUMER`` instead.
-* The exact cycles in which ``STATUS.OPEN`` and ``CLOSING`` change, because the host cannot see the frame items.
+One feature has no top-level test: the exact cycles in which ``STATUS.OPEN`` and ``CLOSING`` change, because the
+host cannot see the frame items.
 
 Targets at 24 links
 ===================
