@@ -21,7 +21,7 @@ PLANE_PROMPT = 0x10_0000_0000
 PLANE_DELAYED = 0x20_0000_0000
 
 # Plane offsets by ring difference for the four rings of the bench scanner. The sums reach -2^17 (rings 0 and 0),
-# -1 and 0 (ring differences +1 and -1 at rings 0 and 1) and 2^17 - 1 and 2^17 from above.
+# -1 and 0 (ring differences +1 and -1 at rings 0 and 1), and 2^17 - 1 and 2^17 (ring differences +2 and -3).
 PLANE_OFFSETS = {0: -(1 << 17), 1: -2, -1: -3, 2: (1 << 17) - 5, -2: -5, 3: -4, -3: (1 << 17) - 3}
 
 # Loss totals preset into the block, a few losses short of 2^24 - 1
