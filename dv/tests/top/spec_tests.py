@@ -1242,3 +1242,140 @@ async def test_link_enable_locked_in_frame(dut):
         check.finish()
 
     await watchdog(body(), 90000, "test_link_enable_locked_in_frame")
+
+
+# A good packet counts in the cycle after its trailer handshake, a register first shows an event in the cycle after
+# the one it belongs to, and a read returns the value held in the cycle after its read address handshake
+PACKET_COUNTED = 1
+SHOWN_AFTER_EVENT = 1
+READ_SAMPLE = 1
+PACKET_FIRST_SAMPLE = PACKET_COUNTED + SHOWN_AFTER_EVENT
+
+# A count can show no earlier than the cycle after the time base sample its check takes
+TIME_ERROR_EARLIEST = ft.TIME_CHECK_SAMPLE + SHOWN_AFTER_EVENT
+CALIB_LATE_EARLIEST = ft.LATE_CHECK_SAMPLE + SHOWN_AFTER_EVENT
+
+
+async def sample_sweep(env, watch, events, read_delay, counter, make, offsets):
+    """Send one packet per offset on a quiet link, and read a counter of that link so that the read samples that
+    many cycles after the packet's trailer handshake. Return what the read saw the counter move by sampled offset,
+    and the total move of each packet read back once it has settled."""
+    address = regs.link_counter(events.link, counter)
+    moved, totals = {}, []
+    for offset in offsets:
+        before = await env.read(address)
+        cycle = await ft.settle(env)
+        words = make()
+        planned = cycle + events.lead + len(words) - 1
+        trailer = await events.queue(words, cycle + events.lead)
+        accepted, value = await ft.timed_read(env, watch, planned + offset - READ_SAMPLE - read_delay, address)
+        await env.wait_cycles(30)
+        after = await env.read(address)
+        moved[accepted + READ_SAMPLE - trailer()] = (value - before) & ft.COUNTER_MASK
+        totals.append((after - before) & ft.COUNTER_MASK)
+    return moved, totals
+
+
+def check_exact(check, what, moved, totals, amount, first, offsets):
+    """Check a sweep against the first sampled cycle that must hold the count."""
+    check.eq(f"{what}: sampled offsets", sorted(moved), list(offsets))
+    check.eq(f"{what}: total moves", totals, [amount] * len(offsets))
+    for seen, value in sorted(moved.items()):
+        check.eq(f"{what}: read sampling {seen:+d} cycles from the trailer handshake", value,
+                 amount if seen >= first else 0)
+
+
+def check_not_before(env, check, what, moved, totals, earliest, offsets):
+    """Check a sweep against the earliest sampled cycle that may hold the count, and log where it first shows."""
+    check.eq(f"{what}: sampled offsets", sorted(moved), list(offsets))
+    check.eq(f"{what}: total moves", totals, [1] * len(offsets))
+    shown = sorted(seen for seen, value in moved.items() if value)
+    first = shown[0] if shown else None
+    env.log.info("%s: reads by sampled offset %s, first held at %s", what, sorted(moved.items()), first)
+    for seen, value in sorted(moved.items()):
+        if seen < earliest:
+            check.eq(f"{what}: read sampling {seen:+d} cycles from the trailer handshake", value, 0)
+        elif first is not None and seen >= first:
+            check.eq(f"{what}: read sampling {seen:+d} cycles from the trailer handshake, after a read that held it",
+                     value, 1)
+    return first
+
+
+@cocotb.test()
+async def test_packet_count_cycle(dut):
+    """Good heartbeat and singles packets on a quiet link, with PACKETS and SINGLES read so that each read samples
+    from zero to four cycles after the packet's trailer handshake. A good packet counts in the cycle after its
+    trailer handshake, the register first shows it in the cycle after that, and a read returns the value held in the
+    cycle after its read address handshake, so the first read to see the count samples two cycles after the trailer
+    handshake. A single that fails the time check, and one before a completed swap time, show in TIME_ERRORS and
+    CALIB_LATE no earlier than the cycle after the time base sample of their check."""
+    env = Env(dut, seed=83)
+
+    async def body():
+        limit = 500000
+        bench, check, _ = await ft.bench_up(env, 83, sc.Config(watchdog_limit=limit))
+        watch = ft.PortWatch(env)
+        link = 1
+        base = link * bench.scanner.crystals_per_link
+        _, read_delay = await ft.issue_delays(env, watch)
+        await ft.quiet_link(env, link)
+        events = ft.PacketEvents(env, watch, link)
+        exact = range(0, 5)
+
+        def heartbeat():
+            return lk.heartbeat_packet(env.next_sequence(link), env.timebase.now)
+
+        def singles():
+            now = env.timebase.now
+            return lk.singles_packet(env.next_sequence(link), [(base + 5, 420, now - 3000), (base + 6, 430, now - 2960)])
+
+        # Sweep PACKETS and SINGLES reads across the count of good packets
+        for what, counter, make, amount in (("PACKETS of a heartbeat", lk.PACKETS, heartbeat, 1),
+                                            ("PACKETS of a singles packet", lk.PACKETS, singles, 1),
+                                            ("SINGLES of a singles packet", lk.SINGLES, singles, 2)):
+            moved, totals = await sample_sweep(env, watch, events, read_delay, counter, make, exact)
+            env.log.info("%s: reads by sampled offset %s", what, sorted(moved.items()))
+            check_exact(check, what, moved, totals, amount, PACKET_FIRST_SAMPLE, exact)
+
+        # Sweep TIME_ERRORS reads across a single stamped far ahead of the time base
+        def far():
+            return lk.singles_packet(env.next_sequence(link), [(base + 5, 420, env.timebase.now + 4 * limit)])
+
+        wide = range(0, 13)
+        moved, totals = await sample_sweep(env, watch, events, read_delay, lk.TIME_ERRORS, far, wide)
+        check_not_before(env, check, "TIME_ERRORS", moved, totals, TIME_ERROR_EARLIEST, wide)
+
+        # Arm a swap just ahead of the time base and let every lane complete it
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await bench.load_shadow(bench.calib)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        start = env.timebase.now + 20000
+        await bench.arm(start, start + 30000, 0x41, swap=True)
+        for _ in range(40):
+            if not await env.read(regs.STATUS) & regs.ST_SWAP_PENDING:
+                break
+            await env.wait_cycles(20)
+        check.eq("SWAP_PENDING 800 cycles after the swap arm", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+        await ft.quiet_link(env, link)
+
+        # Sweep CALIB_LATE reads across a single before S, while the late check is on and the time check passes
+        def before_swap():
+            return lk.singles_packet(env.next_sequence(link), [(base + 5, 420, start - 64)])
+
+        late = range(2, 13)
+        moved, totals = await sample_sweep(env, watch, events, read_delay, lk.CALIB_LATE, before_swap, late)
+        elapsed = env.timebase.now - start
+        env.log.info("CALIB_LATE sweep ended %d LSB after S", elapsed)
+        check.true(f"CALIB_LATE sweep ran until {elapsed} LSB after S, past the time check of its singles",
+                   elapsed < limit)
+        check_not_before(env, check, "CALIB_LATE", moved, totals, CALIB_LATE_EARLIEST, late)
+
+        # Let the frame close
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000)
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 60000, "test_packet_count_cycle")

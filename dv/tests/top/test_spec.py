@@ -31,6 +31,7 @@ TESTS = (
     "test_timebase_latch_and_tags",
     "test_host_port_and_reset_cases",
     "test_reorder_overflow_order",
+    "test_packet_count_cycle",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
