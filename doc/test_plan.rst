@@ -634,6 +634,12 @@ with the model.
        cases, ``STATUS.OPEN`` and ``CLOSING``, and a reset with a link inside a packet and a host write in flight
      - Registers, Frame arm, Reset
      - ``spec_tests.py::test_host_port_and_reset_cases``
+   * - Good heartbeat and singles packets on a quiet link with ``PACKETS`` and ``SINGLES`` read so that each read
+       samples zero to four cycles after the trailer handshake, the first to hold the count sampling two cycles after
+       it. ``TIME_ERRORS`` and ``CALIB_LATE`` read from before to after their count, held no earlier than the cycle
+       after their time base sample
+     - Receive checks, Time base sampling, Meeting requests
+     - ``spec_tests.py::test_packet_count_cycle``
 
 A test named ``spec_tests.py::<test>`` lies in ``dv/tests/top/spec_tests.py`` and is run by ``test_spec.py`` on the
 build ``spec``. ``test_spec.py`` splits the nine into two parts in the same way as the feature tests. The nine

@@ -38,7 +38,10 @@ TESTS = (
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_packet_count_cycle": "PACKETS and SINGLES first show a good packet in a read sampling three cycles after "
+                               "its trailer handshake, one cycle later than Receive checks gives",
+}
 
 
 def run_one(name):
