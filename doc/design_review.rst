@@ -278,3 +278,13 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - An arm is refused with ``ARM_ERROR`` bit 2 when its lead is below 2^10. Every item that can pass the gate
        before the enabled lane's first floor leads the time base of the arm by at most 1023 LSB.
      - ``dv/tests/ctrl`` test_arm_lead, test_arm_lead_after_enable, ``dv/tests/top`` test_arm_lead_after_enable
+   * - T17
+     - A good heartbeat on a quiet link has its trailer handshake in cycle ``k``, and ``PACKETS`` is read with its
+       read address handshake in cycle ``k + 1``. Receive checks gave the count in cycle ``k + 1``, so the read
+       should return it, but it returns the old value, because the link counters register every increment before
+       adding it.
+     - minor
+     - The specification now gives the count in the second cycle after the trailer handshake, the same increment
+       stage that puts ``WATCHDOG`` two cycles after a stall entry, and gives the cycles in which ``TIME_ERRORS`` and
+       ``CALIB_LATE`` count.
+     - ``dv/tests/top`` test_packet_count_cycle

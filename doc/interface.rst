@@ -182,8 +182,8 @@ with the old setting. ``TREADY_LOW``, the reorder buffer and the merge use the n
 disabled in cycle ``H + 2`` empties its receive buffer at the end of that cycle, so its ``tready`` can still be low in
 cycle ``H + 2`` and is high from cycle ``H + 3``.
 
-A good packet is counted in ``PACKETS`` and ``SINGLES`` in the cycle after its trailer handshake, before its payload
-words are accepted. Time base sampling gives the cycle in which a payload word is accepted, and when the receive buffer
+A good packet is counted in ``PACKETS`` and ``SINGLES`` in the second cycle after its trailer handshake, before its
+payload words are accepted. Time base sampling gives the cycle in which a payload word is accepted, and when the receive buffer
 still holds words of earlier packets, a word is accepted no earlier than the cycle after the word before it. At a
 disable, a payload word that reaches its acceptance cycle by cycle ``H + 2`` is checked and passed on as usual. Every
 later payload word of a good packet is discarded without counting, so its single is counted in ``SINGLES`` and in no
@@ -253,6 +253,10 @@ that cycle. A lane enters the stalled state in cycle ``c`` when the time base of
 ``WATCHDOG_LIMIT`` past ``N`` (as Link watchdog defines it) and no single or heartbeat is accepted in cycle ``c - 1``
 or ``c``. ``LINK_STALLED`` holds the stall from cycle ``c + 1``, and ``WATCHDOG`` and ``INT_STATUS.LINK_WATCHDOG``
 from cycle ``c + 2``. The lane leaves the stalled state in the cycle after an acceptance.
+
+A single or heartbeat in payload word ``i`` that fails the time check is counted in ``TIME_ERRORS`` in cycle
+``k + 6 + i``, and a single in payload word ``i`` dropped by the late check is counted in ``CALIB_LATE`` in cycle
+``k + 8 + i``.
 
 These cycles hold when the receive buffer holds no word of an earlier packet at the trailer handshake and nothing holds
 the lane. Backpressure behind the link receiver, or a synthetic heartbeat taking the lane for a cycle, delays every

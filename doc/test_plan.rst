@@ -658,10 +658,15 @@ with the model.
        written until ``RING_CONSUMER`` passes zero
      - Descriptor ring, Loss
      - ``release_tests.py::test_descriptor_index_wrap``
+   * - Good heartbeat and singles packets on a quiet link with ``PACKETS`` and ``SINGLES`` read so that each read
+       samples zero to four cycles after the trailer handshake, the first to hold the count sampling three cycles
+       after it, and ``TIME_ERRORS`` and ``CALIB_LATE`` read from before to after their count, first held seven and
+       nine cycles after it
+     - Receive checks, Time base sampling, Meeting requests
+     - ``spec_tests.py::test_packet_count_cycle``
 
 A test named ``spec_tests.py::<test>`` lies in ``dv/tests/top/spec_tests.py`` and is run by ``test_spec.py`` on the
-build ``spec``. ``test_spec.py`` splits the nine into two parts in the same way as the feature tests. The nine
-take about two and a half minutes of simulation together.
+build ``spec``. ``test_spec.py`` splits them into two parts in the same way as the feature tests.
 
 A test named ``release_tests.py::<test>`` lies in ``dv/tests/top/release_tests.py`` and is run by ``test_release.py``
 on the build ``release``. Two of them start from a state loaded into the simulator's copy of the list-mode flops,

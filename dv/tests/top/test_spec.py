@@ -31,13 +31,15 @@ TESTS = (
     "test_timebase_latch_and_tags",
     "test_host_port_and_reset_cases",
     "test_reorder_overflow_order",
+    "test_packet_count_cycle",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+}
 
 
 def run_one(name):
