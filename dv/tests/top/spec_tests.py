@@ -515,9 +515,39 @@ async def test_addresses_above_4gib(dut):
 TRAP = 0x0_6600_0000
 
 
-async def check_with_loss(check, bench, frame, prediction, stage):
-    """Check a frame that lost records: the events written are an ordered subset of the model's, the losses add
-    up in the registers, the loss records and the frame close record, and the histograms are exact."""
+def with_losses(prediction, seen, frame, edges=()):
+    """Return the model's records as a frame that lost events writes them, and the events lost by class. The model's
+    events missing from seen are the lost ones. The first record written after each run of them gets a loss record
+    and a gate state record in front of it, and the frame close record carries the totals."""
+    kept = iter(r for r in seen if lmode.record_type(r) == lmode.EVENT)
+    wanted = next(kept, None)
+    records, lost, run = [], [0, 0], [0, 0]
+    for record in prediction.records:
+        kind = lmode.record_type(record)
+        if kind == lmode.EVENT and record != wanted:
+            pair_class = lmode.decode(record)["pair_class"]
+            lost[pair_class] += 1
+            run[pair_class] += 1
+            continue
+        if kind == lmode.EVENT:
+            wanted = next(kept, None)
+        if kind == lmode.FRAME_CLOSE:
+            record = lmode.frame_close_record(frame.stop, frame.number, *lost)
+
+        # Report the run just ended in front of the record
+        if any(run):
+            time = lmode.record_time(record)
+            levels = lmode.gate_levels_at(edges, frame.start + frame.elapsed(time))
+            records += [lmode.loss_record(run[0], run[1], 0, frame.number), lmode.gate_state_record(time, levels)]
+            run = [0, 0]
+        records.append(record)
+    return records, lost
+
+
+async def check_with_loss(check, bench, frame, prediction, stage, links):
+    """Check a frame that lost events against the model: the events written are an ordered subset of the model's,
+    and every counter, both histograms and every record are exact once the lost events are known. Return the
+    events lost by class."""
     env = bench.env
     records = frame_records(bench, frame)
     expected = [r for r in prediction.records if lmode.record_type(r) == lmode.EVENT]
@@ -525,21 +555,33 @@ async def check_with_loss(check, bench, frame, prediction, stage):
     remaining = iter(expected)
     check.true("written events are not an ordered subset of the model's",
                all(any(r == e for e in remaining) for r in seen))
-    lost = [stage[IDX["LOST_PROMPT"]], stage[IDX["LOST_DELAYED"]]]
-    check.eq("events written and lost against the model", len(seen) + sum(lost), len(expected))
-    check.eq("LOST_PROMPT and LOST_DELAYED registers",
-             [await env.read(regs.LOST_PROMPT), await env.read(regs.LOST_DELAYED)], lost)
-    losses = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.LOSS]
-    check.eq("loss record totals", [sum(d["prompt"] for d in losses), sum(d["delayed"] for d in losses)], lost)
-    close = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.FRAME_CLOSE]
-    check.eq("frame close loss totals", [(d["lost_prompt"], d["lost_delayed"]) for d in close], [tuple(lost)])
-    sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_PROMPT), prediction.hist_prompt.counts,
-                         "prompt histogram")
-    sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_DELAYED), prediction.hist_delayed.counts,
-                         "delayed histogram")
-    for name in ("MERGED", "PROMPT_PAIRS", "DELAYED_PAIRS"):
-        check.eq(f"stage counter {name}", stage[IDX[name]], prediction.stage[IDX[name]])
-    return sum(lost)
+
+    # Which events are lost depends on when each record is written against when the host returns a buffer, and the
+    # specification gives the latency of neither, so the lost events are taken from the records written. Every
+    # count, loss record and gate state record then follows from them.
+    edges = lmode.gate_edges(env.gate_samples) if tb_env.GATES_BUILT else ()
+    written, lost = with_losses(prediction, records, frame, edges)
+    changes = dict(LOST_PROMPT=lost[0], LOST_DELAYED=lost[1], LOST_OTHER=0,
+                   RECORDS_PROMPT=prediction.stage[IDX["RECORDS_PROMPT"]] - lost[0],
+                   RECORDS_DELAYED=prediction.stage[IDX["RECORDS_DELAYED"]] - lost[1])
+    counts = list(prediction.stage)
+    for name, value in changes.items():
+        counts[IDX[name]] = value
+    sc.check_exact(check, bench, dataclasses.replace(prediction, records=written, stage=counts), stage, links,
+                   records)
+    check.eq("per-stage counters 26 to 31", stage[26:32], [0] * 6)
+    check.eq("LOST_PROMPT, LOST_DELAYED and LOST_OTHER registers",
+             [await env.read(address) for address in (regs.LOST_PROMPT, regs.LOST_DELAYED, regs.LOST_OTHER)],
+             [lost[0], lost[1], 0])
+
+    # Compare the link counters that the frame check leaves out
+    # PACKETS is left to its range, because heartbeats keep arriving while the counters are read and the
+    # specification gives no cycle in which a read sees a packet counted.
+    for link in range(env.links):
+        for name in ("WATCHDOG", "TREADY_LOW", "OVERFLOWS"):
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"link {link} counter {name}", links[link][j], prediction.link_counters[link][j])
+    return lost
 
 
 class TrapRing(sc.RingHost):
@@ -597,9 +639,9 @@ class TrapRing(sc.RingHost):
 async def test_descriptor_ownership(dut):
     """The host holds each buffer a while with a trap descriptor in its slot, and writes the real descriptor just
     before it advances RING_CONSUMER, which trails the buffers taken by five and starts below zero, so the block
-    owns three of eight descriptors. One buffer is held until the ring has run full and records are lost. No
-    descriptor is read before the first arm, no record reaches the trap, and the records written, the losses and
-    the histograms agree with the model."""
+    owns three of eight descriptors. One buffer is held until the ring has run full and events are lost. No
+    descriptor is read before the first arm, no record reaches the trap, and once the lost events are known every
+    counter, record and histogram counter equals the model."""
     env = Env(dut, seed=74)
 
     async def body():
@@ -631,16 +673,18 @@ async def test_descriptor_ownership(dut):
         frame = await bench.run_frame(lambda start, stop, first: bench.phantom(rng, max(first, start - 200_000),
                                                                                stop + 200_000, 10e6, 2e6)[0],
                                       rng, lead_cycles=900, frame_cycles=6000)
-        sub, prediction, stage, _ = await full_check(bench, frame, exact=False)
+        sub, prediction, stage, links = await full_check(bench, frame, exact=False)
         check.errors += sub.errors
         watch.stop()
-        await check_with_loss(check, bench, frame, prediction, stage)
+        lost = await check_with_loss(check, bench, frame, prediction, stage, links)
+        check.true("no event lost with the ring full", sum(lost) > 0)
         trapped = [(cycle, line) for cycle, _, line, _ in env.lmode.write_log if in_region(line << 5, TRAP, 4096)]
         check.eq("list-mode writes to the trap", trapped, [])
         check.eq("buffers completed from the one held on, at the fullest", bench.ring.fullest,
                  bench.ring.size - bench.ring.lag)
-        env.log.info("%d descriptor reads, %d buffers, at most %d held by the host, %d records in the frame",
-                     len(watch.lmode), len(bench.ring.buffers), bench.ring.fullest, len(frame_records(bench, frame)))
+        env.log.info("%d descriptor reads, %d buffers, at most %d held by the host, %d records in the frame, %d "
+                     "prompt and %d delayed events lost", len(watch.lmode), len(bench.ring.buffers),
+                     bench.ring.fullest, len(frame_records(bench, frame)), *lost)
         check.finish()
 
     await watchdog(body(), 60000, "test_descriptor_ownership")
