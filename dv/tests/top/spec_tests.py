@@ -12,8 +12,9 @@ import scenario as sc
 from env import Env, watchdog
 import feature_tests as ft
 from feature_tests import Clusters
-from model import lmode, pipeline, regs, stimulus
+from model import lmode, pipeline, regs, stimulus, stream
 from model import link as lk
+from model.timebase import TIME_MASK
 from top_tests import frame_records, full_check
 
 IDX = pipeline.STAGE
@@ -690,11 +691,108 @@ async def test_descriptor_ownership(dut):
     await watchdog(body(), 60000, "test_descriptor_ownership")
 
 
+@dataclasses.dataclass
+class FrameDoneTiming:
+    """Cycles measured at the ports that place a host access around the cycle that raises FRAME_DONE."""
+
+    write_delay: int
+    read_delay: int
+    irq_delay: int
+    limit: int
+    lead: int = 40
+    done: int = None
+
+    def cycle_of(self, released, target, delay):
+        """Cycle to issue an access so that its handshake falls target cycles from frame done."""
+        return released + self.done - self.irq_delay - 1 + target - delay
+
+
+async def silent_frame(env, bench, frames, number, ahead=60000):
+    """Arm a frame that opens and closes at once, because no link is enabled, and keep it in frames."""
+    start = env.timebase.now + ahead
+    frames[number] = stream.Frame(start, start + 30000, number)
+    await bench.arm(start, start + 30000, number)
+
+
+async def release_frame_done(env, bench, watch, timing):
+    """Hold the last dump response of an armed frame and release it lead cycles later; return the release cycle
+    and the irq rises seen before it."""
+    queue = await ft.hold_last_dump_response(env, bench, timing.limit)
+    cycle = await ft.settle(env)
+    rises = len(watch.irq_rises)
+    ft.release_at(queue, cycle + timing.lead)
+    return cycle + timing.lead, rises
+
+
+async def silent_frame_done(env, bench, watch, timing, frames, number):
+    """Run a silent frame and release its last dump response; return the release cycle and the irq rises."""
+    await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+    await silent_frame(env, bench, frames, number)
+    return await release_frame_done(env, bench, watch, timing)
+
+
+async def measure_frame_done(env, watch, timing, released, rises):
+    """Take the cycles from the release of the last dump response to irq."""
+    await env.wait_cycles(timing.lead + 40)
+    assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
+    timing.done = watch.irq_rises[rises] - released
+    env.log.info("irq %d cycles after the last dump response, %d after INT_STATUS", timing.done, timing.irq_delay)
+
+
+async def write_across_frame_done(env, bench, check, watch, timing, frames, number, address, name, writes, held):
+    """Write a locked register once in each of a row of silent frames, at each (target, value) of writes, with the
+    write handshake target cycles from the cycle that raises FRAME_DONE. A write in or before that cycle must get
+    SLVERR and leave the register as it was, and a later one must be taken. Return the offsets from frame done at
+    which the writes were placed, and the last frame number."""
+    offsets = []
+    for target, value in writes:
+        number += 1
+        released, rises = await silent_frame_done(env, bench, watch, timing, frames, number)
+        handshake, response = await ft.timed_write(env, watch, timing.cycle_of(released, target, timing.write_delay),
+                                                   address, value)
+        await env.wait_cycles(40)
+        if not check.true(f"{name} write at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
+            continue
+
+        # Place the write by the irq it saw, and check the outcome on its side of frame done
+        offset = handshake - (watch.irq_rises[rises] - timing.irq_delay - 1)
+        offsets.append(offset)
+        seen = await env.read(address)
+        env.log.info("%s write %+d cycles from frame done: response %d, %s 0x%x", name, offset, response, name, seen)
+        check.eq(f"{name} write {offset:+d} cycles from frame done: response", response,
+                 regs.OKAY if offset > 0 else regs.SLVERR)
+        if offset > 0:
+            held = value
+        check.eq(f"{name} after a write {offset:+d} cycles from frame done", seen, held)
+        await bench.ring.poll()
+    return offsets, number
+
+
+def check_silent_frames(check, bench, frames):
+    """Check that each frame armed with no link enabled holds only its open and close records, whose fields carry
+    the programmed start, stop and frame number and no loss, and that the records equal the model's."""
+    written = sc.frames_of(bench.ring.records())
+    edges = lmode.gate_edges(bench.env.gate_samples) if tb_env.GATES_BUILT else ()
+    for number, frame in sorted(frames.items()):
+        records = written.get(number, [])
+        start, stop = frame.start & TIME_MASK, frame.stop & TIME_MASK
+        check.eq(f"frame 0x{number:x} records against the programmed frame", [lmode.decode(r) for r in records],
+                 [dict(type="frame_open", start=start, frame=number, stop=stop),
+                  dict(type="frame_close", stop=stop, frame=number, lost_prompt=0, lost_delayed=0)])
+        for record in records:
+            check.true(f"frame 0x{number:x}: unused bits set in record 0x{record:032x}",
+                       lmode.unused_bits_clear(record))
+        sc.compare_records(check, records, lmode.frame_records(frame, [], edges=edges),
+                           f"frame 0x{number:x} records against the model")
+    return written
+
+
 @cocotb.test()
 async def test_config_write_meets_frame_done(dut):
     """HORIZON writes with their handshake from two cycles before to two cycles after the cycle that raises
     FRAME_DONE are refused as locked up to and including that cycle and taken after it, and reads of STATUS and
-    INT_STATUS timed around that cycle see ARMED fall in the cycle FRAME_DONE is set."""
+    INT_STATUS timed around that cycle see ARMED fall in the cycle FRAME_DONE is set. Each frame, armed with no link
+    enabled, writes only its open and close records with the programmed start, stop and frame number."""
     env = Env(dut, seed=75)
 
     async def body():
@@ -703,72 +801,39 @@ async def test_config_write_meets_frame_done(dut):
         env.ring_task.cancel()
         check = sc.Checker(env.log)
         watch = ft.PortWatch(env)
-        lead = 40
-        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+        frames = {}
 
         # Measure the host port and the irq delay
-        write_delay, read_delay, delay = await ft.host_timing(env, bench, watch)
+        timing = FrameDoneTiming(*await ft.host_timing(env, bench, watch),
+                                 limit=3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link))
 
         # Disable every link, so each frame opens and closes at its arm
         await env.write(regs.LINK_ENABLE, 0)
         await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
-        number = 0x70
-
-        async def frame_done_at():
-            """Run a silent frame and release its last dump response; return the release cycle and irq rise count."""
-            nonlocal number
-            number += 1
-            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-            await ft.silent_frame(env, bench, number)
-            queue = await ft.hold_last_dump_response(env, bench, limit)
-            cycle = await ft.settle(env)
-            rises = len(watch.irq_rises)
-            ft.release_at(queue, cycle + lead)
-            return cycle + lead, rises
+        number = 0x71
 
         # Measure the cycles from the last dump response to irq
-        released, rises = await frame_done_at()
-        await env.wait_cycles(lead + 40)
-        assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
-        done = watch.irq_rises[rises] - released
-        env.log.info("irq %d cycles after the last dump response, %d after INT_STATUS", done, delay)
+        await measure_frame_done(env, watch, timing,
+                                 *await silent_frame_done(env, bench, watch, timing, frames, number))
         await bench.ring.poll()
 
         # Sweep a HORIZON write across the cycle that raises FRAME_DONE
-        held = await env.read(regs.HORIZON)
-        writes = {}
-        for target in (-2, -1, 0, 1, 2):
-            released, rises = await frame_done_at()
-            value = 20000 + 16 * (target + 2)
-            handshake, response = await ft.timed_write(env, watch, released + done - delay - 1 + target - write_delay,
-                                                       regs.HORIZON, value)
-            await env.wait_cycles(40)
-            if not check.true(f"write at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
-                continue
-            offset = handshake - (watch.irq_rises[rises] - delay - 1)
-            seen = await env.read(regs.HORIZON)
-            writes[offset] = response
-            env.log.info("HORIZON write %+d cycles from frame done: response %d, HORIZON %d", offset, response, seen)
-            if offset <= 0:
-                check.eq(f"HORIZON write {offset:+d} cycles from frame done: response", response, regs.SLVERR)
-                check.eq(f"HORIZON after a write {offset:+d} cycles from frame done", seen, held)
-            else:
-                check.eq(f"HORIZON write {offset:+d} cycles from frame done: response", response, regs.OKAY)
-                check.eq(f"HORIZON after a write {offset:+d} cycles from frame done", seen, value)
-                held = value
-            await bench.ring.poll()
-        check.true(f"writes placed at {sorted(writes)}, not at -1, 0 and +1", {-1, 0, 1} <= set(writes))
+        writes = [(target, 20000 + 16 * (target + 2)) for target in (-2, -1, 0, 1, 2)]
+        offsets, number = await write_across_frame_done(env, bench, check, watch, timing, frames, number,
+                                                        regs.HORIZON, "HORIZON", writes, await env.read(regs.HORIZON))
+        check.true(f"writes placed at {sorted(offsets)}, not at -1, 0 and +1", {-1, 0, 1} <= set(offsets))
 
         # Read STATUS and INT_STATUS one cycle before and in the cycle that raises FRAME_DONE
         reads = {}
         for address, target in ((regs.STATUS, -1), (regs.STATUS, 0), (regs.INT_STATUS, -1), (regs.INT_STATUS, 0)):
-            released, rises = await frame_done_at()
-            accepted, value = await ft.timed_read(env, watch, released + done - delay - 1 + target - read_delay,
+            number += 1
+            released, rises = await silent_frame_done(env, bench, watch, timing, frames, number)
+            accepted, value = await ft.timed_read(env, watch, timing.cycle_of(released, target, timing.read_delay),
                                                   address)
             await env.wait_cycles(40)
             if not check.true(f"read at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
                 continue
-            offset = accepted - (watch.irq_rises[rises] - delay - 1)
+            offset = accepted - (watch.irq_rises[rises] - timing.irq_delay - 1)
             reads[(address, offset)] = value
             if address == regs.STATUS:
                 check.eq(f"STATUS.ARMED read {offset:+d} cycles from frame done", bool(value & regs.ST_ARMED),
@@ -783,14 +848,11 @@ async def test_config_write_meets_frame_done(dut):
         env.log.info("reads around frame done: %s", {f"0x{a:x} {o:+d}": hex(v) for (a, o), v in reads.items()})
         watch.stop()
 
-        # Check each frame armed with no link enabled holds only its open and close records
+        # Check the records of every frame against the programmed frames and the model
         await bench.ring.poll()
-        frames = sc.frames_of(bench.ring.records())
-        check.eq("frames written", sorted(frames), list(range(0x71, number + 1)))
-        for frame_number, records in sorted(frames.items()):
-            decoded = [lmode.decode(r) for r in records]
-            check.eq(f"records of frame 0x{frame_number:x}", [(d["type"], d.get("stop")) for d in decoded],
-                     [("frame_open", decoded[0].get("stop")), ("frame_close", decoded[0].get("stop"))])
+        written = check_silent_frames(check, bench, frames)
+        check.eq("frames written", sorted(written), sorted(frames))
+        env.log.info("frames 0x%x to 0x%x each wrote their open and close records", min(frames), max(frames))
         check.finish()
 
     await watchdog(body(), 120000, "test_config_write_meets_frame_done")
@@ -1134,11 +1196,12 @@ async def test_reorder_overflow_order(dut):
     await watchdog(body(), 40000, "test_reorder_overflow_order")
 
 
-async def arm_with_write_behind(env, watch, number, value):
-    """Arm a frame with a LINK_ENABLE write presented right behind the CONTROL write; return the cycles between
-    their write handshakes and the responses of both."""
+async def arm_with_write_behind(env, watch, frames, number, value):
+    """Arm a silent frame with a LINK_ENABLE write presented right behind the CONTROL write, and keep the frame in
+    frames; return the cycles between their write handshakes and the responses of both."""
     start = env.timebase.now + 60000
     stop = start + 30000
+    frames[number] = stream.Frame(start, stop, number)
     for address, data in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
                           (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF),
                           (regs.FRAME_NUMBER, number)):
@@ -1212,63 +1275,31 @@ async def test_link_enable_locked_in_frame(dut):
 
         # Measure the host port and the irq delay
         watch = ft.PortWatch(env)
-        write_delay, read_delay, delay = await ft.host_timing(env, bench, watch)
+        timing = FrameDoneTiming(*await ft.host_timing(env, bench, watch),
+                                 limit=3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link))
 
         # Disable every link, so each later frame opens and closes at its arm
         await env.write(regs.LINK_ENABLE, 0)
         await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         packets = [await env.read(regs.link_counter(link, lk.PACKETS)) for link in range(env.links)]
-        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
-        lead = 40
 
         # Arm with an enable of every link right behind, and measure the cycles from the last dump response to irq
+        frames = {}
         number = 0x70
-        gap, armed, response = await arm_with_write_behind(env, watch, number, all_links)
+        gap, armed, response = await arm_with_write_behind(env, watch, frames, number, all_links)
         check.eq("response to the arm", armed, regs.OKAY)
         check.eq("ARM_ERROR of the arm", await env.read(regs.ARM_ERROR), 0)
         check.eq(f"response to LINK_ENABLE written {gap} cycles after the arm", response, regs.SLVERR)
         check.eq(f"LINK_ENABLE after a write {gap} cycles after the arm", await env.read(regs.LINK_ENABLE), 0)
         env.log.info("LINK_ENABLE write handshake %d cycles after the arm's, response %d", gap, response)
-        queue = await ft.hold_last_dump_response(env, bench, limit)
-        cycle = await ft.settle(env)
-        rises = len(watch.irq_rises)
-        ft.release_at(queue, cycle + lead)
-        await env.wait_cycles(lead + 40)
-        assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
-        done = watch.irq_rises[rises] - (cycle + lead)
-        env.log.info("irq %d cycles after the last dump response, %d after INT_STATUS", done, delay)
+        await measure_frame_done(env, watch, timing, *await release_frame_done(env, bench, watch, timing))
         await bench.ring.poll()
 
         # Sweep a LINK_ENABLE write across the cycle that raises FRAME_DONE
-        held = 0
-        offsets = []
-        for target, value in ((-1, all_links), (0, all_links), (1, 1)):
-            number += 1
-            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-            await ft.silent_frame(env, bench, number)
-            queue = await ft.hold_last_dump_response(env, bench, limit)
-            cycle = await ft.settle(env)
-            rises = len(watch.irq_rises)
-            ft.release_at(queue, cycle + lead)
-            handshake, response = await ft.timed_write(env, watch, cycle + lead + done - delay - 1 + target
-                                                       - write_delay, regs.LINK_ENABLE, value)
-            await env.wait_cycles(40)
-            if not check.true(f"write at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
-                continue
-            offset = handshake - (watch.irq_rises[rises] - delay - 1)
-            offsets.append(offset)
-            enables = await env.read(regs.LINK_ENABLE)
-            env.log.info("LINK_ENABLE write %+d cycles from frame done: response %d, LINK_ENABLE 0x%x", offset,
-                         response, enables)
-            if offset <= 0:
-                check.eq(f"LINK_ENABLE write {offset:+d} cycles from frame done: response", response, regs.SLVERR)
-                check.eq(f"LINK_ENABLE after a write {offset:+d} cycles from frame done", enables, held)
-            else:
-                check.eq(f"LINK_ENABLE write {offset:+d} cycles from frame done: response", response, regs.OKAY)
-                check.eq(f"LINK_ENABLE after a write {offset:+d} cycles from frame done", enables, value)
-                held = value
-            await bench.ring.poll()
+        writes = ((-1, all_links), (0, all_links), (1, 1))
+        offsets, number = await write_across_frame_done(env, bench, check, watch, timing, frames, number,
+                                                        regs.LINK_ENABLE, "LINK_ENABLE", writes, 0)
         check.eq("LINK_ENABLE writes placed from frame done", offsets, [-1, 0, 1])
         watch.stop()
 
@@ -1277,12 +1308,8 @@ async def test_link_enable_locked_in_frame(dut):
             check.eq(f"link {link} PACKETS while disabled", await env.read(regs.link_counter(link, lk.PACKETS)),
                      packets[link])
 
-        # Check each frame armed with no link enabled holds only its open and close records
-        frames = sc.frames_of(bench.ring.records())
-        for frame_number in range(0x70, number + 1):
-            decoded = [lmode.decode(r) for r in frames.get(frame_number, [])]
-            check.eq(f"records of frame 0x{frame_number:x}", [d["type"] for d in decoded],
-                     ["frame_open", "frame_close"])
+        # Check the records of every frame armed with no link enabled against the programmed frames and the model
+        check_silent_frames(check, bench, frames)
         check.finish()
 
     await watchdog(body(), 90000, "test_link_enable_locked_in_frame")
