@@ -3,6 +3,7 @@
 import dataclasses
 import itertools
 import random
+from collections import deque
 
 import numpy as np
 
@@ -117,7 +118,9 @@ class EnableWatch:
     """LINK_ENABLE changes as each link sees them, taken at the write handshake.
 
     A change applies to the words a link takes after the handshake cycle, so its index counts the words taken up
-    to and including that cycle. The watch belongs to one reset, because the bench counts words from the last
+    to and including that cycle. A refused write (LINK_ENABLE is locked from an accepted arm until frame done) gets
+    SLVERR and changes nothing, and a write is acknowledged with OKAY only once the register holds it, so a change
+    is kept only on an OKAY response. The watch belongs to one reset, because the bench counts words from the last
     reset.
     """
 
@@ -136,8 +139,15 @@ class EnableWatch:
     async def _run(self):
         dut = self.env.dut
         address = data = None
+        pending = deque()
         while True:
             await RisingEdge(dut.clk)
+
+            # Keep or drop the oldest write on its response, because writes are answered in order
+            if pending and int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+                write = pending.popleft()
+                if write is not None:
+                    self._settle(*write, int(dut.s_axil_bresp.value))
             if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
                 address = int(dut.s_axil_awaddr.value) & 0xFFFFFF
             if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
@@ -148,17 +158,22 @@ class EnableWatch:
             # Take the word counts once the bench has stepped the links at this edge
             if address == regs.LINK_ENABLE:
                 await ReadOnly()
-                self._change(data & ALL_LINKS)
+                pending.append((data & ALL_LINKS, self._presented(), [len(words) for words in self.env.sent],
+                                self.env.cycle))
+            else:
+                pending.append(None)
             address = data = None
 
-    def _change(self, value):
-        env = self.env
-        handshake = self._presented()
-        for link in range(env.links):
+    def _settle(self, value, handshake, counts, cycle, response):
+        if response != regs.OKAY:
+            self.env.log.info("LINK_ENABLE write of 0x%x at cycle %d refused, the enables stay 0x%x", value, cycle,
+                              self.state)
+            return
+        for link in range(self.env.links):
             if (value ^ self.state) >> link & 1:
                 # The lane loads T from the time base two cycles after the handshake
                 self.changes[link].append(pipeline.LinkEnable(
-                    len(env.sent[link]), bool(value >> link & 1), handshake, cycle=env.cycle,
+                    counts[link], bool(value >> link & 1), handshake, cycle=cycle,
                     lane_timebase=handshake + TICKS_PER_CLOCK_X2))
         self.state = value
 
