@@ -226,8 +226,31 @@ class AxiSlave:
     def errors(self):
         return self.errors_given["R"] + self.errors_given["B"]
 
+    def read_log_gaps(self, first, last, stretches=1):
+        """Return a message when the in-flight log cannot stand for cycles first to last: it is empty, or one of
+        that many equal stretches of the window saw no read accepted. Otherwise return None."""
+        if last < first:
+            return f"{self.prefix}: window of cycles {first} to {last} is empty"
+        if not self.in_flight_log:
+            return f"{self.prefix}: the in-flight log is empty, so the reads over cycles {first} to {last} are unknown"
+        accepts, previous = [], 0
+        for cycle, count in self.in_flight_log:
+            if count > previous:
+                accepts.append(cycle)
+            previous = count
+        bounds = [first + (last + 1 - first) * k // stretches for k in range(stretches + 1)]
+        for low, high in zip(bounds, bounds[1:]):
+            if not any(low <= cycle < high for cycle in accepts):
+                return (f"{self.prefix}: no read accepted in cycles {low} to {high - 1} of the window {first} to "
+                        f"{last}, so the in-flight log of {len(self.in_flight_log)} entries does not cover it")
+        return None
+
     def reads_in_flight(self, first, last):
-        """Return the mean and peak of the reads in flight over cycles first to last."""
+        """Return the mean and peak of the reads in flight over cycles first to last. A log with no read accepted in
+        the window raises, because its mean and peak of zero would pass any bound."""
+        problem = self.read_log_gaps(first, last)
+        if problem:
+            raise AssertionError(problem)
         level = peak = area = 0
         since = first
         for cycle, count in self.in_flight_log:

@@ -168,6 +168,11 @@ async def test_soak_coincidences_24(dut):
                      100 * (levels >= HIST_MSHRS).mean(), length, start, reads,
                      reads / (last - first + 1) * READ_LATENCY, READ_LATENCY)
         log_mshr_summary(env, levels, first)
+
+        # Fail on a log that misses part of the frame, because its peak of zero would pass
+        stretches = max(1, round((last + 1 - first) / BLOCK_CYCLES))
+        problem = env.hist.read_log_gaps(first, last, stretches)
+        check.true(f"histogram reads outstanding not measured: {problem}", problem is None)
         check.true(f"histogram reads outstanding peaked at {levels.max()}, above the {HIST_MSHRS} MSHRs",
                    levels.max() <= HIST_MSHRS)
         env.log.info("test wall time %.0f s, %d cycles", time.monotonic() - wall, env.cycle)
