@@ -611,11 +611,13 @@ with the model.
      - Ports, Histogram, Descriptor ring, Statistics
      - ``spec_tests.py::test_addresses_above_4gib``
    * - Descriptors in slots the block does not own, ``RING_CONSUMER`` below zero and across 2^32, no descriptor read
-       before the first arm, and a full ring with loss
+       before the first arm, and a full ring with loss, with every counter and record equal to the model once the
+       lost events are known
      - Descriptor ring, Loss, Meeting requests
      - ``spec_tests.py::test_descriptor_ownership``
    * - A ``HORIZON`` write from two cycles before to two after the cycle that raises ``FRAME_DONE``, ``STATUS`` and
-       ``INT_STATUS`` read around it, and frames armed with no link enabled
+       ``INT_STATUS`` read around it, and frames armed with no link enabled, whose open and close records carry the
+       programmed start, stop and frame number
      - Meeting requests, Frames
      - ``spec_tests.py::test_config_write_meets_frame_done``
    * - A ``LINK_ENABLE`` write that disables one link inside an open frame with traffic on every link, refused with
@@ -638,15 +640,15 @@ build ``spec``. ``test_spec.py`` splits the nine into two parts in the same way 
 take about two and a half minutes of simulation together.
 
 A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
-build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog.
-A frame that lost records is checked as an ordered subset of the model's, with its loss records equal to ``LOST_*``
-and the close record's totals. The model places each link enable change at the cycle of its ``LINK_ENABLE`` write
-handshake and follows every payload word by its acceptance cycle. The counters of a link enabled again must match
-the model with each disable applied exactly at its write handshake. ``RELEASED`` may fall short by the singles that
-the flush of the lane FIFO can catch, because that flush depends on timing the ports do not show. The floor probe sends heartbeats 40,000 LSB ahead of the time base,
-beyond the rule that the time base leads every raw stamp, because within that rule the merge floor cannot lead the
-time base by more than the calibration offset. The model predicts its frames from the merge floor and the last item
-taken before each arm.
+build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog. A
+frame that lost records is checked as an ordered subset of the model's, with its loss records equal to ``LOST_*`` and
+the close record's totals. The model places each link enable change at the cycle of its ``LINK_ENABLE`` write handshake
+and follows every payload word by its acceptance cycle. A write refused with SLVERR changes no enable in the model. The
+counters of a link enabled again must match the model with each disable applied exactly at its write handshake.
+``RELEASED`` may fall short by the singles that the flush of the lane FIFO can catch, because that flush depends on
+timing the ports do not show. The floor probe sends heartbeats 40,000 LSB ahead of the time base, beyond the rule that
+the time base leads every raw stamp, because within that rule the merge floor cannot lead the time base by more than the
+calibration offset. The model predicts its frames from the merge floor and the last item taken before each arm.
 
 The wrap test loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal RAM
 word, because a wrap by counting would take 2^32 events. The stray read test holds every ready of the bench memory low
@@ -705,15 +707,16 @@ at least 40,000 cycles inside one frame. The settings of each run are chosen in 
        354.3). The test fails when ``test_randoms_24`` left no values.
 
 Two longer runs stay outside CI, each with a seed fixed before its first run. ``make soak`` runs
-``soak_tests.py::test_soak_coincidences_24``, the stimulus and checks of ``test_sustained_coincidences_24`` in one
-frame of 400,000 cycles (1.04 ms, so the frame also holds a time tag). It also checks that no histogram read is
-outstanding after frame done, and reports from the histogram master's ports the mean and peak reads outstanding, the
-cycles with all 32 outstanding and the longest run of such cycles. ``make randoms`` runs
+``soak_tests.py::test_soak_coincidences_24``, the stimulus and checks of ``test_sustained_coincidences_24`` in one frame
+of 400,000 cycles (1.04 ms, so the frame also holds a time tag). It also checks that no histogram read is outstanding
+after frame done, and reports from the histogram master's ports the mean and peak reads outstanding, the cycles with all
+32 outstanding and the longest run of such cycles. The peak must not exceed 32, and the run fails when the log of reads
+shows none accepted in one of ten equal stretches of the frame (about 40,000 cycles each). ``make randoms`` runs
 ``randoms_tests.py::test_randoms_long``, the stimulus of ``test_randoms_24`` in one frame of 800,000 cycles, so the
-median sector pair expects about 136 delayed pairs. The frame is compared with the model and the total must lie
-within 3 sigma. Each of the following checks fails a correct design with a probability of 0.1%: the chi-square of the
-276 pairs between its 0.1% and 99.9% points, the number of pairs beyond 3 sigma against a Poisson count with the
-mean expected by chance, and the mean z of each sector difference times the root of its pairs within 4.09.
+median sector pair expects about 136 delayed pairs. The frame is compared with the model and the total must lie within 3
+sigma. Each of the following checks fails a correct design with a probability of 0.1%: the chi-square of the 276 pairs
+between its 0.1% and 99.9% points, the number of pairs beyond 3 sigma against a Poisson count with the mean expected by
+chance, and the mean z of each sector difference times the root of its pairs within 4.09.
 
 Configuration ranges
 ====================
