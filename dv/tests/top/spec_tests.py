@@ -576,13 +576,47 @@ async def check_with_loss(check, bench, frame, prediction, stage, links):
              [lost[0], lost[1], 0])
 
     # Compare the link counters that the frame check leaves out
-    # PACKETS is left to its range, because heartbeats keep arriving while the counters are read and the
-    # specification gives no cycle in which a read sees a packet counted.
     for link in range(env.links):
         for name in ("WATCHDOG", "TREADY_LOW", "OVERFLOWS"):
             j = lk.LINK_COUNTER_NAMES.index(name)
             check.eq(f"link {link} counter {name}", links[link][j], prediction.link_counters[link][j])
+
+    # Read PACKETS again at a known cycle, because heartbeats keep arriving while the counters are read
+    watch = WordsAtRead(env)
+    for link in range(env.links):
+        value = await env.read(regs.link_counter(link, lk.PACKETS))
+        taken = watch.reads[-1][link]
+        model = pipeline.link_model(bench.settings, link, env.sent[link], bench.banks()[link])
+        expected = model.packets_after[taken - 1] if taken else 0
+        check.eq(f"link {link} PACKETS read after {taken} words", value, expected)
+    watch.stop()
     return lost
+
+
+class WordsAtRead:
+    """Words each link had taken by the cycle before each read address handshake.
+
+    A packet is counted in the cycle after its trailer handshake, and a read returns the value held in the cycle
+    after its address handshake, so a read sees the packets whose trailer came at least one cycle before its own
+    handshake.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        previous = [len(words) for words in self.env.sent]
+        while True:
+            await ft.settle(self.env)
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.reads.append(previous)
+            previous = [len(words) for words in self.env.sent]
+
+    def stop(self):
+        self.task.cancel()
 
 
 class TrapRing(sc.RingHost):
