@@ -576,6 +576,8 @@ async def check_with_loss(check, bench, frame, prediction, stage, links):
              [lost[0], lost[1], 0])
 
     # Compare the link counters that the frame check leaves out
+    # The model keeps no watchdog and no receive buffer, so it expects no WATCHDOG and no TREADY_LOW. That holds
+    # here because every link sends a heartbeat every 48 cycles and far less than a word a cycle.
     for link in range(env.links):
         for name in ("WATCHDOG", "TREADY_LOW", "OVERFLOWS"):
             j = lk.LINK_COUNTER_NAMES.index(name)
