@@ -623,7 +623,8 @@ with the model.
    * - A ``LINK_ENABLE`` write that disables one link inside an open frame with traffic on every link, refused with
        SLVERR and the frame matching the model, and the same write taken after frame done. Writes four cycles after
        an arm's write handshake (the earliest the host port accepts) and in the cycle before and the cycle that raises
-       ``FRAME_DONE`` refused, and one in the cycle after it taken
+       ``FRAME_DONE`` refused, and one in the cycle after it taken. The open and close records of those frames carry
+       the programmed start, stop and frame number
      - Registers, Frames, Meeting requests
      - ``spec_tests.py::test_link_enable_locked_in_frame``
    * - ``TIMEBASE_HI`` latched across a time-base jump, two time tags, and gate edges exactly at the start, the first

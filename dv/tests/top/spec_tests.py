@@ -1259,7 +1259,8 @@ async def test_link_enable_locked_in_frame(dut):
     """A LINK_ENABLE write that disables link 3 while a frame with traffic on every link is open gets SLVERR and
     changes nothing, so the frame matches the model with link 3 enabled throughout, and the same write after frame
     done is taken. LINK_ENABLE writes right behind an arm's write handshake and in the cycle before and the cycle of
-    frame done are refused, and one in the cycle after frame done is taken."""
+    frame done are refused, and one in the cycle after frame done is taken. Each of those frames, armed with no link
+    enabled, writes only its open and close records with the programmed start, stop and frame number."""
     env = Env(dut, seed=79)
 
     async def body():
