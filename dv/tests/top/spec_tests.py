@@ -12,8 +12,9 @@ import scenario as sc
 from env import Env, watchdog
 import feature_tests as ft
 from feature_tests import Clusters
-from model import lmode, pipeline, regs, stimulus
+from model import lmode, pipeline, regs, stimulus, stream
 from model import link as lk
+from model.timebase import TIME_MASK
 from top_tests import frame_records, full_check
 
 IDX = pipeline.STAGE
@@ -515,9 +516,39 @@ async def test_addresses_above_4gib(dut):
 TRAP = 0x0_6600_0000
 
 
-async def check_with_loss(check, bench, frame, prediction, stage):
-    """Check a frame that lost records: the events written are an ordered subset of the model's, the losses add
-    up in the registers, the loss records and the frame close record, and the histograms are exact."""
+def with_losses(prediction, seen, frame, edges=()):
+    """Return the model's records as a frame that lost events writes them, and the events lost by class. The model's
+    events missing from seen are the lost ones. The first record written after each run of them gets a loss record
+    and a gate state record in front of it, and the frame close record carries the totals."""
+    kept = iter(r for r in seen if lmode.record_type(r) == lmode.EVENT)
+    wanted = next(kept, None)
+    records, lost, run = [], [0, 0], [0, 0]
+    for record in prediction.records:
+        kind = lmode.record_type(record)
+        if kind == lmode.EVENT and record != wanted:
+            pair_class = lmode.decode(record)["pair_class"]
+            lost[pair_class] += 1
+            run[pair_class] += 1
+            continue
+        if kind == lmode.EVENT:
+            wanted = next(kept, None)
+        if kind == lmode.FRAME_CLOSE:
+            record = lmode.frame_close_record(frame.stop, frame.number, *lost)
+
+        # Report the run just ended in front of the record
+        if any(run):
+            time = lmode.record_time(record)
+            levels = lmode.gate_levels_at(edges, frame.start + frame.elapsed(time))
+            records += [lmode.loss_record(run[0], run[1], 0, frame.number), lmode.gate_state_record(time, levels)]
+            run = [0, 0]
+        records.append(record)
+    return records, lost
+
+
+async def check_with_loss(check, bench, frame, prediction, stage, links):
+    """Check a frame that lost events against the model: the events written are an ordered subset of the model's,
+    and every counter, both histograms and every record are exact once the lost events are known. Return the
+    events lost by class."""
     env = bench.env
     records = frame_records(bench, frame)
     expected = [r for r in prediction.records if lmode.record_type(r) == lmode.EVENT]
@@ -525,21 +556,69 @@ async def check_with_loss(check, bench, frame, prediction, stage):
     remaining = iter(expected)
     check.true("written events are not an ordered subset of the model's",
                all(any(r == e for e in remaining) for r in seen))
-    lost = [stage[IDX["LOST_PROMPT"]], stage[IDX["LOST_DELAYED"]]]
-    check.eq("events written and lost against the model", len(seen) + sum(lost), len(expected))
-    check.eq("LOST_PROMPT and LOST_DELAYED registers",
-             [await env.read(regs.LOST_PROMPT), await env.read(regs.LOST_DELAYED)], lost)
-    losses = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.LOSS]
-    check.eq("loss record totals", [sum(d["prompt"] for d in losses), sum(d["delayed"] for d in losses)], lost)
-    close = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.FRAME_CLOSE]
-    check.eq("frame close loss totals", [(d["lost_prompt"], d["lost_delayed"]) for d in close], [tuple(lost)])
-    sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_PROMPT), prediction.hist_prompt.counts,
-                         "prompt histogram")
-    sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_DELAYED), prediction.hist_delayed.counts,
-                         "delayed histogram")
-    for name in ("MERGED", "PROMPT_PAIRS", "DELAYED_PAIRS"):
-        check.eq(f"stage counter {name}", stage[IDX[name]], prediction.stage[IDX[name]])
-    return sum(lost)
+
+    # Which events are lost depends on when each record is written against when the host returns a buffer, and the
+    # specification gives the latency of neither, so the lost events are taken from the records written. Every
+    # count, loss record and gate state record then follows from them.
+    edges = lmode.gate_edges(env.gate_samples) if tb_env.GATES_BUILT else ()
+    written, lost = with_losses(prediction, records, frame, edges)
+    changes = dict(LOST_PROMPT=lost[0], LOST_DELAYED=lost[1], LOST_OTHER=0,
+                   RECORDS_PROMPT=prediction.stage[IDX["RECORDS_PROMPT"]] - lost[0],
+                   RECORDS_DELAYED=prediction.stage[IDX["RECORDS_DELAYED"]] - lost[1])
+    counts = list(prediction.stage)
+    for name, value in changes.items():
+        counts[IDX[name]] = value
+    sc.check_exact(check, bench, dataclasses.replace(prediction, records=written, stage=counts), stage, links,
+                   records)
+    check.eq("per-stage counters 26 to 31", stage[26:32], [0] * 6)
+    check.eq("LOST_PROMPT, LOST_DELAYED and LOST_OTHER registers",
+             [await env.read(address) for address in (regs.LOST_PROMPT, regs.LOST_DELAYED, regs.LOST_OTHER)],
+             [lost[0], lost[1], 0])
+
+    # Compare the link counters that the frame check leaves out
+    # The model keeps no watchdog and no receive buffer, so it expects no WATCHDOG and no TREADY_LOW. That holds
+    # here because every link sends a heartbeat every 48 cycles and far less than a word a cycle.
+    for link in range(env.links):
+        for name in ("WATCHDOG", "TREADY_LOW", "OVERFLOWS"):
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"link {link} counter {name}", links[link][j], prediction.link_counters[link][j])
+
+    # Read PACKETS again at a known cycle, because heartbeats keep arriving while the counters are read
+    watch = WordsAtRead(env)
+    for link in range(env.links):
+        value = await env.read(regs.link_counter(link, lk.PACKETS))
+        taken = watch.reads[-1][link]
+        model = pipeline.link_model(bench.settings, link, env.sent[link], bench.banks()[link])
+        expected = model.packets_after[taken - 1] if taken else 0
+        check.eq(f"link {link} PACKETS read after {taken} words", value, expected)
+    watch.stop()
+    return lost
+
+
+class WordsAtRead:
+    """Words each link had taken by the cycle before each read address handshake.
+
+    A packet is counted in the cycle after its trailer handshake, and a read returns the value held in the cycle
+    after its address handshake, so a read sees the packets whose trailer came at least one cycle before its own
+    handshake.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        previous = [len(words) for words in self.env.sent]
+        while True:
+            await ft.settle(self.env)
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.reads.append(previous)
+            previous = [len(words) for words in self.env.sent]
+
+    def stop(self):
+        self.task.cancel()
 
 
 class TrapRing(sc.RingHost):
@@ -597,9 +676,9 @@ class TrapRing(sc.RingHost):
 async def test_descriptor_ownership(dut):
     """The host holds each buffer a while with a trap descriptor in its slot, and writes the real descriptor just
     before it advances RING_CONSUMER, which trails the buffers taken by five and starts below zero, so the block
-    owns three of eight descriptors. One buffer is held until the ring has run full and records are lost. No
-    descriptor is read before the first arm, no record reaches the trap, and the records written, the losses and
-    the histograms agree with the model."""
+    owns three of eight descriptors. One buffer is held until the ring has run full and events are lost. No
+    descriptor is read before the first arm, no record reaches the trap, and once the lost events are known every
+    counter, record and histogram counter equals the model."""
     env = Env(dut, seed=74)
 
     async def body():
@@ -631,26 +710,125 @@ async def test_descriptor_ownership(dut):
         frame = await bench.run_frame(lambda start, stop, first: bench.phantom(rng, max(first, start - 200_000),
                                                                                stop + 200_000, 10e6, 2e6)[0],
                                       rng, lead_cycles=900, frame_cycles=6000)
-        sub, prediction, stage, _ = await full_check(bench, frame, exact=False)
+        sub, prediction, stage, links = await full_check(bench, frame, exact=False)
         check.errors += sub.errors
         watch.stop()
-        await check_with_loss(check, bench, frame, prediction, stage)
+        lost = await check_with_loss(check, bench, frame, prediction, stage, links)
+        check.true("no event lost with the ring full", sum(lost) > 0)
         trapped = [(cycle, line) for cycle, _, line, _ in env.lmode.write_log if in_region(line << 5, TRAP, 4096)]
         check.eq("list-mode writes to the trap", trapped, [])
         check.eq("buffers completed from the one held on, at the fullest", bench.ring.fullest,
                  bench.ring.size - bench.ring.lag)
-        env.log.info("%d descriptor reads, %d buffers, at most %d held by the host, %d records in the frame",
-                     len(watch.lmode), len(bench.ring.buffers), bench.ring.fullest, len(frame_records(bench, frame)))
+        env.log.info("%d descriptor reads, %d buffers, at most %d held by the host, %d records in the frame, %d "
+                     "prompt and %d delayed events lost", len(watch.lmode), len(bench.ring.buffers),
+                     bench.ring.fullest, len(frame_records(bench, frame)), *lost)
         check.finish()
 
     await watchdog(body(), 60000, "test_descriptor_ownership")
+
+
+@dataclasses.dataclass
+class FrameDoneTiming:
+    """Cycles measured at the ports that place a host access around the cycle that raises FRAME_DONE."""
+
+    write_delay: int
+    read_delay: int
+    irq_delay: int
+    limit: int
+    lead: int = 40
+    done: int = None
+
+    def cycle_of(self, released, target, delay):
+        """Cycle to issue an access so that its handshake falls target cycles from frame done."""
+        return released + self.done - self.irq_delay - 1 + target - delay
+
+
+async def silent_frame(env, bench, frames, number, ahead=60000):
+    """Arm a frame that opens and closes at once, because no link is enabled, and keep it in frames."""
+    start = env.timebase.now + ahead
+    frames[number] = stream.Frame(start, start + 30000, number)
+    await bench.arm(start, start + 30000, number)
+
+
+async def release_frame_done(env, bench, watch, timing):
+    """Hold the last dump response of an armed frame and release it lead cycles later; return the release cycle
+    and the irq rises seen before it."""
+    queue = await ft.hold_last_dump_response(env, bench, timing.limit)
+    cycle = await ft.settle(env)
+    rises = len(watch.irq_rises)
+    ft.release_at(queue, cycle + timing.lead)
+    return cycle + timing.lead, rises
+
+
+async def silent_frame_done(env, bench, watch, timing, frames, number):
+    """Run a silent frame and release its last dump response; return the release cycle and the irq rises."""
+    await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+    await silent_frame(env, bench, frames, number)
+    return await release_frame_done(env, bench, watch, timing)
+
+
+async def measure_frame_done(env, watch, timing, released, rises):
+    """Take the cycles from the release of the last dump response to irq."""
+    await env.wait_cycles(timing.lead + 40)
+    assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
+    timing.done = watch.irq_rises[rises] - released
+    env.log.info("irq %d cycles after the last dump response, %d after INT_STATUS", timing.done, timing.irq_delay)
+
+
+async def write_across_frame_done(env, bench, check, watch, timing, frames, number, address, name, writes, held):
+    """Write a locked register once in each of a row of silent frames, at each (target, value) of writes, with the
+    write handshake target cycles from the cycle that raises FRAME_DONE. A write in or before that cycle must get
+    SLVERR and leave the register as it was, and a later one must be taken. Return the offsets from frame done at
+    which the writes were placed, and the last frame number."""
+    offsets = []
+    for target, value in writes:
+        number += 1
+        released, rises = await silent_frame_done(env, bench, watch, timing, frames, number)
+        handshake, response = await ft.timed_write(env, watch, timing.cycle_of(released, target, timing.write_delay),
+                                                   address, value)
+        await env.wait_cycles(40)
+        if not check.true(f"{name} write at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
+            continue
+
+        # Place the write by the irq it saw, and check the outcome on its side of frame done
+        offset = handshake - (watch.irq_rises[rises] - timing.irq_delay - 1)
+        offsets.append(offset)
+        seen = await env.read(address)
+        env.log.info("%s write %+d cycles from frame done: response %d, %s 0x%x", name, offset, response, name, seen)
+        check.eq(f"{name} write {offset:+d} cycles from frame done: response", response,
+                 regs.OKAY if offset > 0 else regs.SLVERR)
+        if offset > 0:
+            held = value
+        check.eq(f"{name} after a write {offset:+d} cycles from frame done", seen, held)
+        await bench.ring.poll()
+    return offsets, number
+
+
+def check_silent_frames(check, bench, frames):
+    """Check that each frame armed with no link enabled holds only its open and close records, whose fields carry
+    the programmed start, stop and frame number and no loss, and that the records equal the model's."""
+    written = sc.frames_of(bench.ring.records())
+    edges = lmode.gate_edges(bench.env.gate_samples) if tb_env.GATES_BUILT else ()
+    for number, frame in sorted(frames.items()):
+        records = written.get(number, [])
+        start, stop = frame.start & TIME_MASK, frame.stop & TIME_MASK
+        check.eq(f"frame 0x{number:x} records against the programmed frame", [lmode.decode(r) for r in records],
+                 [dict(type="frame_open", start=start, frame=number, stop=stop),
+                  dict(type="frame_close", stop=stop, frame=number, lost_prompt=0, lost_delayed=0)])
+        for record in records:
+            check.true(f"frame 0x{number:x}: unused bits set in record 0x{record:032x}",
+                       lmode.unused_bits_clear(record))
+        sc.compare_records(check, records, lmode.frame_records(frame, [], edges=edges),
+                           f"frame 0x{number:x} records against the model")
+    return written
 
 
 @cocotb.test()
 async def test_config_write_meets_frame_done(dut):
     """HORIZON writes with their handshake from two cycles before to two cycles after the cycle that raises
     FRAME_DONE are refused as locked up to and including that cycle and taken after it, and reads of STATUS and
-    INT_STATUS timed around that cycle see ARMED fall in the cycle FRAME_DONE is set."""
+    INT_STATUS timed around that cycle see ARMED fall in the cycle FRAME_DONE is set. Each frame, armed with no link
+    enabled, writes only its open and close records with the programmed start, stop and frame number."""
     env = Env(dut, seed=75)
 
     async def body():
@@ -659,72 +837,39 @@ async def test_config_write_meets_frame_done(dut):
         env.ring_task.cancel()
         check = sc.Checker(env.log)
         watch = ft.PortWatch(env)
-        lead = 40
-        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
+        frames = {}
 
         # Measure the host port and the irq delay
-        write_delay, read_delay, delay = await ft.host_timing(env, bench, watch)
+        timing = FrameDoneTiming(*await ft.host_timing(env, bench, watch),
+                                 limit=3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link))
 
         # Disable every link, so each frame opens and closes at its arm
         await env.write(regs.LINK_ENABLE, 0)
         await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
-        number = 0x70
-
-        async def frame_done_at():
-            """Run a silent frame and release its last dump response; return the release cycle and irq rise count."""
-            nonlocal number
-            number += 1
-            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-            await ft.silent_frame(env, bench, number)
-            queue = await ft.hold_last_dump_response(env, bench, limit)
-            cycle = await ft.settle(env)
-            rises = len(watch.irq_rises)
-            ft.release_at(queue, cycle + lead)
-            return cycle + lead, rises
+        number = 0x71
 
         # Measure the cycles from the last dump response to irq
-        released, rises = await frame_done_at()
-        await env.wait_cycles(lead + 40)
-        assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
-        done = watch.irq_rises[rises] - released
-        env.log.info("irq %d cycles after the last dump response, %d after INT_STATUS", done, delay)
+        await measure_frame_done(env, watch, timing,
+                                 *await silent_frame_done(env, bench, watch, timing, frames, number))
         await bench.ring.poll()
 
         # Sweep a HORIZON write across the cycle that raises FRAME_DONE
-        held = await env.read(regs.HORIZON)
-        writes = {}
-        for target in (-2, -1, 0, 1, 2):
-            released, rises = await frame_done_at()
-            value = 20000 + 16 * (target + 2)
-            handshake, response = await ft.timed_write(env, watch, released + done - delay - 1 + target - write_delay,
-                                                       regs.HORIZON, value)
-            await env.wait_cycles(40)
-            if not check.true(f"write at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
-                continue
-            offset = handshake - (watch.irq_rises[rises] - delay - 1)
-            seen = await env.read(regs.HORIZON)
-            writes[offset] = response
-            env.log.info("HORIZON write %+d cycles from frame done: response %d, HORIZON %d", offset, response, seen)
-            if offset <= 0:
-                check.eq(f"HORIZON write {offset:+d} cycles from frame done: response", response, regs.SLVERR)
-                check.eq(f"HORIZON after a write {offset:+d} cycles from frame done", seen, held)
-            else:
-                check.eq(f"HORIZON write {offset:+d} cycles from frame done: response", response, regs.OKAY)
-                check.eq(f"HORIZON after a write {offset:+d} cycles from frame done", seen, value)
-                held = value
-            await bench.ring.poll()
-        check.true(f"writes placed at {sorted(writes)}, not at -1, 0 and +1", {-1, 0, 1} <= set(writes))
+        writes = [(target, 20000 + 16 * (target + 2)) for target in (-2, -1, 0, 1, 2)]
+        offsets, number = await write_across_frame_done(env, bench, check, watch, timing, frames, number,
+                                                        regs.HORIZON, "HORIZON", writes, await env.read(regs.HORIZON))
+        check.true(f"writes placed at {sorted(offsets)}, not at -1, 0 and +1", {-1, 0, 1} <= set(offsets))
 
         # Read STATUS and INT_STATUS one cycle before and in the cycle that raises FRAME_DONE
         reads = {}
         for address, target in ((regs.STATUS, -1), (regs.STATUS, 0), (regs.INT_STATUS, -1), (regs.INT_STATUS, 0)):
-            released, rises = await frame_done_at()
-            accepted, value = await ft.timed_read(env, watch, released + done - delay - 1 + target - read_delay,
+            number += 1
+            released, rises = await silent_frame_done(env, bench, watch, timing, frames, number)
+            accepted, value = await ft.timed_read(env, watch, timing.cycle_of(released, target, timing.read_delay),
                                                   address)
             await env.wait_cycles(40)
             if not check.true(f"read at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
                 continue
-            offset = accepted - (watch.irq_rises[rises] - delay - 1)
+            offset = accepted - (watch.irq_rises[rises] - timing.irq_delay - 1)
             reads[(address, offset)] = value
             if address == regs.STATUS:
                 check.eq(f"STATUS.ARMED read {offset:+d} cycles from frame done", bool(value & regs.ST_ARMED),
@@ -739,14 +884,11 @@ async def test_config_write_meets_frame_done(dut):
         env.log.info("reads around frame done: %s", {f"0x{a:x} {o:+d}": hex(v) for (a, o), v in reads.items()})
         watch.stop()
 
-        # Check each frame armed with no link enabled holds only its open and close records
+        # Check the records of every frame against the programmed frames and the model
         await bench.ring.poll()
-        frames = sc.frames_of(bench.ring.records())
-        check.eq("frames written", sorted(frames), list(range(0x71, number + 1)))
-        for frame_number, records in sorted(frames.items()):
-            decoded = [lmode.decode(r) for r in records]
-            check.eq(f"records of frame 0x{frame_number:x}", [(d["type"], d.get("stop")) for d in decoded],
-                     [("frame_open", decoded[0].get("stop")), ("frame_close", decoded[0].get("stop"))])
+        written = check_silent_frames(check, bench, frames)
+        check.eq("frames written", sorted(written), sorted(frames))
+        env.log.info("frames 0x%x to 0x%x each wrote their open and close records", min(frames), max(frames))
         check.finish()
 
     await watchdog(body(), 120000, "test_config_write_meets_frame_done")
@@ -1090,11 +1232,12 @@ async def test_reorder_overflow_order(dut):
     await watchdog(body(), 40000, "test_reorder_overflow_order")
 
 
-async def arm_with_write_behind(env, watch, number, value):
-    """Arm a frame with a LINK_ENABLE write presented right behind the CONTROL write; return the cycles between
-    their write handshakes and the responses of both."""
+async def arm_with_write_behind(env, watch, frames, number, value):
+    """Arm a silent frame with a LINK_ENABLE write presented right behind the CONTROL write, and keep the frame in
+    frames; return the cycles between their write handshakes and the responses of both."""
     start = env.timebase.now + 60000
     stop = start + 30000
+    frames[number] = stream.Frame(start, stop, number)
     for address, data in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
                           (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF),
                           (regs.FRAME_NUMBER, number)):
@@ -1116,7 +1259,8 @@ async def test_link_enable_locked_in_frame(dut):
     """A LINK_ENABLE write that disables link 3 while a frame with traffic on every link is open gets SLVERR and
     changes nothing, so the frame matches the model with link 3 enabled throughout, and the same write after frame
     done is taken. LINK_ENABLE writes right behind an arm's write handshake and in the cycle before and the cycle of
-    frame done are refused, and one in the cycle after frame done is taken."""
+    frame done are refused, and one in the cycle after frame done is taken. Each of those frames, armed with no link
+    enabled, writes only its open and close records with the programmed start, stop and frame number."""
     env = Env(dut, seed=79)
 
     async def body():
@@ -1168,63 +1312,31 @@ async def test_link_enable_locked_in_frame(dut):
 
         # Measure the host port and the irq delay
         watch = ft.PortWatch(env)
-        write_delay, read_delay, delay = await ft.host_timing(env, bench, watch)
+        timing = FrameDoneTiming(*await ft.host_timing(env, bench, watch),
+                                 limit=3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link))
 
         # Disable every link, so each later frame opens and closes at its arm
         await env.write(regs.LINK_ENABLE, 0)
         await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
         await env.write(regs.INT_STATUS, regs.IRQ_ALL)
         packets = [await env.read(regs.link_counter(link, lk.PACKETS)) for link in range(env.links)]
-        limit = 3 * sc.stats.dump_beats(env.links, bench.scanner.crystals_per_link)
-        lead = 40
 
         # Arm with an enable of every link right behind, and measure the cycles from the last dump response to irq
+        frames = {}
         number = 0x70
-        gap, armed, response = await arm_with_write_behind(env, watch, number, all_links)
+        gap, armed, response = await arm_with_write_behind(env, watch, frames, number, all_links)
         check.eq("response to the arm", armed, regs.OKAY)
         check.eq("ARM_ERROR of the arm", await env.read(regs.ARM_ERROR), 0)
         check.eq(f"response to LINK_ENABLE written {gap} cycles after the arm", response, regs.SLVERR)
         check.eq(f"LINK_ENABLE after a write {gap} cycles after the arm", await env.read(regs.LINK_ENABLE), 0)
         env.log.info("LINK_ENABLE write handshake %d cycles after the arm's, response %d", gap, response)
-        queue = await ft.hold_last_dump_response(env, bench, limit)
-        cycle = await ft.settle(env)
-        rises = len(watch.irq_rises)
-        ft.release_at(queue, cycle + lead)
-        await env.wait_cycles(lead + 40)
-        assert len(watch.irq_rises) > rises, "FRAME_DONE raised no irq"
-        done = watch.irq_rises[rises] - (cycle + lead)
-        env.log.info("irq %d cycles after the last dump response, %d after INT_STATUS", done, delay)
+        await measure_frame_done(env, watch, timing, *await release_frame_done(env, bench, watch, timing))
         await bench.ring.poll()
 
         # Sweep a LINK_ENABLE write across the cycle that raises FRAME_DONE
-        held = 0
-        offsets = []
-        for target, value in ((-1, all_links), (0, all_links), (1, 1)):
-            number += 1
-            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-            await ft.silent_frame(env, bench, number)
-            queue = await ft.hold_last_dump_response(env, bench, limit)
-            cycle = await ft.settle(env)
-            rises = len(watch.irq_rises)
-            ft.release_at(queue, cycle + lead)
-            handshake, response = await ft.timed_write(env, watch, cycle + lead + done - delay - 1 + target
-                                                       - write_delay, regs.LINK_ENABLE, value)
-            await env.wait_cycles(40)
-            if not check.true(f"write at {target:+d}: FRAME_DONE raised no irq", len(watch.irq_rises) > rises):
-                continue
-            offset = handshake - (watch.irq_rises[rises] - delay - 1)
-            offsets.append(offset)
-            enables = await env.read(regs.LINK_ENABLE)
-            env.log.info("LINK_ENABLE write %+d cycles from frame done: response %d, LINK_ENABLE 0x%x", offset,
-                         response, enables)
-            if offset <= 0:
-                check.eq(f"LINK_ENABLE write {offset:+d} cycles from frame done: response", response, regs.SLVERR)
-                check.eq(f"LINK_ENABLE after a write {offset:+d} cycles from frame done", enables, held)
-            else:
-                check.eq(f"LINK_ENABLE write {offset:+d} cycles from frame done: response", response, regs.OKAY)
-                check.eq(f"LINK_ENABLE after a write {offset:+d} cycles from frame done", enables, value)
-                held = value
-            await bench.ring.poll()
+        writes = ((-1, all_links), (0, all_links), (1, 1))
+        offsets, number = await write_across_frame_done(env, bench, check, watch, timing, frames, number,
+                                                        regs.LINK_ENABLE, "LINK_ENABLE", writes, 0)
         check.eq("LINK_ENABLE writes placed from frame done", offsets, [-1, 0, 1])
         watch.stop()
 
@@ -1233,12 +1345,8 @@ async def test_link_enable_locked_in_frame(dut):
             check.eq(f"link {link} PACKETS while disabled", await env.read(regs.link_counter(link, lk.PACKETS)),
                      packets[link])
 
-        # Check each frame armed with no link enabled holds only its open and close records
-        frames = sc.frames_of(bench.ring.records())
-        for frame_number in range(0x70, number + 1):
-            decoded = [lmode.decode(r) for r in frames.get(frame_number, [])]
-            check.eq(f"records of frame 0x{frame_number:x}", [d["type"] for d in decoded],
-                     ["frame_open", "frame_close"])
+        # Check the records of every frame armed with no link enabled against the programmed frames and the model
+        check_silent_frames(check, bench, frames)
         check.finish()
 
     await watchdog(body(), 90000, "test_link_enable_locked_in_frame")
