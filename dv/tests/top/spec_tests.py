@@ -596,11 +596,11 @@ async def check_with_loss(check, bench, frame, prediction, stage, links):
 
 
 class WordsAtRead:
-    """Words each link had taken by the cycle before each read address handshake.
+    """Words each link had taken by two cycles before each read address handshake.
 
-    A packet is counted in the cycle after its trailer handshake, and a read returns the value held in the cycle
-    after its address handshake, so a read sees the packets whose trailer came at least one cycle before its own
-    handshake.
+    A packet is counted in the second cycle after its trailer handshake, and a read returns the value held in the
+    cycle after its address handshake, so a read sees the packets whose trailer came at least two cycles before its
+    own handshake.
     """
 
     def __init__(self, env):
@@ -610,12 +610,12 @@ class WordsAtRead:
 
     async def _run(self):
         dut = self.env.dut
-        previous = [len(words) for words in self.env.sent]
+        earlier = previous = [len(words) for words in self.env.sent]
         while True:
             await ft.settle(self.env)
             if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
-                self.reads.append(previous)
-            previous = [len(words) for words in self.env.sent]
+                self.reads.append(earlier)
+            earlier, previous = previous, [len(words) for words in self.env.sent]
 
     def stop(self):
         self.task.cancel()
