@@ -8,10 +8,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
-from lmode_model import (CLASS_DELAYED, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE,
-                         REC_CLOSE, REC_GATE_TAG, REC_LOSS, TAG_PERIOD, TIME_MASK, Frame, Item,
-                         Model, check_host_levels, check_stream, field_of, gate_state_record, inside, loss_record,
-                         precedes, record_type)
+from lmode_model import (CLASS_DELAYED, CLASS_OTHER, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN,
+                         ITEM_SINGLE, REC_CLOSE, REC_GATE_TAG, REC_LOSS, REC_TIME_TAG, TAG_PERIOD, TIME_MASK,
+                         Expected, Frame, Item, Model, check_host_levels, check_stream, close_record, event_record,
+                         field_of, gate_state_record, inside, loss_record, open_record, precedes, record_type,
+                         time_tag_record)
 
 RING_BASE = 0x10000
 PRODUCER_ADDRESS = 0x20014
@@ -1288,3 +1289,97 @@ async def test_descriptor_ignored_bits(dut):
     env.log.info("buffer sizes %s, bytes written %s", sizes[:env.ring_size], filled)
     assert filled[:-1] == sizes[:-1], f"bytes written {filled}, buffer sizes {sizes}"
     assert env.statuses[-1] & STATUS_FRAME_END and 0 < filled[-1] <= sizes[-1]
+
+
+@cocotb.test()
+async def test_tags_back_to_back(dut):
+    """Items offered back to back that pass several time tags at once. A frame armed with no link enabled opens and
+    closes at once and still gets every tag inside it, and an event two tag periods after the one before it follows
+    both tags."""
+    env = Env(dut, seed=139, ring_size=8, buffer_bytes=256)
+    await env.start()
+    cocotb.start_soon(env.host())
+
+    # Open and close a frame of three tags with nothing between
+    frame = Frame(start=40_000_000, stop=40_000_000 + 3 * TAG_PERIOD + 1000, number=26)
+    await env.arm(frame)
+    items = [Item(ITEM_OPEN, frame.start), Item(ITEM_CLOSE, frame.stop)]
+    await env.drive(items, gap=(0, 0))
+    await finish_frame(env)
+    expected = Model().run(items, frame, env.edges)
+    env.log.info("frame with no item: %d records, %d expected", len(env.records), len(expected))
+    check_stream(env.records, expected, frame.number)
+
+    # Step the stream over two tags at once, right after the open and again in the middle of the frame, with a gate
+    # edge between the second tag and the event after it
+    env.records, env.statuses, env.done_pulses = [], [], 0
+    frame = Frame(start=frame.stop + 1000, stop=frame.stop + 1000 + 5 * TAG_PERIOD + 1000, number=27)
+    await env.arm(frame)
+    env.timebase = frame.start + 2 * TAG_PERIOD + 50
+    dut.timebase.value = env.timebase
+    env.edges.append((env.timebase, 0x3, 0x3 ^ env.levels))
+    env.levels = 0x3
+    dut.gate.value = env.levels
+    await ClockCycles(dut.clk, 4)
+    rng = env.rng
+    items = [Item(ITEM_OPEN, frame.start),
+             event_item(rng, frame.start + 2 * TAG_PERIOD + 100, CLASS_PROMPT),
+             event_item(rng, frame.start + 2 * TAG_PERIOD + 200, CLASS_DELAYED),
+             Item(ITEM_MARKER, frame.start + 4 * TAG_PERIOD + 300),
+             event_item(rng, frame.start + 4 * TAG_PERIOD + 400, CLASS_PROMPT),
+             Item(ITEM_CLOSE, frame.stop)]
+    await env.drive(items, gap=(0, 0))
+    await finish_frame(env)
+    expected = Model().run(items, frame, env.edges)
+    env.log.info("frame with steps of two tags: %d records, %d expected", len(env.records), len(expected))
+    check_stream(env.records, expected, frame.number)
+    assert env.counters()[0:2] == expected_events(items)
+
+@cocotb.test()
+async def test_last_tag_near_full_range(dut):
+    """A frame 2^48 - 20,000,000 LSB long, which the arm check allows with a lead below 3,222,784. Its last time tag
+    is 2,251,799 at elapsed time 2^48 - 101,710,656, and the next multiple of the tag period lies past 2^48. Every
+    tag after the few that fill the ring is lost, then the event after the last tag, and the frame closes."""
+    # Run the clock in the simulator, because the tags of the frame take about 4.5 million cycles
+    env = Env(dut, seed=137, ring_size=2, buffer_bytes=64, ready_fraction=1.0, clock_impl="gpi")
+    await env.start()
+    env.auto_return = False
+    cocotb.start_soon(env.host())
+    length = (1 << 48) - 20_000_000
+    frame = Frame(start=30_000_000, stop=(30_000_000 + length) & TIME_MASK, number=25)
+    tags = (length - 1) // TAG_PERIOD
+    await env.arm(frame)
+
+    # Offer an event after the last tag, so every tag of the frame is due ahead of it
+    event = event_item(env.rng, (frame.start + tags * TAG_PERIOD + 50_000_000) & TIME_MASK, CLASS_PROMPT)
+    await env.drive([Item(ITEM_OPEN, frame.start)])
+    await ClockCycles(dut.clk, 20)
+    await env.drive([event])
+    await env.wait_for(lambda: env.produced == 2, 5000, "ring full")
+    written = sum(1 for r in env.records if record_type(r) == REC_TIME_TAG)
+    env.log.info("ring full with %d of %d time tags written, running through the rest", written, tags)
+    await env.fast_forward(2 * tags + 20_000)
+    counts = env.counters()
+    env.log.info("LOST_PROMPT %d, LOST_OTHER %d after the run", counts[2], counts[4])
+    assert counts[2:5] == [1, 0, tags - written], \
+        f"loss counters {counts[2:5]}, expected [1, 0, {tags - written}] for {tags} tags"
+
+    # Return the buffers and close the frame
+    env.return_buffers()
+    env.auto_return = True
+    await env.drive([Item(ITEM_CLOSE, frame.stop)])
+    await finish_frame(env, limit=20_000)
+
+    # Stand the lost tags in one run, which a loss record must account for whole
+    expected = [Expected(open_record(frame), 0, CLASS_OTHER)]
+    expected += [Expected(time_tag_record(frame.start + k * TAG_PERIOD, frame.number, k), 0, CLASS_OTHER)
+                 for k in range(1, 21)]
+    expected.append(Expected(time_tag_record(frame.start + 21 * TAG_PERIOD, frame.number, 21), 0, CLASS_OTHER,
+                             repeat=tags - 20))
+    expected.append(Expected(event_record(event), 0, CLASS_PROMPT))
+    expected.append(Expected(close_record(frame), 0, CLASS_OTHER))
+    written_events, lost, losses = check_stream(env.records, expected, frame.number)
+    env.log.info("%d records written, lost %s in %d loss records", len(env.records), lost, losses)
+    assert losses == 1 and lost == [1, 0, tags - written], f"lost {lost} in {losses} loss records"
+    assert record_type(env.records[-1]) == REC_CLOSE and env.done_pulses == 1
+    assert env.counters()[2:5] == lost
