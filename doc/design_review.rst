@@ -269,3 +269,12 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - An arm with ``CONTROL.SWAP`` is refused with ``ARM_ERROR`` bit 2 when its lead is 2^47 - 2^24 or more, so
        every lane floor and raw time in flight at the arm reads as before the start.
      - ``dv/tests/ctrl`` test_swap_arm_far_ahead, ``dv/tests/calib`` test_swap_far_ahead
+   * - T16
+     - A frame longer than one tag period is armed with no link enabled, so its open and close items reach list
+       mode back to back. The close is taken in the cycle after the open, before the first tag is compared, and
+       every time tag of the frame is lost. An item or a gate edge that follows a tag in the next cycle and lies
+       past the next tag is also written ahead of that tag.
+     - minor
+     - Items and gate edges wait in the cycle after the frame open or a time tag, until the next tag has been
+       compared.
+     - ``dv/tests/lmode`` test_tags_back_to_back

@@ -259,15 +259,16 @@ module bx_lmode_format
   assign gate_discard = gate_ready &&
       ((frame_state_q == FRAME_IDLE) || ((frame_state_q == FRAME_ARMED) && gate_before_start));
 
-  // A gate edge goes ahead of a tag only when it is strictly earlier.
-  assign emit_gate = advance && gate_due && (!tag_due || (gate_elapsed_q < tag_elapsed_q));
+  // A gate edge goes ahead of a tag only when it is strictly earlier. Edges and items wait while the next tag is
+  // still being compared after the open or a tag, because the tag can be due ahead of them.
+  assign emit_gate = advance && gate_due && tag_settled_q && (!tag_due || (gate_elapsed_q < tag_elapsed_q));
   assign emit_tag = advance && tag_due && !emit_gate;
   // Hold the item while a new gate head is still being compared, so an edge never falls behind it.
   assign gate_unsettled = gate_head_valid && !gate_settled_q;
   // Hold the open item until the edges stamped before the start are discarded. In an open frame such an edge is
   // never due, and every later edge of the frame would wait behind it until the close.
   assign gate_early = gate_ready && gate_before_start;
-  assign take_item = advance && staged_valid && !tag_due && !gate_due && !gate_unsettled &&
+  assign take_item = advance && staged_valid && tag_settled_q && !tag_due && !gate_due && !gate_unsettled &&
       !((kind == ITEM_OPEN) && gate_early);
   assign open_item = take_item && (kind == ITEM_OPEN);
   assign close_item = take_item && (kind == ITEM_CLOSE);

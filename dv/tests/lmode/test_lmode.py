@@ -33,8 +33,6 @@ TESTS = [
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
-    "test_tags_back_to_back": "an item or gate edge in the cycle after the frame open or a time tag is taken before "
-                              "the next tag is compared, so tags due ahead of it are written after it or lost",
     "test_last_tag_near_full_range": "the time tag after the last one of a frame longer than 2^48 - 101,710,656 "
                                      "LSB wraps its elapsed time past 2^48 and reads as inside the frame, so tags "
                                      "repeat and frame done is never raised",
