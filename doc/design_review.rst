@@ -278,3 +278,11 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - Items and gate edges wait in the cycle after the frame open or a time tag, until the next tag has been
        compared.
      - ``dv/tests/lmode`` test_tags_back_to_back
+   * - T17
+     - A frame 2^48 - 20,000,000 LSB long is armed, which the arm check allows with a lead below 3,222,784 LSB. Its
+       last time tag, 2,251,799, lies at elapsed time 2^48 - 101,710,656. The step to the next tag wrapped past
+       2^48 to 23,289,344, which read as inside the frame, so tags were written again from there without end and
+       frame done was never raised.
+     - major
+     - The carry of the tag step is kept, and a tag past it is never inside the frame.
+     - ``dv/tests/lmode`` test_last_tag_near_full_range

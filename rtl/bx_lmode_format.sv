@@ -219,6 +219,7 @@ module bx_lmode_format
 
   // Time tag state
   bx_time_t        tag_elapsed_q;
+  logic            tag_beyond_q;
   bx_time_t        tag_time_q;
   logic     [31:0] tag_index_q;
   logic            tag_in_frame_q;
@@ -290,22 +291,26 @@ module bx_lmode_format
   end
 
   // Advance time tags
+  // A frame can be nearly 2^48 long, so the step past its last tag can carry out of the elapsed time. The carry is
+  // kept, so the wrapped value never reads as inside the frame.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_elapsed_q <= '0;
+      tag_beyond_q <= 1'b0;
       tag_time_q <= '0;
       tag_index_q <= '0;
       tag_in_frame_q <= 1'b0;
       tag_settled_q <= 1'b0;
     end else begin
-      tag_in_frame_q <= tag_elapsed_q < frame_length_q;
+      tag_in_frame_q <= !tag_beyond_q && (tag_elapsed_q < frame_length_q);
       tag_settled_q  <= !open_item && !emit_tag;
       if (open_item) begin
         tag_elapsed_q <= TAG_PERIOD;
+        tag_beyond_q <= 1'b0;
         tag_time_q <= frame_ctl_i.frame_start + TAG_PERIOD;
         tag_index_q <= 32'd1;
       end else if (emit_tag) begin
-        tag_elapsed_q <= tag_elapsed_q + TAG_PERIOD;
+        {tag_beyond_q, tag_elapsed_q} <= {1'b0, tag_elapsed_q} + {1'b0, TAG_PERIOD};
         tag_time_q <= tag_time_q + TAG_PERIOD;
         tag_index_q <= tag_index_q + 32'd1;
       end
@@ -469,6 +474,8 @@ module bx_lmode_format
       out_valid_o && out_gate_loss_o |-> out_lost_o != '0);
   TagInsideFrame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_tag |-> tag_elapsed_q < frame_length_q);
+  TagNotBeyond :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_tag |-> !tag_beyond_q);
   GateDiscardNotEmitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(gate_discard && gate_due));
 

@@ -32,11 +32,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_last_tag_near_full_range": "the time tag after the last one of a frame longer than 2^48 - 101,710,656 "
-                                     "LSB wraps its elapsed time past 2^48 and reads as inside the frame, so tags "
-                                     "repeat and frame done is never raised",
-}
+KNOWN_ISSUES = {}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
