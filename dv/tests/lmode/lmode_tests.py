@@ -1292,6 +1292,38 @@ async def test_descriptor_ignored_bits(dut):
 
 
 @cocotb.test()
+async def test_write_stall_small_buffers(dut):
+    """The memory holds off write addresses while 40 events arrive back to back for 32-byte buffers. The ring owns
+    enough buffers and the 64-record queue has room for every record, so none is lost."""
+    env = Env(dut, seed=149, ring_size=32, buffer_bytes=32, ready_fraction=1.0)
+    await env.start()
+    cocotb.start_soon(env.host())
+    dut.response_latency.value = 8
+    frame = Frame(start=50_000_000, stop=50_000_000 + 100_000_000, number=28)
+    await env.arm(frame)
+
+    # Hold the write address channel through the burst of events
+    aw_channel = env.ram.write_if.aw_channel
+    aw_channel.clear_pause_generator()
+    aw_channel.pause = True
+    rng = env.rng
+    items = [Item(ITEM_OPEN, frame.start)]
+    items += [event_item(rng, frame.start + 1000 * (k + 1), rng.randrange(2)) for k in range(40)]
+    await env.drive(items, gap=(0, 0))
+    await ClockCycles(dut.clk, 200)
+    env.log.info("%d events offered with the write address channel held, %d lost so far", 40, env.loss_pulses)
+    aw_channel.pause = False
+    items.append(Item(ITEM_CLOSE, frame.stop))
+    await env.drive(items[-1:])
+    await finish_frame(env)
+
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    env.log.info("written %s, lost %s in %d loss records", written, lost, losses)
+    assert lost == [0, 0, 0] and losses == 0 and env.loss_pulses == 0, f"lost {lost} with room in the queue"
+    assert env.counters()[0:5] == expected_events(items) + [0, 0, 0]
+
+@cocotb.test()
 async def test_tags_back_to_back(dut):
     """Items offered back to back that pass several time tags at once. A frame armed with no link enabled opens and
     closes at once and still gets every tag inside it, and an event two tag periods after the one before it follows

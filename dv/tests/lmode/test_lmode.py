@@ -29,10 +29,15 @@ TESTS = [
     "test_descriptor_ignored_bits",
     "test_tags_back_to_back",
     "test_last_tag_near_full_range",
+    "test_write_stall_small_buffers",
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_write_stall_small_buffers": "while writes are held, buffers of one or two beats fill the 8-entry burst "
+                                      "command queue long before the 64-record queue, and records are dropped "
+                                      "with the record queue three quarters empty",
+}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
