@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 from stats_model import (COUNTER_MASK, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, ITEM_W, LINK_COUNTERS,
@@ -442,3 +442,40 @@ async def test_dump_duration(dut):
     duration = env.done_cycle - close_cycle
     env.log.info("dump of %d beats took %d cycles with %d-cycle responses", beats, duration, LATENCY)
     assert duration <= beats + LATENCY + 20, f"dump took {duration} cycles for {beats} beats"
+
+
+@cocotb.test()
+async def test_lane_hold(dut):
+    """Every lane offers a single in every cycle and transfers it only while the statistics leave it room, as the
+    merge does. The lanes are slowed to the rate their queues serve, and no count is lost."""
+    env = Env(dut, seed=25)
+    await env.start_env()
+    await env.wait_init(2 * env.crystals)
+    env.random_counters()
+    await env.arm(800_000, 900_000)
+    cycles = 400
+    taken = 0
+    for step in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        room = int(dut.u_stats.lane_room_o.value)
+        await Timer(1, unit="ns")
+        item_word = 0
+        for lane in range(env.links):
+            local = (3, 3, 11, 200)[(step + lane) % 4]
+            time = (env.start + 1000 + step) & TIME_MASK
+            item_word |= pack_item(ITEM_SINGLE, time, lane, (lane << env.local_bits) | local) << (ITEM_W * lane)
+            if room >> lane & 1:
+                env.model.single(lane, time, local)
+                taken += 1
+        dut.lane_valid.value = (1 << env.links) - 1
+        dut.lane_ready.value = room
+        dut.lane_item.value = item_word
+    await RisingEdge(dut.clk)
+    env.idle_lanes()
+    env.log.info("%d singles taken from %d offered in %d cycles", taken, cycles * env.links, cycles)
+    assert taken >= cycles * env.links * 2 // 5, f"lanes held to {taken} singles in {cycles} cycles"
+    # A queue serves one increment every two cycles and holds 16, with a few more on their way into it
+    assert taken <= env.links * (cycles // 2 + 16 + 4), f"{taken} singles taken, more than the queues serve"
+    await env.finish_frame()
+    env.log.info("counts of the held lanes checked")

@@ -16,6 +16,7 @@ TESTS = [
     "test_live_link_counters",
     "test_reset_mid_dump",
     "test_dump_duration",
+    "test_lane_hold",
 ]
 
 STATS_SOURCES = [
