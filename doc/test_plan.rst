@@ -100,7 +100,9 @@ Features and error cases
      - ``bx_hist.CoverReadError``, ``bx_hist.CoverWriteError``, ``bx_hist.CoverUnexpectedReadData``,
        ``bx_lmode_fetch.CoverFetchError``, ``bx_lmode_write.CoverWriteError``
      - ``cocotb_hist.py::test_error_responses``, ``cocotb_hist.py::test_unexpected_read_data``,
-       ``lmode_tests.py::test_error_responses``, ``top_tests.py::test_axi_error_responses``
+       ``cocotb_hist.py::test_stray_beside_reads``, ``cocotb_hist.py::test_read_data_before_address``,
+       ``cocotb_hist.py::test_duplicate_read_data``, ``lmode_tests.py::test_error_responses``,
+       ``top_tests.py::test_axi_error_responses``
    * - Error responses on the host port
      - ``bx_ctrl_regs.CoverWriteSlverr``, ``bx_ctrl_regs.CoverReadSlverr``, ``bx_ctrl_regs.CoverLockedWrite``,
        ``bx_ctrl_tables.CoverCalibWriteRefused``, ``bx_ctrl_frame.CoverArmRefused``, ``bx_ctrl_frame.CoverInterrupt``

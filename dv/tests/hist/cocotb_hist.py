@@ -68,6 +68,9 @@ class Memory:
         self.pending_lines = {}
         self.strays = []
         self.stray_out = False
+        self.stray_id = None
+        self.withheld = set()
+        self.hold_reads = False
         self.errors_sent = 0
         self.read_count = 0
         self.write_count = 0
@@ -107,6 +110,13 @@ class Memory:
         """Sample the requests of this cycle and drive the responses for the next edge."""
         dut = self.dut
         self.drive_ready()
+
+        # Hold the read address while a test asks, or while a stray beat with its ID waits to be taken
+        if int(dut.m_axi_hist_arvalid.value) and self.arready:
+            stray_ids = set(self.strays) | ({self.stray_id} if self.stray_out else set())
+            if self.hold_reads or int(dut.m_axi_hist_arid.value) in stray_ids:
+                self.arready = 0
+                dut.m_axi_hist_arready.value = 0
 
         # Read address
         if int(dut.m_axi_hist_arvalid.value) and self.arready:
@@ -159,7 +169,8 @@ class Memory:
         # Read data: a stray beat first, else any served read, held until accepted
         if self.read_out is None and not self.stray_out and self.strays:
             self.stray_out = True
-            dut.m_axi_hist_rid.value = self.strays.pop(0)
+            self.stray_id = self.strays.pop(0)
+            dut.m_axi_hist_rid.value = self.stray_id
             dut.m_axi_hist_rdata.value = (1 << 256) - 1
             dut.m_axi_hist_rresp.value = 0
             dut.m_axi_hist_rlast.value = 1
@@ -170,7 +181,7 @@ class Memory:
                 self.stray_out = False
         else:
             if self.read_out is None:
-                ready = [i for i, e in self.reads.items() if e[2] is not None]
+                ready = [i for i, e in self.reads.items() if e[2] is not None and i not in self.withheld]
                 if ready and self.rng.random() < self.ready_probability:
                     self.read_out = self.rng.choice(ready)
                     entry = self.reads[self.read_out]
@@ -543,3 +554,109 @@ async def test_reset_mid_traffic(dut):
     await bench.frame(random_increments(bench.rng, 1500))
     bench.check_memory("after reset")
     bench.check_counters("after reset")
+
+
+@cocotb.test()
+async def test_stray_beside_reads(dut):
+    """Stray read data while reads are outstanding, with an ID above the MSHRs whose low bits name one of them
+    where the build has fewer than 32 MSHRs. Each stray is dropped and counted, and the read it aliases completes."""
+    bench = Bench(dut, seed=22, read_latency=60, read_jitter=30)
+    await bench.start()
+    memory = bench.memory
+    done_before = bench.done_count
+    bench.items += [(0, c, a) for c, a in random_increments(bench.rng, 600, lines=200, hot=2)] + [(1, 0, 0)]
+    sent = 0
+    for _ in range(4):
+        # Find a read whose data has not been offered yet
+        target = None
+        for _ in range(20_000):
+            await FallingEdge(dut.clk)
+            waiting = sorted(i for i in memory.reads if i != memory.read_out)
+            if waiting and not memory.strays and not memory.stray_out:
+                target = bench.rng.choice(waiting)
+                break
+        assert target is not None, f"no read outstanding to send a stray beside; {bench.status()}"
+        if MSHRS < 32:
+            stray_id = MSHRS + target
+        else:
+            arid = int(dut.m_axi_hist_arid.value) if int(dut.m_axi_hist_arvalid.value) else None
+            stray_id = max(i for i in range(32) if i not in memory.reads and i != arid)
+        dut._log.info("stray beat with ID %d while the read with ID %d is outstanding", stray_id, target)
+        memory.withheld = {target}
+        memory.strays.append(stray_id)
+        sent += 1
+        await bench.wait_for(lambda: not memory.strays and not memory.stray_out, 2000, "stray beat accepted")
+        memory.withheld = set()
+    await bench.wait_for(lambda: bench.done_count > done_before, 60_000, "frame done")
+    await bench.wait_for(memory.idle, 1000, "memory idle after done")
+    bench.check_memory("strays beside reads")
+    bench.check_counters("strays beside reads", errors=sent)
+    assert bench.error_events == sent, f"{bench.error_events} error events for {sent} stray beats"
+
+
+@cocotb.test()
+async def test_read_data_before_address(dut):
+    """Read data with the ID of a read address still waiting for arready. No read with that ID is outstanding,
+    so the beat is dropped and counted, and the read completes once its address is taken."""
+    bench = Bench(dut, seed=23, read_latency=30, read_jitter=10)
+    await bench.start()
+    memory = bench.memory
+    done_before = bench.done_count
+    bench.items += [(0, c, a) for c, a in random_increments(bench.rng, 400, lines=40, hot=2)] + [(1, 0, 0)]
+    for _ in range(100):
+        await FallingEdge(dut.clk)
+    memory.hold_reads = True
+    stray_id = None
+    for _ in range(2000):
+        await FallingEdge(dut.clk)
+        if int(dut.m_axi_hist_arvalid.value) and memory.read_out is None:
+            stray_id = int(dut.m_axi_hist_arid.value)
+            break
+    assert stray_id is not None, f"no read address waiting; {bench.status()}"
+    assert stray_id not in memory.reads
+    dut._log.info("read data with ID %d while its read address waits", stray_id)
+    memory.strays.append(stray_id)
+    await bench.wait_for(lambda: not memory.strays and not memory.stray_out, 2000, "stray beat accepted")
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    memory.hold_reads = False
+    await bench.wait_for(lambda: bench.done_count > done_before, 60_000, "frame done")
+    await bench.wait_for(memory.idle, 1000, "memory idle after done")
+    bench.check_memory("read data before address")
+    bench.check_counters("read data before address", errors=1)
+    assert bench.error_events == 1, f"{bench.error_events} error events for one stray beat"
+
+
+@cocotb.test()
+async def test_duplicate_read_data(dut):
+    """A second beat with the ID of read data just taken, sent in the next cycle or a few cycles later. The read
+    ended with the first beat, so the second is dropped and counted."""
+    bench = Bench(dut, seed=24, read_latency=30, read_jitter=10)
+    await bench.start()
+    memory = bench.memory
+    done_before = bench.done_count
+    bench.items += [(0, c, a) for c, a in random_increments(bench.rng, 600, lines=200, hot=2)] + [(1, 0, 0)]
+    sent = 0
+    for gap in (0, 0, 3, 6):
+        # Wait for a read data beat to be taken, then repeat it
+        repeated = None
+        seen = len(memory.log)
+        for _ in range(20_000):
+            await FallingEdge(dut.clk)
+            beats = [entry for entry in memory.log[seen:] if entry[1] == "r"]
+            seen = len(memory.log)
+            if beats:
+                repeated = beats[-1][2]
+                break
+        assert repeated is not None, f"no read data to repeat; {bench.status()}"
+        for _ in range(gap):
+            await RisingEdge(dut.clk)
+        dut._log.info("repeating read data with ID %d after %d more cycles", repeated, gap)
+        memory.strays.append(repeated)
+        sent += 1
+        await bench.wait_for(lambda: not memory.strays and not memory.stray_out, 2000, "repeated beat accepted")
+    await bench.wait_for(lambda: bench.done_count > done_before, 60_000, "frame done")
+    await bench.wait_for(memory.idle, 1000, "memory idle after done")
+    bench.check_memory("duplicate read data")
+    bench.check_counters("duplicate read data", errors=sent)
+    assert bench.error_events == sent, f"{bench.error_events} error events for {sent} repeated beats"
