@@ -269,3 +269,15 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - An arm with ``CONTROL.SWAP`` is refused with ``ARM_ERROR`` bit 2 when its lead is 2^47 - 2^24 or more, so
        every lane floor and raw time in flight at the arm reads as before the start.
      - ``dv/tests/ctrl`` test_swap_arm_far_ahead, ``dv/tests/calib`` test_swap_far_ahead
+   * - T16
+     - Read data arrives for an ID with no read outstanding at its handshake while reads are in flight: ID 2 at a
+       build of 2 MSHRs while the read with ID 0 waits, the ID of a read address still waiting for ``arready``, or a
+       repeat of a beat in the next cycle. bx_hist judged each beat by the MSHR state when it left the read data
+       register, so it refilled a line with the stray data, installed one line in two ways or issued a second read
+       with one ID, and then dropped the true data as unexpected.
+     - minor
+     - Each MSHR has an outstanding bit, set at its read address handshake and cleared by its data beat at the
+       port, and every beat carries through the read data register whether its ID was below ``hist_mshrs`` and
+       outstanding at its handshake.
+     - ``dv/tests/hist`` test_stray_beside_reads, test_read_data_before_address, test_duplicate_read_data, hist
+       merge proofs in ``formal/hist``

@@ -121,6 +121,9 @@ increment that allocated its MSHR.
 
 A read or write response with ``SLVERR`` or ``DECERR`` adds one to ``HIST_ERRORS`` and pulses ``error_event_o``, and
 the data returned is used. Read data with an ID that has no read outstanding is dropped and counted in the same way.
+A read is outstanding from its address handshake to the handshake of its data beat at the port, and each beat
+carries that decision through the read data register. A beat for a read address still waiting for ``arready``, a
+second beat for one read and an ID of ``hist_mshrs`` or more are therefore all dropped.
 
 Model checking
 ==============
@@ -255,7 +258,8 @@ refill or flush in the lookup stage. The harness adds the invariants of the trac
 increments written to a RAM in the frame and keeps that count at the line's last eviction, both saturated like the
 counters. Memory, a write-back on its way and read data hold the base plus the count at the last eviction, the MSHR
 delta holds the rest, and a cached line holds the base plus every increment written. Every outstanding read is placed
-exactly once.
+exactly once, the outstanding bits of the MSHRs equal the reads the harness counts, and every beat in the read data
+register is marked expected.
 
 ``make formal-long`` runs the same induction at the shallow build's cache sizes (4 sets of 4 ways, 8 MSHRs, a pending
 table of 8 and a write-back queue of 4) with bitwuzla, which takes about four minutes and stays out of CI

@@ -65,6 +65,7 @@ module bx_hist #(
     logic [AXI_ID_W-1:0] id;
     logic [DATA_W-1:0]   data;
     logic [1:0]          resp;
+    logic                expected;
   } read_data_t;
 
   // Read data register
@@ -74,6 +75,7 @@ module bx_hist #(
   logic                                                 read_ready;
   logic                                                 take_data;
   logic                                                 data_expected;
+  logic                                                 beat_expected;
   logic                                                 data_error;
   logic        [         LINE_W-1:0]                    data_line;
 
@@ -159,7 +161,8 @@ module bx_hist #(
   assign read_in = '{
           id: axi_rsp_i.r.id,
           data: axi_rsp_i.r.data[DATA_W-1:0],
-          resp: axi_rsp_i.r.resp
+          resp: axi_rsp_i.r.resp,
+          expected: beat_expected
       };
 
   bx_reg_slice #(
@@ -176,6 +179,7 @@ module bx_hist #(
   );
 
   // Read data for an ID with no read outstanding is dropped and counted as an error
+  assign data_expected = data_item.expected;
   assign data_error = take_data && (data_item.resp[1] || !data_expected);
 
   // Write response register
@@ -208,11 +212,14 @@ module bx_hist #(
       .in_valid_i(in_valid_i),
       .in_ready_o(in_ready_o),
       .in_item_i(in_item_i),
+      .beat_i(axi_rsp_i.r_valid && read_ready),
+      .beat_id_i(axi_rsp_i.r.id),
+      .beat_expected_o(beat_expected),
       .data_valid_i(data_valid),
       .data_id_i(data_item.id),
       .data_i(data_item.data),
+      .data_expected_i(data_expected),
       .take_data_o(take_data),
-      .data_expected_o(data_expected),
       .data_line_o(data_line),
       .run_i(phase_q == PHASE_RUN),
       .sweep_valid_i((phase_q == PHASE_FLUSH) && (sweep_q < (SLOT_W + 1)'(SLOTS))),

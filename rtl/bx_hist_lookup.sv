@@ -24,12 +24,17 @@ module bx_hist_lookup #(
     output logic                 in_ready_o,
     input  bx_pkg::bx_bin_item_t in_item_i,
 
+    // Read data beat at the port
+    input  logic            beat_i,
+    input  logic [ID_W-1:0] beat_id_i,
+    output logic            beat_expected_o,
+
     // Read data from the channel register
     input  logic              data_valid_i,
     input  logic [  ID_W-1:0] data_id_i,
     input  logic [DATA_W-1:0] data_i,
+    input  logic              data_expected_i,
     output logic              take_data_o,
-    output logic              data_expected_o,
     output logic [LINE_W-1:0] data_line_o,
 
     // Frame control
@@ -99,6 +104,10 @@ module bx_hist_lookup #(
   logic                               lookup_refill;
   logic                               lookup_flush;
 
+  // Read data at the port
+  logic                               beat_in_range;
+  logic                               beat_outstanding;
+
   // Tables
   logic                               tag_hit;
   logic         [         SLOT_W-1:0] hit_slot;
@@ -150,7 +159,7 @@ module bx_hist_lookup #(
     if (!rst_ni) begin
       lookup_kind_q <= LOOKUP_NONE;
     end else if (take_data) begin
-      lookup_kind_q <= data_expected_o ? LOOKUP_REFILL : LOOKUP_NONE;
+      lookup_kind_q <= data_expected_i ? LOOKUP_REFILL : LOOKUP_NONE;
     end else if (take_sweep) begin
       lookup_kind_q <= LOOKUP_FLUSH;
     end else if (take_input && !in_item_i.close) begin
@@ -186,6 +195,10 @@ module bx_hist_lookup #(
   assign install = lookup_refill;
   assign pending_push = (lookup_refill && victim_valid) || (lookup_flush && flush_valid);
   assign pending_push_line = lookup_refill ? victim_line : flush_line;
+
+  // Expect a beat only for an MSHR whose read is outstanding at the port
+  assign beat_in_range = (MSHRS >= 2 ** ID_W) || (32'(beat_id_i) < MSHRS);
+  assign beat_expected_o = beat_in_range && beat_outstanding;
 
   // Tags, MSHRs and pending write-backs, compared in parallel
   bx_hist_tags #(
@@ -232,7 +245,9 @@ module bx_hist_lookup #(
       .data_id_i(MSHR_W'(data_id_i)),
       .data_line_o(data_line_o),
       .data_class_o(data_class),
-      .data_expected_o(data_expected_o),
+      .beat_i(beat_i && beat_in_range),
+      .beat_index_i(MSHR_W'(beat_id_i)),
+      .beat_outstanding_o(beat_outstanding),
       .release_i(response_i),
       .release_index_i(pending_head),
       .read_valid_o(read_valid_o),

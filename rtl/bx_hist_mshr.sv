@@ -34,7 +34,11 @@ module bx_hist_mshr #(
     input  logic              [MSHR_W-1:0] data_id_i,
     output logic              [LINE_W-1:0] data_line_o,
     output bx_pkg::bx_class_e              data_class_o,
-    output logic                           data_expected_o,
+
+    // Read data beat taken at the port, and whether its read was outstanding then
+    input  logic              beat_i,
+    input  logic [MSHR_W-1:0] beat_index_i,
+    output logic              beat_outstanding_o,
 
     // Release reads held on the retired write-back
     input logic                 release_i,
@@ -59,6 +63,7 @@ module bx_hist_mshr #(
   bx_pkg::bx_class_e [  MSHRS-1:0]                class_q;
   logic              [  MSHRS-1:0][PENDING_W-1:0] wait_index_q;
   logic              [COUNT_W-1:0]                free_count_q;
+  logic              [  MSHRS-1:0]                outstanding_q;
 
   logic              [  MSHRS-1:0]                free;
   logic              [  MSHRS-1:0]                match;
@@ -108,7 +113,7 @@ module bx_hist_mshr #(
   // Entry of arriving read data
   assign data_line_o = line_q[data_id_i];
   assign data_class_o = class_q[data_id_i];
-  assign data_expected_o = (state_q[data_id_i] == MSHR_READ);
+  assign beat_outstanding_o = outstanding_q[beat_index_i];
 
   // Round-robin pick of the next read, above the last one first
   assign issue_masked = issue & priority_mask_q;
@@ -182,6 +187,23 @@ module bx_hist_mshr #(
   assign read_id_o = read_id_q;
   assign read_line_o = line_q[read_id_q];
 
+  // Track reads from the address handshake to their data beat
+  // A read counts as outstanding only between the two handshakes at the port, because a beat waits in the channel
+  // register and the MSHR state changes later than the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < MSHRS; i++) begin
+        if (read_valid_q && read_ready_i && (read_id_q == MSHR_W'(i))) begin
+          outstanding_q[i] <= 1'b1;
+        end else if (beat_i && (beat_index_i == MSHR_W'(i))) begin
+          outstanding_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   FreeCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == COUNT_W'($countones(
@@ -204,6 +226,11 @@ module bx_hist_mshr #(
   ));
   ReadOwned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_o |-> state_q[read_id_q] == MSHR_READ);
+  for (genvar i = 0; i < MSHRS; i++) begin : g_outstanding_check
+    OutstandingRead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q[i] |-> state_q[i] == MSHR_READ
+                     && !(read_valid_q && (read_id_q == MSHR_W'(i))));
+  end
 
   // Cover points
   CoverAllBusy :

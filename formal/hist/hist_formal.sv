@@ -337,8 +337,11 @@ module hist_formal #(
   int unsigned rank_position;
 
   assign read_path = (mshr_reads == '1) && read_tracked
-      && (!u_hist.u_read_slice.main_valid_q || (u_hist.u_read_slice.main_q.id < MSHRS))
-      && (!u_hist.u_read_slice.skid_valid_q || (u_hist.u_read_slice.skid_q.id < MSHRS))
+      && (u_hist.u_lookup.u_mshr.outstanding_q == u_check.reads_out_q)
+      && (!u_hist.u_read_slice.main_valid_q || ((u_hist.u_read_slice.main_q.id < MSHRS)
+      && u_hist.u_read_slice.main_q.expected))
+      && (!u_hist.u_read_slice.skid_valid_q || ((u_hist.u_read_slice.skid_q.id < MSHRS)
+      && u_hist.u_read_slice.skid_q.expected))
       && (!u_hist.done_q || !u_hist.u_read_slice.main_valid_q);
   assign rank_position = (u_hist.u_lookup.u_pending.head_q + 32'(u_hist.response_valid_q) + u_check.write_rank_q)
       % PENDING_DEPTH;

@@ -57,14 +57,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_stray_beside_reads": "read data with an ID of hist_mshrs or more is taken as the refill of the MSHR that "
-                               "its low ID bits name",
-    "test_read_data_before_address": "read data whose ID is on a read address not yet accepted is taken as the "
-                                     "refill of that MSHR",
-    "test_duplicate_read_data": "a second beat with the ID of read data just taken is taken as a second refill of "
-                                "its MSHR",
-}
+KNOWN_ISSUES = {}
 
 
 def selections():
