@@ -220,37 +220,98 @@ def possible_pairs(inside, window, delay, accept):
     return pairs
 
 
-def settled_pairs(merged, unsettled, settings, delayed):
-    """Pairs of every group whose window holds only singles known to have reached the merge."""
+def settled_pairs(merged, possible, settings, delayed):
+    """Pairs that the merged singles must have given, whatever the singles that may or may not have joined them.
+
+    A group whose window holds only merged singles is decided as the engine decides it. A take-all group whose
+    window also holds singles of unknown fate still gives every accepted pair of merged singles, as long as all
+    its possible partners stay below the window depth, because take-all decides each pair on its own.
+    """
     times = [s.time for s in merged]
+    keys = [s.key() for s in possible]
+    possible_times = [s.time for s in possible]
+    merged_ids = {id(s) for s in merged}
+    unsettled = [s.time for s in possible if id(s) not in merged_ids]
     pairs, counters = [], [0] * 5
     depth, window, accept = settings.window_depth, settings.window, settings.sector_accept
 
     def settled(time):
         return bisect_left(unsettled, time) == bisect_right(unsettled, time + window)
 
+    def take_all(opener, partners, most, policy, pair_class):
+        if policy != coinc.TAKE_ALL or most >= depth:
+            return
+        pairs.extend(coinc.Pair(pair_class, opener.time, opener, partner) for partner in partners
+                     if coinc.sector_accepted(accept, opener.link, partner.link))
+
     for i, opener in enumerate(merged):
-        if not settled(opener.time):
-            continue
         partners = []
         j = i + 1
         while j < len(merged) and times[j] - opener.time <= window:
             partners.append(merged[j])
             j += 1
-        coinc._decide(opener, partners, settings.prompt_policy, accept, depth, counters, coinc.PROMPT, pairs)
+        if settled(opener.time):
+            coinc._decide(opener, partners, settings.prompt_policy, accept, depth, counters, coinc.PROMPT, pairs)
+        else:
+            most = bisect_right(possible_times, opener.time + window) - bisect_right(keys, opener.key())
+            take_all(opener, partners, most, settings.prompt_policy, coinc.PROMPT)
     if delayed:
         for single in merged:
             copy = stream.Single(single.time + settings.delay, single.link, single.crystal, single.energy,
                                  single.arrival)
-            if not settled(copy.time):
-                continue
             partners = merged[bisect_left(times, copy.time):bisect_right(times, copy.time + window)]
-            coinc._decide(copy, partners, settings.delayed_policy, accept, depth, counters, coinc.DELAYED, pairs)
+            if settled(copy.time):
+                coinc._decide(copy, partners, settings.delayed_policy, accept, depth, counters, coinc.DELAYED,
+                              pairs)
+            else:
+                most = bisect_right(possible_times, copy.time + window) - bisect_left(possible_times, copy.time)
+                take_all(copy, partners, most, settings.delayed_policy, coinc.DELAYED)
     return pairs
 
 
+def delay_line_bounds(merged, possible, settings):
+    """Fewest and most copies the delay line can drop, from the merged and the possible singles.
+
+    When the copy of single i arrives, the engine's input floor is at most t_i, so every earlier copy j with
+    t_j + DELAY + W above t_i and fewer than window_depth partners among the possible singles up to t_i is still
+    waiting, if it was taken. At most delay_depth of those and copy i can be held, and the rest were dropped.
+    A copy can meet a full line only when delay_depth earlier copies of possible singles lie within
+    DELAY + W + DELAY_LINE_SLACK before it, the slack the model allows for the decision lag.
+    """
+    line, span, depth = settings.delay_depth, settings.delay + settings.window, settings.window_depth
+    times = [s.time for s in merged]
+    possible_times = [s.time for s in possible]
+    fewest = 0
+    start = 0
+    for i, time in enumerate(times):
+        while times[start] + span <= time:
+            start += 1
+
+        # Find the first copy of the window with fewer than depth partners, as later ones have fewer still
+        low, high = start, i
+        while low < high:
+            middle = (low + high) // 2
+            partners = bisect_right(possible_times, time) - bisect_left(possible_times, times[middle] + settings.delay)
+            if partners < depth:
+                high = middle
+            else:
+                low = middle + 1
+        fewest = max(fewest, i - low + 1 - line)
+    most = 0
+    start = 0
+    for i, time in enumerate(possible_times):
+        while possible_times[start] + span + coinc.DELAY_LINE_SLACK < time:
+            start += 1
+        most += i - start >= line
+    return fewest, most
+
+
 def check_pairs(check, bench, frame, replays, disturbed, dump, stage, events):
-    """List-mode events against the pairs of the singles that reached the merge, as far as the dump tells them."""
+    """List-mode events against the pairs of the singles that reached the merge, as far as the dump tells them.
+
+    Returns the binned form of every possible event, and per class the records the settled groups must have given
+    and the records any pair of possible singles could give.
+    """
     settings, log = bench.settings, bench.env.log
     local_mask = bench.scanner.crystals_per_link - 1
     inside = sorted((s for r in replays for s in r.singles if frame.contains(s.time48)), key=stream.Single.key)
@@ -270,14 +331,15 @@ def check_pairs(check, bench, frame, replays, disturbed, dump, stage, events):
         check.true(f"dump counts {count} singles of crystal {key}, outside the {certain[key]} sure and "
                    f"{possible[key]} possible to reach the merge", certain[key] <= count <= possible[key])
 
-    # Settle the crystals whose dump count is all their possible singles or exactly their sure ones
+    # Take every sure single as merged, with the rest of a crystal the dump shows all merged or none merged
     every = {c for c in possible if dump.crystals.get(c, 0) == possible[c]}
     only_sure = {c for c in possible if c not in every and dump.crystals.get(c, 0) == certain[c]}
-    merged = [s for s in inside if crystal(s) in every or (crystal(s) in only_sure and sure(s))]
-    unsettled = [s.time for s in inside if crystal(s) not in every | only_sure]
+    merged = [s for s in inside if crystal(s) in every or sure(s)]
+    reachable = [s for s in inside if crystal(s) not in only_sure or sure(s)]
     line_drops = stage[IDX["DELAY_LINE_DROPS"]]
-    log.info("frame %d: %d singles could reach the merge, %d of them surely, %d unsettled by the dump, %d "
-             "delay-line drops", frame.number, len(inside), sum(certain.values()), len(unsettled), line_drops)
+    log.info("frame %d: %d singles could reach the merge, %d of them surely, %d merged as far as the dump tells, "
+             "%d of unknown fate, %d delay-line drops", frame.number, len(inside), sum(certain.values()),
+             len(merged), len(reachable) - len(merged), line_drops)
 
     # Check that every event is an accepted pair inside its window, written at most once
     candidates = binned_records(settings.geometry, possible_pairs(inside, settings.window, settings.delay,
@@ -292,37 +354,91 @@ def check_pairs(check, bench, frame, replays, disturbed, dump, stage, events):
 
     # Check that every settled group gave its pairs, less the events list mode lost
     expected = Counter(record for record, _ in binned_records(
-        settings.geometry, settled_pairs(merged, unsettled, settings, delayed=not line_drops)))
+        settings.geometry, settled_pairs(merged, reachable, settings, delayed=not line_drops)))
     missing = expected - seen
     for cls, name in CLASS_NAMES:
         absent = [r for r in missing.elements() if lmode.decode(r)["pair_class"] == cls]
         lost = stage[IDX[f"LOST_{name}"]]
         check.true(f"{name}: {len(absent)} events of settled groups missing with {lost} lost, first "
                    f"{[lmode.decode(r) for r in absent[:2]]}", len(absent) <= lost)
-    if not unsettled and not line_drops:
+    if len(merged) == len(reachable) and not line_drops:
         extra = seen - expected
         check.true(f"{sum(extra.values())} events beyond the pairs of the merged singles, first "
                    f"{[lmode.decode(r) for r in list(extra)[:2]]}", not extra)
     log.info("frame %d: %d events written, %d pairs possible, %d expected from settled groups", frame.number,
              len(events), len(candidates), sum(expected.values()))
-    return binned
+
+    # Check the delay line's drops against the copies that must and that can meet it full
+    fewest, most = delay_line_bounds(merged, reachable, settings)
+    log.info("frame %d: %d delay-line drops, %d to %d from the merged singles", frame.number, line_drops, fewest,
+             most)
+    check.true(f"DELAY_LINE_DROPS {line_drops} outside the {fewest} to {most} copies that must and that can meet "
+               f"the line full", fewest <= line_drops <= most)
+    check.true(f"DELAY_LINE_DROPS {line_drops} above MERGED {stage[IDX['MERGED']]}",
+               line_drops <= stage[IDX["MERGED"]])
+
+    by_class = {}
+    for cls, _ in CLASS_NAMES:
+        by_class[cls] = (Counter({r: n for r, n in expected.items() if binned[r].pair_class == cls}),
+                         Counter({r: n for r, n in allowed.items() if binned[r].pair_class == cls}))
+    return binned, by_class
 
 
-def check_histograms(check, bench, stage, events, binned):
-    """Each class's counters hold the events written to list mode, exactly when none was lost or saturated."""
+def check_pair_flow(check, stage, by_class):
+    """Pairs leave the engines into binning drops or both outputs, and list mode writes or loses each event."""
+    emitted = stage[IDX["PROMPT_PAIRS"]] + stage[IDX["DELAYED_PAIRS"]]
+    dropped = stage[IDX["RING_DROPS"]] + stage[IDX["RADIAL_DROPS"]]
+    delivered = sum(stage[IDX[f"RECORDS_{name}"]] + stage[IDX[f"LOST_{name}"]] for _, name in CLASS_NAMES)
+    check.eq("PROMPT_PAIRS + DELAYED_PAIRS - RING_DROPS - RADIAL_DROPS vs events written + lost", emitted - dropped,
+             delivered)
+    for cls, name in CLASS_NAMES:
+        expected, allowed = by_class[cls]
+        total = stage[IDX[f"RECORDS_{name}"]] + stage[IDX[f"LOST_{name}"]]
+        low, high = sum(expected.values()), sum(allowed.values())
+        check.true(f"{name}: {total} events written + lost outside the {low} of settled groups and the {high} "
+                   f"pairs of possible singles", low <= total <= high)
+
+
+def check_histograms(check, bench, stage, events, binned, by_class):
+    """Each counter holds its preload plus its pairs, saturated at 0xFFFF, with every increment past it counted.
+
+    A counter's increments are at least its list-mode events and the pairs the settled groups gave it, and at most
+    its events plus the class's lost events and the pairs any possible singles could give it.
+    """
     for cls, name in CLASS_NAMES:
         base = sc.HIST_BASE_PROMPT if cls == coinc.PROMPT else sc.HIST_BASE_DELAYED
         initial = bench.hist_initial[cls]
         histogram = bench.histogram(base)
-        written = Counter(lor.address(base, binned[r].index) for r in events
-                          if r in binned and binned[r].pair_class == cls)
-        added = {a: histogram.get(a, 0) - initial.get(a, 0) for a in set(histogram) | set(initial)}
-        added = {a: n for a, n in added.items() if n}
-        if not stage[IDX[f"LOST_{name}"]] and not stage[IDX[f"SATURATED_{name}"]]:
-            sc.compare_histogram(check, added, dict(written), f"{name} histogram vs list-mode events")
-        else:
-            short = [hex(a) for a, n in written.items() if histogram.get(a, 0) < min(initial.get(a, 0) + n, 65535)]
-            check.true(f"{name} histogram counters below their list-mode events: {short[:6]}", not short)
+        lost = stage[IDX[f"LOST_{name}"]]
+        saturated = stage[IDX[f"SATURATED_{name}"]]
+
+        def addresses(records):
+            out = Counter()
+            for record, count in records.items():
+                if record in binned and binned[record].pair_class == cls:
+                    out[lor.address(base, binned[record].index)] += count
+            return out
+
+        written = addresses(Counter(events))
+        expected, allowed = (addresses(records) for records in by_class[cls])
+        problems = []
+        fewest = most = 0
+        for address in set(histogram) | set(initial) | set(written) | set(allowed):
+            start, final = initial.get(address, 0), histogram.get(address, 0)
+            low = max(written[address], expected[address])
+            high = min(written[address] + lost, max(allowed[address], written[address]))
+            fewest += max(0, start + low - 0xFFFF)
+            most += max(0, start + high - 0xFFFF)
+            if not min(start + low, 0xFFFF) <= final <= min(start + high, 0xFFFF):
+                problems.append((hex(address), start, final, low, high))
+        most = min(most, sum(max(0, initial.get(a, 0) + n - 0xFFFF) for a, n in written.items()) + lost)
+        check.true(f"{name} histogram: {len(problems)} counters outside their preload plus the increments their "
+                   f"pairs allow (address, preload, seen, fewest, most): {problems[:5]}", not problems)
+        check.true(f"SATURATED_{name} {saturated} outside the {fewest} to {most} increments past 0xFFFF",
+                   fewest <= saturated <= most)
+        if saturated or fewest:
+            check.log.info("%s: %d increments met a saturated counter, %d to %d from the counters and their pairs",
+                           name, saturated, fewest, most)
 
 
 def check_records(check, frame, records, stage):
@@ -380,8 +496,9 @@ async def check_frame(bench, frame, watch, swap):
     watch.overflows = [counts[counter("OVERFLOWS")] for counts in links]
 
     # Check the pairs and the histograms behind them
-    binned = check_pairs(check, bench, frame, replays, disturbed, dump, stage, events)
-    check_histograms(check, bench, stage, events, binned)
+    binned, by_class = check_pairs(check, bench, frame, replays, disturbed, dump, stage, events)
+    check_pair_flow(check, stage, by_class)
+    check_histograms(check, bench, stage, events, binned, by_class)
 
     # Check the records, the ring and the memory ports
     check_records(check, frame, records, stage)

@@ -12,7 +12,7 @@ import cocotb
 import invariants
 import scenario as sc
 from env import Env, watchdog
-from model import lmode, lor, pipeline, regs, stats, stimulus
+from model import build, coinc, lmode, lor, pipeline, regs, stats, stimulus, stream
 from model import link as lk
 from model.calib import CalibEntry
 from model.timebase import TIME_MASK, unwrap
@@ -29,6 +29,20 @@ LINK_ERROR_SEED = 41
 FULL_RANGE_SEEDS = (7, 64, 93, 121, 133, 152)
 HORIZON_MAX = (1 << 20) - 1
 WATCHDOG_LIMIT_MAX = 500000
+# Full-range seeds that also draw the settings of one stress regime, fixed before their first run
+STRESS_SEEDS = {211: "loss", 223: "saturation", 227: "drops"}
+# Stage counters of which at least one must move in a frame of each regime
+REGIME_COUNTERS = {"loss": ("LOST_PROMPT", "LOST_DELAYED"), "saturation": ("SATURATED_PROMPT", "SATURATED_DELAYED"),
+                   "drops": ("DELAY_LINE_DROPS",)}
+# Settings each regime redraws, beyond HORIZON and WATCHDOG_LIMIT
+REGIME_FIELDS = {
+    "loss": {"ring_size", "buffer_lengths", "producer_address", "host_period", "pair_rate"},
+    "saturation": {"points", "sector_accept", "tof_bins", "pair_rate", "single_rate", "preload"},
+    "drops": {"delay", "window", "pair_rate", "burst", "sector_accept", "hist_latency"},
+}
+DELAY_DEPTH = build.SMALL.delay_depth
+# Largest count below saturation that a preloaded counter starts from
+PRELOAD_GAP = 2
 
 # List-mode memory below the prompt histogram
 RING_REGION = 0x0040_0000
@@ -95,6 +109,9 @@ class Draw:
     link_errors: bool
     notes: list = field(default_factory=list)
     full_range: bool = False
+    regime: str = ""
+    preload: int = -1
+    burst: list = field(default_factory=list)
 
 
 def log_uniform(rng, low, high):
@@ -258,7 +275,58 @@ def draw_settings(seed):
         draw.watchdog_limit = full_range(wide, WATCHDOG_LIMIT_MAX)
         draw.full_range = True
         draw.notes = []
+    if seed in STRESS_SEEDS:
+        draw_regime(draw, STRESS_SEEDS[seed])
     return draw
+
+
+def draw_regime(draw, regime):
+    """Redraw the settings of one stress regime, from a generator of their own, over full-range limits."""
+    rng = random.Random(draw.seed + 20_000)
+    draw.full_range = True
+    draw.regime = regime
+    draw.horizon = full_range(rng, HORIZON_MAX)
+    # Keep WATCHDOG_LIMIT above the lag of the module disorder and the packet cut, or the time check drops every single
+    draw.watchdog_limit = log_uniform(rng, LINK_LAG, WATCHDOG_LIMIT_MAX)
+
+    # Fill a small ring of short buffers faster than a slow host returns them
+    if regime == "loss":
+        draw.ring_size = 1 << rng.randrange(1, 3)
+        draw.buffer_lengths = [32 * rng.randrange(1, 3) for _ in range(draw.ring_size)]
+        draw.producer_address = draw.ring_base + 16 * draw.ring_size + 4 * rng.randrange(1024)
+        draw.host_period = log_uniform(rng, 2000, 8000)
+        draw.pair_rate = 16e6 * rng.uniform(0.5, 1.0)
+
+    # Send one point source through one accepted sector pair into few TOF bins, onto counters preloaded near the top
+    if regime == "saturation":
+        draw.points = [(rng.uniform(-80, 80), rng.uniform(-80, 80), rng.randrange(draw.rings))]
+        draw.sector_accept = [[0] * 24 for _ in range(draw.frames)]
+        for rows in draw.sector_accept:
+            low = rng.randrange(2)
+            rows[low] = 1 << (low + 2)
+        draw.tof_bins = rng.randrange(1, 6)
+        draw.pair_rate = 16e6 * rng.uniform(0.6, 1.0)
+        draw.single_rate = rng.uniform(0.1, 0.5) * 1e6
+        draw.preload = rng.randrange(PRELOAD_GAP + 1)
+
+    # Crowd more singles into one DELAY than the delay line holds, with a narrow window to keep the pairs few
+    if regime == "drops":
+        draw.delay = [rng.randrange(110000, 125001) for _ in range(draw.frames)]
+        draw.window = [rng.randrange(62, 121) for _ in range(draw.frames)]
+        draw.pair_rate = 16e6 * rng.uniform(0.1, 0.3)
+        draw.burst = [(int(DELAY_DEPTH * rng.uniform(1.2, 1.35)), rng.uniform(0.15, 0.35)) for _ in range(draw.frames)]
+
+        # Accept one sector pair and keep the histogram reads short, because binning pairs slower than the merge
+        # would stretch the burst's backlog past the time check
+        draw.sector_accept = [[0] * 24 for _ in range(draw.frames)]
+        for rows in draw.sector_accept:
+            low = rng.randrange(LINKS - 1)
+            rows[low] = 1 << rng.randrange(low + 1, LINKS)
+        draw.hist_latency = rng.randrange(8, 100)
+
+        # Keep the backlog of the burst, about 360,000 LSB, inside the time check, and the lanes past the disorder
+        draw.watchdog_limit = log_uniform(rng, 450000, WATCHDOG_LIMIT_MAX)
+        draw.horizon = log_uniform(rng, 16000, HORIZON_MAX)
 
 
 def describe(draw):
@@ -374,6 +442,17 @@ class RandomBench(sc.Bench):
         self.ring = RandomRing(env, draw)
         self.watchdog_seen = [0] * LINKS
 
+    def preload_counters(self, frame_index):
+        """Load the prompt counters that the point source can reach to within a few counts of saturation."""
+        rng = random.Random(self.draw.seed + 30_000 + frame_index)
+        initial = {}
+        for address in sorted(source_counters(self.scanner, self.settings.geometry, self.draw.points[0])):
+            initial[address] = 0xFFFF - rng.randrange(self.draw.preload + 1)
+            self.env.memory.write(address, initial[address].to_bytes(2, "little"))
+        self.hist_initial = {0: initial, 1: {}}
+        self.env.log.info("frame %d: %d prompt counters preloaded within %d of saturation", frame_index, len(initial),
+                          self.draw.preload)
+
     async def program(self):
         await super().program()
         env, draw = self.env, self.draw
@@ -404,6 +483,38 @@ class RandomBench(sc.Bench):
                                (regs.TOF_WIDTH, s.geometry.tof_width), (regs.IDLE_TIMEOUT, cfg.idle_timeout)):
             await env.write(address, value)
         await self.write_sector_rows(frame_index)
+
+
+def source_counters(scanner, geometry, point, steps=6000):
+    """Prompt counters that the pairs of one point source can reach, traced as stimulus.pairs places them."""
+    x, y, ring = point
+    count = scanner.transaxial_count
+    found = set()
+    for theta in np.linspace(0, np.pi, steps, endpoint=False):
+        (angle_a, distance_a), (angle_b, distance_b) = stimulus._hit(scanner, x, y, theta)
+        ta = int(np.rint(angle_a / (2 * np.pi) * count)) % count
+        tb = int(np.rint(angle_b / (2 * np.pi) * count)) % count
+        time_a = round(distance_a / stimulus.SPEED_MM_PER_LSB)
+        time_b = round(distance_b / stimulus.SPEED_MM_PER_LSB)
+        for ring_b in {min(max(ring + step, 0), scanner.rings - 1) for step in (-1, 0, 1)}:
+            crystal_a, crystal_b = scanner.crystal(ta, ring), scanner.crystal(tb, ring_b)
+            singles = [stream.Single(time_a, crystal_a // scanner.crystals_per_link, crystal_a, 420, 0),
+                       stream.Single(time_b, crystal_b // scanner.crystals_per_link, crystal_b, 420, 1)]
+            opener, partner = sorted(singles, key=stream.Single.key)
+            item = lor.bin_pair(geometry, coinc.Pair(coinc.PROMPT, opener.time, opener, partner), [0, 0])
+            if item is not None:
+                found.add(lor.address(sc.HIST_BASE_PROMPT, item.index))
+    return found
+
+
+def burst_singles(scanner, rng, begin, span, count):
+    """Uncorrelated photopeak singles on every link, crowded into span LSB from begin."""
+    times = np.sort(rng.integers(begin, begin + span, count))
+    links = rng.integers(0, scanner.links, count)
+    locals_ = rng.integers(0, scanner.rings * scanner.columns, count)
+    energies = stimulus.photopeak(rng, count)
+    return [stimulus.Event(int(t), int(l) * scanner.crystals_per_link + int(k), int(e))
+            for t, l, k, e in zip(times, links, locals_, energies)]
 
 
 async def check_programmed(bench, frame_index, check):
@@ -534,6 +645,16 @@ async def check_frame(bench, frame, frame_index):
     return check, prediction, stage, links
 
 
+def check_regimes(check, env, draw, stages):
+    """Log the stress counters each frame moved, and fail a seed that missed the regime it was drawn for."""
+    for regime, names in REGIME_COUNTERS.items():
+        moved = [sum(stage[IDX[name]] for name in names) for stage in stages]
+        env.log.info("seed %d: %s counters %s by frame", draw.seed, " and ".join(names), moved)
+        if regime == draw.regime:
+            check.true(f"seed {draw.seed} did not reach its {regime} regime, {' and '.join(names)} zero in every "
+                       f"frame", any(moved))
+
+
 def watchdog_bounds(env, link, limit):
     """Fewest and most stalls of one link since reset, replayed from the words it was sent.
 
@@ -581,7 +702,9 @@ def expected_cycles(draw):
     bring_up = 12000 + 8 * 2 * LINKS * draw.rings * draw.columns + int(slow * 2 * dump)
     frames = sum(900 + cycles + 600 + draw.horizon // 300 + int(slow * 2 * dump) + 8000 for cycles in
                  draw.frame_cycles)
-    return bring_up + frames + stalled
+    # a burst leaves the merge at one single a cycle, and the frame close waits for a buffer from the host
+    bursts = sum(count for count, _ in draw.burst)
+    return bring_up + frames + stalled + bursts + draw.frames * draw.host_period
 
 
 async def run_seed(dut, seed):
@@ -607,10 +730,13 @@ async def run_seed(dut, seed):
         check = sc.Checker(env.log)
         rng = np.random.default_rng(seed)
         binned = 0
+        stages = []
         for index in range(draw.frames):
             if index:
                 await bench.reprogram(index)
                 bench.zero_histograms()
+            if draw.regime == "saturation":
+                bench.preload_counters(index)
             await check_programmed(bench, index, check)
             swap = index == 1 and draw.swap_calib is not None
             if swap:
@@ -623,9 +749,15 @@ async def run_seed(dut, seed):
             corrupt, counts = (corruptor(np.random.default_rng(seed + 1000 * index), CRYSTALS_PER_LINK)
                                if draw.link_errors else (None, {}))
 
-            def make(start, stop, first_time, swap=swap):
+            def make(start, stop, first_time, swap=swap, index=index):
                 events, _ = bench.phantom(rng, max(first_time, start - 200000), stop + 150000, draw.pair_rate,
                                           draw.single_rate, points=draw.points)
+                if draw.burst:
+                    count, offset = draw.burst[index]
+                    begin = start + int(offset * (stop - start))
+                    events += burst_singles(bench.scanner, rng, begin, draw.delay[index] + draw.window[index], count)
+                    env.log.info("burst of %d singles over %d LSB from 0x%012x", count,
+                                 draw.delay[index] + draw.window[index], begin & TIME_MASK)
                 return [delayed_by_crystal(bench, e, start if swap else None) for e in events]
 
             dump = stats.dump_beats(LINKS, CRYSTALS_PER_LINK)
@@ -639,6 +771,7 @@ async def run_seed(dut, seed):
                 sub, stage, events = await invariants.check_frame(bench, frame, watch, swap)
                 check.errors += sub.errors
                 binned += len(events)
+                stages.append(stage)
                 if swap:
                     bench.swap_done()
                 continue
@@ -659,6 +792,7 @@ async def run_seed(dut, seed):
             await env.write(regs.INT_STATUS, regs.IRQ_ALL & ~regs.IRQ_FRAME_DONE)
         if draw.full_range:
             env.log.info("seed %d: %d events written over %d frames", seed, binned, draw.frames)
+            check_regimes(check, env, draw, stages)
         else:
             check.true("the phantom gave no binned pair in any frame", binned > 0)
         env.log.info("seed %d: %d cycles, %.0f s of wall time", seed, env.cycle, time.monotonic() - wall)

@@ -18,9 +18,10 @@ import runner  # noqa: E402
 
 BUILD_NAME = "random"
 
-# Seeds fixed before the first run, kept when one fails. The last six draw HORIZON and WATCHDOG_LIMIT over their
-# whole ranges and are checked by invariants instead of the model.
-SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152)
+# Seeds fixed before the first run, kept when one fails. From 7 on they draw HORIZON and WATCHDOG_LIMIT over their
+# whole ranges and are checked by invariants instead of the model, and the last three also draw the settings of
+# list-mode loss, histogram saturation and delay-line drops.
+SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152, 211, 223, 227)
 
 # Keep the C++ compile to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -55,8 +56,10 @@ def test_draws_inside_ranges():
     import scenario
 
     assert random_tests.LINK_ERROR_SEED in SEEDS, f"link error seed {random_tests.LINK_ERROR_SEED} not drawn"
-    missing = set(random_tests.FULL_RANGE_SEEDS) - set(SEEDS)
+    missing = (set(random_tests.FULL_RANGE_SEEDS) | set(random_tests.STRESS_SEEDS)) - set(SEEDS)
     assert not missing, f"full-range seeds {sorted(missing)} not run"
+    regimes = set(random_tests.REGIME_COUNTERS) - set(random_tests.STRESS_SEEDS.values())
+    assert not regimes, f"no seed is drawn for the regimes {sorted(regimes)}"
     problems = []
     for seed in SEEDS:
         draw = random_tests.draw_settings(seed)
@@ -109,6 +112,23 @@ def test_full_range_keeps_other_draws(monkeypatch):
         changed = sorted(name for name in settings if settings[name] != narrow[name])
         print(f"seed {seed}: {', '.join(changed)} changed by the full ranges")
         assert set(changed) <= {"horizon", "watchdog_limit", "full_range", "notes"}, f"seed {seed}: {changed}"
+
+
+def test_stress_keeps_other_draws(monkeypatch):
+    """A stress seed draws every setting but the limits and those of its regime as it would without them."""
+    from dataclasses import asdict
+
+    import random_tests
+
+    stress = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.STRESS_SEEDS}
+    monkeypatch.setattr(random_tests, "STRESS_SEEDS", {})
+    for seed, settings in stress.items():
+        regime = settings["regime"]
+        narrow = asdict(random_tests.draw_settings(seed))
+        changed = sorted(name for name in settings if settings[name] != narrow[name])
+        print(f"seed {seed}: {', '.join(changed)} changed by the {regime} regime")
+        allowed = {"horizon", "watchdog_limit", "full_range", "notes", "regime"} | random_tests.REGIME_FIELDS[regime]
+        assert set(changed) <= allowed, f"seed {seed}: {sorted(set(changed) - allowed)} changed"
 
 
 def calib_fields(entry):
