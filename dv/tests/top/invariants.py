@@ -220,12 +220,14 @@ def possible_pairs(inside, window, delay, accept):
     return pairs
 
 
-def settled_pairs(merged, possible, settings, delayed):
+def settled_pairs(merged, possible, settings, crowded):
     """Pairs that the merged singles must have given, whatever the singles that may or may not have joined them.
 
     A group whose window holds only merged singles is decided as the engine decides it. A take-all group whose
     window also holds singles of unknown fate still gives every accepted pair of merged singles, as long as all
-    its possible partners stay below the window depth, because take-all decides each pair on its own.
+    its possible partners stay below the window depth, because take-all decides each pair on its own. Under
+    discard and highest such a group can give any of its pairs or none, so it is left out. The copies in crowded
+    may have met the delay line full and give no expected pair.
     """
     times = [s.time for s in merged]
     keys = [s.key() for s in possible]
@@ -255,8 +257,8 @@ def settled_pairs(merged, possible, settings, delayed):
         else:
             most = bisect_right(possible_times, opener.time + window) - bisect_right(keys, opener.key())
             take_all(opener, partners, most, settings.prompt_policy, coinc.PROMPT)
-    if delayed:
-        for single in merged:
+    for single in merged:
+        if id(single) not in crowded:
             copy = stream.Single(single.time + settings.delay, single.link, single.crystal, single.energy,
                                  single.arrival)
             partners = merged[bisect_left(times, copy.time):bisect_right(times, copy.time + window)]
@@ -270,7 +272,7 @@ def settled_pairs(merged, possible, settings, delayed):
 
 
 def delay_line_bounds(merged, possible, settings):
-    """Fewest and most copies the delay line can drop, from the merged and the possible singles.
+    """Fewest and most copies the delay line can drop, and the singles whose copy may be among them.
 
     When the copy of single i arrives, the engine's input floor is at most t_i, so every earlier copy j with
     t_j + DELAY + W above t_i and fewer than window_depth partners among the possible singles up to t_i is still
@@ -297,13 +299,14 @@ def delay_line_bounds(merged, possible, settings):
             else:
                 low = middle + 1
         fewest = max(fewest, i - low + 1 - line)
-    most = 0
+    crowded = set()
     start = 0
     for i, time in enumerate(possible_times):
         while possible_times[start] + span + coinc.DELAY_LINE_SLACK < time:
             start += 1
-        most += i - start >= line
-    return fewest, most
+        if i - start >= line:
+            crowded.add(id(possible[i]))
+    return fewest, len(crowded), crowded
 
 
 def check_pairs(check, bench, frame, replays, disturbed, dump, stage, events):
@@ -341,6 +344,15 @@ def check_pairs(check, bench, frame, replays, disturbed, dump, stage, events):
              "%d of unknown fate, %d delay-line drops", frame.number, len(inside), sum(certain.values()),
              len(merged), len(reachable) - len(merged), line_drops)
 
+    # Check the delay line's drops against the copies that must and that can meet it full
+    fewest, most, crowded = delay_line_bounds(merged, reachable, settings)
+    log.info("frame %d: %d delay-line drops, %d to %d from the merged singles", frame.number, line_drops, fewest,
+             most)
+    check.true(f"DELAY_LINE_DROPS {line_drops} outside the {fewest} to {most} copies that must and that can meet "
+               f"the line full", fewest <= line_drops <= most)
+    check.true(f"DELAY_LINE_DROPS {line_drops} above MERGED {stage[IDX['MERGED']]}",
+               line_drops <= stage[IDX["MERGED"]])
+
     # Check that every event is an accepted pair inside its window, written at most once
     candidates = binned_records(settings.geometry, possible_pairs(inside, settings.window, settings.delay,
                                                                   settings.sector_accept))
@@ -354,7 +366,7 @@ def check_pairs(check, bench, frame, replays, disturbed, dump, stage, events):
 
     # Check that every settled group gave its pairs, less the events list mode lost
     expected = Counter(record for record, _ in binned_records(
-        settings.geometry, settled_pairs(merged, reachable, settings, delayed=not line_drops)))
+        settings.geometry, settled_pairs(merged, reachable, settings, crowded)))
     missing = expected - seen
     for cls, name in CLASS_NAMES:
         absent = [r for r in missing.elements() if lmode.decode(r)["pair_class"] == cls]
@@ -367,15 +379,6 @@ def check_pairs(check, bench, frame, replays, disturbed, dump, stage, events):
                    f"{[lmode.decode(r) for r in list(extra)[:2]]}", not extra)
     log.info("frame %d: %d events written, %d pairs possible, %d expected from settled groups", frame.number,
              len(events), len(candidates), sum(expected.values()))
-
-    # Check the delay line's drops against the copies that must and that can meet it full
-    fewest, most = delay_line_bounds(merged, reachable, settings)
-    log.info("frame %d: %d delay-line drops, %d to %d from the merged singles", frame.number, line_drops, fewest,
-             most)
-    check.true(f"DELAY_LINE_DROPS {line_drops} outside the {fewest} to {most} copies that must and that can meet "
-               f"the line full", fewest <= line_drops <= most)
-    check.true(f"DELAY_LINE_DROPS {line_drops} above MERGED {stage[IDX['MERGED']]}",
-               line_drops <= stage[IDX["MERGED"]])
 
     by_class = {}
     for cls, _ in CLASS_NAMES:

@@ -871,3 +871,21 @@ async def test_random_seed_133(dut):
 async def test_random_seed_152(dut):
     """Full-range HORIZON and WATCHDOG_LIMIT with random settings, phantom and memory timing of seed 152."""
     await run_seed(dut, 152)
+
+
+@cocotb.test()
+async def test_random_seed_211(dut):
+    """Full-range limits with a small ring and a slow host, which must lose list-mode records, of seed 211."""
+    await run_seed(dut, 211)
+
+
+@cocotb.test()
+async def test_random_seed_223(dut):
+    """Full-range limits with a point source onto preloaded counters, which must saturate, of seed 223."""
+    await run_seed(dut, 223)
+
+
+@cocotb.test()
+async def test_random_seed_227(dut):
+    """Full-range limits with a burst of singles, which must overfill the delay line, of seed 227."""
+    await run_seed(dut, 227)
