@@ -131,5 +131,29 @@ def test_stress_keeps_other_draws(monkeypatch):
         assert set(changed) <= allowed, f"seed {seed}: {sorted(set(changed) - allowed)} changed"
 
 
+def test_invariant_rules():
+    """The settled-pair and delay-line rules of the full-range checks on streams worked out by hand."""
+    import invariants
+    from model import coinc, pipeline, stream
+
+    # Expect a take-all pair across a single of unknown fate, and nothing under discard or a shallow window
+    first, unknown, second = (stream.Single(t, link, link << 13, 400, 0) for t, link in ((0, 0), (30, 2), (50, 1)))
+    cases = ((coinc.TAKE_ALL, 32, 1), (coinc.DISCARD, 32, 0), (coinc.HIGHEST, 32, 0), (coinc.TAKE_ALL, 2, 0))
+    for policy, depth, count in cases:
+        settings = pipeline.Settings(window=100, delay=2500, prompt_policy=policy, window_depth=depth)
+        pairs = invariants.settled_pairs([first, second], [first, unknown, second], settings, set())
+        print(f"policy {policy}, window depth {depth}: {len(pairs)} settled pairs")
+        assert [(p.first.time, p.second.time) for p in pairs] == [(0, 50)] * count, pairs
+
+    # Drop two of six copies that all wait at once in a line of four, and none when they are spread out
+    settings = pipeline.Settings(window=10, delay=1000, delay_depth=4)
+    crowded = [stream.Single(t, 0, 0, 400, t) for t in range(6)]
+    spread = [stream.Single(t * 100_000, 0, 0, 400, t) for t in range(6)]
+    for singles, drops in ((crowded, 2), (spread, 0)):
+        fewest, most, _ = invariants.delay_line_bounds(singles, singles, settings)
+        print(f"{len(singles)} singles over {singles[-1].time} LSB: {fewest} to {most} drops")
+        assert (fewest, most) == (drops, drops)
+
+
 def calib_fields(entry):
     return (entry.time_offset, entry.energy_gain, entry.energy_offset, entry.window_low, entry.window_high)
