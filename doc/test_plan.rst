@@ -735,7 +735,7 @@ Build        Links   Crystals per link   Window depth  TOF bins   Delay depth
 Random tests
 ============
 
-``dv/tests/top/test_random.py`` runs twelve fixed seeds at four links. Each seed draws every run-time setting (window,
+``dv/tests/top/test_random.py`` runs fifteen fixed seeds at four links. Each seed draws every run-time setting (window,
 delay, both policies, the sector table, TOF binning, calibration, geometry, ring and buffer sizes) and the memory's
 latency and backpressure. Seeds 3, 17, 29, 41, 58 and 76 draw ``HORIZON`` and ``WATCHDOG_LIMIT`` from narrower ranges
 than the registers allow, because outside them singles arrive late or lanes stall at moments the model cannot predict.
@@ -745,28 +745,57 @@ and are covered by the directed tests.
 
 Seeds 7, 64, 93, 121, 133 and 152 draw both limits over their full register ranges and are checked by rules that hold
 whatever the timing (``dv/tests/top/invariants.py``). Seeds 133 and 152 were picked by their draws before their first
-run, because none of the first four makes a single late. The testbench replays each link's traffic to find every
-single that could reach the merge, and the ones that surely do. A single surely does unless it may fail the time
-check, may be counted in ``CALIB_LATE``, or lies more than ``HORIZON`` behind the newest earlier item of a lane that
-has never stalled and did not overflow in the frame. A time error is taken as certain beyond ``WATCHDOG_LIMIT`` plus 4
-cycles from the time base at the packet's trailer, and as possible beyond ``WATCHDOG_LIMIT`` less 64 cycles. Every
-frame must then meet these rules:
+run, because none of the first four makes a single late.
+
+Seeds 211, 223 and 227 are full-range seeds that also redraw the settings of one stress regime from a generator of
+their own, and every other setting stays as the seed draws it. They draw ``WATCHDOG_LIMIT`` from 24,672 LSB upward
+(the module disorder, a packet cut and the largest time offset), because below that the time check drops every
+single. A seed fails when the counters of its regime stay zero in every frame.
+
+* Seed 211 (list-mode loss) gives list mode a ring of 2 or 4 descriptors of 32 or 64 bytes, and the host returns
+  buffers every 2,000 to 8,000 cycles.
+* Seed 223 (saturation) sends one point source within 80 mm of the centre through one accepted sector pair into 1 to
+  5 TOF bins. Before each arm the testbench traces the source's lines and preloads every prompt counter they reach to
+  within 0 to 2 counts of 65,535, because 65,535 pairs in one counter would take far longer than the test may run.
+* Seed 227 (delay-line drops) adds a burst of 1.2 to 1.35 times ``delay_depth`` singles within one ``DELAY + W``
+  (``DELAY`` 110,000 to 125,000, ``W`` 62 to 120). It accepts one sector pair, keeps the histogram read latency below
+  100 cycles and draws ``WATCHDOG_LIMIT`` from 450,000, so that the burst's backlog stays inside the time check.
+
+The testbench replays each link's traffic to find every single that could reach the merge, and the ones that surely do.
+A single surely does unless it may fail the time check, may be counted in ``CALIB_LATE``, or lies more than ``HORIZON``
+behind the newest earlier item of a lane that has never stalled and did not overflow in the frame. A time error is
+taken as certain beyond ``WATCHDOG_LIMIT`` plus 4 cycles from the time base at the packet's trailer, and as possible
+beyond ``WATCHDOG_LIMIT`` less 64 cycles. Every frame must then meet these rules:
 
 * Every single of a good packet is released or counted once in ``RANGE_ERRORS``, ``TIME_ERRORS``,
   ``ENERGY_REJECTS``, ``CALIB_LATE`` or ``LATE_SINGLES``, with the time errors of singles and of heartbeats each
   between their certain and possible counts. The singles released since the arm equal ``MERGED`` plus the three gate
   drop counters, and the per-crystal dump adds up to ``MERGED``.
-* Each crystal's dump count lies between its sure and its possible singles. A crystal is settled when the count
-  equals either, because its merged singles are then known.
+* Each crystal's dump count lies between its sure and its possible singles. Every sure single is taken as merged,
+  and so is every single of a crystal whose count equals its possible singles. When the count equals its sure
+  singles, the crystal's other singles are taken as lost. The rest are of unknown fate.
 * Every event is an accepted pair within the window of singles that could reach the merge, written no more often
-  than such pairs exist. Every group whose window holds only settled singles gives the model's pairs, less the events
-  lost. When every crystal is settled and the delay line dropped no copy, list mode holds no other event.
-* Events are in time order, and the histogram sum rule holds for each class. With no loss and no saturation, each
-  histogram equals the bins of its class's events.
+  than such pairs exist. Every group whose window holds only merged singles gives the model's pairs, less the events
+  lost. A take-all group whose window also holds singles of unknown fate gives every accepted pair of its merged
+  singles while all its possible partners stay below the window depth. Under discard and highest such a group can
+  give any of its pairs or none, so it is left out. A delayed group is left out when its copy had ``delay_depth``
+  earlier copies within ``DELAY + W`` plus the model's decision slack of 50,000 LSB. When no single is of unknown fate
+  and the delay line dropped no copy, list mode holds no other event.
+* The engines' pairs less ``RING_DROPS`` and ``RADIAL_DROPS`` equal the events written plus lost, and each class's
+  events written plus lost lie between the pairs of its settled groups and the pairs of its possible singles.
+* ``DELAY_LINE_DROPS`` is at most ``MERGED``. It is at least the copies that must wait in the line at once less
+  ``delay_depth``, and at most the copies that had ``delay_depth`` earlier copies within the slack above.
+* Events are in time order, and the histogram sum rule holds for each class. Each counter holds its preload plus its
+  increments, stopped at 65,535. Its increments are at least its events and its settled pairs, and at most its events
+  plus the class's lost events and its possible pairs. ``SATURATED_*`` lies between the increments past 65,535 that
+  these bounds give, which is exact when no event was lost.
 * The frame closes within the cycle budget with its open and close records, ``STATUS.ARMED``, ``OPEN`` and
   ``CLOSING`` are low after frame done, and the loss records add up to ``LOST_*``.
 * ``LINK_WATCHDOG`` and ``LINK_ERROR`` are raised exactly when their counters moved, ``BUFFER_DONE`` in every frame,
   ``LMODE_LOSS`` when a record was lost and ``SWAP_DONE`` with a swap. No other source is raised.
+
+``test_invariant_rules`` checks the take-all and delay-line rules on short streams worked out by hand, and
+``test_stress_keeps_other_draws`` checks that a stress seed changes only the two limits and its regime's settings.
 
 ====== ========= ================ ========================================================================
 Seed   HORIZON   WATCHDOG_LIMIT   What the draw reaches
@@ -777,6 +806,9 @@ Seed   HORIZON   WATCHDOG_LIMIT   What the draw reaches
 121    98,613    26,096           51 to 65 watchdog stalls per link, 13 events in two frames
 133    2,472     75,937           17 late singles, 15 events in two frames
 152    1         333,577          55 late singles, 89 events in two frames
+211    772,393   481,556          ring of 4 buffers returned every 2,055 cycles, 24 events written and 24 lost
+223    423,726   92,092           78 and 83 counters preloaded, 59 and 29 increments saturated in two frames
+227    209,610   463,738          burst of 1,309 singles in 115,005 LSB, 69 delay-line drops (67 to 74 bound)
 ====== ========= ================ ========================================================================
 
 Exclusions
