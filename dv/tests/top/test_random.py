@@ -77,6 +77,8 @@ def test_draws_inside_ranges():
                        ("TOF_WIDTH", draw.tof_width[index], 1, 1023),
                        ("IDLE_TIMEOUT", draw.idle_timeout[index], 0, (1 << 24) - 1)]
         ranges += [("MODULE_BASE", base, 0, 4095) for base in draw.module_base]
+        ranges += [("burst singles", count, random_tests.DELAY_DEPTH + 1, 2 * random_tests.DELAY_DEPTH)
+                   for count, _ in draw.burst]
         for name, value, low, high in ranges:
             if not low <= value <= high:
                 problems.append(f"seed {seed}: {name} {value} outside {low} to {high}")
