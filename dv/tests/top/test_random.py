@@ -18,9 +18,10 @@ import runner  # noqa: E402
 
 BUILD_NAME = "random"
 
-# Seeds fixed before the first run, kept when one fails. The last six draw HORIZON and WATCHDOG_LIMIT over their
-# whole ranges and are checked by invariants instead of the model.
-SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152)
+# Seeds fixed before the first run, kept when one fails. From 7 on they draw HORIZON and WATCHDOG_LIMIT over their
+# whole ranges and are checked by invariants instead of the model, and the last three also draw the settings of
+# list-mode loss, histogram saturation and delay-line drops.
+SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152, 211, 223, 227)
 
 # Keep the C++ compile to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -55,8 +56,10 @@ def test_draws_inside_ranges():
     import scenario
 
     assert random_tests.LINK_ERROR_SEED in SEEDS, f"link error seed {random_tests.LINK_ERROR_SEED} not drawn"
-    missing = set(random_tests.FULL_RANGE_SEEDS) - set(SEEDS)
+    missing = (set(random_tests.FULL_RANGE_SEEDS) | set(random_tests.STRESS_SEEDS)) - set(SEEDS)
     assert not missing, f"full-range seeds {sorted(missing)} not run"
+    regimes = set(random_tests.REGIME_COUNTERS) - set(random_tests.STRESS_SEEDS.values())
+    assert not regimes, f"no seed is drawn for the regimes {sorted(regimes)}"
     problems = []
     for seed in SEEDS:
         draw = random_tests.draw_settings(seed)
@@ -74,6 +77,8 @@ def test_draws_inside_ranges():
                        ("TOF_WIDTH", draw.tof_width[index], 1, 1023),
                        ("IDLE_TIMEOUT", draw.idle_timeout[index], 0, (1 << 24) - 1)]
         ranges += [("MODULE_BASE", base, 0, 4095) for base in draw.module_base]
+        ranges += [("burst singles", count, random_tests.DELAY_DEPTH + 1, 2 * random_tests.DELAY_DEPTH)
+                   for count, _ in draw.burst]
         for name, value, low, high in ranges:
             if not low <= value <= high:
                 problems.append(f"seed {seed}: {name} {value} outside {low} to {high}")
@@ -109,6 +114,47 @@ def test_full_range_keeps_other_draws(monkeypatch):
         changed = sorted(name for name in settings if settings[name] != narrow[name])
         print(f"seed {seed}: {', '.join(changed)} changed by the full ranges")
         assert set(changed) <= {"horizon", "watchdog_limit", "full_range", "notes"}, f"seed {seed}: {changed}"
+
+
+def test_stress_keeps_other_draws(monkeypatch):
+    """A stress seed draws every setting but the limits and those of its regime as it would without them."""
+    from dataclasses import asdict
+
+    import random_tests
+
+    stress = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.STRESS_SEEDS}
+    monkeypatch.setattr(random_tests, "STRESS_SEEDS", {})
+    for seed, settings in stress.items():
+        regime = settings["regime"]
+        narrow = asdict(random_tests.draw_settings(seed))
+        changed = sorted(name for name in settings if settings[name] != narrow[name])
+        print(f"seed {seed}: {', '.join(changed)} changed by the {regime} regime")
+        allowed = {"horizon", "watchdog_limit", "full_range", "notes", "regime"} | random_tests.REGIME_FIELDS[regime]
+        assert set(changed) <= allowed, f"seed {seed}: {sorted(set(changed) - allowed)} changed"
+
+
+def test_invariant_rules():
+    """The settled-pair and delay-line rules of the full-range checks on streams worked out by hand."""
+    import invariants
+    from model import coinc, pipeline, stream
+
+    # Expect a take-all pair across a single of unknown fate, and nothing under discard or a shallow window
+    first, unknown, second = (stream.Single(t, link, link << 13, 400, 0) for t, link in ((0, 0), (30, 2), (50, 1)))
+    cases = ((coinc.TAKE_ALL, 32, 1), (coinc.DISCARD, 32, 0), (coinc.HIGHEST, 32, 0), (coinc.TAKE_ALL, 2, 0))
+    for policy, depth, count in cases:
+        settings = pipeline.Settings(window=100, delay=2500, prompt_policy=policy, window_depth=depth)
+        pairs = invariants.settled_pairs([first, second], [first, unknown, second], settings, set())
+        print(f"policy {policy}, window depth {depth}: {len(pairs)} settled pairs")
+        assert [(p.first.time, p.second.time) for p in pairs] == [(0, 50)] * count, pairs
+
+    # Drop two of six copies that all wait at once in a line of four, and none when they are spread out
+    settings = pipeline.Settings(window=10, delay=1000, delay_depth=4)
+    crowded = [stream.Single(t, 0, 0, 400, t) for t in range(6)]
+    spread = [stream.Single(t * 100_000, 0, 0, 400, t) for t in range(6)]
+    for singles, drops in ((crowded, 2), (spread, 0)):
+        fewest, most, _ = invariants.delay_line_bounds(singles, singles, settings)
+        print(f"{len(singles)} singles over {singles[-1].time} LSB: {fewest} to {most} drops")
+        assert (fewest, most) == (drops, drops)
 
 
 def calib_fields(entry):
