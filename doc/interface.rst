@@ -772,7 +772,7 @@ count modulo 2^32 from reset.
 Per-stage counters (index ``i``): 0 ``BEFORE_START``, 1 ``AFTER_STOP``, 2 ``BETWEEN_FRAMES``, 3 ``MERGED``, 4 to 8 prompt
 ``GROUPS``, ``PAIRS``, ``MULTIPLES``, ``REJECTS``, ``OVERFLOWS``, 9 to 13 the same for delayed, 14 ``DELAY_LINE_DROPS``,
 15 ``RING_DROPS``, 16 ``RADIAL_DROPS``, 17 ``SATURATED_PROMPT``, 18 ``SATURATED_DELAYED``, 19 ``HIST_ERRORS``, 20
-``RECORDS_PROMPT``, 21 ``RECORDS_DELAYED`` (events written), 22 ``LOST_PROMPT``, 23 ``LOST_DELAYED``, 24
+``RECORDS_PROMPT``, 21 ``RECORDS_DELAYED`` (events written, lost events left out), 22 ``LOST_PROMPT``, 23 ``LOST_DELAYED``, 24
 ``LOST_OTHER``, 25 ``LMODE_ERRORS``. Indices 26 to 31 read zero. They count modulo 2^32 and are cleared when a frame
 arm is accepted.
 
