@@ -183,8 +183,8 @@ disabled in cycle ``H + 2`` empties its receive buffer at the end of that cycle,
 cycle ``H + 2`` and is high from cycle ``H + 3``.
 
 A good packet is counted in ``PACKETS`` and ``SINGLES`` in the second cycle after its trailer handshake, before its
-payload words are accepted. Time base sampling gives the cycle in which a payload word is accepted, and when the receive buffer
-still holds words of earlier packets, a word is accepted no earlier than the cycle after the word before it. At a
+payload words are accepted. Time base sampling gives the cycle in which a payload word is accepted, and when the receive
+buffer still holds words of earlier packets, a word is accepted no earlier than the cycle after the word before it. At a
 disable, a payload word that reaches its acceptance cycle by cycle ``H + 2`` is checked and passed on as usual. Every
 later payload word of a good packet is discarded without counting, so its single is counted in ``SINGLES`` and in no
 later counter. Without hold-ups, payload word ``i`` of a packet whose trailer handshake is in cycle ``k`` is discarded
@@ -769,12 +769,12 @@ Per-link counters (index ``j``): 0 ``PACKETS``, 1 ``SINGLES``, 2 ``CRC_ERRORS``,
 ``TREADY_LOW``, 11 ``ENERGY_REJECTS``, 12 ``CALIB_LATE``, 13 ``LATE_SINGLES``, 14 ``OVERFLOWS``, 15 ``RELEASED``. They
 count modulo 2^32 from reset.
 
-Per-stage counters (index ``i``): 0 ``BEFORE_START``, 1 ``AFTER_STOP``, 2 ``BETWEEN_FRAMES``, 3 ``MERGED``, 4 to 8 prompt
-``GROUPS``, ``PAIRS``, ``MULTIPLES``, ``REJECTS``, ``OVERFLOWS``, 9 to 13 the same for delayed, 14 ``DELAY_LINE_DROPS``,
-15 ``RING_DROPS``, 16 ``RADIAL_DROPS``, 17 ``SATURATED_PROMPT``, 18 ``SATURATED_DELAYED``, 19 ``HIST_ERRORS``, 20
-``RECORDS_PROMPT``, 21 ``RECORDS_DELAYED`` (events written, lost events left out), 22 ``LOST_PROMPT``, 23 ``LOST_DELAYED``, 24
-``LOST_OTHER``, 25 ``LMODE_ERRORS``. Indices 26 to 31 read zero. They count modulo 2^32 and are cleared when a frame
-arm is accepted.
+Per-stage counters (index ``i``): 0 ``BEFORE_START``, 1 ``AFTER_STOP``, 2 ``BETWEEN_FRAMES``, 3 ``MERGED``, 4 to 8
+prompt ``GROUPS``, ``PAIRS``, ``MULTIPLES``, ``REJECTS``, ``OVERFLOWS``, 9 to 13 the same for delayed, 14
+``DELAY_LINE_DROPS``, 15 ``RING_DROPS``, 16 ``RADIAL_DROPS``, 17 ``SATURATED_PROMPT``, 18 ``SATURATED_DELAYED``, 19
+``HIST_ERRORS``, 20 ``RECORDS_PROMPT``, 21 ``RECORDS_DELAYED`` (events written, lost events left out), 22
+``LOST_PROMPT``, 23 ``LOST_DELAYED``, 24 ``LOST_OTHER``, 25 ``LMODE_ERRORS``. Indices 26 to 31 read zero. They count
+modulo 2^32 and are cleared when a frame arm is accepted.
 
 Interrupts
 ----------
