@@ -164,7 +164,7 @@ Features and error cases
    * - Reorder overflow and late singles
      - ``bx_reorder.CoverOverflowRelease``, ``bx_reorder.CoverLateSingle``, ``bx_reorder.CoverFullStall``
      - ``reorder_tests.py::test_overflow``, ``reorder_tests.py::test_late_singles``,
-       ``reorder_tests.py::test_saturated_backpressure``
+       ``reorder_tests.py::test_saturated_backpressure``, ``reorder_tests.py::test_late_behind_newest``
    * - Watchdog stall and recovery
      - ``bx_link_rx_watchdog.CoverWatchdogStall``, ``bx_link_rx_watchdog.CoverStalledMarker``, ``bx_link_rx_watchdog.CoverStallRecovery``
      - ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``top_tests.py::test_link_silent_frame``

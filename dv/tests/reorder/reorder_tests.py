@@ -449,3 +449,46 @@ async def test_disable_drops_offer(dut):
     assert bench.singles_out() == [(t, tag) for t, tag in model.released], (
         f"singles {bench.singles_out()}, model {model.released}")
     assert bench.counters() == [0, 0, len(model.released)], f"counters {bench.counters()}"
+
+
+@cocotb.test()
+async def test_late_behind_newest(dut):
+    """A single that arrives right after the item that moved T and precedes the new T - HORIZON is late."""
+    bench = Bench(dut, timebase=0x3000_0000_0000, ready_rate=1.0, seed=19)
+    await bench.start()
+    model = model_for(bench)
+    base = bench.reset_time
+
+    # Settle the lane with one single released and the floor at a heartbeat less HORIZON
+    beat = wrap(base + 50000)
+    await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_MARKER, beat, 0)], model)
+    assert bench.outputs[-1][1:3] == (ITEM_MARKER, wrap(beat - HORIZON)), f"floor not sent: {bench.outputs[-1]}"
+
+    # A heartbeat, then in the next cycle a single below its T - HORIZON and above the floor sent
+    beat = wrap(beat + 40000)
+    behind_beat = wrap(beat - HORIZON - 100)
+    bench.log.info("heartbeat at %#x, then a single %d LSB below its T - HORIZON", beat, 100)
+    start = await feed_and_check(bench, [(ITEM_MARKER, beat, 0), (ITEM_SINGLE, behind_beat, 2)], model)
+    assert model.late == [2], f"stimulus error: model late {model.late}"
+    accepted = [(cycle, tag) for cycle, kind, _, tag in bench.accepted if kind == ITEM_SINGLE and tag == 2]
+    beat_cycle = max(cycle for cycle, kind, time, _ in bench.accepted if kind == ITEM_MARKER and time == beat)
+    assert accepted and accepted[0][0] == beat_cycle + 1, "single not offered in the cycle after the heartbeat"
+
+    # A single that moves T, then in the next cycle a single below its T - HORIZON
+    newest = wrap(beat + 40000)
+    behind_single = wrap(newest - HORIZON - 100)
+    bench.log.info("single at %#x, then a single %d LSB below its T - HORIZON", newest, 100)
+    await feed_and_check(bench, [(ITEM_SINGLE, newest, 3), (ITEM_SINGLE, behind_single, 4)], model)
+    assert model.late == [2, 4], f"stimulus error: model late {model.late}"
+
+    # Release everything and compare with the model
+    flush = wrap(newest + 4 * HORIZON)
+    bench.push(ITEM_MARKER, flush)
+    model.beat(flush)
+    await bench.drain()
+    bench.check_stream(start)
+    got = bench.singles_out()
+    assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
+    assert bench.counters() == [len(model.late), model.overflows, len(model.released)], (
+        f"counters {bench.counters()}, model {[len(model.late), model.overflows, len(model.released)]}")
+    bench.log.info("%d singles released and %d late, as the model gives", len(got), len(model.late))
