@@ -288,3 +288,12 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        stage that puts ``WATCHDOG`` two cycles after a stall entry, and gives the cycles in which ``TIME_ERRORS`` and
        ``CALIB_LATE`` count.
      - ``dv/tests/top`` test_packet_count_cycle
+   * - T-next
+     - A heartbeat, or a single that moves ``T``, is followed in the next cycle by a single 100 LSB before the new
+       ``T - HORIZON`` and after the floor already sent. The lane floor reaches the new threshold two cycles after
+       the item that moved ``T``, so the single was judged against the old floor, kept and released instead of
+       counted in ``LATE_SINGLES``. The merged order was kept.
+     - minor
+     - ``T - HORIZON`` is registered with the new ``T`` in the cycle of the item that moves it, and a single is late
+       when it precedes the lane floor or that value.
+     - ``dv/tests/reorder`` test_late_behind_newest
