@@ -317,3 +317,12 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        outstanding at its handshake.
      - ``dv/tests/hist`` test_stray_beside_reads, test_read_data_before_address, test_duplicate_read_data, hist
        merge proofs in ``formal/hist``
+   * - T23
+     - A heartbeat, or a single that moves ``T``, is followed in the next cycle by a single 100 LSB before the new
+       ``T - HORIZON`` and after the floor already sent. The lane floor reaches the new threshold two cycles after
+       the item that moved ``T``, so the single was judged against the old floor, kept and released instead of
+       counted in ``LATE_SINGLES``. The merged order was kept.
+     - minor
+     - ``T - HORIZON`` is registered with the new ``T`` in the cycle of the item that moves it, and a single is late
+       when it precedes the lane floor or that value.
+     - ``dv/tests/reorder`` test_late_behind_newest
