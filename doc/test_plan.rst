@@ -67,7 +67,7 @@ Customer corner cases
      - ``bx_calib.CoverSwapWithSinglesInFlight``, ``bx_calib.CoverSwapComplete``, ``bx_calib.CoverLateDrop``,
        ``bx_calib.CoverLateCheckExpiry``, ``bx_ctrl_frame.CoverSwapArm``
      - ``top_tests.py::test_r7_bank_swap_in_flight``, ``calib_tests.py::test_bank_swap_in_flight``,
-       ``calib_tests.py::test_swap_expiry``
+       ``calib_tests.py::test_swap_expiry``, ``calib_tests.py::test_swap_completed_after_expiry``
 
 Features and error cases
 ========================

@@ -267,6 +267,55 @@ async def test_swap_completed_before_time_base(dut):
     assert bench.model.counters[CALIB_LATE] == 31
 
 
+
+@cocotb.test(**TIMEOUT)
+async def test_swap_completed_after_expiry(dut):
+    """The lane floor reaches S only once the time base is more than twice the limit past S, so the late check has
+    expired before the swap completes, and singles before S that stream through the completion are all kept."""
+    limit = 1_000
+    bench = CalibBench(dut, seed=28, timebase=0x0E10_0000_0000, limit=limit)
+    await bench.start()
+
+    # Give both banks the same entries, so the bank a single takes does not change its result
+    indices = random_indices(bench, 16)
+    entry = pack_entry(7, 1024, 0, 0, 1023)
+    for index in indices:
+        bench.write_entry(index, entry)
+    await bench.settle()
+    await bench.arm(bench.timebase + 1000)
+    await bench.set_floor(bench.timebase + 1000)
+    for index in indices:
+        bench.write_entry(index, entry)
+    await bench.settle()
+
+    # Arm with the floor behind S, then move the time base past S + 2 limit
+    swap_time = (bench.timebase + 20_000) & MASK48
+    await bench.arm(swap_time)
+    await bench.run(4)
+    bench.timebase = (swap_time + 2 * limit + 5_000) & MASK48
+    await bench.run(6)
+    assert int(dut.swap_pending.value) == 1, "swap completed with the floor behind S"
+    assert not bench.model.late_check
+
+    # Stream singles before S, one a cycle, and raise the floor to S in the middle of them
+    sent = 60
+    for number in range(sent):
+        bench.inputs.append(bench.single(swap_time - 1 - number, indices[number % len(indices)]))
+    await bench.run(20)
+    dut._log.info("cycle %d: floor raised to S with the time base %d LSB past it", bench.cycle,
+                  (bench.timebase - swap_time) & MASK48)
+    bench.floor = swap_time
+    bench.model.floor(bench.floor)
+    while bench.inputs:
+        await bench.step()
+    await bench.run(30)
+    assert int(dut.swap_pending.value) == 0 and not bench.model.pending, "swap not completed at the floor"
+    late = bench.read_counters()[CALIB_LATE]
+    dut._log.info("%d of %d singles out, CALIB_LATE %d", len(bench.outputs), sent, late)
+    assert bench.model.counters[CALIB_LATE] == 0
+    bench.check_counters()
+    bench.check_outputs()
+
 # Largest swap lead the frame arm accepts, and the lag of a lane floor behind the time base at the largest
 # watchdog limit and horizon and the most negative time offset
 SWAP_LEAD_LIMIT = (1 << 47) - (1 << 24)

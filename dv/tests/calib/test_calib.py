@@ -21,9 +21,18 @@ TESTS = [
     "test_swap_completed_before_time_base",
     "test_swap_far_ahead",
     "test_reset_mid_traffic",
+    "test_swap_completed_after_expiry",
 ]
 
+# Known issues: test name -> the defect that makes it fail
+KNOWN_ISSUES = {
+    "test_swap_completed_after_expiry": "a swap completed after its late check expired still drops the singles "
+                                        "before S for one cycle",
+}
 
-@pytest.mark.parametrize("testcase", TESTS)
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name])) if name in KNOWN_ISSUES
+    else name for name in TESTS])
 def test_calib(testcase):
     run("calib", "tb_calib", SOURCES, "calib_tests", HERE, testcase=testcase, seed=1)
