@@ -288,3 +288,10 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        stage that puts ``WATCHDOG`` two cycles after a stall entry, and gives the cycles in which ``TIME_ERRORS`` and
        ``CALIB_LATE`` count.
      - ``dv/tests/top`` test_packet_count_cycle
+   * - T18
+     - The watchdog limit is 1,000 LSB and the lane floor reaches the swap time only when the time base is 15,450
+       LSB past it. The late check has then expired, but it is switched on when the swap completes and stays on
+       for one cycle, so one of 60 singles before the swap time is dropped and counted in ``CALIB_LATE``.
+     - minor
+     - A swap that completes after the late check has expired leaves the check off.
+     - ``dv/tests/calib`` test_swap_completed_after_expiry

@@ -94,7 +94,9 @@ module bx_calib
       end else if (swap_complete) begin
         pending_q <= 1'b0;
         active_bank_q <= !active_bank_q;
-        late_check_q <= 1'b1;
+        // Start the late check only if it has not expired yet. With a horizon above twice the limit the floor
+        // reaches S after the expiry.
+        late_check_q <= !late_expired;
       end else if (late_check_q && late_expired) begin
         late_check_q <= 1'b0;
       end

@@ -25,10 +25,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_swap_completed_after_expiry": "a swap completed after its late check expired still drops the singles "
-                                        "before S for one cycle",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", [
