@@ -326,3 +326,10 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - ``T - HORIZON`` is registered with the new ``T`` in the cycle of the item that moves it, and a single is late
        when it precedes the lane floor or that value.
      - ``dv/tests/reorder`` test_late_behind_newest
+   * - T24
+     - The watchdog limit is 1,000 LSB and the lane floor reaches the swap time only when the time base is 15,450
+       LSB past it. The late check has then expired, but it is switched on when the swap completes and stays on
+       for one cycle, so one of 60 singles before the swap time is dropped and counted in ``CALIB_LATE``.
+     - minor
+     - A swap that completes after the late check has expired leaves the check off.
+     - ``dv/tests/calib`` test_swap_completed_after_expiry
