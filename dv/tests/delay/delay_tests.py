@@ -408,6 +408,48 @@ async def test_delay_line_full(dut):
 
 
 @cocotb.test()
+async def test_line_full_output_held(dut):
+    """Copies whose windows a marker has closed no longer count against the line while the
+    output is held, so later copies are kept."""
+    bench = Bench(dut, 171)
+    await bench.start()
+    rng = random.Random(172)
+    window, delay = 300, 2_500
+    bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL, table=ALL_ACCEPTED)
+    line = bench.line_depth
+    start = 200_000
+
+    # Fill the line, the last copy coming from the one partner of the first copy
+    held = [frame_item(ITEM_OPEN, 100_000)]
+    held += [single_item(make_single(rng, start + i, link=i % 24)) for i in range(line - 1)]
+    held += [single_item(make_single(rng, start + delay, link=5)), Pause(200)]
+
+    # Close the windows of the first ten copies, then send eight singles with time to act on each
+    closing = start + delay + window + 10
+    held += [marker_item(closing), Pause(200)]
+    late = [make_single(rng, closing + step, link=7) for step in range(1, 9)]
+    for single in late:
+        held += [single_item(single), Pause(100)]
+    dut._log.info("line of %d copies, ten closed by the marker at %d, %d singles after it",
+                  line, closing, len(late))
+
+    # Hold the output, so the first copy's pair waits, then release it and close the frame
+    taken = await bench.run(held, stop_after=line + 1500, ready_pattern=lambda cycle: False)
+    assert taken == len(held), f"{taken} of {len(held)} items taken with the output held"
+    dut._log.info("every item taken with the output held, %d drops counted so far",
+                  bench.counters()["DELAY_LINE_DROPS"])
+    rest = [marker_item(late[-1].time + 1),
+            frame_item(ITEM_CLOSE, late[-1].time + delay + window + 10)]
+    await bench.run(rest)
+
+    # Expect no drop, because the line held line - 10 waiting copies when the first late single came
+    items = held + rest
+    _, counts = bench.expected(items)
+    assert counts["DELAY_LINE_DROPS"] == 0, f"stimulus drops copies in the model: {counts}"
+    bench.check(items)
+
+
+@cocotb.test()
 async def test_rated_rate(dut):
     """Singles at the rated 0.75 per cycle pass without a stall, and a burst at one per cycle."""
     bench = Bench(dut, 141)

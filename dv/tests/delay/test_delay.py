@@ -3,8 +3,10 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
-from runner import ROOT, run  # noqa: E402
+from runner import BUILD, ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 
@@ -41,6 +43,13 @@ DEFAULT_TESTS = [
     "test_frame_after_half_range_pause",
 ]
 
+# Known issues: test name -> the defect that makes it fail
+KNOWN_ISSUES = {
+    "test_line_full_output_held": "copies whose windows the input floor has closed still count against the delay "
+                                  "line while the output is held, so later copies are dropped, which Coincidence "
+                                  "engines does not allow",
+}
+
 SHORT_LINE_TESTS = [
     "test_delay_line_full",
     "test_window_edge",
@@ -73,3 +82,13 @@ def test_delay_small_window():
     """A window depth of 5, which is not a power of two and overflows often."""
     run("delay/depth5", "tb_delay", SOURCES, "delay_tests", HERE,
         parameters={"WINDOW_DEPTH": 5, "DELAY_DEPTH": 1024}, testcase=SMALL_WINDOW_TESTS)
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) for n in KNOWN_ISSUES])
+def test_delay_known_issue(testcase):
+    """Listed known issues on the 64-entry line, each in its own results folder."""
+    folder = BUILD / "delay" / f"line64-{testcase}"
+    folder.mkdir(parents=True, exist_ok=True)
+    run("delay/line64", "tb_delay", SOURCES, "delay_tests", HERE,
+        parameters={"WINDOW_DEPTH": 32, "DELAY_DEPTH": 64}, testcase=[testcase], test_dir=folder)
