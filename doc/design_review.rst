@@ -333,3 +333,13 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - minor
      - A swap that completes after the late check has expired leaves the check off.
      - ``dv/tests/calib`` test_swap_completed_after_expiry
+   * - T25
+     - A 64-entry delay line is filled and only its first copy has a partner, whose pair waits at a held output.
+       A marker then closes the windows of the first ten copies, and eight singles follow 100 cycles apart. The
+       closed copies still count against the line until the engine takes them, five at the held compare stage, so
+       3 copies are dropped where Coincidence engines expects none.
+     - minor
+     - None in the RTL yet. Keeping closed copies out of the count needs their times beyond ``delay_depth`` or a
+       second RAM port. A full line needs about 1,024 singles within ``DELAY``, far above rated load. The
+       specification is to state when a copy leaves the line.
+     - ``dv/tests/delay`` test_line_full_output_held (listed known issue)
