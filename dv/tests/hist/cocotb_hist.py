@@ -17,6 +17,9 @@ MSHRS = int(os.environ.get("HIST_MSHRS", "32"))
 # A build with few MSHRs runs shorter latencies and fewer lines, to keep its runs near the default build's length
 SMALL = MSHRS < 8
 
+# Marks a write response that answers no write
+STRAY_RESPONSE = object()
+
 
 class HistModel:
     """Expected histogram: a dictionary of counters per address, saturating at 65,535."""
@@ -71,6 +74,8 @@ class Memory:
         self.stray_id = None
         self.withheld = set()
         self.hold_reads = False
+        self.hold_writes = False
+        self.stray_responses = 0
         self.errors_sent = 0
         self.read_count = 0
         self.write_count = 0
@@ -92,7 +97,7 @@ class Memory:
 
     def idle(self):
         return not (self.reads or self.read_out or self.strays or self.stray_out or self.write_addresses or self.write_data or self.writes
-                    or self.responses or self.response_out)
+                    or self.responses or self.response_out or self.stray_responses)
 
     def drive_ready(self):
         """Drive random ready; keep the values, because a written signal reads back its old value until the
@@ -102,6 +107,9 @@ class Memory:
         self.arready = int(self.rng.random() < p)
         self.awready = int(self.rng.random() < p)
         self.wready = int(self.rng.random() < p)
+        if self.hold_writes:
+            self.awready = 0
+            self.wready = 0
         dut.m_axi_hist_arready.value = self.arready
         dut.m_axi_hist_awready.value = self.awready
         dut.m_axi_hist_wready.value = self.wready
@@ -197,7 +205,12 @@ class Memory:
                 del self.reads[self.read_out]
                 self.read_out = None
 
-        # Write response: in order, one at a time
+        # Write response: a stray response first, else the oldest write applied, one at a time
+        if self.response_out is None and self.stray_responses:
+            self.stray_responses -= 1
+            self.response_out = STRAY_RESPONSE
+            dut.m_axi_hist_bid.value = 0
+            dut.m_axi_hist_bresp.value = 0
         if self.response_out is None and self.responses and self.rng.random() < self.ready_probability:
             self.response_out = self.responses.pop(0)
             error = self.rng.random() < self.write_error_rate
@@ -206,7 +219,11 @@ class Memory:
             dut.m_axi_hist_bresp.value = 2 if error else 0
         dut.m_axi_hist_bvalid.value = int(self.response_out is not None)
         if self.response_out is not None and int(dut.m_axi_hist_bready.value):
-            del self.pending_lines[self.response_out]
+            if self.response_out is STRAY_RESPONSE:
+                self.log.append((cycle, "stray b"))
+            else:
+                self.log.append((cycle, "b", self.response_out))
+                del self.pending_lines[self.response_out]
             self.response_out = None
 
 
@@ -660,3 +677,80 @@ async def test_duplicate_read_data(dut):
     bench.check_memory("duplicate read data")
     bench.check_counters("duplicate read data", errors=sent)
     assert bench.error_events == sent, f"{bench.error_events} error events for {sent} repeated beats"
+
+
+@cocotb.test()
+async def test_stray_write_response(dut):
+    """A write response while no write is outstanding, sent between frames. It is dropped and counted, and the
+    next frame completes with every write answered."""
+    bench = Bench(dut, seed=25, read_latency=40, read_jitter=20)
+    await bench.start()
+    memory = bench.memory
+    await bench.frame(random_increments(bench.rng, 400, lines=120))
+    bench.check_memory("before the stray response")
+    bench.check_counters("before the stray response")
+    events = bench.error_events
+    writes = memory.write_count
+    dut._log.info("sending a write response with no write outstanding after %d writes", writes)
+    memory.stray_responses += 1
+    await bench.wait_for(memory.idle, 200, "stray response accepted")
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    bench.check_counters("stray response", errors=1)
+    assert bench.error_events == events + 1, f"{bench.error_events - events} error events for one stray response"
+    await bench.frame(random_increments(bench.rng, 400, lines=120))
+    dut._log.info("second frame: %d writes answered", memory.write_count - writes)
+    assert memory.write_count > writes, "the second frame wrote nothing back"
+    bench.check_memory("after the stray response")
+    bench.check_counters("after the stray response", errors=1)
+    assert bench.error_events == events + 1
+
+
+@cocotb.test()
+async def test_duplicate_write_response(dut):
+    """A write response repeated right after, or a few cycles after, the last write outstanding is answered, while
+    the next write-backs wait for awready and wready. Writes are pending in the block but none has been sent, so the
+    repeat answers no write. It is dropped and counted, and every write and the flush complete."""
+    bench = Bench(dut, seed=26, read_latency=30, read_jitter=10, write_latency=(4, 40))
+    await bench.start()
+    memory = bench.memory
+    done_before = bench.done_count
+    bench.items += [(0, c, a) for c, a in random_increments(bench.rng, 1500, lines=400, hot=2)] + [(1, 0, 0)]
+    sent = 0
+    for gap in (0, 0, 3, 8):
+        repeated = False
+        for _ in range(50):
+            # Wait for a write in flight while the block offers the next one
+            for _ in range(20_000):
+                await FallingEdge(dut.clk)
+                if (memory.writes or memory.responses) and int(dut.m_axi_hist_awvalid.value):
+                    break
+            else:
+                raise AssertionError(f"no write offered behind one in flight; {bench.status()}")
+            memory.hold_writes = True
+
+            # Wait for the last write in flight to be answered
+            await bench.wait_for(lambda: not (memory.writes or memory.responses) and memory.response_out is None, 2000,
+                                 "writes in flight answered")
+            for _ in range(gap):
+                await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            if int(dut.m_axi_hist_awvalid.value) or int(dut.m_axi_hist_wvalid.value):
+                repeated = True
+                break
+            memory.hold_writes = False
+        assert repeated, f"no write left waiting behind the held channels; {bench.status()}"
+        dut._log.info("repeating the last write response after %d more cycles, with a write-back waiting", gap)
+        memory.stray_responses += 1
+        sent += 1
+        await bench.wait_for(lambda: not memory.stray_responses and memory.response_out is None, 200,
+                             "repeated response accepted")
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        memory.hold_writes = False
+    await bench.wait_for(lambda: bench.done_count > done_before, 60_000, "frame done")
+    await bench.wait_for(memory.idle, 1000, "memory idle after done")
+    dut._log.info("%d writes answered, %d repeated responses", memory.write_count, sent)
+    bench.check_memory("duplicate write response")
+    bench.check_counters("duplicate write response", errors=sent)
+    assert bench.error_events == sent, f"{bench.error_events} error events for {sent} repeated responses"

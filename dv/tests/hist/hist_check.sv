@@ -132,7 +132,10 @@ module hist_check #(
   assign read_data = axi_rsp_i.r_valid && axi_req_i.r_ready;
   assign write_address = axi_req_i.aw_valid && axi_rsp_i.aw_ready;
   assign write_data = axi_req_i.w_valid && axi_rsp_i.w_ready;
-  assign write_response = axi_rsp_i.b_valid && axi_req_i.b_ready;
+
+  // Count only responses that answer a write outstanding
+  assign write_response = axi_rsp_i.b_valid && axi_req_i.b_ready && (writes_out_q != '0);
+
   assign read_line = axi_req_i.ar.addr[OFFSET_W+:LINE_W];
   assign write_line = axi_req_i.aw.addr[OFFSET_W+:LINE_W];
   assign read_counters = axi_rsp_i.r.data[COUNTERS*BIN_COUNTER_W-1:0];
