@@ -531,7 +531,10 @@ read while a write of it is waiting for its response. At frame close every dirty
 invalidated, and the histogram reports done once every read and write has its response. Between two frames nothing of
 the first frame remains in the cache, so a second frame with the same base starts from memory. A read or write error
 response is counted in ``HIST_ERRORS`` and raises ``HIST_ERROR``, and the data returned is used. Read data whose ID has
-no read outstanding is dropped and counted in ``HIST_ERRORS``. The prompt and delayed histograms must not overlap.
+no read outstanding is dropped and counted in ``HIST_ERRORS``. A write is outstanding from the cycle after the later of
+its address and data handshakes to the handshake of its response, and write responses answer the outstanding writes in
+order. A write response in a cycle in which no write is outstanding is dropped and counted in ``HIST_ERRORS``. The
+prompt and delayed histograms must not overlap.
 
 For each frame and class: the sum of the histogram's counters plus the class's saturation count equals the class's
 list-mode events written plus events lost.
@@ -865,7 +868,8 @@ Delay line full                                 copy dropped                    
 Ring difference outside the table               pair dropped from both outputs        ``RING_DROPS``          none
 Radial position outside the range               pair dropped from both outputs        ``RADIAL_DROPS``        none
 Histogram counter saturated                     counter stays at 65,535               ``SATURATED_*``         none
-Histogram error response or stray read data     data used, stray data dropped         ``HIST_ERRORS``         ``HIST_ERROR``
+Histogram error response, stray read data or    data used, stray data or response     ``HIST_ERRORS``         ``HIST_ERROR``
+stray write response                            dropped
 List-mode record without room                   record dropped, loss record follows   ``LOST_*``              ``LMODE_LOSS``
 List-mode or dump error response                data used                             ``LMODE_ERRORS``        ``LMODE_ERROR``
 Refused frame arm                               nothing armed                         ``ARM_ERROR`` reason    ``ARM_REFUSED``
