@@ -317,3 +317,15 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        outstanding at its handshake.
      - ``dv/tests/hist`` test_stray_beside_reads, test_read_data_before_address, test_duplicate_read_data, hist
        merge proofs in ``formal/hist``
+   * - T22
+     - A write response arrives while no write is outstanding, between frames or a few cycles after the
+       response of the last write sent while the next write-backs wait for ``awready`` and ``wready``. bx_hist
+       retired the oldest pending entry on every response. From an empty table the count wrapped (to 3 at a pending
+       table of 2), the pending credit stayed low, and read data and the flush sweep waited for good, so the next
+       frame never finished. With write-backs queued, the entry of a write not yet sent was retired, which can free
+       an MSHR held on its line, and the last true response then wrapped the count. ``HIST_ERRORS`` did not move.
+     - minor
+     - bx_hist counts the writes whose address and data have both been taken and whose response has not arrived. A
+       response that finds the count at zero retires no entry and is counted in ``HIST_ERRORS``.
+     - ``dv/tests/hist`` test_stray_write_response, test_duplicate_write_response, hist merge proofs in
+       ``formal/hist``

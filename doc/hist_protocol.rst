@@ -80,7 +80,8 @@ the line there and frees the MSHR. A valid victim is entered in the pending tabl
 refill adds each delta to the returned counter with saturation, writes the line RAM, and queues the victim's data for
 a single-beat write with ``awid`` 0 and full strobes. Write address and write data leave independently. Write
 responses arrive in order because every write uses ID 0, so the pending table is a queue and each response retires its
-oldest entry.
+oldest entry. bx_hist counts the writes whose address and data have both been taken and whose response has not
+arrived, and only a response that finds this count above zero retires an entry.
 
 The update stage writes a RAM in the same cycle in which the access stage may read the same word, and the RAM returns
 the old word then. The access stage therefore marks such a read, and the update stage takes the line it wrote in the
@@ -123,7 +124,11 @@ A read or write response with ``SLVERR`` or ``DECERR`` adds one to ``HIST_ERRORS
 the data returned is used. Read data with an ID that has no read outstanding is dropped and counted in the same way.
 A read is outstanding from its address handshake to the handshake of its data beat at the port, and each beat
 carries that decision through the read data register. A beat for a read address still waiting for ``arready``, a
-second beat for one read and an ID of ``hist_mshrs`` or more are therefore all dropped.
+second beat for one read and an ID of ``hist_mshrs`` or more are therefore all dropped. A write response that arrives
+while no write is outstanding is also dropped and counted, whether it comes between frames or repeats the last
+response while further write-backs still wait to be sent. Retiring the oldest entry on it would release a held MSHR
+before the write of its line reaches memory, and an empty table would wrap its count and stall read data and the
+flush sweep for good.
 
 Model checking
 ==============
@@ -250,16 +255,16 @@ Done after a frame with a saturated counter         18
 Done after a frame with an increment merged         18
 =================================================== =======
 
-The induction rests on table invariants in ``formal/hist/hist_structure.sv``, which hold for every line. Each busy
-MSHR and each pending write-back has a line that no other MSHR, pending entry or valid tag holds. A held MSHR waits on
-the pending entry of its own line, and an issued one on none. The pending table lists the write-backs in the order of
-the responses due, the write-back queue, the update stage and the access stage, and the credits leave room for every
-refill or flush in the lookup stage. The harness adds the invariants of the tracked counter. It counts the tracked
-increments written to a RAM in the frame and keeps that count at the line's last eviction, both saturated like the
-counters. Memory, a write-back on its way and read data hold the base plus the count at the last eviction, the MSHR
-delta holds the rest, and a cached line holds the base plus every increment written. Every outstanding read is placed
-exactly once, the outstanding bits of the MSHRs equal the reads the harness counts, and every beat in the read data
-register is marked expected.
+The induction rests on table invariants in ``formal/hist/hist_structure.sv``, which hold for every line. Each busy MSHR
+and each pending write-back has a line that no other MSHR, pending entry or valid tag holds. A held MSHR waits on the
+pending entry of its own line, and an issued one on none. The pending table lists the write-backs in the order of the
+responses due, the write-back queue, the update stage and the access stage, the block's count of writes without a
+response equals the harness's, and the credits leave room for every refill or flush in the lookup stage. The harness
+adds the invariants of the tracked counter. It counts the tracked increments written to a RAM in the frame and keeps
+that count at the line's last eviction, both saturated like the counters. Memory, a write-back on its way and read data
+hold the base plus the count at the last eviction, the MSHR delta holds the rest, and a cached line holds the base plus
+every increment written. Every outstanding read is placed exactly once, the outstanding bits of the MSHRs equal the
+reads the harness counts, and every beat in the read data register is marked expected.
 
 ``make formal-long`` runs the same induction at the shallow build's cache sizes (4 sets of 4 ways, 8 MSHRs, a pending
 table of 8 and a write-back queue of 4) with bitwuzla, which takes about four minutes and stays out of CI

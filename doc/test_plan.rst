@@ -103,6 +103,10 @@ Features and error cases
        ``cocotb_hist.py::test_stray_beside_reads``, ``cocotb_hist.py::test_read_data_before_address``,
        ``cocotb_hist.py::test_duplicate_read_data``, ``lmode_tests.py::test_error_responses``,
        ``top_tests.py::test_axi_error_responses``
+   * - Histogram write response with no write outstanding, between frames and repeated while write-backs wait to be
+       sent
+     - ``bx_hist.CoverStrayWriteResponse``
+     - ``cocotb_hist.py::test_stray_write_response``, ``cocotb_hist.py::test_duplicate_write_response``
    * - Error responses on the host port
      - ``bx_ctrl_regs.CoverWriteSlverr``, ``bx_ctrl_regs.CoverReadSlverr``, ``bx_ctrl_regs.CoverLockedWrite``,
        ``bx_ctrl_tables.CoverCalibWriteRefused``, ``bx_ctrl_frame.CoverArmRefused``, ``bx_ctrl_frame.CoverInterrupt``

@@ -82,6 +82,8 @@ module bx_hist #(
   // Write response register
   logic                                                 response_valid_q;
   logic                                                 response_error_q;
+  logic                                                 response_expected;
+  logic        [PENDING_COUNT_W-1:0]                    unanswered_q;
 
   // Frame control
   phase_e                                               phase_q;
@@ -124,6 +126,7 @@ module bx_hist #(
   logic        [         DATA_W-1:0]                    write_push_data;
   logic        [  WRITE_COUNT_W-1:0]                    write_count;
   logic                                                 write_valid;
+  logic                                                 write_sent;
   logic                                                 write_address_valid;
   logic                                                 write_data_valid;
   logic        [         LINE_W-1:0]                    write_line;
@@ -183,13 +186,20 @@ module bx_hist #(
   assign data_error = take_data && (data_item.resp[1] || !data_expected);
 
   // Write response register
+  // A response while every write sent has its response is dropped and counted as an error. Retiring a pending entry
+  // on it would free a line whose write is still queued, or wrap the pending count.
+  assign response_expected = (unanswered_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       response_valid_q <= 1'b0;
       response_error_q <= 1'b0;
+      unanswered_q <= '0;
     end else begin
-      response_valid_q <= axi_rsp_i.b_valid;
-      response_error_q <= axi_rsp_i.b_valid && axi_rsp_i.b.resp[1];
+      response_valid_q <= axi_rsp_i.b_valid && response_expected;
+      response_error_q <= axi_rsp_i.b_valid && (axi_rsp_i.b.resp[1] || !response_expected);
+      unanswered_q <= unanswered_q + PENDING_COUNT_W'(write_sent)
+          - PENDING_COUNT_W'(axi_rsp_i.b_valid && response_expected);
     end
   end
 
@@ -286,6 +296,7 @@ module bx_hist #(
       .push_data_i(write_push_data),
       .count_o(write_count),
       .busy_o(write_valid),
+      .sent_o(write_sent),
       .address_valid_o(write_address_valid),
       .address_ready_i(axi_rsp_i.aw_ready),
       .data_valid_o(write_data_valid),
@@ -434,6 +445,11 @@ module bx_hist #(
   DoneIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !mshr_busy && (pending_count == '0));
 
+  // Every write sent and not answered keeps its pending entry
+  UnansweredPending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (32'(unanswered_q) + 32'(response_valid_q)) <= 32'(pending_count));
+
   // Merge watch on the first counter incremented after reset
   bx_hist_watch #(
       .LINE_W(LINE_W),
@@ -458,6 +474,8 @@ module bx_hist #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) take_data && !data_expected);
   CoverWriteError :
   cover property (@(posedge clk_i) disable iff (!rst_ni) response_error_q);
+  CoverStrayWriteResponse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.b_valid && !response_expected);
   CoverSaturation :
   cover property (@(posedge clk_i) disable iff (!rst_ni) total_valid_q && (total_q != '0));
   CoverFrameFlush :

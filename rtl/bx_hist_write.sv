@@ -16,6 +16,7 @@ module bx_hist_write #(
 
     output logic [COUNT_W-1:0] count_o,
     output logic               busy_o,
+    output logic               sent_o,
 
     // Write address and data channels
     output logic              address_valid_o,
@@ -58,6 +59,7 @@ module bx_hist_write #(
   );
 
   assign busy_o = write_valid;
+  assign sent_o = write_pop;
 
   // Send address and data independently, pop when both are taken
   assign address_valid_o = write_valid && !address_done_q;

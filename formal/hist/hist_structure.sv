@@ -151,6 +151,7 @@ module hist_structure #(
 
     // Match the pending entries to the responses due, the queue, the update stage and the access stage
     pending_writes = (32'(u_hist.u_lookup.u_pending.count_q) == responses + queued + updates + accesses)
+        && (32'(u_hist.unanswered_q) == 32'(u_check.writes_out_q))
         && (u_hist.u_access.update_write_back_q == u_hist.write_push) && (32'(u_hist.access_write_back) == accesses);
     for (int unsigned k = 0; k < WRITE_DEPTH; k++) begin
       position = (u_hist.u_lookup.u_pending.head_q + responses + k) % PENDING_DEPTH;

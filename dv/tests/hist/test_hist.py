@@ -59,12 +59,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_stray_write_response": "a write response with no write outstanding retires a pending entry that does "
-                                 "not exist, the pending count wraps and read data and the flush sweep stall",
-    "test_duplicate_write_response": "a repeated write response retires the pending entry of a write not yet sent, "
-                                     "and the last true response then wraps the pending count",
-}
+KNOWN_ISSUES = {}
 
 
 def selections():
