@@ -54,6 +54,8 @@ TESTS = [
     "test_stray_beside_reads",
     "test_read_data_before_address",
     "test_duplicate_read_data",
+    "test_stray_write_response",
+    "test_duplicate_write_response",
 ]
 
 # Known issues: test name -> the defect that makes it fail
