@@ -56,7 +56,11 @@ module bx_lmode
 );
 
   localparam int unsigned DESCRIPTOR_DEPTH = 4;
-  localparam int unsigned CMD_DEPTH = 8;
+  // Size the command queue for two commands a beat
+  // Every waiting command but an idle completion of no data has a beat in the record queue, and such a completion
+  // follows a command of its own buffer. Buffers that start on the last beat of a 4 KiB page and go idle after that
+  // beat give two commands a beat, so 31 queued beats can have 63 commands waiting on them.
+  localparam int unsigned CMD_DEPTH = 2 * QUEUE_BEATS;
   localparam int unsigned DESCRIPTOR_COUNT_W = $clog2(DESCRIPTOR_DEPTH + 1);
   localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_BEATS + 1);
@@ -252,10 +256,10 @@ module bx_lmode
   );
 
   // Burst commands
-  bx_fifo #(
+  bx_fifo_ram #(
       .item_t(bx_burst_cmd_t),
       .DEPTH (CMD_DEPTH)
-  ) u_cmd_fifo (
+  ) u_cmd_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (cmd_push),

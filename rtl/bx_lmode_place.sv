@@ -5,7 +5,7 @@ module bx_lmode_place
   import bx_lmode_pkg::*;
 #(
     parameter int unsigned DESCRIPTOR_DEPTH = 4,
-    parameter int unsigned CMD_DEPTH = 8,
+    parameter int unsigned CMD_DEPTH = 2 * QUEUE_BEATS,
     localparam int unsigned DESCRIPTOR_COUNT_W = $clog2(DESCRIPTOR_DEPTH + 1),
     localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 1),
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_BEATS + 1)
@@ -385,6 +385,11 @@ module bx_lmode_place
   CmdNotOverrun :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_o |-> cmd_count_i < CMD_COUNT_W'(CMD_DEPTH));
+  // A waiting command has a beat in the record queue or completes an idle buffer after one that has, so the command
+  // queue never runs out of room before the record queue does.
+  CommandsFollowQueueRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!queue_room_one || cmd_room_one) && (!queue_room_three || cmd_room_three));
   DescriptorPresent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) descriptor_ready_o |-> descriptor_valid_i);
   CloseNeverDropped :
