@@ -33,11 +33,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_write_stall_small_buffers": "while writes are held, buffers of one or two beats fill the 8-entry burst "
-                                      "command queue long before the 64-record queue, and records are dropped "
-                                      "with the record queue three quarters empty",
-}
+KNOWN_ISSUES = {}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
