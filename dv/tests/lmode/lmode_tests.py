@@ -41,13 +41,14 @@ class Env:
     """Clock, memory, host ring and monitors around the harness."""
 
     def __init__(self, dut, seed, ring_size=8, buffer_bytes=1024, ready_fraction=0.6,
-                 idle_timeout=0, cycle_limit=200_000, clock_impl="py"):
+                 idle_timeout=0, cycle_limit=200_000, clock_impl="py", buffer_offset=None):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
         self.seed = seed
         self.ring_size = ring_size
         self.buffer_bytes = buffer_bytes
+        self.buffer_offset = buffer_offset
         self.ready_fraction = ready_fraction
         self.idle_timeout = idle_timeout
         self.cycle_limit = cycle_limit
@@ -116,11 +117,15 @@ class Env:
         cocotb.start_soon(self.monitor())
 
     def write_ring(self):
-        """Give each descriptor slot its own buffer, some placed to straddle a 4 KiB page. descriptor_words, when
-        set, gives each slot's raw address and length words, with bits the block ignores."""
+        """Give each descriptor slot its own buffer, some placed to straddle a 4 KiB page, or every one at
+        buffer_offset into its page when that is set. descriptor_words, when set, gives each slot's raw address and
+        length words, with bits the block ignores."""
         self.buffers = {}
         for slot in range(self.ring_size):
-            address = BUFFER_REGION + slot * 0x4000 + (0x0 if slot % 2 == 0 else 0xE60)
+            if self.buffer_offset is None:
+                address = BUFFER_REGION + slot * 0x4000 + (0x0 if slot % 2 == 0 else 0xE60)
+            else:
+                address = BUFFER_REGION + slot * 0x4000 + self.buffer_offset
             address_word, length_word = address, self.buffer_bytes
             if self.descriptor_words:
                 high, length_word = self.descriptor_words[slot]
@@ -1322,6 +1327,53 @@ async def test_write_stall_small_buffers(dut):
     env.log.info("written %s, lost %s in %d loss records", written, lost, losses)
     assert lost == [0, 0, 0] and losses == 0 and env.loss_pulses == 0, f"lost {lost} with room in the queue"
     assert env.counters()[0:5] == expected_events(items) + [0, 0, 0]
+
+
+@cocotb.test()
+async def test_write_stall_idle_page_ends(dut):
+    """Every 64-byte buffer starts on the last beat of a 4 KiB page, so its first beat ends a burst, and the idle
+    timeout then completes it with no data left to write. The memory holds off write addresses while each of the 32
+    owned buffers takes two records and goes idle, so nearly two burst commands wait for every queued beat. All 64
+    records fit the 64-record queue, so none is lost."""
+    idle_timeout = 16
+    env = Env(dut, seed=151, ring_size=32, buffer_bytes=64, ready_fraction=1.0, idle_timeout=idle_timeout,
+              buffer_offset=0xFE0)
+    await env.start()
+    cocotb.start_soon(env.host())
+    dut.response_latency.value = 8
+    frame = Frame(start=60_000_000, stop=60_000_000 + 100_000_000, number=29)
+    await env.arm(frame)
+
+    # Hold the write address channel while the buffers fill and go idle
+    aw_channel = env.ram.write_if.aw_channel
+    aw_channel.clear_pause_generator()
+    aw_channel.pause = True
+    rng = env.rng
+    items = [Item(ITEM_OPEN, frame.start)]
+    items += [event_item(rng, frame.start + 1000 * (k + 1), rng.randrange(2)) for k in range(63)]
+    commands = dut.u_dut.cmd_count
+    peak = 0
+    for pair in range(32):
+        await env.drive(items[2 * pair:2 * pair + 2], gap=(0, 0))
+        for _ in range(idle_timeout + 40):
+            await RisingEdge(dut.clk)
+            peak = max(peak, int(commands.value))
+    env.log.info("64 records offered with the write address channel held, %d lost so far, up to %d burst commands "
+                 "waiting", env.loss_pulses, peak)
+    aw_channel.pause = False
+    items.append(Item(ITEM_CLOSE, frame.stop))
+    await env.drive(items[-1:])
+    await finish_frame(env)
+
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    idle = sum(1 for status in env.statuses if status & STATUS_IDLE)
+    env.log.info("written %s, lost %s in %d loss records, %d idle completions", written, lost, losses, idle)
+    assert lost == [0, 0, 0] and losses == 0 and env.loss_pulses == 0, f"lost {lost} with room in the queue"
+    assert env.counters()[0:5] == expected_events(items) + [0, 0, 0]
+    assert idle == 32, f"{idle} of 32 buffers completed by the idle timeout"
+    assert all(status & 0xFFFFFF == 32 for status in env.statuses[:32]), "idle buffers hold two records each"
+
 
 @cocotb.test()
 async def test_tags_back_to_back(dut):

@@ -30,6 +30,7 @@ TESTS = [
     "test_tags_back_to_back",
     "test_last_tag_near_full_range",
     "test_write_stall_small_buffers",
+    "test_write_stall_idle_page_ends",
 ]
 
 # Known issues: test name -> the defect that makes it fail
