@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 from lmode_model import (CLASS_DELAYED, CLASS_OTHER, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN,
@@ -69,6 +69,7 @@ class Env:
         self.stall_cycles = 0
         self.close_pending = False
         self.bad_responses = 0
+        self.stray_responses = 0
         self.buffers = {}
         self.ring_base = RING_BASE
         self.dump_region = None
@@ -106,6 +107,7 @@ class Env:
         dut.response_latency.value = LATENCY
         dut.b_error.value = 0
         dut.r_error.value = 0
+        dut.b_stray.value = 0
         dut.dump_cmd_valid.value = 0
         dut.dump_cmd_address.value = 0
         dut.dump_cmd_len.value = 0
@@ -190,7 +192,9 @@ class Env:
             done_before = bool(dut.buffer_done_event.value)
             if dut.lm_rvalid.value and dut.lm_rready.value and int(dut.lm_rresp.value) & 2:
                 self.bad_responses += 1
-            if dut.lm_bvalid.value and dut.lm_bready.value:
+            if dut.lm_bvalid.value and dut.lm_bready.value and dut.b_stray.value:
+                self.stray_responses += 1
+            elif dut.lm_bvalid.value and dut.lm_bready.value:
                 assert acked < len(writes), "write response without a write"
                 if int(dut.lm_bresp.value) & 2:
                     self.bad_responses += 1
@@ -576,6 +580,72 @@ async def test_error_responses(dut):
     assert env.error_pulses == env.bad_responses
     expected = Model().run(items, frame, env.edges)
     check_stream(env.records, expected, frame.number)
+
+
+async def stray_response(env, address_waiting=False, limit=20_000):
+    """Present one write response when no write is outstanding, that is when every write address taken so far has
+    its response and none is taken in that cycle. With address_waiting, also wait for a write address that the
+    memory has not taken yet."""
+    dut = env.dut
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        taken = dut.m_axi_awvalid.value and dut.m_axi_awready.value
+        waiting = dut.m_axi_awvalid.value and not dut.m_axi_awready.value
+        if env.writes_pending == 0 and not taken and (waiting or not address_waiting):
+            break
+    else:
+        raise AssertionError("timed out waiting for a cycle with no write outstanding")
+    await FallingEdge(dut.clk)
+    dut.b_stray.value = 1
+    await RisingEdge(dut.clk)
+    dut.b_stray.value = 0
+    env.log.info("stray write response at cycle %d%s", env.cycle,
+                 " beside a waiting write address" if address_waiting else "")
+
+
+@cocotb.test()
+async def test_stray_write_response(dut):
+    """Write responses with no write outstanding, before the first write, between writes, and while a write address
+    waits for the memory, are dropped and counted in LMODE_ERRORS with an error pulse each. The frame completes
+    with every record, status and producer write in order."""
+    env = Env(dut, seed=157, ring_size=8, buffer_bytes=256, ready_fraction=0.7)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=7_000_000, stop=7_000_000 + 150_000_000, number=30)
+    await env.arm(frame)
+    items = make_items(env.rng, frame, events=90, markers=False, before=0)
+
+    # Answer no write before the first one
+    await stray_response(env)
+
+    # Answer no write between two runs of records
+    await env.drive(items[:40])
+    await stray_response(env)
+
+    # Answer no write while the next write address waits for the memory
+    aw_channel = env.ram.write_if.aw_channel
+    aw_channel.clear_pause_generator()
+    aw_channel.pause = True
+    await env.drive(items[40:60])
+    await stray_response(env, address_waiting=True)
+    await ClockCycles(dut.clk, 20)
+    aw_channel.pause = False
+    aw_channel.set_pause_generator(pause_pattern(env.seed + 21, env.ready_fraction))
+    await env.drive(items[60:])
+    await finish_frame(env)
+
+    errors = env.counters()[5]
+    env.log.info("%d stray responses, counter %d, pulses %d, %d buffers", env.stray_responses, errors,
+                 env.error_pulses, env.produced)
+    assert env.stray_responses == 3 and env.bad_responses == 0
+    assert errors == 3, f"{errors} errors counted for 3 stray write responses"
+    assert env.error_pulses == 3, f"{env.error_pulses} error pulses for 3 stray write responses"
+    assert env.done_pulses == 1
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    assert [written[k] + lost[k] for k in range(2)] == expected_events(items)
+    assert env.counters()[0:2] == written
 
 
 @cocotb.test()

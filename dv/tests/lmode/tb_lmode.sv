@@ -43,6 +43,8 @@ module tb_lmode
     input logic [7:0] response_latency,
     input logic       b_error,
     input logic       r_error,
+    // Present a write response of ID 0 with no write behind it, ahead of any response due
+    input logic       b_stray,
 
     output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -184,8 +186,8 @@ module tb_lmode
   assign m_axi_bready = rst_n && !b_full;
   assign m_axi_rready = rst_n && !r_full;
 
-  assign axi_rsp.b_valid = (b_head_q != b_tail_q) && (cycle_q >= b_due_q[b_head_q[5:0]]);
-  assign {axi_rsp.b.id, axi_rsp.b.resp} = b_entry_q[b_head_q[5:0]];
+  assign axi_rsp.b_valid = b_stray || ((b_head_q != b_tail_q) && (cycle_q >= b_due_q[b_head_q[5:0]]));
+  assign {axi_rsp.b.id, axi_rsp.b.resp} = b_stray ? '0 : b_entry_q[b_head_q[5:0]];
   assign axi_rsp.r_valid = (r_head_q != r_tail_q) && (cycle_q >= r_due_q[r_head_q[5:0]]);
   assign {axi_rsp.r.id, axi_rsp.r.data, axi_rsp.r.resp, axi_rsp.r.last} = r_entry_q[r_head_q[5:0]];
 
@@ -203,7 +205,7 @@ module tb_lmode
         b_entry_q[b_tail_q[5:0]] <= {m_axi_bid, m_axi_bresp | (b_error ? 2'b10 : 2'b00)};
         b_tail_q <= b_tail_q + 1;
       end
-      if (axi_rsp.b_valid && axi_req.b_ready) begin
+      if (axi_rsp.b_valid && axi_req.b_ready && !b_stray) begin
         b_head_q <= b_head_q + 1;
       end
       if (m_axi_rvalid && m_axi_rready) begin

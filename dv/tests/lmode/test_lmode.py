@@ -15,6 +15,7 @@ TESTS = [
     "test_ring_full_mid_frame",
     "test_close_with_full_ring",
     "test_error_responses",
+    "test_stray_write_response",
     "test_reset_mid_traffic",
     "test_two_frames_new_ring",
     "test_dump_beside_records",
@@ -34,7 +35,11 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_stray_write_response": "a write response with no write outstanding is taken as the response of the next "
+                                 "write, so the outstanding count wraps, no write address is issued again and the "
+                                 "frame never completes",
+}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
