@@ -597,7 +597,9 @@ every data write of the buffer has its response. The producer index (``i + 1`` a
 32-bit value at the address in ``PRODUCER_ADDR_LO`` and ``PRODUCER_ADDR_HI`` (4-byte aligned), only after the status
 write has its response. ``RING_PRODUCER`` and the ``BUFFER_DONE`` interrupt source move when the producer write is
 issued. The status word is therefore in memory when you see them, and the producer index in memory can lag until its
-write completes. The list-mode master uses ID 0.
+write completes. The list-mode master uses ID 0. A write is outstanding from the cycle after its address handshake
+until its response. A write response that arrives with no write outstanding is dropped and counted in
+``LMODE_ERRORS``, and it raises ``LMODE_ERROR``.
 
 Bytes written counts the 16-byte records of the buffer, not the zero record that pads a partly filled last beat. A
 zero buffer length is taken as 32 bytes. The status and producer writes use the 32-byte beat that contains the word,
@@ -792,7 +794,7 @@ Bit  Source              Set when
 4    ``LINK_ERROR``      a CRC, framing, sequence, range or time error on any link
 5    ``HIST_ERROR``      a histogram read or write error response
 6    ``LMODE_LOSS``      a list-mode record was lost
-7    ``LMODE_ERROR``     a list-mode read or write error response
+7    ``LMODE_ERROR``     a list-mode read or write error response, or a stray write response
 8    ``INIT_DONE``       the counter initialization sweep finished
 9    ``BUFFER_DONE``     a list-mode buffer was completed
 ==== =================== ======================================================================
@@ -867,7 +869,7 @@ Radial position outside the range               pair dropped from both outputs  
 Histogram counter saturated                     counter stays at 65,535               ``SATURATED_*``         none
 Histogram error response or stray read data     data used, stray data dropped         ``HIST_ERRORS``         ``HIST_ERROR``
 List-mode record without room                   record dropped, loss record follows   ``LOST_*``              ``LMODE_LOSS``
-List-mode or dump error response                data used                             ``LMODE_ERRORS``        ``LMODE_ERROR``
+List-mode or dump error, stray write response   data used, stray response dropped     ``LMODE_ERRORS``        ``LMODE_ERROR``
 Refused frame arm                               nothing armed                         ``ARM_ERROR`` reason    ``ARM_REFUSED``
 Refused register or table access                SLVERR, nothing changed               none                    none
 =============================================== ===================================== ======================= ===============
