@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 from lmode_model import (CLASS_DELAYED, CLASS_OTHER, CLASS_PROMPT, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN,
@@ -596,7 +596,9 @@ async def stray_response(env, address_waiting=False, limit=20_000):
             break
     else:
         raise AssertionError("timed out waiting for a cycle with no write outstanding")
-    await FallingEdge(dut.clk)
+
+    # Present it in the next cycle, which the monitor samples, and no write can be answered by then
+    await RisingEdge(dut.clk)
     dut.b_stray.value = 1
     await RisingEdge(dut.clk)
     dut.b_stray.value = 0
