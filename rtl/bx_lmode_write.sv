@@ -88,9 +88,14 @@ module bx_lmode_write
   } job_t;
 
   // Write sequence numbers: B responses return in order, all with ID 0
+  // The address handshakes are counted apart from the issue count, because a response with no handshake before it
+  // has no write to answer.
   sequence_t aw_count_q;
+  sequence_t accepted_q;
   sequence_t b_count_q;
   logic      b_fire;
+  logic      b_stray;
+  logic      b_take;
 
   function automatic logic acknowledged(sequence_t responses, sequence_t target);
     sequence_t distance;
@@ -100,7 +105,9 @@ module bx_lmode_write
 
   assign b_ready_o = rst_ni;
   assign b_fire = b_valid_i && b_ready_o;
-  assign error_o = b_fire && b_i.resp[1];
+  assign b_stray = (accepted_q == b_count_q);
+  assign b_take = b_fire && !b_stray;
+  assign error_o = b_fire && (b_i.resp[1] || b_stray);
 
   // Completion queues
   logic                                           data_wait_push;
@@ -249,6 +256,7 @@ module bx_lmode_write
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_count_q <= '0;
+      accepted_q <= '0;
       b_count_q  <= '0;
     end else begin
       if (aw_load) begin
@@ -257,7 +265,10 @@ module bx_lmode_write
       if (job_push) begin
         aw_count_q <= aw_count_next;
       end
-      if (b_fire) begin
+      if (aw_valid_q && aw_ready_i) begin
+        accepted_q <= accepted_q + 1'b1;
+      end
+      if (b_take) begin
         b_count_q <= b_count_q + 1'b1;
       end
     end
@@ -408,7 +419,10 @@ module bx_lmode_write
       w_o
   ));
   ResponseExpected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> aw_count_q != b_count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> aw_count_q != b_count_q);
+  AddressesAccepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sequence_t'(aw_count_q - accepted_q) == sequence_t'(aw_valid_q));
   OutstandingBound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(sequence_t'(aw_count_q - b_count_q)) <= OUTSTANDING);
@@ -451,6 +465,10 @@ module bx_lmode_write
   // Cover points
   CoverWriteError :
   cover property (@(posedge clk_i) disable iff (!rst_ni) error_o);
+  CoverStrayResponse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) b_fire && b_stray);
+  CoverStrayBesideAddress :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) b_fire && b_stray && aw_valid_q);
   CoverDumpIssue :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue_dump);
   CoverDumpBesideRecords :
