@@ -35,11 +35,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_stray_write_response": "a write response with no write outstanding is taken as the response of the next "
-                                 "write, so the outstanding count wraps, no write address is issued again and the "
-                                 "frame never completes",
-}
+KNOWN_ISSUES = {}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
