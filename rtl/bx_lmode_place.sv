@@ -431,6 +431,8 @@ module bx_lmode_place
   cover property (@(posedge clk_i) disable iff (!rst_ni) place_input && is_close);
   CoverPageEnd :
   cover property (@(posedge clk_i) disable iff (!rst_ni) place_input && half_valid_q && page_end);
+  CoverCommandsPastBeats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_count_i > CMD_COUNT_W'(QUEUE_BEATS));
 `endif
 
 endmodule
