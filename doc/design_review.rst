@@ -317,3 +317,22 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        outstanding at its handshake.
      - ``dv/tests/hist`` test_stray_beside_reads, test_read_data_before_address, test_duplicate_read_data, hist
        merge proofs in ``formal/hist``
+   * - T21
+     - The memory holds off write addresses while 40 events go to 32-byte buffers in a ring that owns 32 of them.
+       Every beat ends a burst, so the 8-entry burst command queue filled with one-beat bursts while the record queue
+       was about a quarter full, and 23 events were dropped that the 64-record queue had room for.
+     - major
+     - The command queue holds 64 commands in the RAM-backed FIFO. Every waiting command has a beat in the record
+       queue, except an idle completion of no data, which follows a command of its own buffer. Buffers that start on
+       the last beat of a 4 KiB page and go idle after it give two commands a beat, so 31 queued beats can have 63
+       commands waiting, and an assertion checks that the command queue has room whenever the record queue has.
+     - ``dv/tests/lmode`` test_write_stall_small_buffers, test_write_stall_idle_page_ends
+   * - T22
+     - The memory returns a write response when no list-mode write is outstanding, before the first write or while
+       a write address still waits for ``awready``. The write engine took it as the next write's response, its
+       outstanding count wrapped to 255, no write address was issued again and the frame never completed. A status
+       write waiting for the held write could also be issued before that write had its true response.
+     - minor
+     - The specification drops such a response and counts it in ``LMODE_ERRORS``. The write engine counts address
+       handshakes, and a response that finds every accepted write answered is dropped and raises the error event.
+     - ``dv/tests/lmode`` test_stray_write_response

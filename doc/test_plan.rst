@@ -98,11 +98,12 @@ Features and error cases
        ``feature_tests.py::test_link_disable_and_enable``
    * - Error responses on the memory masters
      - ``bx_hist.CoverReadError``, ``bx_hist.CoverWriteError``, ``bx_hist.CoverUnexpectedReadData``,
-       ``bx_lmode_fetch.CoverFetchError``, ``bx_lmode_write.CoverWriteError``
+       ``bx_lmode_fetch.CoverFetchError``, ``bx_lmode_write.CoverWriteError``,
+       ``bx_lmode_write.CoverStrayResponse``, ``bx_lmode_write.CoverStrayBesideAddress``
      - ``cocotb_hist.py::test_error_responses``, ``cocotb_hist.py::test_unexpected_read_data``,
        ``cocotb_hist.py::test_stray_beside_reads``, ``cocotb_hist.py::test_read_data_before_address``,
        ``cocotb_hist.py::test_duplicate_read_data``, ``lmode_tests.py::test_error_responses``,
-       ``top_tests.py::test_axi_error_responses``
+       ``lmode_tests.py::test_stray_write_response``, ``top_tests.py::test_axi_error_responses``
    * - Error responses on the host port
      - ``bx_ctrl_regs.CoverWriteSlverr``, ``bx_ctrl_regs.CoverReadSlverr``, ``bx_ctrl_regs.CoverLockedWrite``,
        ``bx_ctrl_tables.CoverCalibWriteRefused``, ``bx_ctrl_frame.CoverArmRefused``, ``bx_ctrl_frame.CoverInterrupt``
@@ -206,6 +207,12 @@ Features and error cases
        ``lmode_tests.py::test_gate_drops_across_arm``, ``lmode_tests.py::test_gate_drops_across_stop``,
        ``lmode_tests.py::test_gate_drops_between_frames``, ``lmode_tests.py::test_gate_edges_queued_at_open``,
        ``top_tests.py::test_ring_fills_mid_frame``
+   * - Write addresses held while buffers of one beat fill, and while buffers that start on the last beat of a 4 KiB
+       page go idle after it, so up to two burst commands wait for every record queue beat. No record is lost while
+       the ring and the 64-record queue have room.
+     - ``bx_lmode_place.CoverCommandsPastBeats``, ``bx_lmode_place.CoverPageEnd``,
+       ``bx_lmode_place.CoverIdleCompletion``
+     - ``lmode_tests.py::test_write_stall_small_buffers``, ``lmode_tests.py::test_write_stall_idle_page_ends``
    * - Descriptor idle completion
      - ``bx_lmode_place.CoverIdleCompletion``
      - ``lmode_tests.py::test_idle_completion``
