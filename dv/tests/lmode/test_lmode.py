@@ -15,6 +15,7 @@ TESTS = [
     "test_ring_full_mid_frame",
     "test_close_with_full_ring",
     "test_error_responses",
+    "test_stray_write_response",
     "test_reset_mid_traffic",
     "test_two_frames_new_ring",
     "test_dump_beside_records",
@@ -30,14 +31,11 @@ TESTS = [
     "test_tags_back_to_back",
     "test_last_tag_near_full_range",
     "test_write_stall_small_buffers",
+    "test_write_stall_idle_page_ends",
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_write_stall_small_buffers": "while writes are held, buffers of one or two beats fill the 8-entry burst "
-                                      "command queue long before the 64-record queue, and records are dropped "
-                                      "with the record queue three quarters empty",
-}
+KNOWN_ISSUES = {}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
