@@ -79,6 +79,13 @@ ifeq ($(DESIGN_NAME),bx_calib)
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 40
 endif
 
+# bx_lor
+# Keep wider channels between the table macros. At the default halo the macro placer left a channel of 0.9 um on M2
+# beside a table macro, narrower than the power grid can repair.
+ifeq ($(DESIGN_NAME),bx_lor)
+  export MACRO_PLACE_HALO = 4 4
+endif
+
 # bx_ctrl
 # Size the die by its ports. The 4-link build has 5,652 ports (the settings to every unit and the counters from them),
 # and at the default utilization its 291 um perimeter holds only 2,972 pin positions.
