@@ -170,13 +170,15 @@ each layout build has the same start and end points as at the default build. `SH
 | The MSHR merging proofs use 2-bit counters and two counters a line, tie the counter clear low, and cover neither the saturation and error counters nor bx_hist_watch | the narrowing keeps the induction within seconds; the counters and the clear are covered by the unit and top-level tests |
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 37 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
-| The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict; the six full-range seeds check invariants instead, and their missing-pair check covers only the crystals the dump settles, while list-mode loss, saturation and delay-line drops were not reached by them |
+| The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
 | `make pnr` has passed for two units of the eleven on the current RTL (bx_link_rx, and bx_coinc at the shallow build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB, more than the other layouts and tests on this machine could leave it, at 80% of its first pass with 1,043 violations after 104 minutes, so it was stopped (`5_global_route.rpt` of `make pnr`). The first run failed on clock skew and the second ran out of memory. Its table macros fill most of the die, so the next attempt is a smaller floorplan that cuts the router's memory. Of the other units, earlier runs reached global routing with positive setup and hold at WC (bx_merge SMALL +558 ps and +46 ps, bx_reorder on the current RTL +528 ps with no hold violation, its detailed routing unfinished when the run was stopped, and on older RTL bx_lor +213 ps and +106 ps, bx_delay SHALLOW +522 ps and +26 ps); bx_ctrl SMALL needs a die sized for its 5,652 ports (`CORE_UTILIZATION` 8); bx_lmode, bx_stats SMALL and bx_hist SHALLOW have not been laid out. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
 | The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T15 of `doc/design_review.rst`, the reset copies and the histogram build sizes, and `make gates` is of the RTL before rows T14 and T15 (both in bx_ctrl_frame) | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it; every unit was synthesized alone on the current RTL (table above), and `make gates` takes about 75 minutes |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
-| These features have no top-level test: a plane sum below zero, the loss totals saturating at 2^24 - 1, and the block's own descriptor index wrapping at 2^32 | no span table used at the top level gives a negative plane sum, and the others need 2^24 lost events or 2^32 buffers; the first two are tested in the unit benches (`lor_tests.py::test_plane_wrap`, `make lmode-long`), and no register sets the descriptor index, so its wrap is not tested (`doc/test_plan.rst`) |
-| A frame armed within 8 cycles of a `LINK_ENABLE` write that enables a link, with its start less than 1,024 LSB ahead of the time base, can open on items of the other lanes and then close when the enabled lane's first floor steps back before the start, so its later singles count in `AFTER_STOP` (found by reading the RTL, not simulated) | the specification's Frames section makes it a rule for the host and the arm check does not enforce it; a minimum lead of about 2^13 LSB in the arm check would, and it changes the tests that arm with shorter leads |
 | A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
-| `test_watchdog_meets_accept` leaves four cycles around the watchdog crossing unchecked, and it and `test_late_check_expiry` take the cycles from the time base to the stall and to the time checks from measurements of the block, not from the specification's Time base sampling table | the tests were written before that table; a block with one more register stage on the time base in every path would still pass them |
-| A review of this round's new tests found checks weaker than they could be: `test_descriptor_ownership` compares only `MERGED` and the pair counters exactly, `test_config_write_meets_frame_done` compares the frame open and close records with each other and not with the programmed times, `test_idle_timeout_meets_record` checks that the record-to-burst lag is constant but not its value, the probes' `EnableWatch` would also record a refused `LINK_ENABLE` write, and the soak's peak check would pass on an empty log of reads | each still checks the rest of its frame against the model; they are to be tightened in the next round |
+| `test_idle_timeout_meets_record` bounds the lag from a record's trigger to its idle buffer's writes from below only (the status write after, and a padded last beat no earlier than, `IDLE_TIMEOUT` + 6 cycles after the trigger's trailer), 48 cycles below the lag of 118 cycles seen | the specification gives no cycle in which a record enters its buffer and no write timing of the list-mode master; the test also checks that the lag is equal for every idle buffer and the buffer grouping against the model |
 | `RELEASED` of a link disabled and enabled again may fall short of the model by the singles a lane FIFO flush can catch | the flush depends on timing the ports do not show; every other counter of the link must match the model exactly |
+| The loss totals past 2^24 - 1 and the descriptor index wrap at 2^32 are tested at the top level from values loaded into the list-mode flops through the simulator (`test_release.py`), not reached by counting | 2^24 lost events or 2^32 buffers take far too long to simulate; the values are loaded where nothing is in flight, and the count itself is run to 2^24 in the unit bench by `make lmode-long`. A fault in how the block reaches those states by counting would not be seen |
+| `delay_tests.py::test_line_full_output_held` fails: while the output is held, copies whose windows the input floor has closed still count against the delay line, so a full line drops copies (3 in the test) that Coincidence engines keeps (row T25 of `doc/design_review.rst`) | keeping closed copies out of the count needs their times beyond `delay_depth` or a second RAM port, and a full line needs about 1,024 singles within `DELAY`, far above rated load; the specification is to state when a copy leaves the line. The test is listed in `KNOWN_ISSUES` of `dv/tests/delay/test_delay.py` |
+| bx_calib compares a registered copy of the lane floor, so for about two cycles after the floor reaches the swap time a single before it can still take the old bank instead of being dropped as late (found by reading the RTL, not simulated) | the specification gives no cycle for the floor at bank selection, so no test can expect it; such a single is in most cases late at the reorder buffer already |
+| bx_merge_lane discards the up to two singles in its own output buffer when its lane is disabled, while Reorder keeps singles that have left the lane for the merge tree | `test_reenable_discards_queued` expects the discard and passes; the specification's wording of where a lane ends is to be made exact |
+| At window depth 4 (the `SHALLOW` layout build) the engines do not keep up with rated load: in the unit benches the prompt engine stalled 2,495 cycles over 1,502 items at one single per cycle, and the delayed engine 5,823 of 9,931 cycles at 0.75 per cycle | the specification gives no throughput below the default depth; the depth is a build parameter, and the default build ships |
