@@ -70,6 +70,10 @@ class Env:
         self.close_pending = False
         self.bad_responses = 0
         self.stray_responses = 0
+        self.stray_reads = 0
+        self.reads_taken = 0
+        self.reads_answered = 0
+        self.reads_pending = 0
         self.buffers = {}
         self.ring_base = RING_BASE
         self.dump_region = None
@@ -108,6 +112,8 @@ class Env:
         dut.b_error.value = 0
         dut.r_error.value = 0
         dut.b_stray.value = 0
+        dut.r_stray.value = 0
+        dut.r_stray_id.value = 0
         dut.dump_cmd_valid.value = 0
         dut.dump_cmd_address.value = 0
         dut.dump_cmd_len.value = 0
@@ -166,6 +172,7 @@ class Env:
             if not dut.rst_n.value:
                 writes, w_queue, w_beats, acked, status_writes, producer_writes = [], [], [], 0, [], 0
                 last_producer = 0
+                self.reads_taken, self.reads_answered, self.reads_pending = 0, 0, 0
                 continue
             if dut.in_valid.value and not dut.in_ready.value:
                 self.stall_cycles += 1
@@ -190,8 +197,16 @@ class Env:
             else:
                 assert not done_before, "buffer done pulse without a producer move"
             done_before = bool(dut.buffer_done_event.value)
-            if dut.lm_rvalid.value and dut.lm_rready.value and int(dut.lm_rresp.value) & 2:
-                self.bad_responses += 1
+            if dut.lm_rvalid.value and dut.lm_rready.value and dut.r_stray.value:
+                self.stray_reads += 1
+            elif dut.lm_rvalid.value and dut.lm_rready.value:
+                self.reads_answered += 1
+                assert self.reads_answered <= self.reads_taken, "read data without a read"
+                if int(dut.lm_rresp.value) & 2:
+                    self.bad_responses += 1
+            if dut.m_axi_arvalid.value and dut.m_axi_arready.value:
+                self.reads_taken += 1
+            self.reads_pending = self.reads_taken - self.reads_answered
             if dut.lm_bvalid.value and dut.lm_bready.value and dut.b_stray.value:
                 self.stray_responses += 1
             elif dut.lm_bvalid.value and dut.lm_bready.value:
@@ -648,6 +663,89 @@ async def test_stray_write_response(dut):
     written, lost, losses = check_stream(env.records, expected, frame.number)
     assert [written[k] + lost[k] for k in range(2)] == expected_events(items)
     assert env.counters()[0:2] == written
+
+
+async def stray_read(env, address_waiting=False, read_id=0, limit=20_000):
+    """Present the last read beat again when no descriptor read is outstanding, that is when every read address
+    taken so far has its data and none is taken in that cycle. With address_waiting, also wait for a read address
+    that the memory has not taken yet."""
+    dut = env.dut
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        taken = dut.m_axi_arvalid.value and dut.m_axi_arready.value
+        waiting = dut.m_axi_arvalid.value and not dut.m_axi_arready.value
+        if env.reads_pending == 0 and not taken and (waiting or not address_waiting):
+            break
+    else:
+        raise AssertionError("timed out waiting for a cycle with no read outstanding")
+
+    # Present it in the next cycle, which the monitor samples, and no read can be answered by then
+    await RisingEdge(dut.clk)
+    dut.r_stray_id.value = read_id
+    dut.r_stray.value = 1
+    await RisingEdge(dut.clk)
+    dut.r_stray.value = 0
+    dut.r_stray_id.value = 0
+    env.log.info("stray read beat with ID %d at cycle %d after %d reads%s", read_id, env.cycle, env.reads_taken,
+                 " beside a waiting read address" if address_waiting else "")
+
+
+@cocotb.test()
+async def test_stray_read_data(dut):
+    """Read data with no descriptor read outstanding, before the first read, as a repeat of the last beat, and with an
+    unknown ID while a read address waits for the memory, is dropped and counted in LMODE_ERRORS with an error pulse
+    each. Every buffer is still taken from its own descriptor, and the frame completes with every record in order."""
+    env = Env(dut, seed=163, ring_size=8, buffer_bytes=256, ready_fraction=0.7)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=8_000_000, stop=8_000_000 + 150_000_000, number=31)
+    items = make_items(env.rng, frame, events=90, markers=False, before=0)
+
+    # Send a beat before the first arm, which no descriptor read comes before
+    await ClockCycles(dut.clk, 20)
+    await stray_read(env)
+    await ClockCycles(dut.clk, 4)
+    assert env.reads_taken == 0
+    errors = env.counters()[5]
+    assert errors == 1 and env.error_pulses == 1, \
+        f"{errors} errors and {env.error_pulses} pulses for a beat before any read"
+
+    # Repeat the last descriptor beat once the reads after the arm are answered
+    await env.arm(frame)
+    await stray_read(env)
+    assert env.reads_answered > 0, "no descriptor beat to repeat"
+
+    # Send a beat of an unknown ID while the next read address waits for the memory
+    await env.drive(items[:40])
+    ar_channel = env.ram.read_if.ar_channel
+    ar_channel.clear_pause_generator()
+    ar_channel.pause = True
+    await env.drive(items[40:70])
+    await stray_read(env, address_waiting=True, read_id=0x13)
+    await ClockCycles(dut.clk, 20)
+    ar_channel.pause = False
+    ar_channel.set_pause_generator(pause_pattern(env.seed + 23, env.ready_fraction))
+    await env.drive(items[70:])
+    await finish_frame(env)
+
+    # Check counts, buffers and records
+    errors = env.counters()[5]
+    env.log.info("%d stray beats, counter %d after the arm, pulses %d, %d reads, %d buffers", env.stray_reads, errors,
+                 env.error_pulses, env.reads_taken, env.produced)
+    assert env.stray_reads == 3 and env.bad_responses == 0
+    assert errors == 2, f"{errors} errors counted for 2 stray beats after the arm"
+    assert env.error_pulses == 3, f"{env.error_pulses} error pulses for 3 stray beats"
+    assert env.reads_pending == 0 and env.done_pulses == 1
+    assert env.statuses[-1] & STATUS_FRAME_END
+    assert all(not (s & STATUS_FRAME_END) for s in env.statuses[:-1])
+    assert env.buffer_done_pulses == env.produced
+    producer_memory = int.from_bytes(env.ram.read(PRODUCER_ADDRESS, 4), "little")
+    assert producer_memory == env.produced, f"producer in memory {producer_memory}, {env.produced} buffers"
+    expected = Model().run(items, frame, env.edges)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    assert losses == 0 and lost == [0, 0, 0]
+    assert env.counters()[0:2] == written == expected_events(items)
 
 
 @cocotb.test()

@@ -40,11 +40,14 @@ module tb_lmode
     output logic                  dump_done,
 
     // Memory side of the response delay lines
-    input logic [7:0] response_latency,
-    input logic       b_error,
-    input logic       r_error,
+    input logic [         7:0] response_latency,
+    input logic                b_error,
+    input logic                r_error,
     // Present a write response of ID 0 with no write behind it, ahead of any response due
-    input logic       b_stray,
+    input logic                b_stray,
+    // Present the last read beat again, with ID r_stray_id and no read behind it, ahead of any beat due
+    input logic                r_stray,
+    input logic [AXI_ID_W-1:0] r_stray_id,
 
     output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -178,6 +181,7 @@ module tb_lmode
   logic [AXI_ID_W+AXI_DATA_W+3-1:0] r_entry_q[DELAY_DEPTH];
   logic [6:0] r_head_q;
   logic [6:0] r_tail_q;
+  logic [AXI_DATA_W-1:0] r_last_data_q;
   logic b_full;
   logic r_full;
 
@@ -188,8 +192,9 @@ module tb_lmode
 
   assign axi_rsp.b_valid = b_stray || ((b_head_q != b_tail_q) && (cycle_q >= b_due_q[b_head_q[5:0]]));
   assign {axi_rsp.b.id, axi_rsp.b.resp} = b_stray ? '0 : b_entry_q[b_head_q[5:0]];
-  assign axi_rsp.r_valid = (r_head_q != r_tail_q) && (cycle_q >= r_due_q[r_head_q[5:0]]);
-  assign {axi_rsp.r.id, axi_rsp.r.data, axi_rsp.r.resp, axi_rsp.r.last} = r_entry_q[r_head_q[5:0]];
+  assign axi_rsp.r_valid = r_stray || ((r_head_q != r_tail_q) && (cycle_q >= r_due_q[r_head_q[5:0]]));
+  assign {axi_rsp.r.id, axi_rsp.r.data, axi_rsp.r.resp, axi_rsp.r.last} = r_stray ?
+      {r_stray_id, r_last_data_q, 2'b00, 1'b1} : r_entry_q[r_head_q[5:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,6 +203,7 @@ module tb_lmode
       b_tail_q <= '0;
       r_head_q <= '0;
       r_tail_q <= '0;
+      r_last_data_q <= '0;
     end else begin
       cycle_q <= cycle_q + 1;
       if (m_axi_bvalid && m_axi_bready) begin
@@ -215,8 +221,9 @@ module tb_lmode
         };
         r_tail_q <= r_tail_q + 1;
       end
-      if (axi_rsp.r_valid && axi_req.r_ready) begin
+      if (axi_rsp.r_valid && axi_req.r_ready && !r_stray) begin
         r_head_q <= r_head_q + 1;
+        r_last_data_q <= axi_rsp.r.data;
       end
     end
   end

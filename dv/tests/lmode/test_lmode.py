@@ -16,6 +16,7 @@ TESTS = [
     "test_close_with_full_ring",
     "test_error_responses",
     "test_stray_write_response",
+    "test_stray_read_data",
     "test_reset_mid_traffic",
     "test_two_frames_new_ring",
     "test_dump_beside_records",
@@ -35,7 +36,10 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_stray_read_data": "the descriptor fetch takes read data with no read outstanding as a descriptor, and its "
+                            "outstanding count wraps",
+}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
