@@ -602,7 +602,10 @@ write has its response. ``RING_PRODUCER`` and the ``BUFFER_DONE`` interrupt sour
 issued. The status word is therefore in memory when you see them, and the producer index in memory can lag until its
 write completes. The list-mode master uses ID 0. A write is outstanding from the cycle after its address handshake
 until its response. A write response that arrives with no write outstanding is dropped and counted in
-``LMODE_ERRORS``, and it raises ``LMODE_ERROR``.
+``LMODE_ERRORS``, and it raises ``LMODE_ERROR``. Descriptor reads are single beats (``arlen`` 0). A read is
+outstanding from the cycle after its address handshake until its last data beat. Read data answer the outstanding
+reads in order, and their ID is not checked. Read data that arrive with no read outstanding are dropped and counted in
+``LMODE_ERRORS``, and they raise ``LMODE_ERROR``.
 
 Bytes written counts the 16-byte records of the buffer, not the zero record that pads a partly filled last beat. A
 zero buffer length is taken as 32 bytes. The status and producer writes use the 32-byte beat that contains the word,
@@ -787,9 +790,9 @@ Interrupts
 ``irq_o`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set. A source sets its bit on the event, and writing
 one to the bit clears it.
 
-==== =================== ======================================================================
+==== =================== ===================================================================================
 Bit  Source              Set when
-==== =================== ======================================================================
+==== =================== ===================================================================================
 0    ``FRAME_DONE``      every unit has finished the frame
 1    ``ARM_REFUSED``     a frame arm was refused
 2    ``SWAP_DONE``       a bank swap completed
@@ -797,10 +800,10 @@ Bit  Source              Set when
 4    ``LINK_ERROR``      a CRC, framing, sequence, range or time error on any link
 5    ``HIST_ERROR``      a histogram read or write error response
 6    ``LMODE_LOSS``      a list-mode record was lost
-7    ``LMODE_ERROR``     a list-mode read or write error response, or a stray write response
+7    ``LMODE_ERROR``     a list-mode read or write error response, stray read data or a stray write response
 8    ``INIT_DONE``       the counter initialization sweep finished
 9    ``BUFFER_DONE``     a list-mode buffer was completed
-==== =================== ======================================================================
+==== =================== ===================================================================================
 
 Frame arm
 ---------
@@ -873,7 +876,8 @@ Histogram counter saturated                     counter stays at 65,535         
 Histogram error response, stray read data or    data used, stray data or response     ``HIST_ERRORS``         ``HIST_ERROR``
 stray write response                            dropped
 List-mode record without room                   record dropped, loss record follows   ``LOST_*``              ``LMODE_LOSS``
-List-mode or dump error, stray write response   data used, stray response dropped     ``LMODE_ERRORS``        ``LMODE_ERROR``
+List-mode or dump error, stray read data or     data used, stray data or response     ``LMODE_ERRORS``        ``LMODE_ERROR``
+stray write response                            dropped
 Refused frame arm                               nothing armed                         ``ARM_ERROR`` reason    ``ARM_REFUSED``
 Refused register or table access                SLVERR, nothing changed               none                    none
 =============================================== ===================================== ======================= ===============
