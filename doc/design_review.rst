@@ -374,3 +374,15 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - The specification drops such a response and counts it in ``LMODE_ERRORS``. The write engine counts address
        handshakes, and a response that finds every accepted write answered is dropped and raises the error event.
      - ``dv/tests/lmode`` test_stray_write_response
+   * - T27
+     - The memory returns descriptor read data while no descriptor read is outstanding: a beat before the first arm,
+       a repeat of the last descriptor beat once the four reads after the arm are answered, or a beat of ID 19 while
+       a read address waits for ``arready``. The fetch took each beat as a descriptor, and its own assertions stopped
+       each run. Before the arm the outstanding count wrapped to 7, so the arm would have set 7 reads to discard and
+       no descriptor would have been read again. The repeat was pushed into the full descriptor queue. Beside the
+       waiting address the beat was taken as that read's descriptor, and a later beat found the queue full.
+     - minor
+     - The specification drops such data and counts them in ``LMODE_ERRORS``. The fetch leaves a read whose address
+       waits for its handshake out of the outstanding count, and a beat that finds no read outstanding is dropped and
+       raises the error event.
+     - ``dv/tests/lmode`` test_stray_read_data

@@ -108,6 +108,10 @@ Features and error cases
        sent
      - ``bx_hist.CoverStrayWriteResponse``
      - ``cocotb_hist.py::test_stray_write_response``, ``cocotb_hist.py::test_duplicate_write_response``
+   * - List-mode read data with no descriptor read outstanding, before the first arm, repeated after the last read
+       and of an unknown ID while a read address waits for ``arready``
+     - ``bx_lmode_fetch.CoverStrayData``, ``bx_lmode_fetch.CoverStrayBesideAddress``
+     - ``lmode_tests.py::test_stray_read_data``
    * - Error responses on the host port
      - ``bx_ctrl_regs.CoverWriteSlverr``, ``bx_ctrl_regs.CoverReadSlverr``, ``bx_ctrl_regs.CoverLockedWrite``,
        ``bx_ctrl_tables.CoverCalibWriteRefused``, ``bx_ctrl_frame.CoverArmRefused``, ``bx_ctrl_frame.CoverInterrupt``

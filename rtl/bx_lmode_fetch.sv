@@ -100,6 +100,8 @@ module bx_lmode_fetch
 
   // Read data
   logic                              r_fire;
+  logic                              r_stray;
+  logic                              r_take;
   logic                              keep;
   // The status word and the ignored address and length bits of the descriptor are not used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -109,12 +111,16 @@ module bx_lmode_fetch
 
   assign r_ready_o = rst_ni;
   assign r_fire = r_valid_i && r_ready_o;
-  assign keep = r_fire && (discard_q == '0) && !flush_i;
+  // Drop data that arrive with no read outstanding. The count takes a read in when its address is loaded, so a read
+  // whose address still waits for its handshake is left out.
+  assign r_stray = (outstanding_q == COUNT_W'(ar_valid_q));
+  assign r_take = r_fire && !r_stray;
+  assign keep = r_take && (discard_q == '0) && !flush_i;
   assign descriptor_word = receive_index_q[0] ? r_i.data[DESCRIPTOR_W+:DESCRIPTOR_W] :
       r_i.data[0+:DESCRIPTOR_W];
   assign descriptor_in.address = descriptor_word[AXI_ADDR_W-1:5];
   assign descriptor_in.beats = descriptor_word[LENGTH_LSB+:BUFFER_BEAT_W];
-  assign error_o = r_fire && r_i.resp[1];
+  assign error_o = r_fire && (r_i.resp[1] || r_stray);
 
   // Indices and counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,11 +131,11 @@ module bx_lmode_fetch
       discard_q <= '0;
       drain_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + COUNT_W'(issue) - COUNT_W'(r_fire);
+      outstanding_q <= outstanding_q + COUNT_W'(issue) - COUNT_W'(r_take);
       if (flush_i) begin
         fetch_index_q <= flush_index_i;
         receive_index_q <= flush_index_i;
-        discard_q <= outstanding_q - COUNT_W'(r_fire);
+        discard_q <= outstanding_q - COUNT_W'(r_take);
         drain_q <= fifo_count;
       end else begin
         if (issue) begin
@@ -138,7 +144,7 @@ module bx_lmode_fetch
         if (keep) begin
           receive_index_q <= receive_index_q + 32'd1;
         end
-        if (r_fire && (discard_q != '0)) begin
+        if (r_take && (discard_q != '0)) begin
           discard_q <= discard_q - 1'b1;
         end
         if (drain_q != '0) begin
@@ -179,18 +185,20 @@ module bx_lmode_fetch
       ar_o
   ));
   ResponseExpected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> outstanding_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_take |-> outstanding_q != '0);
   QueueHasRoom :
   assert property (@(posedge clk_i) disable iff (!rst_ni) keep |-> fifo_in_ready);
   CreditBound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(fifo_count) + 32'(outstanding_q) <= DEPTH);
   SingleBeatReads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> r_i.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_take |-> r_i.last);
   NoPopWhileBusy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) descriptor_ready_i |-> !busy);
   DrainOnlyFilled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_pop |-> fifo_out_valid);
+  AddressCounted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q |-> outstanding_q != '0);
 
   // Cover points
   CoverFetchError :
@@ -199,6 +207,10 @@ module bx_lmode_fetch
   cover property (@(posedge clk_i) disable iff (!rst_ni) enable_i && !owned);
   CoverFlushDiscard :
   cover property (@(posedge clk_i) disable iff (!rst_ni) flush_i && (outstanding_q != '0));
+  CoverStrayData :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) r_fire && r_stray);
+  CoverStrayBesideAddress :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) r_fire && r_stray && ar_valid_q);
 `endif
 
 endmodule
