@@ -36,10 +36,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_stray_read_data": "the descriptor fetch takes read data with no read outstanding as a descriptor, and its "
-                            "outstanding count wraps",
-}
+KNOWN_ISSUES = {}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
