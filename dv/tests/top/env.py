@@ -110,6 +110,9 @@ class AxiSlave:
         self.max_reads_in_flight = 0
         self.write_log = []
         self.in_flight_log = []
+        self.hold_responses = False
+        self.strays_given = 0
+        self.response_log = []
 
     def reset(self):
         self.aw_queue = deque()
@@ -210,12 +213,20 @@ class AxiSlave:
         if fire & 8 and self.b_on:
             self.b_shown = False
             _, _, line, error = self.b_current
-            self.errors_given["B"] += error != 0
-            if self.prefix.endswith("hist"):
-                self.write_lines_open[line] -= 1
+            self.response_log.append((cycle, line is None))
+            if line is None:
+                self.strays_given += 1
+            else:
+                self.errors_given["B"] += error != 0
+                if self.prefix.endswith("hist"):
+                    self.write_lines_open[line] -= 1
             self.b_current = None
         if not self.b_shown:
             self._show_write(cycle)
+
+    def stray_response(self):
+        """Queue an OKAY write response with ID 0 that answers no write, behind the responses already queued."""
+        self.b_pending.append((0, 0, None, 0))
 
     def _error(self, kind, addr):
         """Response code of a new read or write: error_resp, or SLVERR where error_filter says so."""
@@ -287,7 +298,7 @@ class AxiSlave:
             self.r_on = False
 
     def _show_write(self, cycle):
-        if self.b_current is None and self.b_pending and self.b_pending[0][0] <= cycle:
+        if self.b_current is None and self.b_pending and self.b_pending[0][0] <= cycle and not self.hold_responses:
             self.b_current = self.b_pending.popleft()
         if self.b_current is not None and not self.env.mem_stalled and not self._gap():
             self.bid.value = self.b_current[1]
