@@ -461,3 +461,202 @@ async def test_descriptor_index_wrap(dut):
         check.finish()
 
     await watchdog(body(), 45000, "test_descriptor_index_wrap")
+
+
+def writes_open(slave):
+    """Writes the memory has taken part of, or whose response it has not given yet."""
+    return len(slave.aw_queue) + len(slave.w_beats) + len(slave.b_pending) + (slave.b_current is not None)
+
+
+async def settle(env):
+    await cocotb.triggers.RisingEdge(env.dut.clk)
+    await cocotb.triggers.ReadOnly()
+
+
+class ReadyHold:
+    """Every memory ready held low from the next handshake edge on while any caller holds them."""
+
+    def __init__(self, env):
+        self.env = env
+        self.count = 0
+
+    async def hold(self):
+        await cocotb.triggers.RisingEdge(self.env.dut.clk)
+        self.count += 1
+        self.env.dut.mem_stall.value = 1
+
+    async def release(self):
+        await cocotb.triggers.RisingEdge(self.env.dut.clk)
+        self.count -= 1
+        self.env.dut.mem_stall.value = int(self.count > 0)
+
+
+async def take_stray(env, slave, limit=400):
+    """Wait for the queued stray response to be taken; return the cycle of its handshake."""
+    given = slave.strays_given
+    start = env.cycle
+    while slave.strays_given == given:
+        if env.cycle - start > limit:
+            raise AssertionError(f"{slave.prefix}: stray write response not taken within {limit} cycles")
+        await settle(env)
+    return next(cycle for cycle, stray in reversed(slave.response_log) if stray)
+
+
+async def stray_when_idle(env, readies, slave, writes_before):
+    """Give one write response to a master that has issued no write since writes_before; return its cycle."""
+    await readies.hold()
+    await settle(env)
+    await settle(env)
+    if slave.writes != writes_before or writes_open(slave):
+        raise AssertionError(f"{slave.prefix}: {slave.writes - writes_before} writes issued and {writes_open(slave)} "
+                             "open before the idle stray response")
+    slave.stray_response()
+    cycle = await take_stray(env, slave)
+    await readies.release()
+    env.log.info("%s: stray write response at cycle %d with no write issued", slave.prefix, cycle)
+    return cycle
+
+
+async def stray_after_response(env, readies, slave, awvalid, limit=20000):
+    """Repeat the response of the last write the memory has taken, in the next cycle, while a further write waits
+    at the port; return the cycles of the true response and of the repeat.
+
+    The readies and responses are held until every write taken has its address and data in, one response is still
+    due and the master presents a further write address. Otherwise both are let go for a few cycles and held again.
+    """
+    start = env.cycle
+    while True:
+        if env.cycle - start > limit:
+            raise AssertionError(f"{slave.prefix}: no write queued behind a due response within {limit} cycles")
+        await readies.hold()
+        slave.hold_responses = True
+        ready = False
+        for _ in range(64):
+            await settle(env)
+            if slave.aw_queue or slave.w_beats:
+                break
+            due = len(slave.b_pending) + (slave.b_current is not None)
+            if due and int(awvalid.value):
+                ready = True
+                break
+        if ready:
+            break
+        slave.hold_responses = False
+        await readies.release()
+        await env.wait_cycles(3)
+
+    # Let the due responses go with the repeat behind them
+    # The readies stay low and every write taken is whole, so no write is outstanding by either master's rule from
+    # the cycle after the last due response until the readies are let go.
+    slave.stray_response()
+    slave.hold_responses = False
+    cycle = await take_stray(env, slave)
+    held_awvalid = int(awvalid.value)
+    await readies.release()
+    position = next(i for i in range(len(slave.response_log) - 1, -1, -1) if slave.response_log[i][1])
+    previous = slave.response_log[position - 1] if position else (None, True)
+    env.log.info("%s: true write response at cycle %s and its repeat at cycle %d, %d due when held, write address "
+                 "still waiting %d", slave.prefix, previous[0], cycle, due, held_awvalid)
+    return previous, cycle, held_awvalid
+
+
+@cocotb.test()
+async def test_stray_write_responses(dut):
+    """Write responses that answer no write, two on each master, are dropped and counted in HIST_ERRORS and
+    LMODE_ERRORS and raise HIST_ERROR and LMODE_ERROR, while the frame around them completes exactly as the model
+    predicts.
+
+    The first stray response of each master comes after the frame arm and before the frame opens, when neither
+    master has issued a write since the last frame done. The repeat comes in the cycle after the response of the
+    last write the memory has taken. Every memory ready has then been held low since before that write's response
+    was given, and the write has its address and data in, so in the repeat's cycle the histogram master has no write
+    between its last handshake and its response and the list-mode master has no write between its address handshake
+    and its response. A further write address waits at the port throughout, so writes are queued behind it."""
+    env = Env(dut, seed=84)
+    ring_size, length = 8, 256
+    per_buffer = length // lmode.RECORD_BYTES
+
+    async def body():
+        bench, check, rng = await bench_up(env, 84, sc.Config(ring_size=ring_size, buffer_length=length))
+        masters = ((env.hist, dut.m_axi_hist_awvalid, "HIST_ERRORS", regs.IRQ_HIST_ERROR),
+                   (env.lmode, dut.m_axi_lmode_awvalid, "LMODE_ERRORS", regs.IRQ_LMODE_ERROR))
+
+        # Note where the frame starts in the ring
+        await bench.ring.poll()
+        first = await env.read(regs.RING_PRODUCER)
+        taken = len(bench.ring.buffers)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        status = await env.read(regs.INT_STATUS)
+        check.eq("HIST_ERROR and LMODE_ERROR before any stray response",
+                 status & (regs.IRQ_HIST_ERROR | regs.IRQ_LMODE_ERROR), 0)
+        writes_before = [slave.writes for slave, *_ in masters]
+        strays_before = [slave.strays_given for slave, *_ in masters]
+        placements = []
+        readies = ReadyHold(env)
+
+        async def repeat(slave, awvalid, writes):
+            await env.wait_until(lambda: slave.writes > writes + 1, 30000, f"{slave.prefix} writes of the frame",
+                                 step=1)
+            placements.append((slave, *await stray_after_response(env, readies, slave, awvalid)))
+
+        async def inject():
+            # Answer no write on both masters between the arm and the frame open
+            await env.wait_until(lambda: bench.marks is not None, 20000, "frame arm", step=1)
+            for (slave, _, _, _), writes in zip(masters, writes_before):
+                await stray_when_idle(env, readies, slave, writes)
+            check.eq("STATUS.OPEN at the idle stray responses", await env.read(regs.STATUS) & regs.ST_OPEN, 0)
+            for slave, _, counter, source in masters:
+                check.eq(f"{counter} after the idle stray response", await env.read(regs.stage_counter(IDX[counter])),
+                         1)
+            status = await env.read(regs.INT_STATUS)
+            check.eq("HIST_ERROR and LMODE_ERROR after the idle stray responses",
+                     status & (regs.IRQ_HIST_ERROR | regs.IRQ_LMODE_ERROR), regs.IRQ_HIST_ERROR | regs.IRQ_LMODE_ERROR)
+
+            # Repeat a response on each master once it has written twice in the frame
+            tasks = [cocotb.start_soon(repeat(slave, awvalid, writes))
+                     for (slave, awvalid, _, _), writes in zip(masters, writes_before)]
+            for task in tasks:
+                await task
+
+        def make(start, stop, first_time):
+            return bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000, 12e6, 2e6)[0]
+
+        bench.marks = None
+        task = cocotb.start_soon(inject())
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000)
+        await task
+
+        # Check the frame against the model, the stray counts aside
+        errors = ("HIST_ERRORS", "LMODE_ERRORS")
+        sub, prediction, stage, links = await full_check(bench, frame, skip_stage=errors)
+        check.errors += sub.errors
+        strays = [slave.strays_given - before for (slave, *_), before in zip(masters, strays_before)]
+        check.eq("stray write responses taken by the histogram and list-mode masters", strays, [2, 2])
+        for (slave, _, counter, _), count in zip(masters, strays):
+            check.eq(f"{counter}: error responses of the model plus stray responses", stage[IDX[counter]],
+                     prediction.stage[IDX[counter]] + count)
+            check.eq(f"error responses given by {slave.prefix}", prediction.stage[IDX[counter]], 0)
+        status = await env.read(regs.INT_STATUS)
+        for slave, _, counter, source in masters:
+            check.true(f"{counter} source not raised (INT_STATUS 0x{status:x})", status & source)
+
+        # Check the repeats came right behind a true response with a write waiting
+        for slave, (previous_cycle, previous_stray), cycle, waiting in placements:
+            check.true(f"{slave.prefix}: repeat at cycle {cycle} not behind a true response",
+                       previous_cycle is not None and not previous_stray)
+            check.eq(f"{slave.prefix}: write address waiting at the repeat", waiting, 1)
+
+        # Check the buffers of the frame against the ring model
+        ring = lmode.DescriptorRing(ring_size, first)
+        ring.fill(prediction.records, per_buffer, frame_end=True)
+        check.eq("buffer indices and status words of the frame",
+                 [(b.index, b.status) for b in bench.ring.buffers[taken:]],
+                 [(index, status) for index, status, _ in ring.completed])
+        check.eq("RING_PRODUCER after frame done", await env.read(regs.RING_PRODUCER), ring.producer)
+        check.eq("producer index in memory after frame done", bench.ring.produced(), ring.producer)
+        env.log.info("HIST_ERRORS %d, LMODE_ERRORS %d, %d records in %d buffers, %d histogram writes",
+                     stage[IDX["HIST_ERRORS"]], stage[IDX["LMODE_ERRORS"]], len(prediction.records),
+                     len(ring.completed), env.hist.writes - writes_before[0])
+        check.finish()
+
+    await watchdog(body(), 45000, "test_stray_write_responses")

@@ -25,6 +25,7 @@ TESTS = (
     "test_plane_sum_below_zero",
     "test_loss_totals_saturate",
     "test_descriptor_index_wrap",
+    "test_stray_write_responses",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
