@@ -638,7 +638,7 @@ async def test_stray_write_responses(dut):
             check.eq(f"error responses given by {slave.prefix}", prediction.stage[IDX[counter]], 0)
         status = await env.read(regs.INT_STATUS)
         for slave, _, counter, source in masters:
-            check.true(f"{counter} source not raised (INT_STATUS 0x{status:x})", status & source)
+            check.true(f"{counter[:-1]} not raised (INT_STATUS 0x{status:x})", status & source)
 
         # Check the repeats came right behind a true response with a write waiting
         for slave, (previous_cycle, previous_stray), cycle, waiting in placements:
