@@ -675,6 +675,12 @@ with the model.
        written until ``RING_CONSUMER`` passes zero
      - Descriptor ring, Loss
      - ``release_tests.py::test_descriptor_index_wrap``
+   * - Write responses with no write outstanding on both memory masters, one after the arm and before the frame
+       opens and one right behind the response of the last write taken while a further write address waits, each
+       counted in ``HIST_ERRORS`` or ``LMODE_ERRORS`` and raising ``HIST_ERROR`` or ``LMODE_ERROR``, with the frame
+       and its ring equal to the model
+     - Histogram, Descriptor ring, Errors, Interrupts
+     - ``release_tests.py::test_stray_write_responses``
    * - Good heartbeat and singles packets on a quiet link with ``PACKETS`` and ``SINGLES`` read so that each read
        samples zero to four cycles after the trailer handshake, the first to hold the count sampling three cycles
        after it, and ``TIME_ERRORS`` and ``CALIB_LATE`` read from before to after their count, first held seven and
@@ -695,7 +701,10 @@ has been completed alone by the idle timeout and before the first single of the 
 ``receive_index_q`` in ``bx_lmode_fetch``, ``buffer_index_q`` and ``next_index_q`` in ``bx_lmode_place``,
 ``producer_q`` and ``producer_shown_q`` in ``bx_lmode_write``) after reset and before the first arm, when no
 descriptor has been read. In both, the model starts from the loaded values, and a register read checks the load
-before the test goes on.
+before the test goes on. ``test_stray_write_responses`` holds every ready of the bench memory low and holds back the
+memory's own write responses until every write taken has its address and data in and the master presents a further
+write address. The stray response then follows the last due response, so no write is outstanding in its cycle by the
+rule of either master.
 
 A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
 build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog. A
