@@ -605,7 +605,7 @@ async def test_stray_write_responses(dut):
             for (slave, _, _, _), writes in zip(masters, writes_before):
                 await stray_when_idle(env, readies, slave, writes)
             check.eq("STATUS.OPEN at the idle stray responses", await env.read(regs.STATUS) & regs.ST_OPEN, 0)
-            for slave, _, counter, source in masters:
+            for _, _, counter, _ in masters:
                 check.eq(f"{counter} after the idle stray response", await env.read(regs.stage_counter(IDX[counter])),
                          1)
             status = await env.read(regs.INT_STATUS)
@@ -637,7 +637,7 @@ async def test_stray_write_responses(dut):
                      prediction.stage[IDX[counter]] + count)
             check.eq(f"error responses given by {slave.prefix}", prediction.stage[IDX[counter]], 0)
         status = await env.read(regs.INT_STATUS)
-        for slave, _, counter, source in masters:
+        for _, _, counter, source in masters:
             check.true(f"{counter[:-1]} not raised (INT_STATUS 0x{status:x})", status & source)
 
         # Check the repeats came right behind a true response with a write waiting
