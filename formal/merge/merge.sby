@@ -17,7 +17,7 @@ tree_bmc: mode bmc
 tree_bmc: depth 10
 
 [engines]
-tree: smtbmc yices
+tree: smtbmc bitwuzla
 gate: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices

@@ -68,8 +68,6 @@ module merge_formal #(
   logic            [LINKS-1:0] sent_valid_q;
   bx_time_t        [LINKS-1:0] sent_time_q;
   bx_time_t                    reference_q;
-  bx_time_t                    previous_reference_q;
-  bx_time_t                    earlier_reference_q;
   logic                        busy_q;
 
   logic                        last_pop_valid_q;
@@ -284,8 +282,6 @@ module merge_formal #(
       b_popped_q <= 1'b0;
       b_emitted_q <= 1'b0;
       reference_q <= '1;
-      previous_reference_q <= '1;
-      earlier_reference_q <= '1;
       inside_q <= '0;
       age_q <= '0;
     end else begin
@@ -293,8 +289,6 @@ module merge_formal #(
         age_q <= age_q + 1'b1;
       end
       inside_q <= inside_q + 5'(lane_push_count) - 5'(root_pop);
-      previous_reference_q <= reference_q;
-      earlier_reference_q <= previous_reference_q;
       // Record lane promises and tracked entries
       for (int lane = 0; lane < LINKS; lane++) begin
         if (lane_accept[lane]) begin
@@ -429,8 +423,11 @@ module merge_formal #(
   end
 
   // Helper invariants for k-induction on the lanes and tree alone
+  // Every live time lies in the window from the last single popped, so times and keys are compared as distances from
+  // it. A floor is a time alone, and a key joins time and link.
   if ((FIFO_DEPTH == 0) && !WITH_GATE) begin : g_invariants
     localparam int unsigned NODES = LINKS - 1;
+    localparam int unsigned KEY_W = TIME_W + LINK_W;
 
     logic       [  LINKS-1:0][1:0] lane_count;
     bx_single_t [  LINKS-1:0][1:0] lane_entry;
@@ -442,8 +439,7 @@ module merge_formal #(
     bx_time_t   [    NODES:1]      node_floor;
     logic       [    NODES:1]      node_floor_valid;
     logic       [    NODES:1]      node_infinite;
-    logic       [2*LINKS-1:1]      port_valid;
-    bx_single_t [2*LINKS-1:1]      port_head;
+    bx_time_t   [2*LINKS-1:2]      port_bound;
 
     for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_state
       assign lane_count[lane] = u_tree.g_leaf[lane].g_lane.u_lane.count_q;
@@ -459,35 +455,19 @@ module merge_formal #(
       assign node_floor_valid[node] = u_tree.g_node[node].u_node.floor_valid_q;
       assign node_infinite[node] = u_tree.g_node[node].u_node.infinite_q;
     end
-    assign port_valid = u_tree.port_valid;
-    assign port_head  = u_tree.port_head;
 
-    // Port flags of the previous cycle, from which every node floor was taken
-    logic [2*LINKS-1:1] previous_valid_q;
-    logic [2*LINKS-1:1] previous_bounded_q;
-    logic [2*LINKS-1:1] previous_open_q;
-
-    always_ff @(posedge clk_i) begin
-      previous_valid_q   <= u_tree.port_valid;
-      previous_bounded_q <= u_tree.port_valid | u_tree.port_floor_valid;
-      previous_open_q    <= u_tree.port_infinite & ~u_tree.port_valid;
+    // Bound of each port below the root, its head or else its floor
+    for (genvar port = 2; port < 2 * LINKS; port++) begin : g_port_bound
+      assign port_bound[port] = u_tree.port_valid[port] ? u_tree.port_head[port].timestamp : u_tree.port_floor[port];
     end
 
-    // Distance from the last single popped, which every held single and promise lies within
+    // Distance from the last single popped
     function automatic bx_time_t ahead(bx_time_t value);
       return value - reference_q;
     endfunction
 
-    // Distance from the last single popped two cycles ago, which node floors lag behind by at most
-    function automatic bx_time_t since(bx_time_t value);
-      return value - earlier_reference_q;
-    endfunction
-
-    // Key order (time, link) inside the window
-    function automatic logic key_le(bx_time_t first_time, bx_link_t first_link,
-                                    bx_time_t second_time, bx_link_t second_link);
-      return (since(first_time) < since(second_time)) ||
-          ((first_time == second_time) && (first_link <= second_link));
+    function automatic logic [KEY_W-1:0] key(bx_time_t time_value, bx_link_t link);
+      return {ahead(time_value), link};
     endfunction
 
     // Lanes feeding a node of the four-link heap, leaves numbered from LINKS
@@ -516,53 +496,85 @@ module merge_formal #(
       return rank;
     endfunction
 
-    int unsigned held;
-    int unsigned held_a;
-    int unsigned held_b;
+    logic [KEY_W-1:0] pop_key;
+    logic [4:0] held;
+    logic [4:0] held_a;
+    logic [4:0] held_b;
+
+    assign pop_key = {bx_time_t'(0), last_pop_link_q};
+
+    // Count the singles held, and those with a mark
+    always_comb begin
+      held   = '0;
+      held_a = '0;
+      held_b = '0;
+      for (int lane = 0; lane < LINKS; lane++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (slot < lane_count[lane]) begin
+            held += 5'd1;
+            held_a += 5'(lane_entry[lane][slot].crystal == MARK_A);
+            held_b += 5'(lane_entry[lane][slot].crystal == MARK_B);
+          end
+        end
+      end
+      for (int node = 1; node <= NODES; node++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (slot < node_count[node]) begin
+            held += 5'd1;
+            held_a += 5'(node_entry[node][slot].crystal == MARK_A);
+            held_b += 5'(node_entry[node][slot].crystal == MARK_B);
+          end
+        end
+      end
+    end
 
     always_comb begin
-      held   = 0;
-      held_a = 0;
-      held_b = 0;
       if (started) begin
-        // Nothing is held in the first cycles out of reset
+        // Reset state, then the infinite flags of the first cycles
         if (age_q == 2'd0) begin
-          assert ((inside_q == '0) && (sent_valid_q == '0) && !last_pop_valid_q && !a_entered_q && !b_entered_q);
+          assert ((inside_q == '0) && (sent_valid_q == '0) && !a_entered_q && !b_entered_q);
+          assert ((lane_count == '0) && (lane_floor_valid == '0) && (lane_enabled == '0));
+          assert ((node_count == '0) && (node_floor_valid == '0) && (node_infinite == '0));
+        end else begin
+          assert (lane_enabled == '1);
+        end
+        if (age_q == 2'd1) begin
+          assert ((node_count == '0) && (node_floor_valid == '0) && (node_infinite == 3'b110));
+        end
+        if (age_q == 2'd2) begin
+          assert ((node_count[1] == '0) && !node_floor_valid[1] && (node_infinite == 3'b001));
+        end
+        if (age_q == 2'd3) begin
+          assert (node_infinite == '0);
         end
         if (age_q != 2'd3) begin
-          assert (!last_pop_valid_q && (node_count[1] == 2'd0) && !node_floor_valid[1]);
-        end
-        if (age_q < 2'd2) begin
-          assert ((node_count[2] == 2'd0) && (node_count[3] == 2'd0) && !node_floor_valid[2] && !node_floor_valid[3]);
+          assert (!last_pop_valid_q);
         end
 
-        // Lanes hold their own singles in order below their promise
+        // Window reference
+        if (last_pop_valid_q) begin
+          assert (reference_q == last_pop_time_q);
+          assert (sent_valid_q == '1);
+          assert (node_floor_valid == '1);
+        end else begin
+          assert (reference_q == '1);
+        end
+
+        // Lanes hold their own singles in order, up to their promise
         for (int lane = 0; lane < LINKS; lane++) begin
-          if (age_q != 2'd0) begin
-            assert (lane_enabled[lane] == enable_q[lane]);
-          end
-          if (!enable_q[lane]) begin
-            assert ((lane_count[lane] == 2'd0) && !lane_floor_valid[lane] && !sent_valid_q[lane]);
-          end
           assert (lane_count[lane] != 2'd3);
           assert (lane_floor_valid[lane] == sent_valid_q[lane]);
-          if (last_pop_valid_q && enable_q[lane]) begin
+          if (lane_count[lane] != 2'd0) begin
             assert (sent_valid_q[lane]);
           end
           if (sent_valid_q[lane]) begin
             assert ((lane_floor[lane] == sent_time_q[lane]) && (ahead(sent_time_q[lane]) < WINDOW));
             if (last_pop_valid_q) begin
-              assert (key_le(last_pop_time_q, last_pop_link_q, sent_time_q[lane], LINK_W'(lane)));
+              assert (pop_key <= key(sent_time_q[lane], LINK_W'(lane)));
             end
-          end
-          if (lane_count[lane] != 2'd0) begin
-            assert (sent_valid_q[lane]);
           end
           for (int slot = 0; slot < 2; slot++) begin
             if (slot < lane_count[lane]) begin
-              held += 1;
-              held_a += (lane_entry[lane][slot].crystal == MARK_A) ? 1 : 0;
-              held_b += (lane_entry[lane][slot].crystal == MARK_B) ? 1 : 0;
               assert (lane_entry[lane][slot].link == LINK_W'(lane));
               assert (lane_entry[lane][slot].crystal != (MARK_A | MARK_B));
               if (lane_entry[lane][slot].crystal == MARK_A) begin
@@ -573,12 +585,7 @@ module merge_formal #(
               end
               assert (ahead(lane_entry[lane][slot].timestamp) <= ahead(sent_time_q[lane]));
               if (last_pop_valid_q) begin
-                assert (key_le(
-                    last_pop_time_q,
-                    last_pop_link_q,
-                    lane_entry[lane][slot].timestamp,
-                    LINK_W'(lane)
-                ));
+                assert (pop_key <= key(lane_entry[lane][slot].timestamp, LINK_W'(lane)));
               end
             end
           end
@@ -587,54 +594,32 @@ module merge_formal #(
           end
         end
 
-        // Nodes hold singles of their own lanes in key order, below every head and promise under them
+        // Node floors are bounded once both sides are, and never pass a bound below them
         for (int node = 1; node <= NODES; node++) begin
           assert (node_count[node] != 2'd3);
-          if ((age_q == 2'd3) || ((node != 1) && (age_q == 2'd2))) begin
-            assert (node_infinite[node] ==
-                    ((node == 1) ? (enable_q == '0) :
-                     (!enable_q[2*node-LINKS] && !enable_q[2*node+1-LINKS])));
+          if (node_count[node] != 2'd0) begin
+            assert (node_floor_valid[node]);
           end
           if (node_floor_valid[node]) begin
+            assert (ahead(node_floor[node]) < WINDOW);
             if (node == 1) begin
-              assert (since(node_floor[node]) < 3 * WINDOW);
-            end else begin
-              assert (bx_time_t'(node_floor[node] - previous_reference_q) < 2 * WINDOW);
-            end
-            for (int lane = 0; lane < LINKS; lane++) begin
-              if (below(node, lane) && enable_q[lane]) begin
-                assert (sent_valid_q[lane] &&
-                        (since(node_floor[node]) <= since(sent_time_q[lane])));
-              end
-            end
-            if (last_pop_valid_q) begin
-              assert (since(last_pop_time_q) <= since(node_floor[node]));
+              assert (node_floor_valid[2] && node_floor_valid[3]);
             end
             for (int side = 0; side < 2; side++) begin
-              if (port_valid[2*node+side]) begin
-                assert (since(node_floor[node]) <= since(port_head[2*node+side].timestamp));
-              end else if (u_tree.port_floor_valid[2*node+side]) begin
-                assert (since(node_floor[node]) <= since(u_tree.port_floor[2*node+side]));
+              assert (ahead(node_floor[node]) <= ahead(port_bound[2*node+side]));
+            end
+            for (int lane = 0; lane < LINKS; lane++) begin
+              if (below(node, lane)) begin
+                assert (sent_valid_q[lane] && (ahead(node_floor[node]) <= ahead(sent_time_q[lane])));
               end
             end
           end
-          if (age_q != 2'd0) begin
-            assert (node_floor_valid[node] ==
-                    (previous_open_q[2*node] ? previous_bounded_q[2*node+1] :
-                     previous_open_q[2*node+1] ? previous_bounded_q[2*node] :
-                     (previous_bounded_q[2*node] && previous_bounded_q[2*node+1])));
-          end
-          if (node_count[node] != 2'd0) begin
-            assert (node_floor_valid[node] && previous_bounded_q[2*node] && previous_bounded_q[2*node+1]);
-          end
-          if ((age_q >= 2'd2) && (node != 1) && !enable_q[2*node-LINKS] && !enable_q[2*node+1-LINKS]) begin
-            assert (!node_floor_valid[node]);
-          end
+        end
+
+        // Node buffers hold their own lanes' singles in key order, ahead of everything below them
+        for (int node = 1; node <= NODES; node++) begin
           for (int slot = 0; slot < 2; slot++) begin
             if (slot < node_count[node]) begin
-              held += 1;
-              held_a += (node_entry[node][slot].crystal == MARK_A) ? 1 : 0;
-              held_b += (node_entry[node][slot].crystal == MARK_B) ? 1 : 0;
               assert (node_entry[node][slot].crystal != (MARK_A | MARK_B));
               if (node_entry[node][slot].crystal == MARK_A) begin
                 assert ((node_entry[node][slot].timestamp == a_time_q) && (node_entry[node][slot].link == a_link_q));
@@ -642,122 +627,51 @@ module merge_formal #(
               if (node_entry[node][slot].crystal == MARK_B) begin
                 assert ((node_entry[node][slot].timestamp == b_time_q) && (node_entry[node][slot].link == b_link_q));
               end
-              assert (below(
-                  node, int'(node_entry[node][slot].link)
-              ) && enable_q[node_entry[node][slot].link]);
-              assert (ahead(node_entry[node][slot].timestamp) < WINDOW);
+              assert (below(node, int'(node_entry[node][slot].link)));
+              assert (ahead(node_entry[node][slot].timestamp) <= ahead(node_floor[node]));
               if (last_pop_valid_q) begin
-                assert (key_le(
-                    last_pop_time_q,
-                    last_pop_link_q,
-                    node_entry[node][slot].timestamp,
-                    node_entry[node][slot].link
-                ));
+                assert (pop_key <= key(node_entry[node][slot].timestamp, node_entry[node][slot].link));
               end
               for (int lane = 0; lane < LINKS; lane++) begin
-                if (below(node, lane) && enable_q[lane]) begin
-                  assert (sent_valid_q[lane] && key_le(
-                      node_entry[node][slot].timestamp,
-                      node_entry[node][slot].link,
-                      sent_time_q[lane],
-                      LINK_W'(lane)
-                  ));
-                end
-              end
-              for (int lane = 0; lane < LINKS; lane++) begin
-                for (int lower = 0; lower < 2; lower++) begin
-                  if (below(node, lane) && (lower < lane_count[lane])) begin
-                    assert (key_le(
-                        node_entry[node][slot].timestamp,
-                        node_entry[node][slot].link,
-                        lane_entry[lane][lower].timestamp,
-                        LINK_W'(lane)
-                    ));
+                if (below(node, lane)) begin
+                  assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
+                          key(sent_time_q[lane], LINK_W'(lane)));
+                  for (int lower = 0; lower < 2; lower++) begin
+                    if (lower < lane_count[lane]) begin
+                      assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
+                              key(lane_entry[lane][lower].timestamp, LINK_W'(lane)));
+                    end
                   end
                 end
               end
-              for (int child = 2; child <= NODES; child++) begin
-                for (int lower = 0; lower < 2; lower++) begin
-                  if ((node == 1) && (lower < node_count[child])) begin
-                    assert (key_le(
-                        node_entry[node][slot].timestamp,
-                        node_entry[node][slot].link,
-                        node_entry[child][lower].timestamp,
-                        node_entry[child][lower].link
-                    ));
+              if (node == 1) begin
+                for (int child = 2; child <= NODES; child++) begin
+                  assert (ahead(node_entry[node][slot].timestamp) <= ahead(node_floor[child]));
+                  for (int lower = 0; lower < 2; lower++) begin
+                    if (lower < node_count[child]) begin
+                      assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
+                              key(node_entry[child][lower].timestamp, node_entry[child][lower].link));
+                    end
                   end
-                end
-              end
-              assert (since(node_entry[node][slot].timestamp) <= since(node_floor[node]));
-              for (int child = 2; child <= NODES; child++) begin
-                if ((node == 1) && node_floor_valid[child]) begin
-                  assert (since(node_entry[node][slot].timestamp) <= since(node_floor[child]));
-                end
-              end
-              for (int side = 0; side < 2; side++) begin
-                if (port_valid[2*node+side]) begin
-                  assert (key_le(
-                      node_entry[node][slot].timestamp,
-                      node_entry[node][slot].link,
-                      port_head[2*node+side].timestamp,
-                      port_head[2*node+side].link
-                  ));
                 end
               end
             end
           end
           if (node_count[node] == 2'd2) begin
-            assert (key_le(
-                node_entry[node][0].timestamp,
-                node_entry[node][0].link,
-                node_entry[node][1].timestamp,
-                node_entry[node][1].link
-            ));
-          end
-        end
-
-        if (last_pop_valid_q) begin
-          assert (reference_q == last_pop_time_q);
-        end
-        assert ((bx_time_t'(reference_q - previous_reference_q) < WINDOW) &&
-                (bx_time_t'(previous_reference_q - earlier_reference_q) < WINDOW));
-
-        // No port below the root is open once the enables have settled
-        if (ALL_ENABLED && (age_q >= 2'd2)) begin
-          assert (u_tree.port_infinite[2*LINKS-1:2] == '0);
-        end
-        if (ALL_ENABLED && (age_q == 2'd3)) begin
-          assert (previous_open_q[2*LINKS-1:2] == '0);
-        end
-
-        // Every port has been bounded since the first single left the root
-        if (ALL_ENABLED && last_pop_valid_q) begin
-          assert ((node_floor_valid == '1) && (previous_bounded_q == '1));
-        end
-
-        // Ports stay bounded once they were
-        for (int port = 1; port < 2 * LINKS; port++) begin
-          if (ALL_ENABLED && (age_q != 2'd0) && previous_bounded_q[port]) begin
-            assert (port_valid[port] || u_tree.port_floor_valid[port]);
+            assert (key(node_entry[node][0].timestamp, node_entry[node][0].link) <=
+                    key(node_entry[node][1].timestamp, node_entry[node][1].link));
           end
         end
 
         // Every single inside is held once, and the tracked pair keeps its arrival order
         assert ((!a_popped_q || a_entered_q) && (!b_popped_q || b_entered_q));
         assert (!a_entered_q || b_entered_q || a_first_q);
-        assert (held == int'(inside_q));
-        assert (held_a == ((a_entered_q && !a_popped_q) ? 1 : 0));
-        assert (held_b == ((b_entered_q && !b_popped_q) ? 1 : 0));
-        if (a_entered_q && !a_popped_q) begin
-          assert (enable_q[a_link_q]);
-        end
-        if (b_entered_q && !b_popped_q) begin
-          assert (enable_q[b_link_q]);
-        end
+        assert (held == inside_q);
+        assert (held_a == 5'(a_entered_q && !a_popped_q));
+        assert (held_b == 5'(b_entered_q && !b_popped_q));
         if (a_entered_q && !a_popped_q && b_entered_q && !b_popped_q && (a_link_q == b_link_q) &&
             (a_time_q == b_time_q)) begin
-          assert (a_first_q ?
-                  (rank_of(MARK_A) < rank_of(MARK_B)) : (rank_of(MARK_B) < rank_of(MARK_A)));
+          assert (a_first_q ? (rank_of(MARK_A) < rank_of(MARK_B)) : (rank_of(MARK_B) < rank_of(MARK_A)));
         end
       end
     end
