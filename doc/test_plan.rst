@@ -49,7 +49,7 @@ Customer corner cases
    * - Identical time stamps on different links
      - ``bx_merge_node.CoverEqualHeads``, ``bx_row_compare.CoverIdenticalStamps``
      - ``top_tests.py::test_identical_stamps``, ``coinc_tests.py::test_identical_times``,
-       ``merge_tests.py::test_random_lanes``
+       ``merge_tests.py::test_random_lanes``, and the task ``tree`` of ``formal/merge/merge.sby``
    * - A single exactly on the window edge
      - ``bx_row_compare.CoverWindowEdge``, ``bx_row_compare.CoverJustBeyondEdge``
      - ``top_tests.py::test_window_edge``, ``coinc_tests.py::test_window_edge``, ``delay_tests.py::test_window_edge``
@@ -234,7 +234,8 @@ Features and error cases
    * - Link enable reload, and a lane enabled again before its FIFO drained
      - ``bx_reorder.CoverEnableReload``, ``bx_merge.CoverFlushAfterEnable``
      - ``reorder_tests.py::test_enable_reload``, ``reorder_tests.py::test_disable_drops_offer``,
-       ``merge_tests.py::test_reenable_discards_queued``, ``r1_tests.py::test_r1_reenable_drops_queued``
+       ``merge_tests.py::test_reenable_discards_queued``, ``r1_tests.py::test_r1_reenable_drops_queued``, and the
+       tasks ``flush`` and ``flush_cover`` of ``formal/merge/merge.sby``
    * - Backpressure and stalls
      - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,

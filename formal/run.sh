@@ -12,9 +12,7 @@ known_open=0
 
 # Known issues: tasks that do not pass yet, each with its reason. They run with a shorter limit and are
 # reported, but do not fail the run.
-declare -A known=(
-  ["merge/tree"]="the k-induction of lane and tree order does not decide within the limit (see formal/merge/README.md)"
-)
+declare -A known=()
 known_limit=${FORMAL_KNOWN_TIMEOUT:-300}
 
 # Print the value of an [options] key for one task, honouring task tags

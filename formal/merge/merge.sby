@@ -1,9 +1,11 @@
 [tasks]
-tree
-gate
-bmc
-cover
+tree harness
+gate harness
+bmc harness
+cover harness
 tree_bmc
+flush flush_harness
+flush_cover flush_harness
 
 [options]
 tree: mode prove
@@ -15,6 +17,10 @@ cover: mode cover
 cover: depth 24
 tree_bmc: mode bmc
 tree_bmc: depth 10
+flush: mode bmc
+flush: depth 12
+flush_cover: mode cover
+flush_cover: depth 12
 
 [engines]
 tree: smtbmc bitwuzla
@@ -22,6 +28,8 @@ gate: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 tree_bmc: abc bmc3
+flush: smtbmc bitwuzla
+flush_cover: smtbmc bitwuzla
 
 [script]
 exec -- bash reduce_pkg.sh bx_pkg.sv bx_pkg_reduced.sv 4
@@ -30,8 +38,10 @@ gate: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx
 bmc: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
 cover: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
 tree_bmc: read_slang -D SYNTHESIS bx_pkg.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv tree_bmc.sv --top tree_bmc_formal
-~tree_bmc: prep -top merge_formal
+flush_harness: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv bx_merge.sv flush_formal.sv -G WINDOW=2 --top flush_formal
+harness: prep -top merge_formal
 tree_bmc: prep -top tree_bmc_formal
+flush_harness: prep -top flush_formal
 
 [files]
 reduce_pkg.sh
@@ -42,5 +52,7 @@ reduce_pkg.sh
 ../../rtl/bx_merge_node.sv
 ../../rtl/bx_merge_tree.sv
 ../../rtl/bx_frame_gate.sv
+../../rtl/bx_merge.sv
 merge_formal.sv
 tree_bmc.sv
+flush_formal.sv

@@ -1,0 +1,328 @@
+// Merge lane flush harness at four links
+
+module flush_formal #(
+    parameter int unsigned WINDOW = 2
+) (
+    input logic                   clk_i,
+    input logic             [3:0] enable_in,
+    input logic             [3:0] valid_in,
+    input logic             [3:0] single_in,
+    input bx_pkg::bx_time_t [3:0] time_in,
+    input logic             [3:0] mark_a_in,
+    input logic             [3:0] mark_b_in,
+    input logic                   arm_in,
+    input bx_pkg::bx_time_t       start_in,
+    input bx_pkg::bx_time_t       stop_in,
+    input logic                   out_ready_in
+);
+
+  import bx_pkg::*;
+
+  localparam int unsigned LINKS = 4;
+  localparam bx_cfg_t CFG = '{
+      links: LINKS,
+      crystals_per_link: BX_CFG_DEFAULT.crystals_per_link,
+      window_depth: BX_CFG_DEFAULT.window_depth,
+      tof_bins_max: BX_CFG_DEFAULT.tof_bins_max,
+      delay_depth: BX_CFG_DEFAULT.delay_depth,
+      hist_sets: BX_CFG_DEFAULT.hist_sets,
+      hist_ways: BX_CFG_DEFAULT.hist_ways,
+      hist_mshrs: BX_CFG_DEFAULT.hist_mshrs,
+      hist_pending_depth: BX_CFG_DEFAULT.hist_pending_depth,
+      hist_write_depth: BX_CFG_DEFAULT.hist_write_depth
+  };
+
+  // Tracked singles carry their mark in the crystal field
+  localparam bx_crystal_t MARK_A = bx_crystal_t'(1);
+  localparam bx_crystal_t MARK_B = bx_crystal_t'(2);
+
+  logic                        started = 1'b0;
+
+  logic            [LINKS-1:0] lane_ready;
+  bx_single_item_t [LINKS-1:0] lane_item;
+  logic            [LINKS-1:0] lane_accept;
+  logic                        out_valid;
+  bx_single_item_t             out_item;
+  logic                        frame_close_event;
+
+  logic                        root_pop;
+  bx_single_t                  root_head;
+  logic            [LINKS-1:0] lane_leave;
+  bx_single_t      [LINKS-1:0] lane_head;
+  logic                        tree_empty;
+
+  logic            [LINKS-1:0] enable_q;
+  logic            [LINKS-1:0] sent_valid_q;
+  bx_time_t        [LINKS-1:0] sent_time_q;
+  bx_time_t                    reference_q;
+  logic                        busy_q;
+  logic                        settled_q;
+  logic                        steady;
+  logic                        last_pop_valid_q;
+  bx_time_t                    last_pop_time_q;
+  bx_link_t                    last_pop_link_q;
+
+  logic                        a_enter;
+  logic                        a_enter_enabled;
+  logic                        b_enter_enabled;
+  logic                        order_valid_q;
+  logic                        a_entered_q;
+  logic                        a_first_q;
+  logic                        a_left_q;
+  logic                        a_discarded_q;
+  logic                        a_popped_q;
+  bx_time_t                    a_time_q;
+  bx_link_t                    a_link_q;
+  logic                        b_enter;
+  logic                        b_entered_q;
+  logic                        b_left_q;
+  logic                        b_discarded_q;
+  logic                        b_popped_q;
+  bx_time_t                    b_time_q;
+  bx_link_t                    b_link_q;
+  logic                        a_leave;
+  logic                        b_leave;
+  logic                        pop_a;
+  logic                        pop_b;
+  logic                        a_inside;
+  logic                        b_inside;
+
+  always_ff @(posedge clk_i) started <= 1'b1;
+
+  // Lane items from the harness inputs, with the link field equal to the lane as link receive sets it
+  always_comb begin
+    for (int lane = 0; lane < LINKS; lane++) begin
+      lane_item[lane].kind = single_in[lane] ? ITEM_SINGLE : ITEM_MARKER;
+      lane_item[lane].single.timestamp = time_in[lane];
+      lane_item[lane].single.link = LINK_W'(lane);
+      lane_item[lane].single.crystal = (mark_a_in[lane] ? MARK_A : '0) | (mark_b_in[lane] ? MARK_B : '0);
+      lane_item[lane].single.energy = '0;
+    end
+  end
+  assign lane_accept = valid_in & lane_ready;
+
+  bx_merge #(
+      .CFG(CFG)
+  ) u_merge (
+      .clk_i(clk_i),
+      .rst_ni(started),
+      .lane_valid_i(valid_in),
+      .lane_ready_o(lane_ready),
+      .lane_item_i(lane_item),
+      .lane_enable_i(enable_in),
+      .frame_ctl_i('{frame_start: start_in, frame_stop: stop_in, default: '0}),
+      .arm_i(arm_in),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready_in),
+      .out_item_o(out_item),
+      .frame_open_o(),
+      .frame_close_event_o(frame_close_event),
+      .counters_o(),
+      .counter_clear_i(1'b0)
+  );
+
+  // Singles leaving each lane head for its node, and leaving the root
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_leave
+    assign lane_leave[lane] = u_merge.u_tree.port_pop[LINKS+lane];
+    assign lane_head[lane]  = u_merge.u_tree.port_head[LINKS+lane];
+  end
+  assign root_pop  = u_merge.root_pop;
+  assign root_head = u_merge.root_head;
+
+  // No single held in a lane head or node buffer
+  logic [2*LINKS-1:1] buffer_empty;
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_empty
+    assign buffer_empty[LINKS+lane] = (u_merge.u_tree.g_leaf[lane].g_lane.u_lane.count_q == 2'd0);
+  end
+  for (genvar node = 1; node < LINKS; node++) begin : g_node_empty
+    assign buffer_empty[node] = (u_merge.u_tree.g_node[node].u_node.count_q == 2'd0);
+  end
+  assign tree_empty = &buffer_empty;
+
+  // Lane of a tracked single entering in this cycle
+  always_comb begin
+    a_enter = 1'b0;
+    b_enter = 1'b0;
+    a_enter_enabled = 1'b0;
+    b_enter_enabled = 1'b0;
+    for (int lane = 0; lane < LINKS; lane++) begin
+      if (lane_accept[lane] && mark_a_in[lane]) begin
+        a_enter = 1'b1;
+        a_enter_enabled = enable_in[lane];
+      end
+      if (lane_accept[lane] && mark_b_in[lane]) begin
+        b_enter = 1'b1;
+        b_enter_enabled = enable_in[lane];
+      end
+    end
+  end
+
+  assign a_leave  = lane_leave[a_link_q] && (lane_head[a_link_q].crystal == MARK_A);
+  assign b_leave  = lane_leave[b_link_q] && (lane_head[b_link_q].crystal == MARK_B);
+  assign pop_a    = root_pop && (root_head.crystal == MARK_A);
+  assign pop_b    = root_pop && (root_head.crystal == MARK_B);
+  assign steady   = settled_q && (enable_in == enable_q);
+  assign a_inside = a_entered_q && !a_discarded_q && !a_popped_q;
+  assign b_inside = b_entered_q && !b_discarded_q && !b_popped_q;
+
+  // Lane promises per enabled period, the live-time window, marks used once and the frame protocol
+  always_comb begin
+    if (started) begin
+      assume ((mark_a_in & (mark_a_in - 1'b1)) == '0);
+      assume ((mark_b_in & (mark_b_in - 1'b1)) == '0);
+      assume (!(arm_in && busy_q));
+      for (int lane = 0; lane < LINKS; lane++) begin
+        if (mark_a_in[lane] || mark_b_in[lane]) begin
+          assume (valid_in[lane] && single_in[lane]);
+          assume (!(mark_a_in[lane] && mark_b_in[lane]));
+        end
+        if (mark_a_in[lane]) begin
+          assume (!a_entered_q);
+        end
+        if (mark_b_in[lane]) begin
+          assume (!b_entered_q);
+        end
+        if (lane_accept[lane]) begin
+          assume (bx_time_t'(time_in[lane] - reference_q) < bx_time_t'(WINDOW));
+          if (sent_valid_q[lane] && enable_in[lane]) begin
+            assume (!time_before(time_in[lane], sent_time_q[lane]));
+          end
+        end
+      end
+    end
+  end
+
+  // Harness bookkeeping
+  always_ff @(posedge clk_i) begin
+    enable_q <= enable_in;
+    if (!started) begin
+      sent_valid_q <= '0;
+      busy_q <= 1'b0;
+      settled_q <= 1'b1;
+      order_valid_q <= 1'b0;
+      last_pop_valid_q <= 1'b0;
+      reference_q <= '1;
+      a_entered_q <= 1'b0;
+      a_left_q <= 1'b0;
+      a_discarded_q <= 1'b0;
+      a_popped_q <= 1'b0;
+      b_entered_q <= 1'b0;
+      b_left_q <= 1'b0;
+      b_discarded_q <= 1'b0;
+      b_popped_q <= 1'b0;
+    end else begin
+      // Restart each lane promise at a disable
+      for (int lane = 0; lane < LINKS; lane++) begin
+        if (!enable_in[lane]) begin
+          sent_valid_q[lane] <= 1'b0;
+        end else if (lane_accept[lane]) begin
+          sent_valid_q[lane] <= 1'b1;
+          sent_time_q[lane]  <= time_in[lane];
+        end
+        if (lane_accept[lane] && mark_a_in[lane]) begin
+          a_time_q <= time_in[lane];
+          a_link_q <= LINK_W'(lane);
+        end
+        if (lane_accept[lane] && mark_b_in[lane]) begin
+          b_time_q <= time_in[lane];
+          b_link_q <= LINK_W'(lane);
+        end
+      end
+
+      // Settle once the tree has emptied under unchanged enables
+      if (enable_in != enable_q) begin
+        settled_q <= 1'b0;
+      end else if (tree_empty) begin
+        settled_q <= 1'b1;
+      end
+
+      // Move the window with the root, and compare only singles popped since the tree settled
+      if (root_pop) begin
+        reference_q <= root_head.timestamp;
+        last_pop_valid_q <= 1'b1;
+        last_pop_time_q <= root_head.timestamp;
+        last_pop_link_q <= root_head.link;
+      end
+      order_valid_q <= steady && (order_valid_q || root_pop);
+      if (arm_in) begin
+        busy_q <= 1'b1;
+      end else if (frame_close_event) begin
+        busy_q <= 1'b0;
+      end
+
+      // Follow the tracked singles, which a disable discards until they leave their lane head
+      if (a_enter) begin
+        a_entered_q <= 1'b1;
+        a_first_q <= !b_entered_q;
+        a_discarded_q <= !a_enter_enabled;
+      end else if (a_entered_q && !a_left_q && !enable_in[a_link_q]) begin
+        a_discarded_q <= 1'b1;
+      end
+      if (b_enter) begin
+        b_entered_q <= 1'b1;
+        b_discarded_q <= !b_enter_enabled;
+      end else if (b_entered_q && !b_left_q && !enable_in[b_link_q]) begin
+        b_discarded_q <= 1'b1;
+      end
+      a_left_q   <= a_left_q || (a_entered_q && a_leave);
+      b_left_q   <= b_left_q || (b_entered_q && b_leave);
+      a_popped_q <= a_popped_q || pop_a;
+      b_popped_q <= b_popped_q || pop_b;
+    end
+  end
+
+  // Tracked singles leave their lane head and the root at most once, and never once discarded
+  always_comb begin
+    if (started) begin
+      if (a_entered_q && a_leave) begin
+        FlushLeaveOnceA : assert (!a_left_q && !a_discarded_q);
+      end
+      if (b_entered_q && b_leave) begin
+        FlushLeaveOnceB : assert (!b_left_q && !b_discarded_q);
+      end
+      if (pop_a) begin
+        FlushPopOnceA :
+        assert (a_inside && a_left_q && (root_head.timestamp == a_time_q) && (root_head.link == a_link_q));
+      end
+      if (pop_b) begin
+        FlushPopOnceB :
+        assert (b_inside && b_left_q && (root_head.timestamp == b_time_q) && (root_head.link == b_link_q));
+      end
+
+      // A lane's singles leave in arrival order across enables, unless the earlier one was discarded
+      if (pop_b && a_inside && (a_link_q == b_link_q)) begin
+        FlushLaneOrderA : assert (!a_first_q);
+      end
+      if (pop_a && b_inside && (a_link_q == b_link_q)) begin
+        FlushLaneOrderB : assert (a_first_q);
+      end
+
+      // Key order and lane promises once the tree has emptied under the present enables
+      if (root_pop && steady && order_valid_q) begin
+        FlushKeyOrder :
+        assert (!time_before(
+            root_head.timestamp, last_pop_time_q
+        ) && !((root_head.timestamp == last_pop_time_q) && (root_head.link < last_pop_link_q)));
+      end
+      if (root_pop && steady) begin
+        for (int lane = 0; lane < LINKS; lane++) begin
+          if (enable_in[lane]) begin
+            assert (sent_valid_q[lane] && !time_before(sent_time_q[lane], root_head.timestamp) && !(
+                    (sent_time_q[lane] == root_head.timestamp) && (LINK_W'(lane) < root_head.link)));
+          end
+        end
+      end
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    if (started) begin
+      cover (pop_b && a_discarded_q && (a_link_q == b_link_q));
+      cover (pop_a && !enable_in[a_link_q]);
+      cover (|(u_merge.hold_input & valid_in));
+      cover (pop_b && steady && order_valid_q && a_discarded_q && (a_link_q == b_link_q));
+    end
+  end
+
+endmodule

@@ -4,8 +4,9 @@ The harness `merge_formal.sv` builds the merge at four links as `bx_merge` wires
 `bx_merge_tree` of lanes and nodes, and the `bx_frame_gate` at the root, whose no-lane input is driven as `bx_merge`
 drives it (root infinite and no lane enabled). The lanes take singles and markers from free
 inputs, and every other input of the block (lane enables, frame start and stop, arm, output ready) is free within the
-assumptions listed below. You run every task with `make formal`, or one task with `sby -f merge.sby <task>` in this
-folder.
+assumptions listed below. The harness `flush_formal.sv` instantiates `bx_merge` itself, with its 32-entry lane FIFOs
+and the lane flush, and lets every lane enable change in any cycle. You run every task with `make formal`, or one task
+with `sby -f merge.sby <task>` in this folder.
 
 ## Properties
 
@@ -27,30 +28,63 @@ crystal field (A or B), and every other single carries none.
 | marker promise | A marker leaving the gate never passes the promise of an enabled lane. |
 
 A lost single shows up as a later single leaving before it (`RootPairOrderA/B`), and a duplicated or invented one as a
-second exit (`RootOnceA/B`), so the tracked pair covers conservation without counting every single.
+second exit (`RootOnceA/B`), so the tracked pair covers conservation without counting every single. The `tree` task
+also proves that the count of singles held in the lane and node buffers equals the singles taken less those popped.
+
+The flush harness follows the interface specification, sections Reorder and Merge and frame gate. A single is
+discarded when it reaches a disabled lane, or when its lane is disabled before the single has left the lane head
+(`bx_merge_lane`) for a node. A single that has left the lane head is never discarded.
+
+| Property | Statement |
+|---|---|
+| `FlushLeaveOnceA`, `FlushLeaveOnceB` | A tracked single leaves its lane head at most once, and never after it was discarded. |
+| `FlushPopOnceA`, `FlushPopOnceB` | A tracked single leaves the root at most once, with its own time and link, only after it left its lane head and never after it was discarded. |
+| `FlushLaneOrderA`, `FlushLaneOrderB` | Two tracked singles of one lane leave the root in arrival order, across disables and enables, unless the earlier one was discarded. |
+| `FlushKeyOrder` | Singles leave the root in key order once the tree has settled, that is the enables have not changed since the lane heads and nodes last held no single. |
+| settled promise | Once the tree has settled, a single leaves the root only when every enabled lane has sent an item since its enable and no enabled lane can still send a smaller key. |
+
+Before the tree has settled, a lane enabled again can send a smaller key than singles already taken under the
+previous enables, which the specification allows (the merge floor steps back only after a link enable), so key order
+is not checked there.
 
 ## Tasks
 
 | Task | Engine | Scope | Result | Run time |
 |---|---|---|---|---|
-| `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 4 s alone, 18 s in `make ci` |
-| `tree` | `smtbmc yices`, k-induction depth 2 | lanes and tree only, with the helper invariants | base case passes, induction undecided (known issue) | stopped at 300 s in CI |
-| `bmc` | `abc bmc3` | every property, full harness | passes, depth 10 | 6 min in `make ci` |
-| `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 7 s alone, 18 s in `make ci` |
-| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 6 min alone, 8 min in `make ci` |
+| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | lanes and tree only, every lane enabled, with the helper invariants | proved, unbounded | 20 s |
+| `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 4 s |
+| `bmc` | `abc bmc3` | every property, full harness | passes, depth 10 | 2 min |
+| `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 9 s |
+| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 6 min |
+| `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 2.2 min |
+| `flush_cover` | `smtbmc bitwuzla` | `bx_merge` with enables changing | all 4 cover points reached by step 9 | 20 s |
 
-The helper invariants of the `tree` task are the assertions in the `g_invariants` block. They state the window of
-live times, key order inside every buffer and from every node down to the lanes below it, node floors against heads
-and lane promises, the count of singles held, and the place of each tracked single. In the last runs the base case
-passed and the induction step ran past 5 minutes without an answer. The same properties were first run with `abc pdr`
-on the full harness at time widths of 6, 4 and 3 bits and on the lanes and tree alone at 3 bits, and none converged
-within 25 minutes. The gate properties, which do not depend on time order, were proved by the same engine.
+The helper invariants of the `tree` task are the assertions in the `g_invariants` block. Every live time, lane promise
+and valid node floor lies in the window that starts at the last single popped, so the invariants compare distances
+from it, and a key is the distance joined with the link. They state:
 
-The bounded check does not fill every buffer twice. Each further cycle costs about five times the run time (cycle 9
-alone took about 2 minutes), and filling every FIFO, lane buffer and node buffer twice would take an estimated 25 cycles.
-Ten cycles reach the first singles at the gate output but cannot drain and refill the buffers, so ordering after a
-buffer has wrapped around and the late effects of backpressure are not covered. The covers show that every FIFO and every node buffer can fill within nine
-cycles.
+- the reset state and the infinite flags of the first three cycles,
+- each lane head holds its own singles in time order, up to its promise, and no earlier than the last key popped,
+- a node floor is valid once its node holds a single, lies in the window, and never passes the bound (head, or else
+  floor) of either side or the promise of a lane below it,
+- each node buffer holds singles of its own lanes in key order, no later than its floor, and no later in key than
+  every single and promise below it (the root also against the floors of both nodes),
+- the singles held add up to the singles taken less those popped, each mark is held at most once and with its own
+  time and link, and a tracked pair of equal key sits in arrival order (the earlier one nearer the root).
+
+The flush task is bounded. Its depth costs about twice the run time per cycle, and 12 cycles cover a disable with
+singles in the lane FIFO and the lane head, an enable while the FIFO is still flushing, and later singles of the same
+lane leaving in order, as the cover points show. The 32-entry lane FIFOs never fill in 12 cycles.
+
+The `bmc` task, with lane FIFOs and the gate, is bounded at 10 cycles. A single passes five levels of two entries from
+lane to output: the lane FIFO, the lane head, the level-one node, the root, and the gate's staged and output registers.
+Filling one path twice takes 20 singles at one per cycle after a latency of 5 cycles, so about 25 cycles. Filling every
+path twice can take longer, because the 24 entries of all paths (16 in the lanes, 4 in the level-one nodes, 2 in the
+root and 2 in the gate) are full after about 9 cycles (the covers show every FIFO and node buffer full by step 9) and
+leave at one per cycle, so up to about 33 cycles. Ten cycles reach the first singles at the gate output but cannot
+drain and refill the buffers. In the last cycles run, each further cycle multiplied the run time by about six with
+`abc bmc3` and by about four with `smtbmc bitwuzla`, so neither depth is in reach. The lanes and tree are proved unbounded by the
+`tree` task, so the part left bounded is the lane FIFOs and the gate order behind the tree.
 
 ## Reductions
 
@@ -64,19 +98,29 @@ cycles.
 | Energy width (`ENERGY_W`) | 10 bits | 1 bit, held at zero |
 | Counter width (`COUNTER_W`) | 32 bits | 3 bits, read only as increments |
 | Stamp width (`STAMP_W`) | 36 bits | 1 bit, not used by the merge |
-| Lane FIFO depth | 32 | 2, none in the `tree` task |
+| Lane FIFO depth | 32 | 2, none in the `tree` task, 32 in the flush tasks |
 | Frame gate | present | left out in the `tree` task, where the root is popped by a free input |
-| Lane enables | set by the registers | held constant after reset, and all enabled in the `tree` task |
-| Lane FIFO flush after a disable (`bx_merge`) | present | left out, because it acts only when an enable changes |
+| Lane enables | set by the registers | held constant after reset and all enabled in the `tree` task, free in the flush tasks |
+| Lane FIFO flush after a disable (`bx_merge`) | present | present in the flush tasks only |
 
-Because the time comparison is modular, the harness keeps all live times within a window. Every accepted lane input
+Because the time comparison is modular, the harnesses keep all live times within a window. Every accepted lane input
 lies at most `WINDOW - 1` (1) ahead of the last single popped from the root, so with a 4-bit time every comparison the
 design makes stays within half the range. The window moves only when a single leaves the root, so lanes that send
 markers alone cannot advance time beyond it.
 
 ## Assumptions
 
-- A lane never sends a single or marker earlier than the last one it sent (the lane promise).
-- A disabled lane sends nothing, and the enables do not change after reset.
+- A lane never sends a single or marker earlier than the last one it sent (the lane promise). In the flush tasks the
+  promise starts again at each enable, and a disabled lane can still present items, which the merge discards.
+- In `merge_formal.sv` a disabled lane sends nothing, and the enables do not change after reset.
 - The frame is armed only between frames, and the counters are never cleared.
 - Each mark is used once and only on a single.
+
+## Failure checks
+
+Each proof was run once with a weakened harness to show that it can fail. Without the lane promise the `tree` task
+ends undecided (the induction step fails) and a bounded run of its harness fails the helper invariants at step 3 and,
+without them, the root promise at step 4. Marking two singles A fails `RootOnceA` and `RootPairOrderA`. In the flush
+harness, marking two singles A fails `FlushLeaveOnceA` (and `FlushPopOnceA` with that check removed), not recording a
+discard fails `FlushLaneOrderA`, dropping the lane promise fails the settled promise, and checking key order before
+the tree has settled fails `FlushKeyOrder` at step 8.
