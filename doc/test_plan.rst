@@ -235,7 +235,7 @@ Features and error cases
      - ``bx_reorder.CoverEnableReload``, ``bx_merge.CoverFlushAfterEnable``
      - ``reorder_tests.py::test_enable_reload``, ``reorder_tests.py::test_disable_drops_offer``,
        ``merge_tests.py::test_reenable_discards_queued``, ``r1_tests.py::test_r1_reenable_drops_queued``, and the
-       tasks ``flush`` and ``flush_cover`` of ``formal/merge/merge.sby``
+       tasks ``flush``, ``flush_cover``, ``flush_tree`` and ``flush_tree_cover`` of ``formal/merge/merge.sby``
    * - Backpressure and stalls
      - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,

@@ -145,6 +145,8 @@ module flush_formal #(
     b_enter = 1'b0;
     a_enter_enabled = 1'b0;
     b_enter_enabled = 1'b0;
+    a_leave = 1'b0;
+    b_leave = 1'b0;
     for (int lane = 0; lane < LINKS; lane++) begin
       if (lane_accept[lane] && mark_a_in[lane]) begin
         a_enter = 1'b1;
@@ -154,11 +156,11 @@ module flush_formal #(
         b_enter = 1'b1;
         b_enter_enabled = enable_in[lane];
       end
+      a_leave |= lane_leave[lane] && (lane_head[lane].crystal == MARK_A);
+      b_leave |= lane_leave[lane] && (lane_head[lane].crystal == MARK_B);
     end
   end
 
-  assign a_leave  = lane_leave[a_link_q] && (lane_head[a_link_q].crystal == MARK_A);
-  assign b_leave  = lane_leave[b_link_q] && (lane_head[b_link_q].crystal == MARK_B);
   assign pop_a    = root_pop && (root_head.crystal == MARK_A);
   assign pop_b    = root_pop && (root_head.crystal == MARK_B);
   assign steady   = settled_q && (enable_in == enable_q);
@@ -264,8 +266,8 @@ module flush_formal #(
       end else if (b_entered_q && !b_left_q && !enable_in[b_link_q]) begin
         b_discarded_q <= 1'b1;
       end
-      a_left_q   <= a_left_q || (a_entered_q && a_leave);
-      b_left_q   <= b_left_q || (b_entered_q && b_leave);
+      a_left_q   <= a_left_q || a_leave;
+      b_left_q   <= b_left_q || b_leave;
       a_popped_q <= a_popped_q || pop_a;
       b_popped_q <= b_popped_q || pop_b;
     end
@@ -274,11 +276,11 @@ module flush_formal #(
   // Tracked singles leave their lane head and the root at most once, and never once discarded
   always_comb begin
     if (started) begin
-      if (a_entered_q && a_leave) begin
-        FlushLeaveOnceA : assert (!a_left_q && !a_discarded_q);
+      if (a_leave) begin
+        FlushLeaveOnceA : assert (a_entered_q && !a_left_q && !a_discarded_q);
       end
-      if (b_entered_q && b_leave) begin
-        FlushLeaveOnceB : assert (!b_left_q && !b_discarded_q);
+      if (b_leave) begin
+        FlushLeaveOnceB : assert (b_entered_q && !b_left_q && !b_discarded_q);
       end
       if (pop_a) begin
         FlushPopOnceA :

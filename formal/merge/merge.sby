@@ -6,6 +6,8 @@ cover harness
 tree_bmc
 flush flush_harness
 flush_cover flush_harness
+flush_tree flush_tree_harness
+flush_tree_cover flush_tree_harness
 
 [options]
 tree: mode prove
@@ -21,6 +23,10 @@ flush: mode bmc
 flush: depth 12
 flush_cover: mode cover
 flush_cover: depth 12
+flush_tree: mode prove
+flush_tree: depth 2
+flush_tree_cover: mode cover
+flush_tree_cover: depth 12
 
 [engines]
 tree: smtbmc bitwuzla
@@ -30,6 +36,8 @@ cover: smtbmc yices
 tree_bmc: abc bmc3
 flush: smtbmc bitwuzla
 flush_cover: smtbmc bitwuzla
+flush_tree: smtbmc bitwuzla
+flush_tree_cover: smtbmc bitwuzla
 
 [script]
 exec -- bash reduce_pkg.sh bx_pkg.sv bx_pkg_reduced.sv 4
@@ -39,9 +47,11 @@ bmc: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_
 cover: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
 tree_bmc: read_slang -D SYNTHESIS bx_pkg.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv tree_bmc.sv --top tree_bmc_formal
 flush_harness: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv bx_merge.sv flush_formal.sv -G WINDOW=2 --top flush_formal
+flush_tree_harness: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv flush_tree_formal.sv --top flush_tree_formal
 harness: prep -top merge_formal
 tree_bmc: prep -top tree_bmc_formal
 flush_harness: prep -top flush_formal
+flush_tree_harness: prep -top flush_tree_formal
 
 [files]
 reduce_pkg.sh
@@ -56,3 +66,4 @@ reduce_pkg.sh
 merge_formal.sv
 tree_bmc.sv
 flush_formal.sv
+flush_tree_formal.sv

@@ -5,7 +5,8 @@ The harness `merge_formal.sv` builds the merge at four links as `bx_merge` wires
 drives it (root infinite and no lane enabled). The lanes take singles and markers from free
 inputs, and every other input of the block (lane enables, frame start and stop, arm, output ready) is free within the
 assumptions listed below. The harness `flush_formal.sv` instantiates `bx_merge` itself, with its 32-entry lane FIFOs
-and the lane flush, and lets every lane enable change in any cycle. You run every task with `make formal`, or one task
+and the lane flush, and lets every lane enable change in any cycle. The harness `flush_tree_formal.sv` does the same
+for the lanes and tree alone, with free times. You run every task with `make formal`, or one task
 with `sby -f merge.sby <task>` in this folder.
 
 ## Properties
@@ -42,6 +43,8 @@ discarded when it reaches a disabled lane, or when its lane is disabled before t
 | `FlushLaneOrderA`, `FlushLaneOrderB` | Two tracked singles of one lane leave the root in arrival order, across disables and enables, unless the earlier one was discarded. |
 | `FlushKeyOrder` | Singles leave the root in key order once the tree has settled, that is the enables have not changed since the lane heads and nodes last held no single. |
 | settled promise | Once the tree has settled, a single leaves the root only when every enabled lane has sent an item since its enable and no enabled lane can still send a smaller key. |
+| `TreeLeaveOnceA/B`, `TreePopOnceA/B`, `TreeLaneOrderA/B` | As `FlushLeaveOnceA/B`, `FlushPopOnceA/B` and `FlushLaneOrderA/B`, for the lanes and tree alone. |
+| `TreeSinglesConserved` | The singles held in the lane heads and nodes equal those taken, less those popped and those a disable discarded. |
 
 Before the tree has settled, a lane enabled again can send a smaller key than singles already taken under the
 previous enables, which the specification allows (the merge floor steps back only after a link enable), so key order
@@ -49,15 +52,19 @@ is not checked there.
 
 ## Tasks
 
+Run times are those of one task at a time on the shared build machine.
+
 | Task | Engine | Scope | Result | Run time |
 |---|---|---|---|---|
-| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | lanes and tree only, every lane enabled, with the helper invariants | proved, unbounded | 20 s |
+| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | lanes and tree only, every lane enabled, with the helper invariants | proved, unbounded | 19 s |
 | `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 4 s |
-| `bmc` | `abc bmc3` | every property, full harness | passes, depth 10 | 2 min |
+| `bmc` | `abc bmc3` | every property, full harness | passes, depth 10 | 105 s |
 | `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 9 s |
-| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 6 min |
-| `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 2.2 min |
-| `flush_cover` | `smtbmc bitwuzla` | `bx_merge` with enables changing | all 4 cover points reached by step 9 | 20 s |
+| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 170 s |
+| `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 124 s |
+| `flush_cover` | `smtbmc bitwuzla` | `bx_merge` with enables changing | all 4 cover points reached by step 9 | 18 to 28 s |
+| `flush_tree` | `smtbmc bitwuzla`, k-induction depth 2 | `TreeLeaveOnce`, `TreePopOnce`, `TreeLaneOrder`, `TreeSinglesConserved`, lanes and tree with enables changing | proved, unbounded | 8 s |
+| `flush_tree_cover` | `smtbmc bitwuzla` | lanes and tree with enables changing | all 3 cover points reached by step 4 | 3 s |
 
 The helper invariants of the `tree` task are the assertions in the `g_invariants` block. Every live time, lane promise
 and valid node floor lies in the window that starts at the last single popped, so the invariants compare distances
@@ -71,6 +78,11 @@ from it, and a key is the distance joined with the link. They state:
   every single and promise below it (the root also against the floors of both nodes),
 - the singles held add up to the singles taken less those popped, each mark is held at most once and with its own
   time and link, and a tracked pair of equal key sits in arrival order (the earlier one nearer the root).
+
+The `flush_tree` task needs no window or lane promise, because which single a node takes does not decide whether a
+single is held once. Its helper invariants state that each mark is held at most once, in its lane head until it
+leaves and in a node until it is popped, that held singles add up, and that a tracked pair of one lane sits in arrival
+order.
 
 The flush task is bounded. Its depth costs about twice the run time per cycle, and 12 cycles cover a disable with
 singles in the lane FIFO and the lane head, an enable while the FIFO is still flushing, and later singles of the same
@@ -123,4 +135,7 @@ ends undecided (the induction step fails) and a bounded run of its harness fails
 without them, the root promise at step 4. Marking two singles A fails `RootOnceA` and `RootPairOrderA`. In the flush
 harness, marking two singles A fails `FlushLeaveOnceA` (and `FlushPopOnceA` with that check removed), not recording a
 discard fails `FlushLaneOrderA`, dropping the lane promise fails the settled promise, and checking key order before
-the tree has settled fails `FlushKeyOrder` at step 8.
+the tree has settled fails `FlushKeyOrder` at step 8. In the `flush_tree` harness, marking two singles A, not
+recording a discard and leaving the discards out of the count each leave the induction undecided and fail a bounded
+run of 10 cycles at step 3. With the helper invariants removed, the first two fail `TreeLeaveOnceA` (and
+`TreePopOnceA` with that check removed) and `TreeLaneOrderA`, and the third fails `TreeSinglesConserved`.
