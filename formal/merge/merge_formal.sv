@@ -425,7 +425,7 @@ module merge_formal #(
   // Helper invariants for k-induction on the lanes and tree alone
   // Every live time lies in the window from the last single popped, so times and keys are compared as distances from
   // it. A floor is a time alone, and a key joins time and link.
-  if ((FIFO_DEPTH == 0) && !WITH_GATE) begin : g_invariants
+  if (((FIFO_DEPTH == 0) || (FIFO_DEPTH == 2)) && !WITH_GATE) begin : g_invariants
     localparam int unsigned NODES = LINKS - 1;
     localparam int unsigned KEY_W = TIME_W + LINK_W;
 
@@ -461,6 +461,74 @@ module merge_formal #(
       assign port_bound[port] = u_tree.port_valid[port] ? u_tree.port_head[port].timestamp : u_tree.port_floor[port];
     end
 
+    // Lane FIFO contents, oldest first
+    logic            [LINKS-1:0][1:0] fifo_count;
+    bx_single_item_t [LINKS-1:0][1:0] fifo_item;
+
+    if (FIFO_DEPTH == 2) begin : g_fifo_state
+      for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_fifo
+        logic            [1:0] staged;
+        logic                  reading;
+        logic            [1:0] stored;
+        logic                  read_pointer;
+        logic                  write_pointer;
+        bx_single_item_t [1:0] words;
+        bx_single_item_t [1:0] items;
+
+        assign staged = g_lane[lane].g_fifo.u_fifo.staged_q;
+        assign reading = g_lane[lane].g_fifo.u_fifo.reading_q;
+        assign stored = g_lane[lane].g_fifo.u_fifo.stored_q;
+        assign read_pointer = g_lane[lane].g_fifo.u_fifo.read_pointer_q;
+        assign write_pointer = g_lane[lane].g_fifo.u_fifo.write_pointer_q;
+        assign words[0] = bx_single_item_t'(g_lane[lane].g_fifo.u_fifo.u_ram.g_array.memory_q[0]);
+        assign words[1] = bx_single_item_t'(g_lane[lane].g_fifo.u_fifo.u_ram.g_array.memory_q[1]);
+
+        // Order the prefetch registers, the word being read and the stored words
+        always_comb begin
+          int position;
+          items = '0;
+          position = 0;
+          if (staged != 2'd0) begin
+            items[0] = g_lane[lane].g_fifo.u_fifo.head_q;
+            position = 1;
+          end
+          if (staged == 2'd2) begin
+            items[1] = g_lane[lane].g_fifo.u_fifo.spare_q;
+            position = 2;
+          end
+          if (reading) begin
+            if (position < 2) items[position] = bx_single_item_t'(g_lane[lane].g_fifo.u_fifo.u_ram.g_array.rdata_q);
+            position += 1;
+          end
+          for (int word = 0; word < 2; word++) begin
+            if (word < stored) begin
+              if (position < 2) items[position] = words[read_pointer^1'(word)];
+              position += 1;
+            end
+          end
+        end
+
+        assign fifo_count[lane] = g_lane[lane].g_fifo.u_fifo.count_q;
+        assign fifo_item[lane]  = items;
+
+        // Prefetch, read and stored counts add up, and the pointers are as far apart as the stored words
+        always_comb begin
+          if (started) begin
+            assert (3'(fifo_count[lane]) == (3'(staged) + 3'(reading) + 3'(stored)));
+            assert ((fifo_count[lane] != 2'd3) && (staged != 2'd3) && (stored != 2'd3));
+            assert (g_lane[lane].g_fifo.u_fifo.full_q == (fifo_count[lane] == 2'd2));
+            assert (write_pointer == (read_pointer ^ stored[0]));
+            if (age_q == 2'd0) begin
+              assert (fifo_count[lane] == 2'd0);
+            end
+          end
+        end
+      end
+    end else begin : g_no_fifo_state
+      assign fifo_count = '0;
+      assign fifo_item  = '0;
+    end
+
     // Distance from the last single popped
     function automatic bx_time_t ahead(bx_time_t value);
       return value - reference_q;
@@ -491,6 +559,9 @@ module merge_formal #(
           if ((slot < lane_count[lane]) && (lane_entry[lane][slot].crystal == mark)) begin
             rank = 4 + slot;
           end
+          if ((slot < fifo_count[lane]) && (fifo_item[lane][slot].single.crystal == mark)) begin
+            rank = 6 + slot;
+          end
         end
       end
       return rank;
@@ -514,6 +585,11 @@ module merge_formal #(
             held += 5'd1;
             held_a += 5'(lane_entry[lane][slot].crystal == MARK_A);
             held_b += 5'(lane_entry[lane][slot].crystal == MARK_B);
+          end
+          if ((slot < fifo_count[lane]) && (fifo_item[lane][slot].kind == ITEM_SINGLE)) begin
+            held += 5'd1;
+            held_a += 5'(fifo_item[lane][slot].single.crystal == MARK_A);
+            held_b += 5'(fifo_item[lane][slot].single.crystal == MARK_B);
           end
         end
       end
@@ -554,23 +630,64 @@ module merge_formal #(
         // Window reference
         if (last_pop_valid_q) begin
           assert (reference_q == last_pop_time_q);
-          assert (sent_valid_q == '1);
+          assert (lane_floor_valid == '1);
           assert (node_floor_valid == '1);
         end else begin
           assert (reference_q == '1);
         end
 
-        // Lanes hold their own singles in order, up to their promise
+        // Lane FIFOs hold their own items in order, from the lane floor up to the promise
+        for (int lane = 0; lane < LINKS; lane++) begin
+          if (sent_valid_q[lane]) begin
+            assert (ahead(sent_time_q[lane]) < WINDOW);
+          end
+          if (fifo_count[lane] == 2'd0) begin
+            assert (lane_floor_valid[lane] == sent_valid_q[lane]);
+            if (sent_valid_q[lane]) begin
+              assert (lane_floor[lane] == sent_time_q[lane]);
+            end
+          end else begin
+            assert (sent_valid_q[lane]);
+            assert (fifo_item[lane][fifo_count[lane]-1].single.timestamp == sent_time_q[lane]);
+          end
+          for (int slot = 0; slot < 2; slot++) begin
+            if (slot < fifo_count[lane]) begin
+              assert (fifo_item[lane][slot].kind inside {ITEM_SINGLE, ITEM_MARKER});
+              assert (fifo_item[lane][slot].single.link == LINK_W'(lane));
+              assert (fifo_item[lane][slot].single.crystal != (MARK_A | MARK_B));
+              if (fifo_item[lane][slot].single.crystal != '0) begin
+                assert (fifo_item[lane][slot].kind == ITEM_SINGLE);
+              end
+              if (fifo_item[lane][slot].single.crystal == MARK_A) begin
+                assert ((fifo_item[lane][slot].single.timestamp == a_time_q) && (a_link_q == LINK_W'(lane)));
+              end
+              if (fifo_item[lane][slot].single.crystal == MARK_B) begin
+                assert ((fifo_item[lane][slot].single.timestamp == b_time_q) && (b_link_q == LINK_W'(lane)));
+              end
+              assert (ahead(fifo_item[lane][slot].single.timestamp) <= ahead(sent_time_q[lane]));
+              if (lane_floor_valid[lane]) begin
+                assert (ahead(lane_floor[lane]) <= ahead(fifo_item[lane][slot].single.timestamp));
+              end
+              if (last_pop_valid_q) begin
+                assert (pop_key <= key(fifo_item[lane][slot].single.timestamp, LINK_W'(lane)));
+              end
+            end
+          end
+          if (fifo_count[lane] == 2'd2) begin
+            assert (ahead(fifo_item[lane][0].single.timestamp) <= ahead(fifo_item[lane][1].single.timestamp));
+          end
+        end
+
+        // Lane heads hold their own singles in order, up to their floor
         for (int lane = 0; lane < LINKS; lane++) begin
           assert (lane_count[lane] != 2'd3);
-          assert (lane_floor_valid[lane] == sent_valid_q[lane]);
           if (lane_count[lane] != 2'd0) begin
-            assert (sent_valid_q[lane]);
+            assert (lane_floor_valid[lane]);
           end
-          if (sent_valid_q[lane]) begin
-            assert ((lane_floor[lane] == sent_time_q[lane]) && (ahead(sent_time_q[lane]) < WINDOW));
+          if (lane_floor_valid[lane]) begin
+            assert (sent_valid_q[lane] && (ahead(lane_floor[lane]) <= ahead(sent_time_q[lane])));
             if (last_pop_valid_q) begin
-              assert (pop_key <= key(sent_time_q[lane], LINK_W'(lane)));
+              assert (pop_key <= key(lane_floor[lane], LINK_W'(lane)));
             end
           end
           for (int slot = 0; slot < 2; slot++) begin
@@ -583,7 +700,7 @@ module merge_formal #(
               if (lane_entry[lane][slot].crystal == MARK_B) begin
                 assert ((lane_entry[lane][slot].timestamp == b_time_q) && (b_link_q == LINK_W'(lane)));
               end
-              assert (ahead(lane_entry[lane][slot].timestamp) <= ahead(sent_time_q[lane]));
+              assert (ahead(lane_entry[lane][slot].timestamp) <= ahead(lane_floor[lane]));
               if (last_pop_valid_q) begin
                 assert (pop_key <= key(lane_entry[lane][slot].timestamp, LINK_W'(lane)));
               end
@@ -610,7 +727,7 @@ module merge_formal #(
             end
             for (int lane = 0; lane < LINKS; lane++) begin
               if (below(node, lane)) begin
-                assert (sent_valid_q[lane] && (ahead(node_floor[node]) <= ahead(sent_time_q[lane])));
+                assert (lane_floor_valid[lane] && (ahead(node_floor[node]) <= ahead(lane_floor[lane])));
               end
             end
           end
@@ -635,7 +752,7 @@ module merge_formal #(
               for (int lane = 0; lane < LINKS; lane++) begin
                 if (below(node, lane)) begin
                   assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
-                          key(sent_time_q[lane], LINK_W'(lane)));
+                          key(lane_floor[lane], LINK_W'(lane)));
                   for (int lower = 0; lower < 2; lower++) begin
                     if (lower < lane_count[lane]) begin
                       assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
