@@ -49,7 +49,8 @@ Customer corner cases
    * - Identical time stamps on different links
      - ``bx_merge_node.CoverEqualHeads``, ``bx_row_compare.CoverIdenticalStamps``
      - ``top_tests.py::test_identical_stamps``, ``coinc_tests.py::test_identical_times``,
-       ``merge_tests.py::test_random_lanes``, and the task ``tree`` of ``formal/merge/merge.sby``
+       ``merge_tests.py::test_random_lanes``, and the tasks ``tree``, ``fifo_tree`` and ``full`` of
+       ``formal/merge/merge.sby``
    * - A single exactly on the window edge
      - ``bx_row_compare.CoverWindowEdge``, ``bx_row_compare.CoverJustBeyondEdge``
      - ``top_tests.py::test_window_edge``, ``coinc_tests.py::test_window_edge``, ``delay_tests.py::test_window_edge``

@@ -1,6 +1,7 @@
 [tasks]
 tree harness
 fifo_tree harness
+full harness
 gate harness
 bmc harness
 cover harness
@@ -15,6 +16,8 @@ tree: mode prove
 tree: depth 2
 fifo_tree: mode prove
 fifo_tree: depth 2
+full: mode prove
+full: depth 2
 gate: mode prove
 bmc: mode bmc
 bmc: depth 10
@@ -34,6 +37,7 @@ flush_tree_cover: depth 12
 [engines]
 tree: smtbmc bitwuzla
 fifo_tree: smtbmc bitwuzla
+full: smtbmc bitwuzla
 gate: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
@@ -47,6 +51,7 @@ flush_tree_cover: smtbmc bitwuzla
 exec -- bash reduce_pkg.sh bx_pkg.sv bx_pkg_reduced.sv 4
 tree: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=0 -G WITH_GATE=0 -G ALL_ENABLED=1 --top merge_formal
 fifo_tree: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=2 -G WITH_GATE=0 -G ALL_ENABLED=1 --top merge_formal
+full: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=2 -G WITH_GATE=1 -G ALL_ENABLED=1 --top merge_formal
 gate: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G ORDER_CHECKS=0 --top merge_formal
 bmc: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
 cover: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal

@@ -425,7 +425,7 @@ module merge_formal #(
   // Helper invariants for k-induction on the lanes and tree alone
   // Every live time lies in the window from the last single popped, so times and keys are compared as distances from
   // it. A floor is a time alone, and a key joins time and link.
-  if (((FIFO_DEPTH == 0) || (FIFO_DEPTH == 2)) && !WITH_GATE) begin : g_invariants
+  if (ALL_ENABLED && ((FIFO_DEPTH == 0) || (FIFO_DEPTH == 2))) begin : g_invariants
     localparam int unsigned NODES = LINKS - 1;
     localparam int unsigned KEY_W = TIME_W + LINK_W;
 
@@ -789,6 +789,166 @@ module merge_formal #(
         if (a_entered_q && !a_popped_q && b_entered_q && !b_popped_q && (a_link_q == b_link_q) &&
             (a_time_q == b_time_q)) begin
           assert (a_first_q ? (rank_of(MARK_A) < rank_of(MARK_B)) : (rank_of(MARK_B) < rank_of(MARK_A)));
+        end
+      end
+    end
+
+    // Gate stage and output register, behind the root and ahead of the items already emitted
+    if (WITH_GATE) begin : g_gate_state
+      // Distance from a point two pops behind the last single popped, which every item in the gate and the last one
+      // emitted lie beyond
+      localparam bx_time_t NEAR = bx_time_t'(2 * (WINDOW - 1));
+
+      function automatic bx_time_t near(bx_time_t value);
+        return value - reference_q + NEAR;
+      endfunction
+
+      // An item taken before the given number of pops lies no further behind the last single popped than those pops
+      // can have moved it
+      function automatic logic behind(bx_time_t value, logic [1:0] pops);
+        return bx_time_t'(value - reference_q + bx_time_t'(pops) * bx_time_t'(WINDOW - 1)) <
+            bx_time_t'(WINDOW) + bx_time_t'(pops) * bx_time_t'(WINDOW - 1);
+      endfunction
+
+      logic            stage_valid;
+      logic            stage_single;
+      bx_time_t        stage_time;
+      bx_single_t      stage_head;
+      logic            out_held;
+      logic            out_single;
+      bx_single_item_t out_entry;
+      logic            compared;
+
+      assign stage_valid = g_gate.u_gate.stage_valid_q;
+      assign stage_single = g_gate.u_gate.stage_single_q;
+      assign stage_time = g_gate.u_gate.stage_time_q;
+      assign stage_head = g_gate.u_gate.stage_head_q;
+      assign out_entry = g_gate.u_gate.out_item_q;
+      assign out_held = g_gate.u_gate.out_valid_q && (out_entry.kind inside {ITEM_SINGLE, ITEM_MARKER});
+      assign out_single = g_gate.u_gate.out_valid_q && (out_entry.kind == ITEM_SINGLE);
+      assign compared = last_out_valid_q && (g_gate.u_gate.state_q == 2'd2) &&
+          !(g_gate.u_gate.out_valid_q && (out_entry.kind == ITEM_OPEN));
+
+      always_comb begin
+        if (started) begin
+          // Reset state, and no infinite floor while every lane is enabled
+          if (age_q == 2'd0) begin
+            assert (!stage_valid && !g_gate.u_gate.out_valid_q && !last_out_valid_q);
+            assert (g_gate.u_gate.state_q == 2'd0);
+          end
+          assert (!stage_valid || !g_gate.u_gate.stage_infinite_q);
+          assert ((!a_emitted_q || a_popped_q) && (!b_emitted_q || b_popped_q));
+
+          // Frame items in the output register match the gate state
+          if (g_gate.u_gate.out_valid_q && (out_entry.kind == ITEM_OPEN)) begin
+            assert (g_gate.u_gate.state_q == 2'd2);
+          end
+          if (g_gate.u_gate.out_valid_q && (out_entry.kind == ITEM_CLOSE)) begin
+            assert ((g_gate.u_gate.state_q == 2'd3) && busy_q);
+          end
+          if (g_gate.u_gate.state_q inside {2'd1, 2'd2}) begin
+            assert (busy_q);
+          end
+
+          // A staged single is the last single popped
+          if (stage_valid && stage_single) begin
+            assert (last_pop_valid_q && (stage_time == stage_head.timestamp) &&
+                    (stage_head.timestamp == last_pop_time_q) && (stage_head.link == last_pop_link_q));
+            assert (stage_head.crystal != (MARK_A | MARK_B));
+            if (stage_head.crystal == MARK_A) begin
+              assert (a_popped_q && !a_emitted_q && (stage_head.timestamp == a_time_q) && (stage_head.link == a_link_q));
+            end
+            if (stage_head.crystal == MARK_B) begin
+              assert (b_popped_q && !b_emitted_q && (stage_head.timestamp == b_time_q) && (stage_head.link == b_link_q));
+            end
+          end
+
+          // A staged floor, or an output marker with nothing staged, lies between the last single popped and the root
+          if (stage_valid && !stage_single) begin
+            assert (node_floor_valid[1] && (ahead(stage_time) <= ahead(node_floor[1])));
+            for (int slot = 0; slot < 2; slot++) begin
+              if (slot < node_count[1]) begin
+                assert (ahead(stage_time) <= ahead(node_entry[1][slot].timestamp));
+              end
+            end
+          end
+          if (out_held && !out_single && !stage_valid) begin
+            assert (node_floor_valid[1] && (ahead(out_entry.single.timestamp) <= ahead(node_floor[1])));
+            for (int slot = 0; slot < 2; slot++) begin
+              if (slot < node_count[1]) begin
+                assert (ahead(out_entry.single.timestamp) <= ahead(node_entry[1][slot].timestamp));
+              end
+            end
+          end
+
+          // The output register holds a single or marker no later than the staged item and the last single popped
+          if (out_held) begin
+            assert (g_gate.u_gate.state_q == 2'd2);
+            assert (near(out_entry.single.timestamp) < NEAR + WINDOW);
+            assert (behind(out_entry.single.timestamp, stage_valid && stage_single));
+            if (!out_single) begin
+              for (int lane = 0; lane < LINKS; lane++) begin
+                assert (lane_floor_valid[lane] &&
+                        (near(out_entry.single.timestamp) <= near(lane_floor[lane])));
+              end
+            end
+            if (stage_valid) begin
+              assert (near(out_entry.single.timestamp) <= near(stage_time));
+              if (out_single && stage_single && (out_entry.single.timestamp == stage_time)) begin
+                assert (out_entry.single.link <= stage_head.link);
+              end
+            end
+          end
+          if (out_single) begin
+            assert (last_pop_valid_q && (near(out_entry.single.timestamp) <= NEAR));
+            if (out_entry.single.timestamp == last_pop_time_q) begin
+              assert (out_entry.single.link <= last_pop_link_q);
+            end
+            if (!stage_valid || !stage_single) begin
+              assert ((out_entry.single.timestamp == last_pop_time_q) && (out_entry.single.link == last_pop_link_q));
+            end
+            assert (out_entry.single.crystal != (MARK_A | MARK_B));
+            if (out_entry.single.crystal == MARK_A) begin
+              assert (a_popped_q && !a_emitted_q && (out_entry.single.timestamp == a_time_q) &&
+                      (out_entry.single.link == a_link_q) && !(stage_valid && stage_single && (stage_head.crystal == MARK_A)));
+            end
+            if (out_entry.single.crystal == MARK_B) begin
+              assert (b_popped_q && !b_emitted_q && (out_entry.single.timestamp == b_time_q) &&
+                      (out_entry.single.link == b_link_q) && !(stage_valid && stage_single && (stage_head.crystal == MARK_B)));
+            end
+          end
+
+          // Items emitted in the open frame precede the output register and the staged item
+          if (out_held && last_out_valid_q) begin
+            assert (near(last_out_time_q) <= near(out_entry.single.timestamp));
+            if (out_single && last_out_single_q && (last_out_time_q == out_entry.single.timestamp)) begin
+              assert (last_out_link_q <= out_entry.single.link);
+            end
+          end
+          if (compared) begin
+            assert (near(last_out_time_q) < NEAR + WINDOW);
+            assert (behind(last_out_time_q, 2'(stage_valid && stage_single) + 2'(out_single)));
+
+            // With nothing staged or held, the last item emitted is the last one taken from the root
+            if (!stage_valid && !out_held) begin
+              if (last_out_single_q) begin
+                assert (last_pop_valid_q && (last_out_time_q == last_pop_time_q) && (last_out_link_q == last_pop_link_q));
+              end else begin
+                assert (node_floor_valid[1] && (ahead(last_out_time_q) <= ahead(node_floor[1])));
+                for (int slot = 0; slot < 2; slot++) begin
+                  if (slot < node_count[1]) begin
+                    assert (ahead(last_out_time_q) <= ahead(node_entry[1][slot].timestamp));
+                  end
+                end
+              end
+            end
+            if (stage_valid && !out_held) begin
+              assert (near(last_out_time_q) <= near(stage_time));
+              if (stage_single && last_out_single_q && (last_out_time_q == stage_time)) begin
+                assert (last_out_link_q <= stage_head.link);
+              end
+            end
+          end
         end
       end
     end

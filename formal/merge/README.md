@@ -56,9 +56,11 @@ Run times are those of one task at a time on the shared build machine.
 
 | Task | Engine | Scope | Result | Run time |
 |---|---|---|---|---|
-| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | lanes and tree only, every lane enabled, with the helper invariants | proved, unbounded | 19 s |
+| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lanes and tree only, every lane enabled | proved, unbounded | 17 to 19 s |
+| `fifo_tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lane FIFOs, lanes and tree, every lane enabled | proved, unbounded | 45 s |
+| `full` | `smtbmc bitwuzla`, k-induction depth 2 | every property, full harness, every lane enabled | proved, unbounded | 65 s |
 | `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 4 s |
-| `bmc` | `abc bmc3` | every property, full harness | passes, depth 10 | 105 s |
+| `bmc` | `abc bmc3` | every property, full harness, any constant set of enabled lanes | passes, depth 10 | 94 to 105 s |
 | `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 9 s |
 | `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 170 s |
 | `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 124 s |
@@ -66,18 +68,24 @@ Run times are those of one task at a time on the shared build machine.
 | `flush_tree` | `smtbmc bitwuzla`, k-induction depth 2 | `TreeLeaveOnce`, `TreePopOnce`, `TreeLaneOrder`, `TreeSinglesConserved`, lanes and tree with enables changing | proved, unbounded | 8 s |
 | `flush_tree_cover` | `smtbmc bitwuzla` | lanes and tree with enables changing | all 3 cover points reached by step 4 | 3 s |
 
-The helper invariants of the `tree` task are the assertions in the `g_invariants` block. Every live time, lane promise
-and valid node floor lies in the window that starts at the last single popped, so the invariants compare distances
-from it, and a key is the distance joined with the link. They state:
+The helper invariants of the `tree`, `fifo_tree` and `full` tasks are the assertions in the `g_invariants` block. Every
+live time, lane promise and valid node floor lies in the window that starts at the last single popped, so the
+invariants compare distances from it, and a key is the distance joined with the link. They state:
 
 - the reset state and the infinite flags of the first three cycles,
-- each lane head holds its own singles in time order, up to its promise, and no earlier than the last key popped,
+- each lane FIFO holds its own items in time order, from the lane head floor up to the lane promise, and its
+  prefetch registers, the word being read and the stored words add up to its count,
+- each lane head holds its own singles in time order, up to its floor, and no earlier than the last key popped,
 - a node floor is valid once its node holds a single, lies in the window, and never passes the bound (head, or else
-  floor) of either side or the promise of a lane below it,
+  floor) of either side or the floor of a lane below it,
 - each node buffer holds singles of its own lanes in key order, no later than its floor, and no later in key than
-  every single and promise below it (the root also against the floors of both nodes),
+  every single and floor below it (the root also against the floors of both nodes),
 - the singles held add up to the singles taken less those popped, each mark is held at most once and with its own
-  time and link, and a tracked pair of equal key sits in arrival order (the earlier one nearer the root).
+  time and link, and a tracked pair of equal key sits in arrival order (the earlier one nearer the root),
+- in the gate, a staged single is the last single popped, a staged floor (or an output marker with nothing staged)
+  lies between the last single popped and the root, the output register holds singles and markers only in an open
+  frame and no later than the staged item, and the last item emitted in the frame precedes both. Items in the gate
+  lie at most one window step behind the last single popped for each single popped after them.
 
 The `flush_tree` task needs no window or lane promise, because which single a node takes does not decide whether a
 single is held once. Its helper invariants state that each mark is held at most once, in its lane head until it
@@ -88,15 +96,19 @@ The flush task is bounded. Its depth costs about twice the run time per cycle, a
 singles in the lane FIFO and the lane head, an enable while the FIFO is still flushing, and later singles of the same
 lane leaving in order, as the cover points show. The 32-entry lane FIFOs never fill in 12 cycles.
 
-The `bmc` task, with lane FIFOs and the gate, is bounded at 10 cycles. A single passes five levels of two entries from
-lane to output: the lane FIFO, the lane head, the level-one node, the root, and the gate's staged and output registers.
-Filling one path twice takes 20 singles at one per cycle after a latency of 5 cycles, so about 25 cycles. Filling every
-path twice can take longer, because the 24 entries of all paths (16 in the lanes, 4 in the level-one nodes, 2 in the
-root and 2 in the gate) are full after about 9 cycles (the covers show every FIFO and node buffer full by step 9) and
-leave at one per cycle, so up to about 33 cycles. Ten cycles reach the first singles at the gate output but cannot
-drain and refill the buffers. In the last cycles run, each further cycle multiplied the run time by about six with
-`abc bmc3` and by about four with `smtbmc bitwuzla`, so neither depth is in reach. The lanes and tree are proved unbounded by the
-`tree` task, so the part left bounded is the lane FIFOs and the gate order behind the tree.
+The `bmc` task is bounded at 10 cycles. A single passes five levels of two entries from lane to output: the lane FIFO,
+the lane head, the level-one node, the root, and the gate's staged and output registers. Filling one path twice takes
+20 singles at one per cycle after a latency of 5 cycles, so about 25 cycles. Filling every path twice can take
+longer, because the 24 entries of all paths (16 in the lanes, 4 in the level-one nodes, 2 in the root and 2 in the
+gate) are full after about 9 cycles (the covers show every FIFO and node buffer full by step 9) and leave at one per
+cycle, so up to about 33 cycles. In the last cycles run, each further cycle multiplied the run time by about six with
+`abc bmc3` and by about four with `smtbmc bitwuzla`, so neither depth is in reach. The `full` task proves the same
+properties unbounded with every lane enabled, so what stays bounded at 10 cycles is the case of some lanes disabled
+for the whole run.
+
+With two entries, a lane FIFO never writes its RAM, because every item finds a free prefetch register (a cover of a
+stored word is unreached in 14 cycles). The RAM path of `bx_fifo_ram` is therefore covered only by the flush tasks,
+whose 32-entry FIFOs use it, within their 12 cycles.
 
 ## Reductions
 
@@ -110,9 +122,9 @@ drain and refill the buffers. In the last cycles run, each further cycle multipl
 | Energy width (`ENERGY_W`) | 10 bits | 1 bit, held at zero |
 | Counter width (`COUNTER_W`) | 32 bits | 3 bits, read only as increments |
 | Stamp width (`STAMP_W`) | 36 bits | 1 bit, not used by the merge |
-| Lane FIFO depth | 32 | 2, none in the `tree` task, 32 in the flush tasks |
-| Frame gate | present | left out in the `tree` task, where the root is popped by a free input |
-| Lane enables | set by the registers | held constant after reset and all enabled in the `tree` task, free in the flush tasks |
+| Lane FIFO depth | 32 | 2 (the RAM is never written), none in the `tree` task, 32 in the flush tasks |
+| Frame gate | present | left out in the `tree` and `fifo_tree` tasks, where the root is popped by a free input |
+| Lane enables | set by the registers | held constant after reset, all enabled in the proved tasks, free in the flush tasks |
 | Lane FIFO flush after a disable (`bx_merge`) | present | present in the flush tasks only |
 
 Because the time comparison is modular, the harnesses keep all live times within a window. Every accepted lane input
@@ -130,7 +142,9 @@ markers alone cannot advance time beyond it.
 
 ## Failure checks
 
-Each proof was run once with a weakened harness to show that it can fail. Without the lane promise the `tree` task
+Each proof was run once with a weakened harness or a changed copy of the RTL to show that it can fail. Without the
+lane promise, the `fifo_tree` and `full` tasks end undecided. A copy of `bx_frame_gate` that stages every time one LSB
+late leaves `full` undecided and fails the marker promise of `bmc` at step 8. Without the lane promise the `tree` task
 ends undecided (the induction step fails) and a bounded run of its harness fails the helper invariants at step 3 and,
 without them, the root promise at step 4. Marking two singles A fails `RootOnceA` and `RootPairOrderA`. In the flush
 harness, marking two singles A fails `FlushLeaveOnceA` (and `FlushPopOnceA` with that check removed), not recording a
