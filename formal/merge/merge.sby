@@ -49,9 +49,9 @@ flush_tree_cover: smtbmc bitwuzla
 
 [script]
 exec -- bash reduce_pkg.sh bx_pkg.sv bx_pkg_reduced.sv 4
-tree: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=0 -G WITH_GATE=0 -G ALL_ENABLED=1 --top merge_formal
-fifo_tree: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=2 -G WITH_GATE=0 -G ALL_ENABLED=1 --top merge_formal
-full: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=2 -G WITH_GATE=1 -G ALL_ENABLED=1 --top merge_formal
+tree: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=0 -G WITH_GATE=0 -G HELPERS=1 --top merge_formal
+fifo_tree: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=2 -G WITH_GATE=0 -G HELPERS=1 --top merge_formal
+full: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G FIFO_DEPTH=2 -G WITH_GATE=1 -G HELPERS=1 --top merge_formal
 gate: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 -G ORDER_CHECKS=0 --top merge_formal
 bmc: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
 cover: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal

@@ -5,7 +5,7 @@ module merge_formal #(
     parameter int unsigned WINDOW = 4,
     parameter bit WITH_GATE = 1,
     parameter bit ORDER_CHECKS = 1,
-    parameter bit ALL_ENABLED = 0
+    parameter bit HELPERS = 0
 ) (
     input logic                   clk_i,
     input logic             [3:0] enable_in,
@@ -237,9 +237,6 @@ module merge_formal #(
   always_comb begin
     if (started) begin
       assume (enable_in == enable_q);
-      if (ALL_ENABLED) begin
-        assume (enable_in == '1);
-      end
       assume ((mark_a_in & (mark_a_in - 1'b1)) == '0);
       assume ((mark_b_in & (mark_b_in - 1'b1)) == '0);
       assume (!(arm_in && busy_q));
@@ -425,7 +422,7 @@ module merge_formal #(
   // Helper invariants for k-induction on the lanes and tree alone
   // Every live time lies in the window from the last single popped, so times and keys are compared as distances from
   // it. A floor is a time alone, and a key joins time and link.
-  if (ALL_ENABLED && ((FIFO_DEPTH == 0) || (FIFO_DEPTH == 2))) begin : g_invariants
+  if (HELPERS && ((FIFO_DEPTH == 0) || (FIFO_DEPTH == 2))) begin : g_invariants
     localparam int unsigned NODES = LINKS - 1;
     localparam int unsigned KEY_W = TIME_W + LINK_W;
 
@@ -455,6 +452,13 @@ module merge_formal #(
       assign node_floor_valid[node] = u_tree.g_node[node].u_node.floor_valid_q;
       assign node_infinite[node] = u_tree.g_node[node].u_node.infinite_q;
     end
+
+    // Nodes with an enabled lane below them, and ports with no head and an infinite floor
+    logic [NODES:1] node_live;
+    logic [2*LINKS-1:1] port_open;
+
+    assign node_live = {|enable_q[3:2], |enable_q[1:0], |enable_q};
+    assign port_open = u_tree.port_infinite & ~u_tree.port_valid;
 
     // Bound of each port below the root, its head or else its floor
     for (genvar port = 2; port < 2 * LINKS; port++) begin : g_port_bound
@@ -612,16 +616,16 @@ module merge_formal #(
           assert ((lane_count == '0) && (lane_floor_valid == '0) && (lane_enabled == '0));
           assert ((node_count == '0) && (node_floor_valid == '0) && (node_infinite == '0));
         end else begin
-          assert (lane_enabled == '1);
+          assert (lane_enabled == enable_q);
         end
         if (age_q == 2'd1) begin
           assert ((node_count == '0) && (node_floor_valid == '0) && (node_infinite == 3'b110));
         end
         if (age_q == 2'd2) begin
-          assert ((node_count[1] == '0) && !node_floor_valid[1] && (node_infinite == 3'b001));
+          assert ((node_count[1] == '0) && !node_floor_valid[1] && (node_infinite == {~node_live[3:2], 1'b1}));
         end
         if (age_q == 2'd3) begin
-          assert (node_infinite == '0);
+          assert (node_infinite == ~node_live);
         end
         if (age_q != 2'd3) begin
           assert (!last_pop_valid_q);
@@ -630,14 +634,18 @@ module merge_formal #(
         // Window reference
         if (last_pop_valid_q) begin
           assert (reference_q == last_pop_time_q);
-          assert (lane_floor_valid == '1);
-          assert (node_floor_valid == '1);
+          assert (lane_floor_valid == enable_q);
+          assert (node_floor_valid == node_live);
         end else begin
           assert (reference_q == '1);
         end
 
         // Lane FIFOs hold their own items in order, from the lane floor up to the promise
         for (int lane = 0; lane < LINKS; lane++) begin
+          if (!enable_q[lane]) begin
+            assert ((fifo_count[lane] == '0) && (lane_count[lane] == '0) && !lane_floor_valid[lane] &&
+                    !sent_valid_q[lane]);
+          end
           if (sent_valid_q[lane]) begin
             assert (ahead(sent_time_q[lane]) < WINDOW);
           end
@@ -717,16 +725,21 @@ module merge_formal #(
           if (node_count[node] != 2'd0) begin
             assert (node_floor_valid[node]);
           end
+          if (!node_live[node]) begin
+            assert ((node_count[node] == '0) && !node_floor_valid[node]);
+          end
           if (node_floor_valid[node]) begin
             assert (ahead(node_floor[node]) < WINDOW);
             if (node == 1) begin
-              assert (node_floor_valid[2] && node_floor_valid[3]);
+              assert ((node_floor_valid[2] || !node_live[2]) && (node_floor_valid[3] || !node_live[3]));
             end
             for (int side = 0; side < 2; side++) begin
-              assert (ahead(node_floor[node]) <= ahead(port_bound[2*node+side]));
+              if (!port_open[2*node+side]) begin
+                assert (ahead(node_floor[node]) <= ahead(port_bound[2*node+side]));
+              end
             end
             for (int lane = 0; lane < LINKS; lane++) begin
-              if (below(node, lane)) begin
+              if (below(node, lane) && enable_q[lane]) begin
                 assert (lane_floor_valid[lane] && (ahead(node_floor[node]) <= ahead(lane_floor[lane])));
               end
             end
@@ -744,13 +757,13 @@ module merge_formal #(
               if (node_entry[node][slot].crystal == MARK_B) begin
                 assert ((node_entry[node][slot].timestamp == b_time_q) && (node_entry[node][slot].link == b_link_q));
               end
-              assert (below(node, int'(node_entry[node][slot].link)));
+              assert (below(node, int'(node_entry[node][slot].link)) && enable_q[node_entry[node][slot].link]);
               assert (ahead(node_entry[node][slot].timestamp) <= ahead(node_floor[node]));
               if (last_pop_valid_q) begin
                 assert (pop_key <= key(node_entry[node][slot].timestamp, node_entry[node][slot].link));
               end
               for (int lane = 0; lane < LINKS; lane++) begin
-                if (below(node, lane)) begin
+                if (below(node, lane) && enable_q[lane]) begin
                   assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
                           key(lane_floor[lane], LINK_W'(lane)));
                   for (int lower = 0; lower < 2; lower++) begin
@@ -763,7 +776,9 @@ module merge_formal #(
               end
               if (node == 1) begin
                 for (int child = 2; child <= NODES; child++) begin
-                  assert (ahead(node_entry[node][slot].timestamp) <= ahead(node_floor[child]));
+                  if (node_live[child]) begin
+                    assert (ahead(node_entry[node][slot].timestamp) <= ahead(node_floor[child]));
+                  end
                   for (int lower = 0; lower < 2; lower++) begin
                     if (lower < node_count[child]) begin
                       assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
@@ -819,7 +834,7 @@ module merge_formal #(
       bx_single_item_t out_entry;
       logic            compared;
 
-      assign stage_valid = g_gate.u_gate.stage_valid_q;
+      assign stage_valid = g_gate.u_gate.stage_valid_q && !g_gate.u_gate.stage_infinite_q;
       assign stage_single = g_gate.u_gate.stage_single_q;
       assign stage_time = g_gate.u_gate.stage_time_q;
       assign stage_head = g_gate.u_gate.stage_head_q;
@@ -833,10 +848,12 @@ module merge_formal #(
         if (started) begin
           // Reset state, and no infinite floor while every lane is enabled
           if (age_q == 2'd0) begin
-            assert (!stage_valid && !g_gate.u_gate.out_valid_q && !last_out_valid_q);
+            assert (!g_gate.u_gate.stage_valid_q && !g_gate.u_gate.out_valid_q && !last_out_valid_q);
             assert (g_gate.u_gate.state_q == 2'd0);
           end
-          assert (!stage_valid || !g_gate.u_gate.stage_infinite_q);
+          if (enable_q != '0) begin
+            assert (!g_gate.u_gate.stage_valid_q || !g_gate.u_gate.stage_infinite_q);
+          end
           assert ((!a_emitted_q || a_popped_q) && (!b_emitted_q || b_popped_q));
 
           // Frame items in the output register match the gate state
@@ -888,8 +905,10 @@ module merge_formal #(
             assert (behind(out_entry.single.timestamp, stage_valid && stage_single));
             if (!out_single) begin
               for (int lane = 0; lane < LINKS; lane++) begin
-                assert (lane_floor_valid[lane] &&
-                        (near(out_entry.single.timestamp) <= near(lane_floor[lane])));
+                if (enable_q[lane]) begin
+                  assert (lane_floor_valid[lane] &&
+                          (near(out_entry.single.timestamp) <= near(lane_floor[lane])));
+                end
               end
             end
             if (stage_valid) begin

@@ -56,28 +56,29 @@ Run times are those of one task at a time on the shared build machine.
 
 | Task | Engine | Scope | Result | Run time |
 |---|---|---|---|---|
-| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lanes and tree only, every lane enabled | proved, unbounded | 17 to 19 s |
-| `fifo_tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lane FIFOs, lanes and tree, every lane enabled | proved, unbounded | 45 s |
-| `full` | `smtbmc bitwuzla`, k-induction depth 2 | every property, full harness, every lane enabled | proved, unbounded | 65 s |
+| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lanes and tree only | proved, unbounded | 17 s |
+| `fifo_tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lane FIFOs, lanes and tree | proved, unbounded | 35 to 42 s |
+| `full` | `smtbmc bitwuzla`, k-induction depth 2 | every property, full harness | proved, unbounded | 63 to 68 s |
 | `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 4 s |
-| `bmc` | `abc bmc3` | every property, full harness, any constant set of enabled lanes | passes, depth 10 | 94 to 105 s |
+| `bmc` | `abc bmc3` | every property, full harness, without the helper invariants | passes, depth 10 | 81 to 105 s |
 | `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 9 s |
-| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 170 s |
-| `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 124 s |
+| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 170 to 174 s |
+| `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 124 to 139 s |
 | `flush_cover` | `smtbmc bitwuzla` | `bx_merge` with enables changing | all 4 cover points reached by step 9 | 18 to 28 s |
-| `flush_tree` | `smtbmc bitwuzla`, k-induction depth 2 | `TreeLeaveOnce`, `TreePopOnce`, `TreeLaneOrder`, `TreeSinglesConserved`, lanes and tree with enables changing | proved, unbounded | 8 s |
+| `flush_tree` | `smtbmc bitwuzla`, k-induction depth 2 | `TreeLeaveOnce`, `TreePopOnce`, `TreeLaneOrder`, `TreeSinglesConserved`, lanes and tree with enables changing | proved, unbounded | 8 to 12 s |
 | `flush_tree_cover` | `smtbmc bitwuzla` | lanes and tree with enables changing | all 3 cover points reached by step 4 | 3 s |
 
 The helper invariants of the `tree`, `fifo_tree` and `full` tasks are the assertions in the `g_invariants` block. Every
 live time, lane promise and valid node floor lies in the window that starts at the last single popped, so the
 invariants compare distances from it, and a key is the distance joined with the link. They state:
 
-- the reset state and the infinite flags of the first three cycles,
+- the reset state and the infinite flags of the first three cycles, after which a node is infinite exactly when no
+  lane below it is enabled, and a disabled lane holds nothing and has no floor,
 - each lane FIFO holds its own items in time order, from the lane head floor up to the lane promise, and its
   prefetch registers, the word being read and the stored words add up to its count,
 - each lane head holds its own singles in time order, up to its floor, and no earlier than the last key popped,
 - a node floor is valid once its node holds a single, lies in the window, and never passes the bound (head, or else
-  floor) of either side or the floor of a lane below it,
+  floor) of a side that is not open or the floor of an enabled lane below it,
 - each node buffer holds singles of its own lanes in key order, no later than its floor, and no later in key than
   every single and floor below it (the root also against the floors of both nodes),
 - the singles held add up to the singles taken less those popped, each mark is held at most once and with its own
@@ -96,15 +97,15 @@ The flush task is bounded. Its depth costs about twice the run time per cycle, a
 singles in the lane FIFO and the lane head, an enable while the FIFO is still flushing, and later singles of the same
 lane leaving in order, as the cover points show. The 32-entry lane FIFOs never fill in 12 cycles.
 
-The `bmc` task is bounded at 10 cycles. A single passes five levels of two entries from lane to output: the lane FIFO,
-the lane head, the level-one node, the root, and the gate's staged and output registers. Filling one path twice takes
-20 singles at one per cycle after a latency of 5 cycles, so about 25 cycles. Filling every path twice can take
-longer, because the 24 entries of all paths (16 in the lanes, 4 in the level-one nodes, 2 in the root and 2 in the
-gate) are full after about 9 cycles (the covers show every FIFO and node buffer full by step 9) and leave at one per
-cycle, so up to about 33 cycles. In the last cycles run, each further cycle multiplied the run time by about six with
-`abc bmc3` and by about four with `smtbmc bitwuzla`, so neither depth is in reach. The `full` task proves the same
-properties unbounded with every lane enabled, so what stays bounded at 10 cycles is the case of some lanes disabled
-for the whole run.
+The `bmc` task, kept as a check without the helper invariants, is bounded at 10 cycles. A single passes five levels
+of two entries from lane to output: the lane FIFO, the lane head, the level-one node, the root, and the gate's staged
+and output registers. Filling one path twice takes 20 singles at one per cycle after a latency of 5 cycles, so about
+25 cycles. Filling every path twice can take longer, because the 24 entries of all paths (16 in the lanes, 4 in the
+level-one nodes, 2 in the root and 2 in the gate) are full after about 9 cycles (the covers show every FIFO and node
+buffer full by step 9) and leave at one per cycle, so up to about 33 cycles. In the last cycles run, each further
+cycle multiplied the run time by about six with `abc bmc3` and by about four with `smtbmc bitwuzla`, so neither depth
+is in reach. The `full` task proves the same properties on the same harness unbounded, so the depth no longer limits
+them. What stays bounded is the flush, with enables changing, at 12 cycles.
 
 With two entries, a lane FIFO never writes its RAM, because every item finds a free prefetch register (a cover of a
 stored word is unreached in 14 cycles). The RAM path of `bx_fifo_ram` is therefore covered only by the flush tasks,
@@ -124,7 +125,7 @@ whose 32-entry FIFOs use it, within their 12 cycles.
 | Stamp width (`STAMP_W`) | 36 bits | 1 bit, not used by the merge |
 | Lane FIFO depth | 32 | 2 (the RAM is never written), none in the `tree` task, 32 in the flush tasks |
 | Frame gate | present | left out in the `tree` and `fifo_tree` tasks, where the root is popped by a free input |
-| Lane enables | set by the registers | held constant after reset, all enabled in the proved tasks, free in the flush tasks |
+| Lane enables | set by the registers | held constant after reset in `merge_formal.sv`, free in the flush tasks |
 | Lane FIFO flush after a disable (`bx_merge`) | present | present in the flush tasks only |
 
 Because the time comparison is modular, the harnesses keep all live times within a window. Every accepted lane input
