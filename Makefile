@@ -71,6 +71,7 @@ formal:
 # Run the proofs too long for make ci
 formal-long:
 	cd formal/hist/long && sby -f -d $(abspath $(BUILD))/formal/hist_long_merge_shallow hist_long.sby merge_shallow
+	cd formal/merge/long && sby -f -d $(abspath $(BUILD))/formal/merge_long_flush_deep merge_long.sby flush_deep
 
 .PHONY: synth pnr gates soak randoms formal-long lmode-long
 

@@ -29,8 +29,9 @@ crystal field (A or B), and every other single carries none.
 | marker promise | A marker leaving the gate never passes the promise of an enabled lane. |
 
 A lost single shows up as a later single leaving before it (`RootPairOrderA/B`), and a duplicated or invented one as a
-second exit (`RootOnceA/B`), so the tracked pair covers conservation without counting every single. The `tree` task
-also proves that the count of singles held in the lane and node buffers equals the singles taken less those popped.
+second exit (`RootOnceA/B`), so the tracked pair covers conservation without counting every single. The helper
+invariants of the proved tasks also state that the singles held in the lane FIFOs, lane heads and nodes equal the
+singles taken less those popped.
 
 The flush harness follows the interface specification, sections Reorder and Merge and frame gate. A single is
 discarded when it reaches a disabled lane, or when its lane is disabled before the single has left the lane head
@@ -65,6 +66,7 @@ Run times are those of one task at a time on the shared build machine.
 | `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 170 to 174 s |
 | `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 124 to 139 s |
 | `flush_cover` | `smtbmc bitwuzla` | `bx_merge` with enables changing | all 4 cover points reached by step 9 | 18 to 28 s |
+| `flush_deep` (`long/merge_long.sby`, `make formal-long`) | `smtbmc bitwuzla` | as `flush` | passes, depth 15 | 18 min |
 | `flush_tree` | `smtbmc bitwuzla`, k-induction depth 2 | `TreeLeaveOnce`, `TreePopOnce`, `TreeLaneOrder`, `TreeSinglesConserved`, lanes and tree with enables changing | proved, unbounded | 8 to 12 s |
 | `flush_tree_cover` | `smtbmc bitwuzla` | lanes and tree with enables changing | all 3 cover points reached by step 4 | 3 s |
 
@@ -93,9 +95,10 @@ single is held once. Its helper invariants state that each mark is held at most 
 leaves and in a node until it is popped, that held singles add up, and that a tracked pair of one lane sits in arrival
 order.
 
-The flush task is bounded. Its depth costs about twice the run time per cycle, and 12 cycles cover a disable with
-singles in the lane FIFO and the lane head, an enable while the FIFO is still flushing, and later singles of the same
-lane leaving in order, as the cover points show. The 32-entry lane FIFOs never fill in 12 cycles.
+The flush task is bounded. Each further cycle costs about twice the run time of the one before, and 12 cycles cover a
+disable with singles in the lane FIFO and the lane head, an enable while the FIFO is still flushing, and later singles
+of the same lane leaving in order, as the cover points show. The same check at 15 cycles takes 18 minutes, so it runs
+in `make formal-long` and not in `make ci`. The 32-entry lane FIFOs never fill within these depths.
 
 The `bmc` task, kept as a check without the helper invariants, is bounded at 10 cycles. A single passes five levels
 of two entries from lane to output: the lane FIFO, the lane head, the level-one node, the root, and the gate's staged
@@ -105,11 +108,11 @@ level-one nodes, 2 in the root and 2 in the gate) are full after about 9 cycles 
 buffer full by step 9) and leave at one per cycle, so up to about 33 cycles. In the last cycles run, each further
 cycle multiplied the run time by about six with `abc bmc3` and by about four with `smtbmc bitwuzla`, so neither depth
 is in reach. The `full` task proves the same properties on the same harness unbounded, so the depth no longer limits
-them. What stays bounded is the flush, with enables changing, at 12 cycles.
+them. What stays bounded is the flush, with enables changing, at 12 cycles (15 in `make formal-long`).
 
 With two entries, a lane FIFO never writes its RAM, because every item finds a free prefetch register (a cover of a
 stored word is unreached in 14 cycles). The RAM path of `bx_fifo_ram` is therefore covered only by the flush tasks,
-whose 32-entry FIFOs use it, within their 12 cycles.
+whose 32-entry FIFOs use it, within their 12 or 15 cycles.
 
 ## Reductions
 
