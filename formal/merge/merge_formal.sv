@@ -5,7 +5,7 @@ module merge_formal #(
     parameter int unsigned WINDOW = 4,
     parameter bit WITH_GATE = 1,
     parameter bit ORDER_CHECKS = 1,
-    parameter bit ALL_ENABLED = 0
+    parameter bit HELPERS = 0
 ) (
     input logic                   clk_i,
     input logic             [3:0] enable_in,
@@ -68,8 +68,6 @@ module merge_formal #(
   logic            [LINKS-1:0] sent_valid_q;
   bx_time_t        [LINKS-1:0] sent_time_q;
   bx_time_t                    reference_q;
-  bx_time_t                    previous_reference_q;
-  bx_time_t                    earlier_reference_q;
   logic                        busy_q;
 
   logic                        last_pop_valid_q;
@@ -239,9 +237,6 @@ module merge_formal #(
   always_comb begin
     if (started) begin
       assume (enable_in == enable_q);
-      if (ALL_ENABLED) begin
-        assume (enable_in == '1);
-      end
       assume ((mark_a_in & (mark_a_in - 1'b1)) == '0);
       assume ((mark_b_in & (mark_b_in - 1'b1)) == '0);
       assume (!(arm_in && busy_q));
@@ -284,8 +279,6 @@ module merge_formal #(
       b_popped_q <= 1'b0;
       b_emitted_q <= 1'b0;
       reference_q <= '1;
-      previous_reference_q <= '1;
-      earlier_reference_q <= '1;
       inside_q <= '0;
       age_q <= '0;
     end else begin
@@ -293,8 +286,6 @@ module merge_formal #(
         age_q <= age_q + 1'b1;
       end
       inside_q <= inside_q + 5'(lane_push_count) - 5'(root_pop);
-      previous_reference_q <= reference_q;
-      earlier_reference_q <= previous_reference_q;
       // Record lane promises and tracked entries
       for (int lane = 0; lane < LINKS; lane++) begin
         if (lane_accept[lane]) begin
@@ -429,8 +420,11 @@ module merge_formal #(
   end
 
   // Helper invariants for k-induction on the lanes and tree alone
-  if ((FIFO_DEPTH == 0) && !WITH_GATE) begin : g_invariants
+  // Every live time lies in the window from the last single popped, so times and keys are compared as distances from
+  // it. A floor is a time alone, and a key joins time and link.
+  if (HELPERS && ((FIFO_DEPTH == 0) || (FIFO_DEPTH == 2))) begin : g_invariants
     localparam int unsigned NODES = LINKS - 1;
+    localparam int unsigned KEY_W = TIME_W + LINK_W;
 
     logic       [  LINKS-1:0][1:0] lane_count;
     bx_single_t [  LINKS-1:0][1:0] lane_entry;
@@ -442,8 +436,7 @@ module merge_formal #(
     bx_time_t   [    NODES:1]      node_floor;
     logic       [    NODES:1]      node_floor_valid;
     logic       [    NODES:1]      node_infinite;
-    logic       [2*LINKS-1:1]      port_valid;
-    bx_single_t [2*LINKS-1:1]      port_head;
+    bx_time_t   [2*LINKS-1:2]      port_bound;
 
     for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_state
       assign lane_count[lane] = u_tree.g_leaf[lane].g_lane.u_lane.count_q;
@@ -459,35 +452,94 @@ module merge_formal #(
       assign node_floor_valid[node] = u_tree.g_node[node].u_node.floor_valid_q;
       assign node_infinite[node] = u_tree.g_node[node].u_node.infinite_q;
     end
-    assign port_valid = u_tree.port_valid;
-    assign port_head  = u_tree.port_head;
 
-    // Port flags of the previous cycle, from which every node floor was taken
-    logic [2*LINKS-1:1] previous_valid_q;
-    logic [2*LINKS-1:1] previous_bounded_q;
-    logic [2*LINKS-1:1] previous_open_q;
+    // Nodes with an enabled lane below them, and ports with no head and an infinite floor
+    logic [NODES:1] node_live;
+    logic [2*LINKS-1:1] port_open;
 
-    always_ff @(posedge clk_i) begin
-      previous_valid_q   <= u_tree.port_valid;
-      previous_bounded_q <= u_tree.port_valid | u_tree.port_floor_valid;
-      previous_open_q    <= u_tree.port_infinite & ~u_tree.port_valid;
+    assign node_live = {|enable_q[3:2], |enable_q[1:0], |enable_q};
+    assign port_open = u_tree.port_infinite & ~u_tree.port_valid;
+
+    // Bound of each port below the root, its head or else its floor
+    for (genvar port = 2; port < 2 * LINKS; port++) begin : g_port_bound
+      assign port_bound[port] = u_tree.port_valid[port] ? u_tree.port_head[port].timestamp : u_tree.port_floor[port];
     end
 
-    // Distance from the last single popped, which every held single and promise lies within
+    // Lane FIFO contents, oldest first
+    logic            [LINKS-1:0][1:0] fifo_count;
+    bx_single_item_t [LINKS-1:0][1:0] fifo_item;
+
+    if (FIFO_DEPTH == 2) begin : g_fifo_state
+      for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_fifo
+        logic            [1:0] staged;
+        logic                  reading;
+        logic            [1:0] stored;
+        logic                  read_pointer;
+        logic                  write_pointer;
+        bx_single_item_t [1:0] words;
+        bx_single_item_t [1:0] items;
+
+        assign staged = g_lane[lane].g_fifo.u_fifo.staged_q;
+        assign reading = g_lane[lane].g_fifo.u_fifo.reading_q;
+        assign stored = g_lane[lane].g_fifo.u_fifo.stored_q;
+        assign read_pointer = g_lane[lane].g_fifo.u_fifo.read_pointer_q;
+        assign write_pointer = g_lane[lane].g_fifo.u_fifo.write_pointer_q;
+        assign words[0] = bx_single_item_t'(g_lane[lane].g_fifo.u_fifo.u_ram.g_array.memory_q[0]);
+        assign words[1] = bx_single_item_t'(g_lane[lane].g_fifo.u_fifo.u_ram.g_array.memory_q[1]);
+
+        // Order the prefetch registers, the word being read and the stored words
+        always_comb begin
+          int position;
+          items = '0;
+          position = 0;
+          if (staged != 2'd0) begin
+            items[0] = g_lane[lane].g_fifo.u_fifo.head_q;
+            position = 1;
+          end
+          if (staged == 2'd2) begin
+            items[1] = g_lane[lane].g_fifo.u_fifo.spare_q;
+            position = 2;
+          end
+          if (reading) begin
+            if (position < 2) items[position] = bx_single_item_t'(g_lane[lane].g_fifo.u_fifo.u_ram.g_array.rdata_q);
+            position += 1;
+          end
+          for (int word = 0; word < 2; word++) begin
+            if (word < stored) begin
+              if (position < 2) items[position] = words[read_pointer^1'(word)];
+              position += 1;
+            end
+          end
+        end
+
+        assign fifo_count[lane] = g_lane[lane].g_fifo.u_fifo.count_q;
+        assign fifo_item[lane]  = items;
+
+        // Prefetch, read and stored counts add up, and the pointers are as far apart as the stored words
+        always_comb begin
+          if (started) begin
+            assert (3'(fifo_count[lane]) == (3'(staged) + 3'(reading) + 3'(stored)));
+            assert ((fifo_count[lane] != 2'd3) && (staged != 2'd3) && (stored != 2'd3));
+            assert (g_lane[lane].g_fifo.u_fifo.full_q == (fifo_count[lane] == 2'd2));
+            assert (write_pointer == (read_pointer ^ stored[0]));
+            if (age_q == 2'd0) begin
+              assert (fifo_count[lane] == 2'd0);
+            end
+          end
+        end
+      end
+    end else begin : g_no_fifo_state
+      assign fifo_count = '0;
+      assign fifo_item  = '0;
+    end
+
+    // Distance from the last single popped
     function automatic bx_time_t ahead(bx_time_t value);
       return value - reference_q;
     endfunction
 
-    // Distance from the last single popped two cycles ago, which node floors lag behind by at most
-    function automatic bx_time_t since(bx_time_t value);
-      return value - earlier_reference_q;
-    endfunction
-
-    // Key order (time, link) inside the window
-    function automatic logic key_le(bx_time_t first_time, bx_link_t first_link,
-                                    bx_time_t second_time, bx_link_t second_link);
-      return (since(first_time) < since(second_time)) ||
-          ((first_time == second_time) && (first_link <= second_link));
+    function automatic logic [KEY_W-1:0] key(bx_time_t time_value, bx_link_t link);
+      return {ahead(time_value), link};
     endfunction
 
     // Lanes feeding a node of the four-link heap, leaves numbered from LINKS
@@ -511,58 +563,143 @@ module merge_formal #(
           if ((slot < lane_count[lane]) && (lane_entry[lane][slot].crystal == mark)) begin
             rank = 4 + slot;
           end
+          if ((slot < fifo_count[lane]) && (fifo_item[lane][slot].single.crystal == mark)) begin
+            rank = 6 + slot;
+          end
         end
       end
       return rank;
     endfunction
 
-    int unsigned held;
-    int unsigned held_a;
-    int unsigned held_b;
+    logic [KEY_W-1:0] pop_key;
+    logic [4:0] held;
+    logic [4:0] held_a;
+    logic [4:0] held_b;
+
+    assign pop_key = {bx_time_t'(0), last_pop_link_q};
+
+    // Count the singles held, and those with a mark
+    always_comb begin
+      held   = '0;
+      held_a = '0;
+      held_b = '0;
+      for (int lane = 0; lane < LINKS; lane++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (slot < lane_count[lane]) begin
+            held += 5'd1;
+            held_a += 5'(lane_entry[lane][slot].crystal == MARK_A);
+            held_b += 5'(lane_entry[lane][slot].crystal == MARK_B);
+          end
+          if ((slot < fifo_count[lane]) && (fifo_item[lane][slot].kind == ITEM_SINGLE)) begin
+            held += 5'd1;
+            held_a += 5'(fifo_item[lane][slot].single.crystal == MARK_A);
+            held_b += 5'(fifo_item[lane][slot].single.crystal == MARK_B);
+          end
+        end
+      end
+      for (int node = 1; node <= NODES; node++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (slot < node_count[node]) begin
+            held += 5'd1;
+            held_a += 5'(node_entry[node][slot].crystal == MARK_A);
+            held_b += 5'(node_entry[node][slot].crystal == MARK_B);
+          end
+        end
+      end
+    end
 
     always_comb begin
-      held   = 0;
-      held_a = 0;
-      held_b = 0;
       if (started) begin
-        // Nothing is held in the first cycles out of reset
+        // Reset state, then the infinite flags of the first cycles
         if (age_q == 2'd0) begin
-          assert ((inside_q == '0) && (sent_valid_q == '0) && !last_pop_valid_q && !a_entered_q && !b_entered_q);
+          assert ((inside_q == '0) && (sent_valid_q == '0) && !a_entered_q && !b_entered_q);
+          assert ((lane_count == '0) && (lane_floor_valid == '0) && (lane_enabled == '0));
+          assert ((node_count == '0) && (node_floor_valid == '0) && (node_infinite == '0));
+        end else begin
+          assert (lane_enabled == enable_q);
+        end
+        if (age_q == 2'd1) begin
+          assert ((node_count == '0) && (node_floor_valid == '0) && (node_infinite == 3'b110));
+        end
+        if (age_q == 2'd2) begin
+          assert ((node_count[1] == '0) && !node_floor_valid[1] && (node_infinite == {~node_live[3:2], 1'b1}));
+        end
+        if (age_q == 2'd3) begin
+          assert (node_infinite == ~node_live);
         end
         if (age_q != 2'd3) begin
-          assert (!last_pop_valid_q && (node_count[1] == 2'd0) && !node_floor_valid[1]);
-        end
-        if (age_q < 2'd2) begin
-          assert ((node_count[2] == 2'd0) && (node_count[3] == 2'd0) && !node_floor_valid[2] && !node_floor_valid[3]);
+          assert (!last_pop_valid_q);
         end
 
-        // Lanes hold their own singles in order below their promise
+        // Window reference
+        if (last_pop_valid_q) begin
+          assert (reference_q == last_pop_time_q);
+          assert (lane_floor_valid == enable_q);
+          assert (node_floor_valid == node_live);
+        end else begin
+          assert (reference_q == '1);
+        end
+
+        // Lane FIFOs hold their own items in order, from the lane floor up to the promise
         for (int lane = 0; lane < LINKS; lane++) begin
-          if (age_q != 2'd0) begin
-            assert (lane_enabled[lane] == enable_q[lane]);
-          end
           if (!enable_q[lane]) begin
-            assert ((lane_count[lane] == 2'd0) && !lane_floor_valid[lane] && !sent_valid_q[lane]);
-          end
-          assert (lane_count[lane] != 2'd3);
-          assert (lane_floor_valid[lane] == sent_valid_q[lane]);
-          if (last_pop_valid_q && enable_q[lane]) begin
-            assert (sent_valid_q[lane]);
+            assert ((fifo_count[lane] == '0) && (lane_count[lane] == '0) && !lane_floor_valid[lane] &&
+                    !sent_valid_q[lane]);
           end
           if (sent_valid_q[lane]) begin
-            assert ((lane_floor[lane] == sent_time_q[lane]) && (ahead(sent_time_q[lane]) < WINDOW));
-            if (last_pop_valid_q) begin
-              assert (key_le(last_pop_time_q, last_pop_link_q, sent_time_q[lane], LINK_W'(lane)));
+            assert (ahead(sent_time_q[lane]) < WINDOW);
+          end
+          if (fifo_count[lane] == 2'd0) begin
+            assert (lane_floor_valid[lane] == sent_valid_q[lane]);
+            if (sent_valid_q[lane]) begin
+              assert (lane_floor[lane] == sent_time_q[lane]);
+            end
+          end else begin
+            assert (sent_valid_q[lane]);
+            assert (fifo_item[lane][fifo_count[lane]-1].single.timestamp == sent_time_q[lane]);
+          end
+          for (int slot = 0; slot < 2; slot++) begin
+            if (slot < fifo_count[lane]) begin
+              assert (fifo_item[lane][slot].kind inside {ITEM_SINGLE, ITEM_MARKER});
+              assert (fifo_item[lane][slot].single.link == LINK_W'(lane));
+              assert (fifo_item[lane][slot].single.crystal != (MARK_A | MARK_B));
+              if (fifo_item[lane][slot].single.crystal != '0) begin
+                assert (fifo_item[lane][slot].kind == ITEM_SINGLE);
+              end
+              if (fifo_item[lane][slot].single.crystal == MARK_A) begin
+                assert ((fifo_item[lane][slot].single.timestamp == a_time_q) && (a_link_q == LINK_W'(lane)));
+              end
+              if (fifo_item[lane][slot].single.crystal == MARK_B) begin
+                assert ((fifo_item[lane][slot].single.timestamp == b_time_q) && (b_link_q == LINK_W'(lane)));
+              end
+              assert (ahead(fifo_item[lane][slot].single.timestamp) <= ahead(sent_time_q[lane]));
+              if (lane_floor_valid[lane]) begin
+                assert (ahead(lane_floor[lane]) <= ahead(fifo_item[lane][slot].single.timestamp));
+              end
+              if (last_pop_valid_q) begin
+                assert (pop_key <= key(fifo_item[lane][slot].single.timestamp, LINK_W'(lane)));
+              end
             end
           end
+          if (fifo_count[lane] == 2'd2) begin
+            assert (ahead(fifo_item[lane][0].single.timestamp) <= ahead(fifo_item[lane][1].single.timestamp));
+          end
+        end
+
+        // Lane heads hold their own singles in order, up to their floor
+        for (int lane = 0; lane < LINKS; lane++) begin
+          assert (lane_count[lane] != 2'd3);
           if (lane_count[lane] != 2'd0) begin
-            assert (sent_valid_q[lane]);
+            assert (lane_floor_valid[lane]);
+          end
+          if (lane_floor_valid[lane]) begin
+            assert (sent_valid_q[lane] && (ahead(lane_floor[lane]) <= ahead(sent_time_q[lane])));
+            if (last_pop_valid_q) begin
+              assert (pop_key <= key(lane_floor[lane], LINK_W'(lane)));
+            end
           end
           for (int slot = 0; slot < 2; slot++) begin
             if (slot < lane_count[lane]) begin
-              held += 1;
-              held_a += (lane_entry[lane][slot].crystal == MARK_A) ? 1 : 0;
-              held_b += (lane_entry[lane][slot].crystal == MARK_B) ? 1 : 0;
               assert (lane_entry[lane][slot].link == LINK_W'(lane));
               assert (lane_entry[lane][slot].crystal != (MARK_A | MARK_B));
               if (lane_entry[lane][slot].crystal == MARK_A) begin
@@ -571,14 +708,9 @@ module merge_formal #(
               if (lane_entry[lane][slot].crystal == MARK_B) begin
                 assert ((lane_entry[lane][slot].timestamp == b_time_q) && (b_link_q == LINK_W'(lane)));
               end
-              assert (ahead(lane_entry[lane][slot].timestamp) <= ahead(sent_time_q[lane]));
+              assert (ahead(lane_entry[lane][slot].timestamp) <= ahead(lane_floor[lane]));
               if (last_pop_valid_q) begin
-                assert (key_le(
-                    last_pop_time_q,
-                    last_pop_link_q,
-                    lane_entry[lane][slot].timestamp,
-                    LINK_W'(lane)
-                ));
+                assert (pop_key <= key(lane_entry[lane][slot].timestamp, LINK_W'(lane)));
               end
             end
           end
@@ -587,54 +719,37 @@ module merge_formal #(
           end
         end
 
-        // Nodes hold singles of their own lanes in key order, below every head and promise under them
+        // Node floors are bounded once both sides are, and never pass a bound below them
         for (int node = 1; node <= NODES; node++) begin
           assert (node_count[node] != 2'd3);
-          if ((age_q == 2'd3) || ((node != 1) && (age_q == 2'd2))) begin
-            assert (node_infinite[node] ==
-                    ((node == 1) ? (enable_q == '0) :
-                     (!enable_q[2*node-LINKS] && !enable_q[2*node+1-LINKS])));
+          if (node_count[node] != 2'd0) begin
+            assert (node_floor_valid[node]);
+          end
+          if (!node_live[node]) begin
+            assert ((node_count[node] == '0) && !node_floor_valid[node]);
           end
           if (node_floor_valid[node]) begin
+            assert (ahead(node_floor[node]) < WINDOW);
             if (node == 1) begin
-              assert (since(node_floor[node]) < 3 * WINDOW);
-            end else begin
-              assert (bx_time_t'(node_floor[node] - previous_reference_q) < 2 * WINDOW);
+              assert ((node_floor_valid[2] || !node_live[2]) && (node_floor_valid[3] || !node_live[3]));
+            end
+            for (int side = 0; side < 2; side++) begin
+              if (!port_open[2*node+side]) begin
+                assert (ahead(node_floor[node]) <= ahead(port_bound[2*node+side]));
+              end
             end
             for (int lane = 0; lane < LINKS; lane++) begin
               if (below(node, lane) && enable_q[lane]) begin
-                assert (sent_valid_q[lane] &&
-                        (since(node_floor[node]) <= since(sent_time_q[lane])));
-              end
-            end
-            if (last_pop_valid_q) begin
-              assert (since(last_pop_time_q) <= since(node_floor[node]));
-            end
-            for (int side = 0; side < 2; side++) begin
-              if (port_valid[2*node+side]) begin
-                assert (since(node_floor[node]) <= since(port_head[2*node+side].timestamp));
-              end else if (u_tree.port_floor_valid[2*node+side]) begin
-                assert (since(node_floor[node]) <= since(u_tree.port_floor[2*node+side]));
+                assert (lane_floor_valid[lane] && (ahead(node_floor[node]) <= ahead(lane_floor[lane])));
               end
             end
           end
-          if (age_q != 2'd0) begin
-            assert (node_floor_valid[node] ==
-                    (previous_open_q[2*node] ? previous_bounded_q[2*node+1] :
-                     previous_open_q[2*node+1] ? previous_bounded_q[2*node] :
-                     (previous_bounded_q[2*node] && previous_bounded_q[2*node+1])));
-          end
-          if (node_count[node] != 2'd0) begin
-            assert (node_floor_valid[node] && previous_bounded_q[2*node] && previous_bounded_q[2*node+1]);
-          end
-          if ((age_q >= 2'd2) && (node != 1) && !enable_q[2*node-LINKS] && !enable_q[2*node+1-LINKS]) begin
-            assert (!node_floor_valid[node]);
-          end
+        end
+
+        // Node buffers hold their own lanes' singles in key order, ahead of everything below them
+        for (int node = 1; node <= NODES; node++) begin
           for (int slot = 0; slot < 2; slot++) begin
             if (slot < node_count[node]) begin
-              held += 1;
-              held_a += (node_entry[node][slot].crystal == MARK_A) ? 1 : 0;
-              held_b += (node_entry[node][slot].crystal == MARK_B) ? 1 : 0;
               assert (node_entry[node][slot].crystal != (MARK_A | MARK_B));
               if (node_entry[node][slot].crystal == MARK_A) begin
                 assert ((node_entry[node][slot].timestamp == a_time_q) && (node_entry[node][slot].link == a_link_q));
@@ -642,122 +757,217 @@ module merge_formal #(
               if (node_entry[node][slot].crystal == MARK_B) begin
                 assert ((node_entry[node][slot].timestamp == b_time_q) && (node_entry[node][slot].link == b_link_q));
               end
-              assert (below(
-                  node, int'(node_entry[node][slot].link)
-              ) && enable_q[node_entry[node][slot].link]);
-              assert (ahead(node_entry[node][slot].timestamp) < WINDOW);
+              assert (below(node, int'(node_entry[node][slot].link)) && enable_q[node_entry[node][slot].link]);
+              assert (ahead(node_entry[node][slot].timestamp) <= ahead(node_floor[node]));
               if (last_pop_valid_q) begin
-                assert (key_le(
-                    last_pop_time_q,
-                    last_pop_link_q,
-                    node_entry[node][slot].timestamp,
-                    node_entry[node][slot].link
-                ));
+                assert (pop_key <= key(node_entry[node][slot].timestamp, node_entry[node][slot].link));
               end
               for (int lane = 0; lane < LINKS; lane++) begin
                 if (below(node, lane) && enable_q[lane]) begin
-                  assert (sent_valid_q[lane] && key_le(
-                      node_entry[node][slot].timestamp,
-                      node_entry[node][slot].link,
-                      sent_time_q[lane],
-                      LINK_W'(lane)
-                  ));
-                end
-              end
-              for (int lane = 0; lane < LINKS; lane++) begin
-                for (int lower = 0; lower < 2; lower++) begin
-                  if (below(node, lane) && (lower < lane_count[lane])) begin
-                    assert (key_le(
-                        node_entry[node][slot].timestamp,
-                        node_entry[node][slot].link,
-                        lane_entry[lane][lower].timestamp,
-                        LINK_W'(lane)
-                    ));
+                  assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
+                          key(lane_floor[lane], LINK_W'(lane)));
+                  for (int lower = 0; lower < 2; lower++) begin
+                    if (lower < lane_count[lane]) begin
+                      assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
+                              key(lane_entry[lane][lower].timestamp, LINK_W'(lane)));
+                    end
                   end
                 end
               end
-              for (int child = 2; child <= NODES; child++) begin
-                for (int lower = 0; lower < 2; lower++) begin
-                  if ((node == 1) && (lower < node_count[child])) begin
-                    assert (key_le(
-                        node_entry[node][slot].timestamp,
-                        node_entry[node][slot].link,
-                        node_entry[child][lower].timestamp,
-                        node_entry[child][lower].link
-                    ));
+              if (node == 1) begin
+                for (int child = 2; child <= NODES; child++) begin
+                  if (node_live[child]) begin
+                    assert (ahead(node_entry[node][slot].timestamp) <= ahead(node_floor[child]));
                   end
-                end
-              end
-              assert (since(node_entry[node][slot].timestamp) <= since(node_floor[node]));
-              for (int child = 2; child <= NODES; child++) begin
-                if ((node == 1) && node_floor_valid[child]) begin
-                  assert (since(node_entry[node][slot].timestamp) <= since(node_floor[child]));
-                end
-              end
-              for (int side = 0; side < 2; side++) begin
-                if (port_valid[2*node+side]) begin
-                  assert (key_le(
-                      node_entry[node][slot].timestamp,
-                      node_entry[node][slot].link,
-                      port_head[2*node+side].timestamp,
-                      port_head[2*node+side].link
-                  ));
+                  for (int lower = 0; lower < 2; lower++) begin
+                    if (lower < node_count[child]) begin
+                      assert (key(node_entry[node][slot].timestamp, node_entry[node][slot].link) <=
+                              key(node_entry[child][lower].timestamp, node_entry[child][lower].link));
+                    end
+                  end
                 end
               end
             end
           end
           if (node_count[node] == 2'd2) begin
-            assert (key_le(
-                node_entry[node][0].timestamp,
-                node_entry[node][0].link,
-                node_entry[node][1].timestamp,
-                node_entry[node][1].link
-            ));
-          end
-        end
-
-        if (last_pop_valid_q) begin
-          assert (reference_q == last_pop_time_q);
-        end
-        assert ((bx_time_t'(reference_q - previous_reference_q) < WINDOW) &&
-                (bx_time_t'(previous_reference_q - earlier_reference_q) < WINDOW));
-
-        // No port below the root is open once the enables have settled
-        if (ALL_ENABLED && (age_q >= 2'd2)) begin
-          assert (u_tree.port_infinite[2*LINKS-1:2] == '0);
-        end
-        if (ALL_ENABLED && (age_q == 2'd3)) begin
-          assert (previous_open_q[2*LINKS-1:2] == '0);
-        end
-
-        // Every port has been bounded since the first single left the root
-        if (ALL_ENABLED && last_pop_valid_q) begin
-          assert ((node_floor_valid == '1) && (previous_bounded_q == '1));
-        end
-
-        // Ports stay bounded once they were
-        for (int port = 1; port < 2 * LINKS; port++) begin
-          if (ALL_ENABLED && (age_q != 2'd0) && previous_bounded_q[port]) begin
-            assert (port_valid[port] || u_tree.port_floor_valid[port]);
+            assert (key(node_entry[node][0].timestamp, node_entry[node][0].link) <=
+                    key(node_entry[node][1].timestamp, node_entry[node][1].link));
           end
         end
 
         // Every single inside is held once, and the tracked pair keeps its arrival order
         assert ((!a_popped_q || a_entered_q) && (!b_popped_q || b_entered_q));
         assert (!a_entered_q || b_entered_q || a_first_q);
-        assert (held == int'(inside_q));
-        assert (held_a == ((a_entered_q && !a_popped_q) ? 1 : 0));
-        assert (held_b == ((b_entered_q && !b_popped_q) ? 1 : 0));
-        if (a_entered_q && !a_popped_q) begin
-          assert (enable_q[a_link_q]);
-        end
-        if (b_entered_q && !b_popped_q) begin
-          assert (enable_q[b_link_q]);
-        end
+        assert (held == inside_q);
+        assert (held_a == 5'(a_entered_q && !a_popped_q));
+        assert (held_b == 5'(b_entered_q && !b_popped_q));
         if (a_entered_q && !a_popped_q && b_entered_q && !b_popped_q && (a_link_q == b_link_q) &&
             (a_time_q == b_time_q)) begin
-          assert (a_first_q ?
-                  (rank_of(MARK_A) < rank_of(MARK_B)) : (rank_of(MARK_B) < rank_of(MARK_A)));
+          assert (a_first_q ? (rank_of(MARK_A) < rank_of(MARK_B)) : (rank_of(MARK_B) < rank_of(MARK_A)));
+        end
+      end
+    end
+
+    // Gate stage and output register, behind the root and ahead of the items already emitted
+    if (WITH_GATE) begin : g_gate_state
+      // Distance from a point two pops behind the last single popped, which every item in the gate and the last one
+      // emitted lie beyond
+      localparam bx_time_t NEAR = bx_time_t'(2 * (WINDOW - 1));
+
+      function automatic bx_time_t near(bx_time_t value);
+        return value - reference_q + NEAR;
+      endfunction
+
+      // An item taken before the given number of pops lies no further behind the last single popped than those pops
+      // can have moved it
+      function automatic logic behind(bx_time_t value, logic [1:0] pops);
+        return bx_time_t'(value - reference_q + bx_time_t'(pops) * bx_time_t'(WINDOW - 1)) <
+            bx_time_t'(WINDOW) + bx_time_t'(pops) * bx_time_t'(WINDOW - 1);
+      endfunction
+
+      logic            stage_valid;
+      logic            stage_single;
+      bx_time_t        stage_time;
+      bx_single_t      stage_head;
+      logic            out_held;
+      logic            out_single;
+      bx_single_item_t out_entry;
+      logic            compared;
+
+      assign stage_valid = g_gate.u_gate.stage_valid_q && !g_gate.u_gate.stage_infinite_q;
+      assign stage_single = g_gate.u_gate.stage_single_q;
+      assign stage_time = g_gate.u_gate.stage_time_q;
+      assign stage_head = g_gate.u_gate.stage_head_q;
+      assign out_entry = g_gate.u_gate.out_item_q;
+      assign out_held = g_gate.u_gate.out_valid_q && (out_entry.kind inside {ITEM_SINGLE, ITEM_MARKER});
+      assign out_single = g_gate.u_gate.out_valid_q && (out_entry.kind == ITEM_SINGLE);
+      assign compared = last_out_valid_q && (g_gate.u_gate.state_q == 2'd2) &&
+          !(g_gate.u_gate.out_valid_q && (out_entry.kind == ITEM_OPEN));
+
+      always_comb begin
+        if (started) begin
+          // Reset state, and no infinite floor while every lane is enabled
+          if (age_q == 2'd0) begin
+            assert (!g_gate.u_gate.stage_valid_q && !g_gate.u_gate.out_valid_q && !last_out_valid_q);
+            assert (g_gate.u_gate.state_q == 2'd0);
+          end
+          if (enable_q != '0) begin
+            assert (!g_gate.u_gate.stage_valid_q || !g_gate.u_gate.stage_infinite_q);
+          end
+          assert ((!a_emitted_q || a_popped_q) && (!b_emitted_q || b_popped_q));
+
+          // Frame items in the output register match the gate state
+          if (g_gate.u_gate.out_valid_q && (out_entry.kind == ITEM_OPEN)) begin
+            assert (g_gate.u_gate.state_q == 2'd2);
+          end
+          if (g_gate.u_gate.out_valid_q && (out_entry.kind == ITEM_CLOSE)) begin
+            assert ((g_gate.u_gate.state_q == 2'd3) && busy_q);
+          end
+          if (g_gate.u_gate.state_q inside {2'd1, 2'd2}) begin
+            assert (busy_q);
+          end
+
+          // A staged single is the last single popped
+          if (stage_valid && stage_single) begin
+            assert (last_pop_valid_q && (stage_time == stage_head.timestamp) &&
+                    (stage_head.timestamp == last_pop_time_q) && (stage_head.link == last_pop_link_q));
+            assert (stage_head.crystal != (MARK_A | MARK_B));
+            if (stage_head.crystal == MARK_A) begin
+              assert (a_popped_q && !a_emitted_q && (stage_head.timestamp == a_time_q) && (stage_head.link == a_link_q));
+            end
+            if (stage_head.crystal == MARK_B) begin
+              assert (b_popped_q && !b_emitted_q && (stage_head.timestamp == b_time_q) && (stage_head.link == b_link_q));
+            end
+          end
+
+          // A staged floor, or an output marker with nothing staged, lies between the last single popped and the root
+          if (stage_valid && !stage_single) begin
+            assert (node_floor_valid[1] && (ahead(stage_time) <= ahead(node_floor[1])));
+            for (int slot = 0; slot < 2; slot++) begin
+              if (slot < node_count[1]) begin
+                assert (ahead(stage_time) <= ahead(node_entry[1][slot].timestamp));
+              end
+            end
+          end
+          if (out_held && !out_single && !stage_valid) begin
+            assert (node_floor_valid[1] && (ahead(out_entry.single.timestamp) <= ahead(node_floor[1])));
+            for (int slot = 0; slot < 2; slot++) begin
+              if (slot < node_count[1]) begin
+                assert (ahead(out_entry.single.timestamp) <= ahead(node_entry[1][slot].timestamp));
+              end
+            end
+          end
+
+          // The output register holds a single or marker no later than the staged item and the last single popped
+          if (out_held) begin
+            assert (g_gate.u_gate.state_q == 2'd2);
+            assert (near(out_entry.single.timestamp) < NEAR + WINDOW);
+            assert (behind(out_entry.single.timestamp, stage_valid && stage_single));
+            if (!out_single) begin
+              for (int lane = 0; lane < LINKS; lane++) begin
+                if (enable_q[lane]) begin
+                  assert (lane_floor_valid[lane] &&
+                          (near(out_entry.single.timestamp) <= near(lane_floor[lane])));
+                end
+              end
+            end
+            if (stage_valid) begin
+              assert (near(out_entry.single.timestamp) <= near(stage_time));
+              if (out_single && stage_single && (out_entry.single.timestamp == stage_time)) begin
+                assert (out_entry.single.link <= stage_head.link);
+              end
+            end
+          end
+          if (out_single) begin
+            assert (last_pop_valid_q && (near(out_entry.single.timestamp) <= NEAR));
+            if (out_entry.single.timestamp == last_pop_time_q) begin
+              assert (out_entry.single.link <= last_pop_link_q);
+            end
+            if (!stage_valid || !stage_single) begin
+              assert ((out_entry.single.timestamp == last_pop_time_q) && (out_entry.single.link == last_pop_link_q));
+            end
+            assert (out_entry.single.crystal != (MARK_A | MARK_B));
+            if (out_entry.single.crystal == MARK_A) begin
+              assert (a_popped_q && !a_emitted_q && (out_entry.single.timestamp == a_time_q) &&
+                      (out_entry.single.link == a_link_q) && !(stage_valid && stage_single && (stage_head.crystal == MARK_A)));
+            end
+            if (out_entry.single.crystal == MARK_B) begin
+              assert (b_popped_q && !b_emitted_q && (out_entry.single.timestamp == b_time_q) &&
+                      (out_entry.single.link == b_link_q) && !(stage_valid && stage_single && (stage_head.crystal == MARK_B)));
+            end
+          end
+
+          // Items emitted in the open frame precede the output register and the staged item
+          if (out_held && last_out_valid_q) begin
+            assert (near(last_out_time_q) <= near(out_entry.single.timestamp));
+            if (out_single && last_out_single_q && (last_out_time_q == out_entry.single.timestamp)) begin
+              assert (last_out_link_q <= out_entry.single.link);
+            end
+          end
+          if (compared) begin
+            assert (near(last_out_time_q) < NEAR + WINDOW);
+            assert (behind(last_out_time_q, 2'(stage_valid && stage_single) + 2'(out_single)));
+
+            // With nothing staged or held, the last item emitted is the last one taken from the root
+            if (!stage_valid && !out_held) begin
+              if (last_out_single_q) begin
+                assert (last_pop_valid_q && (last_out_time_q == last_pop_time_q) && (last_out_link_q == last_pop_link_q));
+              end else begin
+                assert (node_floor_valid[1] && (ahead(last_out_time_q) <= ahead(node_floor[1])));
+                for (int slot = 0; slot < 2; slot++) begin
+                  if (slot < node_count[1]) begin
+                    assert (ahead(last_out_time_q) <= ahead(node_entry[1][slot].timestamp));
+                  end
+                end
+              end
+            end
+            if (stage_valid && !out_held) begin
+              assert (near(last_out_time_q) <= near(stage_time));
+              if (stage_single && last_out_single_q && (last_out_time_q == stage_time)) begin
+                assert (last_out_link_q <= stage_head.link);
+              end
+            end
+          end
         end
       end
     end
