@@ -972,17 +972,21 @@ Property                                    Size of the check                   
 =========================================== ========================================== =================================
 Frame gate: every single taken leaves once, 4 links, 4-bit time, lane FIFOs of 2       proved, unbounded
 into the output or one drop counter
-Merge order (key order, lane promises) and  4 links, 4-bit time, 2-bit link, lane      bounded, 10 cycles
-conservation of two tracked singles through FIFOs of 2
+Merge order (key order, lane promises) and  4 links, 4-bit time, 2-bit link, lane      proved, unbounded
+conservation of two tracked singles through FIFOs of 2, lane enables constant
 lanes, tree and frame gate
+Lane flush: conservation and lane order     as above, lane enables changing            proved, unbounded
+through the tree
+Lane flush: key order once the tree has     4 links, lane FIFOs of 32, lane enables    bounded, 12 cycles
+settled, lane promises, FIFO flush          changing
 Histogram line order (one read per line, no 2 sets x 1 way, 2 MSHRs, 2 pending, write  proved, unbounded
 read behind a write, writes in order)       queue of 2, 2-bit counters, 2 per line
 MSHR merging: no increment dropped or       as above, and 2 sets x 2 ways, 4 MSHRs, 4  proved, unbounded
 doubled for a tracked counter               pending, write queue of 3
 =========================================== ========================================== =================================
 
-A bounded check holds only for the cycles after reset that it covers. The merge check at 10 cycles fills every lane
-FIFO and node buffer once but not twice, so ordering after a buffer has wrapped around is left to simulation. The
-histogram cache protocol document gives the assertions and cover points of its check in its section Formal proof.
+A bounded check holds only for the cycles after reset that it covers. The flush check at 12 cycles (15 in the long
+run) does not wrap a 32-entry lane FIFO, so key order after an enable change with a FIFO that has wrapped around is
+left to simulation. The histogram cache protocol document gives the assertions and cover points of its check in its section Formal proof.
 Each proved property, and the merge order rules, also stand as concurrent assertions in the RTL or the testbench,
 which the simulations check.
