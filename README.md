@@ -166,8 +166,9 @@ each layout build has the same start and end points as at the default build. `SH
 | `test_randoms_24` fails its 3-sigma check on 2 of 276 sector pairs (0-15: 22 delayed pairs against 10.2 expected, z 3.67; 3-18: 23 against 11.9, z 3.21), against 0.90 pairs expected beyond 3 sigma by chance | the seed was fixed before the first run, the total count is at z -0.12, the chi-square of the 276 pairs is 257.0 (points 209.1 and 354.3) and list mode equals the model, and the ten times longer frame of `make randoms` has no pair beyond 3 sigma and a mean z of -0.25 at sector difference 15, so this is taken as a chance exceedance; the test is listed in `KNOWN_ISSUES` of `test_top24.py` |
 | The randoms statistic measures S from the same frame's dump, so the shared-single variance term partly cancels: the per-pair sigma is about 1.7% too wide (the chi-square averages about 271 rather than 276) and the total's sigma about 17% too wide | the variance E(1 + 2W(S_a + S_b)) is kept as the test has always used it; a 30% bias in the nine pairs of one sector difference is caught by `make randoms` (10.25 against the bound 4.09) but not by the CI length (2.49) |
 | The randoms target is measured at 198 M singles/s with a 0.5 ns window, not at 288 M/s | at 288 M/s the narrowest window gives about 80 M coincidences/s, twice the rated load the test must stay within |
-| Merge order and conservation through lanes and tree are not proved unbounded, the bounded check (10 cycles) does not fill every buffer twice (about 25 cycles needed), and the proofs hold every lane enabled, so the lane flush after a disable is covered by simulation only | abc pdr did not converge in 25 minutes at 3 to 6-bit time, and k-induction with helper invariants did not decide (`merge/tree`, listed in `formal/run.sh`) |
-| The MSHR merging proofs use 2-bit counters and two counters a line, tie the counter clear low, and cover neither the saturation and error counters nor bx_hist_watch | the narrowing keeps the induction within seconds; the counters and the clear are covered by the unit and top-level tests |
+| Key order and lane promises while lane enables change, and the RAM path of the lane FIFOs, are checked bounded only (12 cycles in `make formal`, 15 in `make formal-long`), and key order is checked only once the tree has settled after an enable change | the unbounded proofs hold the enables constant and use 2-entry lane FIFOs, which never write their RAM; conservation and lane order through the tree are proved unbounded with enables changing (`merge/flush_tree`) |
+| The RTL assertion `bx_merge_tree.KeyOrder` can fail on traffic the specification allows: lane 0 disabled and enabled again, a single of lane 0 at the time of one already in the root, and another lane disabled two cycles later, so two pops of equal time leave in link order 2 then 0 (found by a formal copy of the assertion, not in simulation) | the assertion clears its last pop only in the cycle the enables change; tying it to a settled tree, as `PopWithinLaneFloor` is, waits for the next change of bx_merge, whose layout ran on the current RTL |
+| The MSHR merging proofs use 2-bit counters and two counters a line, tie the counter clear low, and cover neither the saturation and error counters nor bx_hist_watch, and assume the memory sends no stray read data or write response | the narrowing keeps the induction within seconds; the counters, the clear and stray responses are covered by the unit and top-level tests |
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 37 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
