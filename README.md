@@ -141,14 +141,14 @@ Each unit synthesized alone, before placement, with 780 ps of input and output d
 | Unit | Cells | Macros | Setup at WC | Worst path | Layout build | Cells there | Macros there | Setup at WC there |
 |---|---|---|---|---|---|---|---|---|
 | bx_link_rx | 7,357 | 2 | +703 ps | `enable_i` to `link_rsp_o` (port to port, 321 ps) | DEFAULT | | | |
-| bx_calib | 6,235 | 16 | +590 ps | `swap_time_q` to `table_ready_o` (24 cells) | DEFAULT | | | |
-| bx_reorder | 30,651 | 0 | +773 ps | `timebase_i` to the `lane_floor_o` flops | DEFAULT | | | |
+| bx_calib | 6,183 | 16 | +508 ps | `swap_time_q` to `table_ready_o` (25 cells) | DEFAULT | | | |
+| bx_reorder | 32,707 | 0 | +420 ps | `timebase_i` to the `lane_floor_o` flops | DEFAULT | | | |
 | bx_lor | 30,957 | 10 | +784 ps | `rst_ni` to the four ready outputs | DEFAULT | | | |
-| bx_lmode | 31,388 | 6 | +715 ps | frame start to `u_format.frame_length_q` | DEFAULT | | | |
-| bx_ctrl | 46,197 | 0 | +660 ps | `rst_ni` to `lite_rsp_o` | SMALL | 17,487 | 0 | +689 ps |
+| bx_lmode | 29,927 | 8 | +723 ps | `rst_ni` to `error_event_o` (port to port, 301 ps) | DEFAULT | | | |
+| bx_ctrl | 46,362 | 0 | +657 ps | `rst_ni` to `lite_rsp_o` | SMALL | 17,540 | 0 | +685 ps |
 | bx_coinc | 52,926 | 0 | +774 ps | `rst_ni` to the row compare `s1_hit_q` | SHALLOW | 13,832 | 0 | +828 ps |
 | bx_delay | 54,179 | 12 | +640 ps | `rst_ni` to the row compare `s1_hit_q` (27 cells) | SHALLOW | 18,431 | 4 | +811 ps |
-| bx_hist | 57,402 | 10 | +864 ps | `rst_ni` to the ready bits of `axi_req_o` | SHALLOW | 31,869 | 12 | +922 ps |
+| bx_hist | 58,767 | 10 | +849 ps | `rst_ni` to the ready bits of `axi_req_o` | SHALLOW | 32,154 | 12 | +929 ps |
 | bx_merge | 92,611 | 48 | +789 ps | `rst_ni` to `lane_ready_o` | SMALL | 17,680 | 8 | +840 ps |
 | bx_stats | 191,393 | 96 | +761 ps | frame start to `g_lane.u_bank.elapsed_q` | SMALL | 37,103 | 16 | +885 ps |
 
