@@ -345,9 +345,11 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        the item that moved ``T``, so the single was judged against the old floor, kept and released instead of
        counted in ``LATE_SINGLES``. The merged order was kept.
      - minor
-     - ``T - HORIZON`` is registered with the new ``T`` in the cycle of the item that moves it, and a single is late
-       when it precedes the lane floor or that value.
-     - ``dv/tests/reorder`` test_late_behind_newest
+     - None yet. Registering ``T - HORIZON`` with the new ``T`` in the cycle of the item that moves it, and judging a
+       single against the floor or that value, passes the reorder bench, but it moves a lane's floors a cycle earlier
+       after a link enable, and the merge node's ``FloorMonotonic`` assertion then fails in
+       ``test_arm_lead_after_enable``. The fix waits until that assertion follows the tree's settle window.
+     - ``dv/tests/reorder`` test_late_behind_newest (listed known issue)
    * - T24
      - The watchdog limit is 1,000 LSB and the lane floor reaches the swap time only when the time base is 15,450
        LSB past it. The late check has then expired, but it is switched on when the swap completes and stays on

@@ -70,8 +70,6 @@ module bx_reorder #(
   // Lane time state
   bx_time_t                               newest_q;
   bx_time_t                               threshold_q;
-  logic                                   newer;
-  bx_time_t                               newest_next;
   bx_time_t                               floor_q;
   bx_time_t                               sent_q;
   logic                                   sent_valid_q;
@@ -101,14 +99,7 @@ module bx_reorder #(
   assign stage_active = stage_valid_q && enabled_q;
   assign full = used_q[DEPTH-1];
   assign out_free = !out_valid_q || out_ready_i;
-
-  // Judge a single against T - HORIZON as well as the floor, because the floor reaches a new threshold only two cycles
-  // after the item that moved T, and a single in between must still be late.
-  assign late = stage_single && (precedes(
-      stage_time, floor_q
-  ) || precedes(
-      stage_time, threshold_q
-  ));
+  assign late = stage_single && precedes(stage_time, floor_q);
 
   // Hold a single that meets a full buffer while the output is busy
   assign stage_blocked = stage_active && stage_single && full && !out_free;
@@ -128,12 +119,6 @@ module bx_reorder #(
   assign prior = {ahead[DEPTH-2:0], 1'b1};
   assign shift_up = {entry_q[DEPTH-2:0], stage_item_q.single};
   assign shift_down = {entry_q[DEPTH-1], entry_q[DEPTH-1:1]};
-
-  // Newest time after this cycle's item
-  assign newer = stage_active && stage_advance && (stage_beat || insert) && precedes(
-      newest_q, stage_time
-  );
-  assign newest_next = newer ? stage_time : newest_q;
 
   // Release the oldest, or the incoming single when it is older still
   assign release_due = used_q[0] && precedes(entry_q[0].timestamp, threshold_q);
@@ -191,9 +176,13 @@ module bx_reorder #(
           used_q <= {1'b0, used_q[DEPTH-1:1]};
         end
 
-        // Move the newest time and its threshold together
-        newest_q <= newest_next;
-        threshold_q <= newest_next - bx_time_t'(horizon_i);
+        // Move the newest time
+        if (stage_active && stage_advance && (stage_beat || insert) && precedes(
+                newest_q, stage_time
+            )) begin
+          newest_q <= stage_time;
+        end
+        threshold_q <= newest_q - bx_time_t'(horizon_i);
 
         // Raise the floor
         if (pop) begin
@@ -324,12 +313,6 @@ module bx_reorder #(
   ) |-> !precedes(
       floor_q, $past(floor_q)
   ));
-  ThresholdFollowsNewest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && $past(
-      enabled_q
-  ) |-> threshold_q == newest_q - bx_time_t'($past(
-      horizon_i
-  )));
   MarkerAtFloor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_marker |-> !sent_valid_q || precedes(
       sent_q, floor_q
