@@ -255,6 +255,10 @@ module tb_top #(
   assign lmode_rsp.r.last = m_axi_lmode_rlast;
   assign lmode_rsp.r_valid = m_axi_lmode_rvalid;
 
+  // Hold list-mode write addresses
+  // Tests set this variable through the simulator to hold off AW alone, and every other test leaves it low.
+  logic lmode_aw_hold = 1'b0;
+
   // Draw memory readies
   always_ff @(posedge clk) begin
     for (int i = 0; i < 6; i++) begin
@@ -265,7 +269,7 @@ module tb_top #(
   assign m_axi_hist_awready = ready_draw[0] && !mem_stall;
   assign m_axi_hist_wready = ready_draw[1] && !mem_stall;
   assign m_axi_hist_arready = ready_draw[2] && !mem_stall;
-  assign m_axi_lmode_awready = ready_draw[3] && !mem_stall;
+  assign m_axi_lmode_awready = ready_draw[3] && !mem_stall && !lmode_aw_hold;
   assign m_axi_lmode_wready = ready_draw[4] && !mem_stall;
   assign m_axi_lmode_arready = ready_draw[5] && !mem_stall;
 
