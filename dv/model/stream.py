@@ -71,7 +71,9 @@ def lane(arrivals, horizon, depth=32, margin=LATE_MARGIN):
 
     arrivals holds the lane's singles (Single), heartbeat times (unbounded int), LaneDisable and LaneEnable in
     arrival order. A single is late when it precedes T - HORIZON by more than margin, or precedes a floor raised
-    by an overflow, or precedes the T - HORIZON loaded at the last enable. A single that meets a full buffer
+    by an overflow, or precedes the T - HORIZON loaded at the last enable. It is also late when it precedes
+    T - HORIZON and every single the lane took since its last enable is later, because the lane floor then lies
+    after it however far the merge has drained the lane. A single that meets a full buffer
     releases the older of itself and the oldest held single, which raises the floor. Singles whose outcome
     depends on timing go to at_risk: those behind the newest single's time - HORIZON by up to margin, and those
     that meet a buffer whose count depends on releases still under way. Test stimulus keeps this list empty so
@@ -79,7 +81,7 @@ def lane(arrivals, horizon, depth=32, margin=LATE_MARGIN):
     """
     late, at_risk, discarded, flushed, enable_risk = [], [], [], [], []
     overflows = 0
-    newest = newest_single = raised = None
+    newest = newest_single = raised = lowest = None
     enable_floor, enable_spread = None, 0
     recent = deque(maxlen=RELEASE_ARRIVALS)
     held = []
@@ -92,7 +94,7 @@ def lane(arrivals, horizon, depth=32, margin=LATE_MARGIN):
                 gone = {id(s) for s in surely}
                 discarded += surely
                 flushed += [s for s in accepted if id(s) not in gone and s.time >= newest - horizon - margin]
-            newest = newest_single = raised = enable_floor = None
+            newest = newest_single = raised = enable_floor = lowest = None
             recent.clear()
             held, accepted = [], []
             continue
@@ -101,7 +103,7 @@ def lane(arrivals, horizon, depth=32, margin=LATE_MARGIN):
         if isinstance(item, LaneEnable):
             newest = item.time
             enable_floor, enable_spread = item.time - horizon, item.spread
-            newest_single = raised = None
+            newest_single = raised = lowest = None
             recent.clear()
             held, accepted = [], []
             continue
@@ -117,12 +119,16 @@ def lane(arrivals, horizon, depth=32, margin=LATE_MARGIN):
         if (newest is not None and time < newest - horizon - margin) or (raised is not None and time < raised):
             late.append(item)
             continue
+        if newest is not None and time < newest - horizon and (lowest is None or time < lowest):
+            late.append(item)
+            continue
         if enable_floor is not None and time < enable_floor + enable_spread:
             enable_risk.append(item)
         if newest_single is not None and time < newest_single - horizon:
             at_risk.append(item)
         newest = time if newest is None else max(newest, time)
         newest_single = time if newest_single is None else max(newest_single, time)
+        lowest = time if lowest is None else min(lowest, time)
         accepted.append(item)
 
         # Keep the singles that may still be held, and count those surely held
