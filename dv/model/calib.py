@@ -41,7 +41,8 @@ class CalibBanks:
     precedes S. The model takes the floor as T - HORIZON, where T is the newest calibrated time or heartbeat time
     the lane has seen, so the block completes a few cycles after the model does: a single whose raw time precedes
     S and that arrives within RISK_LSB of the model's completion is reported as timing dependent. After completion
-    a raw time before S is late until the time base is 2 * WATCHDOG_LIMIT past S or the next swap is armed.
+    a raw time before S is late until the time base is 2 * WATCHDOG_LIMIT past S or the next swap is armed. A swap
+    that completes once the time base has been that far past S leaves the check off.
     """
 
     RISK_LSB = 200 * 326
@@ -53,6 +54,7 @@ class CalibBanks:
         self.horizon = horizon
         self.watchdog_limit = watchdog_limit
         self.late_time = None
+        self.expired = False
         self.newest = None
         self.completed_at = None
         self.completions = 0
@@ -72,11 +74,12 @@ class CalibBanks:
     def arm_swap(self, swap_time):
         self.swap_time = swap_time & TIME_MASK
         self.late_time = None
+        self.expired = False
 
     def complete_swap(self, timebase=None):
         if self.swap_time is not None:
             self.active, self.shadow = self.shadow, dict(self.active)
-            self.late_time = self.swap_time
+            self.late_time = None if self.expired else self.swap_time
             self.swap_time = None
             self.completed_at = timebase
             self.completions += 1
@@ -92,10 +95,12 @@ class CalibBanks:
     def _expire(self, timebase):
         # Only a time base at least 2 * WATCHDOG_LIMIT and less than 2^47 past S ends the check, because a time
         # base still before S is not past it. The model sees the time base only at its singles and heartbeats.
-        if self.late_time is not None:
-            elapsed = (timebase - self.late_time) & TIME_MASK
+        start = self.swap_time if self.swap_time is not None else self.late_time
+        if start is not None:
+            elapsed = (timebase - start) & TIME_MASK
             if 2 * self.watchdog_limit <= elapsed < 1 << 47:
                 self.late_time = None
+                self.expired = True
 
     def observe(self, time, timebase):
         """Take a calibrated single time or heartbeat time (48 bits) into the lane's newest time."""
