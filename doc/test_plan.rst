@@ -282,8 +282,9 @@ named ``top_tests.py::<test>`` is run by ``test_top.py``. A test named ``gate_te
 
 A frame check compares list mode, both histograms, the per-crystal dump and the per-link and per-stage counters with
 the model, and it fails when the stimulus leaves a single whose outcome depends on timing. The model takes a single
-that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and a single that meets a full reorder buffer as an
-overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
+that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and also one that precedes it while every single the
+lane took since its last enable is later, because the lane floor then lies after it. A single that meets a full
+reorder buffer is an overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
 dependent, so a test that needs late singles or overflows places them well clear of those limits.
 
 Six tests place a host write in a chosen cycle relative to an event of the block. They are
@@ -679,6 +680,26 @@ with the model.
        written until ``RING_CONSUMER`` passes zero
      - Descriptor ring, Loss
      - ``release_tests.py::test_descriptor_index_wrap``
+   * - A frame of two tag periods and one LSB armed with no link enabled, whose open and close items reach list mode
+       back to back, with both time tags written between the frame open and frame close records
+     - Records, Frames
+     - ``corner_tests.py::test_tags_frame_without_links``
+   * - List-mode write addresses held from before an arm until the frame close record has reached list mode, for 64
+       buffers of 32 bytes and for 32 buffers of 64 bytes that start on the last beat of a 4 KiB page, with fewer
+       than 64 records and nothing lost, and for 8 buffers of 32 bytes, where every record after the first 16 but
+       the frame close record is lost
+     - Descriptor ring, Loss
+     - ``corner_tests.py::test_small_buffers_write_stall``
+   * - A heartbeat, or a single, that moves ``T``, followed one cycle later by a single 100 LSB before the new
+       ``T - HORIZON`` and after the floor already sent, counted in ``LATE_SINGLES``, and a single exactly at the new
+       ``T - HORIZON`` kept
+     - Reorder
+     - ``corner_tests.py::test_late_behind_new_threshold``
+   * - ``HORIZON`` of 50,000 and ``WATCHDOG_LIMIT`` of 20,000, with the time base held past ``S + 2 *
+       WATCHDOG_LIMIT`` while the swap is pending, a heartbeat at ``S + HORIZON`` completing it, and singles before
+       ``S`` that pass calibration with ``CALIB_LATE`` at 0
+     - Bank selection, Reorder
+     - ``corner_tests.py::test_swap_after_late_check_expiry``
    * - Good heartbeat and singles packets on a quiet link with ``PACKETS`` and ``SINGLES`` read so that each read
        samples zero to four cycles after the trailer handshake, the first to hold the count sampling three cycles
        after it, and ``TIME_ERRORS`` and ``CALIB_LATE`` read from before to after their count, first held seven and
@@ -700,6 +721,14 @@ has been completed alone by the idle timeout and before the first single of the 
 ``producer_q`` and ``producer_shown_q`` in ``bx_lmode_write``) after reset and before the first arm, when no
 descriptor has been read. In both, the model starts from the loaded values, and a register read checks the load
 before the test goes on.
+
+A test named ``corner_tests.py::<test>`` lies in ``dv/tests/top/corner_tests.py`` and is run by ``test_corner.py`` on
+the build ``corner``. The write stall test holds ``m_axi_lmode_awready`` low through ``lmode_aw_hold``, a variable of
+the testbench that it sets through the simulator, and no write address may be taken during the hold. A frame armed
+with no link enabled closes at once, so a frame two tag periods long costs no simulation time, while running the
+time base through one tag period would take about 384,000 cycles. A single whose raw time precedes ``S`` fails the
+time check once the time base is more than ``WATCHDOG_LIMIT`` past it, so the swap test steps the held time base back
+to ``S`` after the swap has completed and the late check has expired, and sends the singles then.
 
 A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
 build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog. A
