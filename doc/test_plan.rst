@@ -284,8 +284,9 @@ A frame check compares list mode, both histograms, the per-crystal dump and the 
 the model, and it fails when the stimulus leaves a single whose outcome depends on timing. The model takes a single
 that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and also one that precedes it while every single the
 lane took since its last enable is later, because the lane floor then lies after it. A single that meets a full
-reorder buffer is an overflow. It leaves singles closer to the horizon, and overflows while a release may still be under way, as timing
-dependent, so a test that needs late singles or overflows places them well clear of those limits.
+reorder buffer is an overflow. The model leaves other singles closer to the horizon, and overflows while a release may
+still be under way, as timing dependent, so a test that needs late singles or overflows places them well clear of
+those limits.
 
 Six tests place a host write in a chosen cycle relative to an event of the block. They are
 ``test_clear_meets_event``, ``test_arm_meets_frame_done``, ``test_arm_meets_stage_event`` and
@@ -695,9 +696,9 @@ with the model.
        ``T - HORIZON`` kept
      - Reorder
      - ``corner_tests.py::test_late_behind_new_threshold``
-   * - ``HORIZON`` of 50,000 and ``WATCHDOG_LIMIT`` of 20,000, with the time base held past ``S + 2 *
-       WATCHDOG_LIMIT`` while the swap is pending, a heartbeat at ``S + HORIZON`` completing it, and singles before
-       ``S`` that pass calibration with ``CALIB_LATE`` at 0
+   * - ``HORIZON`` of 50,000 and ``WATCHDOG_LIMIT`` of 20,000, with the time base held past
+       ``S + 2 * WATCHDOG_LIMIT`` while the swap is pending, a heartbeat at ``S + HORIZON`` completing it, and singles
+       before ``S`` that pass calibration with ``CALIB_LATE`` at 0
      - Bank selection, Reorder
      - ``corner_tests.py::test_swap_after_late_check_expiry``
    * - Good heartbeat and singles packets on a quiet link with ``PACKETS`` and ``SINGLES`` read so that each read
