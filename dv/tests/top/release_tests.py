@@ -6,9 +6,9 @@ import cocotb
 
 import scenario as sc
 from env import Env, watchdog
-from feature_tests import bench_up, with_records
+from feature_tests import bench_up, jump_quiet, with_records
 from model import lmode, lor, pipeline, regs
-from model.timebase import sext
+from model.timebase import TIME_MASK, sext
 from spec_tests import ReadWatch, in_region
 from top_tests import frame_records, full_check
 
@@ -461,3 +461,61 @@ async def test_descriptor_index_wrap(dut):
         check.finish()
 
     await watchdog(body(), 45000, "test_descriptor_index_wrap")
+
+
+@cocotb.test()
+async def test_gate_edge_before_far_start(dut):
+    """A frame armed without CONTROL.SWAP with its start 2^47 + 2^30 LSB ahead of the time base, which the arm
+    check allows, and a gate edge just after the arm. The edge is stamped before the start and outside the frame,
+    so it only updates the gate levels, and the three edges stamped inside the frame are written as gate tags, as
+    the model gives them."""
+    env = Env(dut, seed=84)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 84, swap_frame=False)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Arm the frame far ahead, then change the gates before its start
+        lead = (1 << 47) + (1 << 30)
+        start = (env.timebase.now + lead) & TIME_MASK
+        stop = (start + int(3000 * CLOCK_LSB)) & TIME_MASK
+        number = bench.frame_number
+        bench.frame_number += 1
+        await bench.arm(start, stop, number)
+        env.plan_gate(env.cycle + 30, 0x1)
+        await env.wait_cycles(100)
+        check.eq("STATUS after the edge before the start", await env.read(regs.STATUS) & regs.ST_ARMED,
+                 regs.ST_ARMED)
+
+        # Bring the time base to about 2,500 cycles before the start, in two steps below 2^47
+        await jump_quiet(env, 1 << 46)
+        remaining = (start - env.timebase.now) & TIME_MASK
+        await jump_quiet(env, remaining - (3000 * 326))
+        remaining = (start - env.timebase.now) & TIME_MASK
+        check.true(f"time base 0x{remaining:x} LSB before the start after the jumps", remaining < 4000 * 326)
+        first = env.cycle + int(remaining / CLOCK_LSB)
+        env.log.info("frame %d starts near cycle %d", number, first)
+
+        # Change the gates three times inside the frame
+        for offset, levels in ((600, 0x3), (1300, 0x2), (2100, 0x6)):
+            env.plan_gate(first + offset, levels)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 40000)
+        await env.wait_cycles(300)
+        await bench.ring.poll()
+
+        # Compare the frame's records with the model
+        frame = sc.stream.Frame(start, stop, number)
+        edges = lmode.gate_edges(env.gate_samples)
+        inside = [e for e in edges if frame.contains(e.stamp & TIME_MASK)]
+        check.eq("gate edges in all", len(edges), 4)
+        check.eq("gate edges inside the frame", len(inside), 3)
+        records = frame_records(bench, frame)
+        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.GATE_TAG]
+        env.log.info("%d records, %d gate tags", len(records), len(tags))
+        check.eq("gate tags written", len(tags), len(inside))
+        check.eq("frame records", records, lmode.frame_records(frame, [], edges=edges))
+        stage, _ = await bench.read_counters()
+        check.eq("LOST_OTHER", stage[IDX["LOST_OTHER"]], 0)
+        check.finish()
+
+    await watchdog(body(), 60000, "test_gate_edge_before_far_start")

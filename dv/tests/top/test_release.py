@@ -25,13 +25,19 @@ TESTS = (
     "test_plane_sum_below_zero",
     "test_loss_totals_saturate",
     "test_descriptor_index_wrap",
+    "test_gate_edge_before_far_start",
 )
 
 # Keep the C++ compile to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_gate_edge_before_far_start": (
+        "bx_lmode_format takes a gate edge as stamped before the start only when its elapsed time from the start is "
+        "above 2^47, so with a lead of 2^47 or more, which the arm check allows without CONTROL.SWAP, an edge stamped "
+        "between the arm and the start is neither discarded nor due and holds every gate tag of the frame"),
+}
 
 
 def run_one(name):
