@@ -6,7 +6,8 @@ import cocotb
 
 import scenario as sc
 from env import Env, watchdog
-from feature_tests import bench_up, jump_quiet, with_records
+from feature_tests import (FRAME_LENGTH, PRIME, PRIME_ENTRY, PROBE, PROBE_ENTRY, SteppedTimeBase, bench_up, jump_quiet,
+                           quiet_links, ramp_packets, with_records)
 from model import lmode, lor, pipeline, regs
 from model.timebase import TIME_MASK, sext
 from spec_tests import ReadWatch, in_region
@@ -519,3 +520,75 @@ async def test_gate_edge_before_far_start(dut):
         check.finish()
 
     await watchdog(body(), 60000, "test_gate_edge_before_far_start")
+
+
+@cocotb.test()
+async def test_gate_edge_after_early_open(dut):
+    """The time base is held 500 LSB before the start of an armed frame, and singles calibrated up to 1023 LSB ahead
+    of it open the frame. A gate edge in that held time is stamped before the start, so it only updates the gate
+    levels, and the three edges stamped inside the frame once the time base runs again are written as gate tags."""
+    env = Env(dut, seed=86)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(horizon=1, identity_time=True))
+        for entries in bench.calib:
+            entries[PRIME], entries[PROBE] = PRIME_ENTRY, PROBE_ENTRY
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        env.timebase = SteppedTimeBase(env)
+        cpl = bench.scanner.crystals_per_link
+
+        # Arm a frame the shortest lead ahead of the held time base
+        await quiet_links(env)
+        env.timebase.held = True
+        held = env.timebase.now
+        start = held + regs.ARM_LEAD_MIN
+        stop = start + FRAME_LENGTH
+        number = bench.frame_number
+        bench.frame_number += 1
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        await bench.arm(start, stop, number)
+        frame = sc.stream.Frame(start, stop, number)
+
+        # Step the held time base to 500 LSB before the start and open the frame with singles calibrated past it
+        early = start - 500
+        env.timebase.steps[env.cycle + 1] = (early, True)
+        await env.wait_cycles(4)
+        first = env.cycle + 2
+        for link in range(env.links):
+            for words in ramp_packets(env, cpl, link, early):
+                env.queue_packet(link, words, first)
+        await env.wait_cycles(400)
+        check.eq("time base while the frame opens", env.timebase.now, early)
+        check.eq("STATUS.OPEN with the time base before the start", await env.read(regs.STATUS) & regs.ST_OPEN,
+                 regs.ST_OPEN)
+
+        # Change the gates before the start, then three times inside the frame once the time base runs
+        env.plan_gate(env.cycle + 10, 0x1)
+        await env.wait_cycles(100)
+        env.timebase.held = False
+        for link in range(env.links):
+            env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        for offset, levels in ((40_000, 0x3), (120_000, 0x2), (200_000, 0x6)):
+            env.plan_gate(env.cycle + int((start + offset - env.timebase.now) / CLOCK_LSB), levels)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000 + 2 * sc.stats.dump_beats(env.links, cpl))
+        await env.wait_cycles(300)
+        await bench.ring.poll()
+
+        # Require a gate tag for each edge inside the frame, as the model writes them
+        edges = lmode.gate_edges(env.gate_samples)
+        inside = [e for e in edges if frame.contains(e.stamp & TIME_MASK)]
+        check.eq("gate edges in all", len(edges), 4)
+        check.eq("gate edges inside the frame", len(inside), 3)
+        records = frame_records(bench, frame)
+        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.GATE_TAG]
+        expected = [lmode.decode(r) for r in lmode.frame_records(frame, [], edges=edges)
+                    if lmode.record_type(r) == lmode.GATE_TAG]
+        env.log.info("%d records, %d gate tags", len(records), len(tags))
+        check.eq("gate tags", tags, expected)
+        stage, _ = await bench.read_counters()
+        check.eq("LOST_OTHER", stage[IDX["LOST_OTHER"]], 0)
+        check.finish()
+
+    await watchdog(body(), 60000, "test_gate_edge_after_early_open")
