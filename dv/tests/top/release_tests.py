@@ -6,9 +6,10 @@ import cocotb
 
 import scenario as sc
 from env import Env, watchdog
-from feature_tests import bench_up, with_records
+from feature_tests import (FRAME_LENGTH, PRIME, PRIME_ENTRY, PROBE, PROBE_ENTRY, SteppedTimeBase, bench_up, jump_quiet,
+                           quiet_links, ramp_packets, with_records)
 from model import lmode, lor, pipeline, regs
-from model.timebase import sext
+from model.timebase import TIME_MASK, sext
 from spec_tests import ReadWatch, in_region
 from top_tests import frame_records, full_check
 
@@ -660,3 +661,133 @@ async def test_stray_write_responses(dut):
         check.finish()
 
     await watchdog(body(), 45000, "test_stray_write_responses")
+
+
+@cocotb.test()
+async def test_gate_edge_before_far_start(dut):
+    """A frame armed without CONTROL.SWAP with its start 2^47 + 2^30 LSB ahead of the time base, which the arm
+    check allows, and a gate edge just after the arm. The edge is stamped before the start and outside the frame,
+    so it only updates the gate levels, and the three edges stamped inside the frame are written as gate tags, as
+    the model gives them."""
+    env = Env(dut, seed=84)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 84, swap_frame=False)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Arm the frame far ahead, then change the gates before its start
+        lead = (1 << 47) + (1 << 30)
+        start = (env.timebase.now + lead) & TIME_MASK
+        stop = (start + int(3000 * CLOCK_LSB)) & TIME_MASK
+        number = bench.frame_number
+        bench.frame_number += 1
+        await bench.arm(start, stop, number)
+        env.plan_gate(env.cycle + 30, 0x1)
+        await env.wait_cycles(100)
+        check.eq("STATUS after the edge before the start", await env.read(regs.STATUS) & regs.ST_ARMED,
+                 regs.ST_ARMED)
+
+        # Bring the time base to about 2,500 cycles before the start, in two steps below 2^47
+        await jump_quiet(env, 1 << 46)
+        remaining = (start - env.timebase.now) & TIME_MASK
+        await jump_quiet(env, remaining - (3000 * 326))
+        remaining = (start - env.timebase.now) & TIME_MASK
+        check.true(f"time base 0x{remaining:x} LSB before the start after the jumps", remaining < 4000 * 326)
+        first = env.cycle + int(remaining / CLOCK_LSB)
+        env.log.info("frame %d starts near cycle %d", number, first)
+
+        # Change the gates three times inside the frame
+        for offset, levels in ((600, 0x3), (1300, 0x2), (2100, 0x6)):
+            env.plan_gate(first + offset, levels)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 40000)
+        await env.wait_cycles(300)
+        await bench.ring.poll()
+
+        # Compare the frame's records with the model
+        frame = sc.stream.Frame(start, stop, number)
+        edges = lmode.gate_edges(env.gate_samples)
+        inside = [e for e in edges if frame.contains(e.stamp & TIME_MASK)]
+        check.eq("gate edges in all", len(edges), 4)
+        check.eq("gate edges inside the frame", len(inside), 3)
+        records = frame_records(bench, frame)
+        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.GATE_TAG]
+        env.log.info("%d records, %d gate tags", len(records), len(tags))
+        check.eq("gate tags written", len(tags), len(inside))
+        check.eq("frame records", records, lmode.frame_records(frame, [], edges=edges))
+        stage, _ = await bench.read_counters()
+        check.eq("LOST_OTHER", stage[IDX["LOST_OTHER"]], 0)
+        check.finish()
+
+    await watchdog(body(), 60000, "test_gate_edge_before_far_start")
+
+
+@cocotb.test()
+async def test_gate_edge_after_early_open(dut):
+    """The time base is held 500 LSB before the start of an armed frame, and singles calibrated up to 1023 LSB ahead
+    of it open the frame. A gate edge in that held time is stamped before the start, so it only updates the gate
+    levels, and the three edges stamped inside the frame once the time base runs again are written as gate tags."""
+    env = Env(dut, seed=86)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(horizon=1, identity_time=True))
+        for entries in bench.calib:
+            entries[PRIME], entries[PROBE] = PRIME_ENTRY, PROBE_ENTRY
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        env.timebase = SteppedTimeBase(env)
+        cpl = bench.scanner.crystals_per_link
+
+        # Arm a frame the shortest lead ahead of the held time base
+        await quiet_links(env)
+        env.timebase.held = True
+        held = env.timebase.now
+        start = held + regs.ARM_LEAD_MIN
+        stop = start + FRAME_LENGTH
+        number = bench.frame_number
+        bench.frame_number += 1
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        await bench.arm(start, stop, number)
+        frame = sc.stream.Frame(start, stop, number)
+
+        # Step the held time base to 500 LSB before the start and open the frame with singles calibrated past it
+        early = start - 500
+        env.timebase.steps[env.cycle + 1] = (early, True)
+        await env.wait_cycles(4)
+        first = env.cycle + 2
+        for link in range(env.links):
+            for words in ramp_packets(env, cpl, link, early):
+                env.queue_packet(link, words, first)
+        await env.wait_cycles(400)
+        check.eq("time base while the frame opens", env.timebase.now, early)
+        check.eq("STATUS.OPEN with the time base before the start", await env.read(regs.STATUS) & regs.ST_OPEN,
+                 regs.ST_OPEN)
+
+        # Change the gates before the start, then three times inside the frame once the time base runs
+        env.plan_gate(env.cycle + 10, 0x1)
+        await env.wait_cycles(100)
+        env.timebase.held = False
+        for link in range(env.links):
+            env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        for offset, levels in ((40_000, 0x3), (120_000, 0x2), (200_000, 0x6)):
+            env.plan_gate(env.cycle + int((start + offset - env.timebase.now) / CLOCK_LSB), levels)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000 + 2 * sc.stats.dump_beats(env.links, cpl))
+        await env.wait_cycles(300)
+        await bench.ring.poll()
+
+        # Require a gate tag for each edge inside the frame, as the model writes them
+        edges = lmode.gate_edges(env.gate_samples)
+        inside = [e for e in edges if frame.contains(e.stamp & TIME_MASK)]
+        check.eq("gate edges in all", len(edges), 4)
+        check.eq("gate edges inside the frame", len(inside), 3)
+        records = frame_records(bench, frame)
+        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.GATE_TAG]
+        expected = [lmode.decode(r) for r in lmode.frame_records(frame, [], edges=edges)
+                    if lmode.record_type(r) == lmode.GATE_TAG]
+        env.log.info("%d records, %d gate tags", len(records), len(tags))
+        check.eq("gate tags", tags, expected)
+        stage, _ = await bench.read_counters()
+        check.eq("LOST_OTHER", stage[IDX["LOST_OTHER"]], 0)
+        check.finish()
+
+    await watchdog(body(), 60000, "test_gate_edge_after_early_open")
