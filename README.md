@@ -178,6 +178,7 @@ each layout build has the same start and end points as at the default build. `SH
 | A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
 | `test_idle_timeout_meets_record` bounds the lag from a record's trigger to its idle buffer's writes from below only (the status write after, and a padded last beat no earlier than, `IDLE_TIMEOUT` + 6 cycles after the trigger's trailer), 48 cycles below the lag of 118 cycles seen | the specification gives no cycle in which a record enters its buffer and no write timing of the list-mode master; the test also checks that the lag is equal for every idle buffer and the buffer grouping against the model |
 | `RELEASED` of a link disabled and enabled again may fall short of the model by the singles a lane FIFO flush can catch | the flush depends on timing the ports do not show; every other counter of the link must match the model exactly |
+| `reorder_tests.py::test_late_behind_newest` and `corner_tests.py::test_late_behind_new_threshold` fail: a single that reaches the reorder buffer within two cycles of the heartbeat or single that moved `T`, and precedes the new `T - HORIZON` but not the floor already sent, is kept and merged instead of counted in `LATE_SINGLES` (row T23 of `doc/design_review.rst`) | the merged order is kept. Registering `T - HORIZON` with the new `T` fixes the case in the reorder bench, but it moves a lane's floors a cycle earlier after a link enable, and the merge node assertion `FloorMonotonic`, which allows a floor to step back only in the cycle after a child's side changes, then fails in `test_arm_lead_after_enable`; the fix waits until that assertion follows the tree's settle window after an enable |
 | The loss totals past 2^24 - 1 and the descriptor index wrap at 2^32 are tested at the top level from values loaded into the list-mode flops through the simulator (`test_release.py`), not reached by counting | 2^24 lost events or 2^32 buffers take far too long to simulate; the values are loaded where nothing is in flight, and the count itself is run to 2^24 in the unit bench by `make lmode-long`. A fault in how the block reaches those states by counting would not be seen |
 | `delay_tests.py::test_line_full_output_held` fails: while the output is held, copies whose windows the input floor has closed still count against the delay line, so a full line drops copies (3 in the test) that Coincidence engines keeps (row T25 of `doc/design_review.rst`) | keeping closed copies out of the count needs their times beyond `delay_depth` or a second RAM port, and a full line needs about 1,024 singles within `DELAY`, far above rated load; the specification is to state when a copy leaves the line. The test is listed in `KNOWN_ISSUES` of `dv/tests/delay/test_delay.py` |
 | bx_calib compares a registered copy of the lane floor, so for about two cycles after the floor reaches the swap time a single before it can still take the old bank instead of being dropped as late (found by reading the RTL, not simulated) | the specification gives no cycle for the floor at bank selection, so no test can expect it; such a single is in most cases late at the reorder buffer already |
