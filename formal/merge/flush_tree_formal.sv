@@ -12,81 +12,19 @@ module flush_tree_formal (
 );
 
   import bx_pkg::*;
+  `define MERGE_HARNESS_LANES
+  `define MERGE_HARNESS_FLUSH
+  `include "merge_harness.svh"
 
-  localparam int unsigned LINKS = 4;
   localparam int unsigned NODES = LINKS - 1;
-  localparam bx_cfg_t CFG = '{
-      links: LINKS,
-      crystals_per_link: BX_CFG_DEFAULT.crystals_per_link,
-      window_depth: BX_CFG_DEFAULT.window_depth,
-      tof_bins_max: BX_CFG_DEFAULT.tof_bins_max,
-      delay_depth: BX_CFG_DEFAULT.delay_depth,
-      hist_sets: BX_CFG_DEFAULT.hist_sets,
-      hist_ways: BX_CFG_DEFAULT.hist_ways,
-      hist_mshrs: BX_CFG_DEFAULT.hist_mshrs,
-      hist_pending_depth: BX_CFG_DEFAULT.hist_pending_depth,
-      hist_write_depth: BX_CFG_DEFAULT.hist_write_depth
-  };
 
-  // Tracked singles carry their mark in the crystal field
-  localparam bx_crystal_t MARK_A = bx_crystal_t'(1);
-  localparam bx_crystal_t MARK_B = bx_crystal_t'(2);
-
-  logic                        started = 1'b0;
-
-  logic            [LINKS-1:0] lane_ready;
-  bx_single_item_t [LINKS-1:0] lane_item;
-  logic            [LINKS-1:0] lane_accept;
   logic                        root_valid;
-  bx_single_t                  root_head;
-  logic                        root_pop;
-
-  logic            [  LINKS-1:0][1:0] lane_count;
-  bx_single_t      [  LINKS-1:0][1:0] lane_entry;
-  logic            [    NODES:1][1:0] node_count;
-  bx_single_t      [    NODES:1][1:0] node_entry;
-  logic            [  LINKS-1:0]      lane_leave;
-  bx_single_t      [  LINKS-1:0]      lane_head;
-
-  logic            [        4:0] inside_q;
-  logic            [        4:0] inside_next;
-  logic                        a_enter;
-  logic                        a_enter_enabled;
-  logic                        a_entered_q;
-  logic                        a_first_q;
-  logic                        a_left_q;
-  logic                        a_discarded_q;
-  logic                        a_popped_q;
-  bx_time_t                    a_time_q;
-  bx_link_t                    a_link_q;
-  logic                        b_enter;
-  logic                        b_enter_enabled;
-  logic                        b_entered_q;
-  logic                        b_left_q;
-  logic                        b_discarded_q;
-  logic                        b_popped_q;
-  bx_time_t                    b_time_q;
-  bx_link_t                    b_link_q;
-  logic                        a_leave;
-  logic                        b_leave;
-  logic                        pop_a;
-  logic                        pop_b;
-  logic                        a_inside;
-  logic                        b_inside;
-
-  always_ff @(posedge clk_i) started <= 1'b1;
-
-  // Lane items from the harness inputs, with the link field equal to the lane as link receive sets it
-  always_comb begin
-    for (int lane = 0; lane < LINKS; lane++) begin
-      lane_item[lane].kind = single_in[lane] ? ITEM_SINGLE : ITEM_MARKER;
-      lane_item[lane].single.timestamp = time_in[lane];
-      lane_item[lane].single.link = LINK_W'(lane);
-      lane_item[lane].single.crystal = (mark_a_in[lane] ? MARK_A : '0) | (mark_b_in[lane] ? MARK_B : '0);
-      lane_item[lane].single.energy = '0;
-    end
-  end
-  assign lane_accept = valid_in & lane_ready;
+  logic       [LINKS-1:0][1:0] lane_count;
+  bx_single_t [LINKS-1:0][1:0] lane_entry;
+  logic       [  NODES:1][1:0] node_count;
+  bx_single_t [  NODES:1][1:0] node_entry;
+  logic       [       4:0]     inside_q;
+  logic       [       4:0]     inside_next;
 
   bx_merge_tree #(
       .CFG(CFG)
@@ -119,32 +57,6 @@ module flush_tree_formal (
     assign node_entry[node] = u_tree.g_node[node].u_node.entry_q;
   end
 
-  // Tracked singles entering, leaving a lane head and leaving the root
-  always_comb begin
-    a_enter = 1'b0;
-    b_enter = 1'b0;
-    a_enter_enabled = 1'b0;
-    b_enter_enabled = 1'b0;
-    a_leave = 1'b0;
-    b_leave = 1'b0;
-    for (int lane = 0; lane < LINKS; lane++) begin
-      if (lane_accept[lane] && mark_a_in[lane]) begin
-        a_enter = 1'b1;
-        a_enter_enabled = enable_in[lane];
-      end
-      if (lane_accept[lane] && mark_b_in[lane]) begin
-        b_enter = 1'b1;
-        b_enter_enabled = enable_in[lane];
-      end
-      a_leave |= lane_leave[lane] && (lane_head[lane].crystal == MARK_A);
-      b_leave |= lane_leave[lane] && (lane_head[lane].crystal == MARK_B);
-    end
-  end
-  assign pop_a    = root_pop && (root_head.crystal == MARK_A);
-  assign pop_b    = root_pop && (root_head.crystal == MARK_B);
-  assign a_inside = a_entered_q && !a_discarded_q && !a_popped_q;
-  assign b_inside = b_entered_q && !b_discarded_q && !b_popped_q;
-
   // Singles held after this cycle, less those a disable discards from the lane heads
   always_comb begin
     inside_next = inside_q - 5'(root_pop);
@@ -156,69 +68,12 @@ module flush_tree_formal (
     end
   end
 
-  // Marks used once and only on singles
-  always_comb begin
-    if (started) begin
-      assume ((mark_a_in & (mark_a_in - 1'b1)) == '0);
-      assume ((mark_b_in & (mark_b_in - 1'b1)) == '0);
-      for (int lane = 0; lane < LINKS; lane++) begin
-        if (mark_a_in[lane] || mark_b_in[lane]) begin
-          assume (valid_in[lane] && single_in[lane]);
-          assume (!(mark_a_in[lane] && mark_b_in[lane]));
-        end
-        if (mark_a_in[lane]) begin
-          assume (!a_entered_q);
-        end
-        if (mark_b_in[lane]) begin
-          assume (!b_entered_q);
-        end
-      end
-    end
-  end
-
   // Harness bookkeeping
   always_ff @(posedge clk_i) begin
     if (!started) begin
       inside_q <= '0;
-      a_entered_q <= 1'b0;
-      a_left_q <= 1'b0;
-      a_discarded_q <= 1'b0;
-      a_popped_q <= 1'b0;
-      b_entered_q <= 1'b0;
-      b_left_q <= 1'b0;
-      b_discarded_q <= 1'b0;
-      b_popped_q <= 1'b0;
     end else begin
       inside_q <= inside_next;
-      for (int lane = 0; lane < LINKS; lane++) begin
-        if (lane_accept[lane] && mark_a_in[lane]) begin
-          a_time_q <= time_in[lane];
-          a_link_q <= LINK_W'(lane);
-        end
-        if (lane_accept[lane] && mark_b_in[lane]) begin
-          b_time_q <= time_in[lane];
-          b_link_q <= LINK_W'(lane);
-        end
-      end
-
-      // A disable discards a tracked single until it leaves its lane head
-      if (a_enter) begin
-        a_entered_q <= 1'b1;
-        a_first_q <= !b_entered_q;
-        a_discarded_q <= !a_enter_enabled;
-      end else if (a_entered_q && !a_left_q && !enable_in[a_link_q]) begin
-        a_discarded_q <= 1'b1;
-      end
-      if (b_enter) begin
-        b_entered_q <= 1'b1;
-        b_discarded_q <= !b_enter_enabled;
-      end else if (b_entered_q && !b_left_q && !enable_in[b_link_q]) begin
-        b_discarded_q <= 1'b1;
-      end
-      a_left_q   <= a_left_q || a_leave;
-      b_left_q   <= b_left_q || b_leave;
-      a_popped_q <= a_popped_q || pop_a;
-      b_popped_q <= b_popped_q || pop_b;
     end
   end
 
@@ -268,11 +123,6 @@ module flush_tree_formal (
       end
     end
     return rank;
-  endfunction
-
-  // Lanes feeding a node of the four-link heap, leaves numbered from LINKS
-  function automatic logic below(int node, int lane);
-    return ((LINKS + lane) >> ((node == 1) ? 2 : 1)) == node;
   endfunction
 
   logic [4:0] held;

@@ -77,3 +77,4 @@ merge_formal.sv
 tree_bmc.sv
 flush_formal.sv
 flush_tree_formal.sv
+merge_harness.svh

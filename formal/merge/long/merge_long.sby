@@ -28,3 +28,4 @@ prep -top flush_formal
 ../../../rtl/bx_frame_gate.sv
 ../../../rtl/bx_merge.sv
 ../flush_formal.sv
+../merge_harness.svh
