@@ -18,37 +18,13 @@ module flush_formal #(
 
   import bx_pkg::*;
 
-  localparam int unsigned LINKS = 4;
-  localparam bx_cfg_t CFG = '{
-      links: LINKS,
-      crystals_per_link: BX_CFG_DEFAULT.crystals_per_link,
-      window_depth: BX_CFG_DEFAULT.window_depth,
-      tof_bins_max: BX_CFG_DEFAULT.tof_bins_max,
-      delay_depth: BX_CFG_DEFAULT.delay_depth,
-      hist_sets: BX_CFG_DEFAULT.hist_sets,
-      hist_ways: BX_CFG_DEFAULT.hist_ways,
-      hist_mshrs: BX_CFG_DEFAULT.hist_mshrs,
-      hist_pending_depth: BX_CFG_DEFAULT.hist_pending_depth,
-      hist_write_depth: BX_CFG_DEFAULT.hist_write_depth
-  };
+  `define MERGE_HARNESS_LANES
+  `define MERGE_HARNESS_FLUSH
+  `include "merge_harness.svh"
 
-  // Tracked singles carry their mark in the crystal field
-  localparam bx_crystal_t MARK_A = bx_crystal_t'(1);
-  localparam bx_crystal_t MARK_B = bx_crystal_t'(2);
-
-  logic                        started = 1'b0;
-
-  logic            [LINKS-1:0] lane_ready;
-  bx_single_item_t [LINKS-1:0] lane_item;
-  logic            [LINKS-1:0] lane_accept;
   logic                        out_valid;
   bx_single_item_t             out_item;
   logic                        frame_close_event;
-
-  logic                        root_pop;
-  bx_single_t                  root_head;
-  logic            [LINKS-1:0] lane_leave;
-  bx_single_t      [LINKS-1:0] lane_head;
   logic                        tree_empty;
 
   logic            [LINKS-1:0] enable_q;
@@ -61,45 +37,7 @@ module flush_formal #(
   logic                        last_pop_valid_q;
   bx_time_t                    last_pop_time_q;
   bx_link_t                    last_pop_link_q;
-
-  logic                        a_enter;
-  logic                        a_enter_enabled;
-  logic                        b_enter_enabled;
   logic                        order_valid_q;
-  logic                        a_entered_q;
-  logic                        a_first_q;
-  logic                        a_left_q;
-  logic                        a_discarded_q;
-  logic                        a_popped_q;
-  bx_time_t                    a_time_q;
-  bx_link_t                    a_link_q;
-  logic                        b_enter;
-  logic                        b_entered_q;
-  logic                        b_left_q;
-  logic                        b_discarded_q;
-  logic                        b_popped_q;
-  bx_time_t                    b_time_q;
-  bx_link_t                    b_link_q;
-  logic                        a_leave;
-  logic                        b_leave;
-  logic                        pop_a;
-  logic                        pop_b;
-  logic                        a_inside;
-  logic                        b_inside;
-
-  always_ff @(posedge clk_i) started <= 1'b1;
-
-  // Lane items from the harness inputs, with the link field equal to the lane as link receive sets it
-  always_comb begin
-    for (int lane = 0; lane < LINKS; lane++) begin
-      lane_item[lane].kind = single_in[lane] ? ITEM_SINGLE : ITEM_MARKER;
-      lane_item[lane].single.timestamp = time_in[lane];
-      lane_item[lane].single.link = LINK_W'(lane);
-      lane_item[lane].single.crystal = (mark_a_in[lane] ? MARK_A : '0) | (mark_b_in[lane] ? MARK_B : '0);
-      lane_item[lane].single.energy = '0;
-    end
-  end
-  assign lane_accept = valid_in & lane_ready;
 
   bx_merge #(
       .CFG(CFG)
@@ -139,51 +77,13 @@ module flush_formal #(
   end
   assign tree_empty = &buffer_empty;
 
-  // Lane of a tracked single entering in this cycle
-  always_comb begin
-    a_enter = 1'b0;
-    b_enter = 1'b0;
-    a_enter_enabled = 1'b0;
-    b_enter_enabled = 1'b0;
-    a_leave = 1'b0;
-    b_leave = 1'b0;
-    for (int lane = 0; lane < LINKS; lane++) begin
-      if (lane_accept[lane] && mark_a_in[lane]) begin
-        a_enter = 1'b1;
-        a_enter_enabled = enable_in[lane];
-      end
-      if (lane_accept[lane] && mark_b_in[lane]) begin
-        b_enter = 1'b1;
-        b_enter_enabled = enable_in[lane];
-      end
-      a_leave |= lane_leave[lane] && (lane_head[lane].crystal == MARK_A);
-      b_leave |= lane_leave[lane] && (lane_head[lane].crystal == MARK_B);
-    end
-  end
+  assign steady = settled_q && (enable_in == enable_q);
 
-  assign pop_a    = root_pop && (root_head.crystal == MARK_A);
-  assign pop_b    = root_pop && (root_head.crystal == MARK_B);
-  assign steady   = settled_q && (enable_in == enable_q);
-  assign a_inside = a_entered_q && !a_discarded_q && !a_popped_q;
-  assign b_inside = b_entered_q && !b_discarded_q && !b_popped_q;
-
-  // Lane promises per enabled period, the live-time window, marks used once and the frame protocol
+  // Lane promises per enabled period, the live-time window and the frame protocol
   always_comb begin
     if (started) begin
-      assume ((mark_a_in & (mark_a_in - 1'b1)) == '0);
-      assume ((mark_b_in & (mark_b_in - 1'b1)) == '0);
       assume (!(arm_in && busy_q));
       for (int lane = 0; lane < LINKS; lane++) begin
-        if (mark_a_in[lane] || mark_b_in[lane]) begin
-          assume (valid_in[lane] && single_in[lane]);
-          assume (!(mark_a_in[lane] && mark_b_in[lane]));
-        end
-        if (mark_a_in[lane]) begin
-          assume (!a_entered_q);
-        end
-        if (mark_b_in[lane]) begin
-          assume (!b_entered_q);
-        end
         if (lane_accept[lane]) begin
           assume (bx_time_t'(time_in[lane] - reference_q) < bx_time_t'(WINDOW));
           if (sent_valid_q[lane] && enable_in[lane]) begin
@@ -204,14 +104,6 @@ module flush_formal #(
       order_valid_q <= 1'b0;
       last_pop_valid_q <= 1'b0;
       reference_q <= '1;
-      a_entered_q <= 1'b0;
-      a_left_q <= 1'b0;
-      a_discarded_q <= 1'b0;
-      a_popped_q <= 1'b0;
-      b_entered_q <= 1'b0;
-      b_left_q <= 1'b0;
-      b_discarded_q <= 1'b0;
-      b_popped_q <= 1'b0;
     end else begin
       // Restart each lane promise at a disable
       for (int lane = 0; lane < LINKS; lane++) begin
@@ -220,14 +112,6 @@ module flush_formal #(
         end else if (lane_accept[lane]) begin
           sent_valid_q[lane] <= 1'b1;
           sent_time_q[lane]  <= time_in[lane];
-        end
-        if (lane_accept[lane] && mark_a_in[lane]) begin
-          a_time_q <= time_in[lane];
-          a_link_q <= LINK_W'(lane);
-        end
-        if (lane_accept[lane] && mark_b_in[lane]) begin
-          b_time_q <= time_in[lane];
-          b_link_q <= LINK_W'(lane);
         end
       end
 
@@ -251,25 +135,6 @@ module flush_formal #(
       end else if (frame_close_event) begin
         busy_q <= 1'b0;
       end
-
-      // Follow the tracked singles, which a disable discards until they leave their lane head
-      if (a_enter) begin
-        a_entered_q <= 1'b1;
-        a_first_q <= !b_entered_q;
-        a_discarded_q <= !a_enter_enabled;
-      end else if (a_entered_q && !a_left_q && !enable_in[a_link_q]) begin
-        a_discarded_q <= 1'b1;
-      end
-      if (b_enter) begin
-        b_entered_q <= 1'b1;
-        b_discarded_q <= !b_enter_enabled;
-      end else if (b_entered_q && !b_left_q && !enable_in[b_link_q]) begin
-        b_discarded_q <= 1'b1;
-      end
-      a_left_q   <= a_left_q || a_leave;
-      b_left_q   <= b_left_q || b_leave;
-      a_popped_q <= a_popped_q || pop_a;
-      b_popped_q <= b_popped_q || pop_b;
     end
   end
 

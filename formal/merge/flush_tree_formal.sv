@@ -12,6 +12,7 @@ module flush_tree_formal (
 );
 
   import bx_pkg::*;
+
   `define MERGE_HARNESS_LANES
   `define MERGE_HARNESS_FLUSH
   `include "merge_harness.svh"

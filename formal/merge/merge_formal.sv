@@ -23,39 +23,17 @@ module merge_formal #(
 
   import bx_pkg::*;
 
-  localparam int unsigned LINKS = 4;
-  localparam bx_cfg_t CFG = '{
-      links: LINKS,
-      crystals_per_link: BX_CFG_DEFAULT.crystals_per_link,
-      window_depth: BX_CFG_DEFAULT.window_depth,
-      tof_bins_max: BX_CFG_DEFAULT.tof_bins_max,
-      delay_depth: BX_CFG_DEFAULT.delay_depth,
-      hist_sets: BX_CFG_DEFAULT.hist_sets,
-      hist_ways: BX_CFG_DEFAULT.hist_ways,
-      hist_mshrs: BX_CFG_DEFAULT.hist_mshrs,
-      hist_pending_depth: BX_CFG_DEFAULT.hist_pending_depth,
-      hist_write_depth: BX_CFG_DEFAULT.hist_write_depth
-  };
+  `define MERGE_HARNESS_LANES
+  `include "merge_harness.svh"
 
-  // Tracked singles carry their mark in the crystal field
-  localparam bx_crystal_t MARK_A = bx_crystal_t'(1);
-  localparam bx_crystal_t MARK_B = bx_crystal_t'(2);
-
-  logic                        started = 1'b0;
-
-  logic            [LINKS-1:0] lane_ready;
-  bx_single_item_t [LINKS-1:0] lane_item;
-  logic            [LINKS-1:0] lane_accept;
   logic            [LINKS-1:0] head_valid;
   logic            [LINKS-1:0] head_ready;
   bx_single_item_t [LINKS-1:0] head_item;
 
   logic                        root_valid;
-  bx_single_t                  root_head;
   bx_time_t                    root_floor;
   logic                        root_floor_valid;
   logic                        root_infinite;
-  logic                        root_pop;
 
   logic                        out_valid;
   bx_single_item_t             out_item;
@@ -78,25 +56,12 @@ module merge_formal #(
   logic                        last_out_single_q;
   bx_link_t                    last_out_link_q;
 
-  logic                        a_entered_q;
-  logic                        a_popped_q;
   logic                        a_emitted_q;
-  logic                        a_first_q;
-  bx_time_t                    a_time_q;
-  bx_link_t                    a_link_q;
-  logic                        b_entered_q;
-  logic                        b_popped_q;
   logic                        b_emitted_q;
-  bx_time_t                    b_time_q;
-  bx_link_t                    b_link_q;
 
   logic            [      4:0] inside_q;
   logic            [      1:0] age_q;
   logic            [      2:0] lane_push_count;
-  logic                        a_enter;
-  logic                        b_enter;
-  logic                        pop_a;
-  logic                        pop_b;
   logic                        out_a;
   logic                        out_b;
   logic                        a_before_b;
@@ -106,20 +71,6 @@ module merge_formal #(
   logic            [      2:0] gate_dropped;
   logic                        gate_merged;
   logic                        gate_emit;
-
-  always_ff @(posedge clk_i) started <= 1'b1;
-
-  // Lane items from the harness inputs, with the link field equal to the lane as link receive sets it
-  always_comb begin
-    for (int lane = 0; lane < LINKS; lane++) begin
-      lane_item[lane].kind = single_in[lane] ? ITEM_SINGLE : ITEM_MARKER;
-      lane_item[lane].single.timestamp = time_in[lane];
-      lane_item[lane].single.link = LINK_W'(lane);
-      lane_item[lane].single.crystal = (mark_a_in[lane] ? MARK_A : '0) | (mark_b_in[lane] ? MARK_B : '0);
-      lane_item[lane].single.energy = '0;
-      lane_accept[lane] = valid_in[lane] && lane_ready[lane];
-    end
-  end
 
   // Lanes, tree and gate wired as in bx_merge, with shallower lane FIFOs
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
@@ -208,19 +159,13 @@ module merge_formal #(
 
   assign out_take = out_valid && out_ready_in;
 
-  // Tracked singles at the lane inputs, the root and the gate output
+  // Singles entering the lanes, and tracked singles at the gate output
   always_comb begin
-    a_enter = 1'b0;
-    b_enter = 1'b0;
     lane_push_count = '0;
     for (int lane = 0; lane < LINKS; lane++) begin
       lane_push_count += 3'(lane_accept[lane] && single_in[lane] && enable_in[lane]);
-      a_enter |= lane_accept[lane] && mark_a_in[lane];
-      b_enter |= lane_accept[lane] && mark_b_in[lane];
     end
   end
-  assign pop_a = root_pop && (root_head.crystal == MARK_A);
-  assign pop_b = root_pop && (root_head.crystal == MARK_B);
   assign out_a = out_take && (out_item.kind == ITEM_SINGLE) && (out_item.single.crystal == MARK_A);
   assign out_b = out_take && (out_item.kind == ITEM_SINGLE) && (out_item.single.crystal == MARK_B);
 
@@ -237,22 +182,10 @@ module merge_formal #(
   always_comb begin
     if (started) begin
       assume (enable_in == enable_q);
-      assume ((mark_a_in & (mark_a_in - 1'b1)) == '0);
-      assume ((mark_b_in & (mark_b_in - 1'b1)) == '0);
       assume (!(arm_in && busy_q));
       for (int lane = 0; lane < LINKS; lane++) begin
         if (!enable_in[lane]) begin
           assume (!valid_in[lane]);
-        end
-        if (mark_a_in[lane] || mark_b_in[lane]) begin
-          assume (valid_in[lane] && single_in[lane]);
-          assume (!(mark_a_in[lane] && mark_b_in[lane]));
-        end
-        if (mark_a_in[lane]) begin
-          assume (!a_entered_q);
-        end
-        if (mark_b_in[lane]) begin
-          assume (!b_entered_q);
         end
         if (lane_accept[lane]) begin
           assume (bx_time_t'(time_in[lane] - reference_q) < bx_time_t'(WINDOW));
@@ -272,11 +205,7 @@ module merge_formal #(
       busy_q <= 1'b0;
       last_pop_valid_q <= 1'b0;
       last_out_valid_q <= 1'b0;
-      a_entered_q <= 1'b0;
-      a_popped_q <= 1'b0;
       a_emitted_q <= 1'b0;
-      b_entered_q <= 1'b0;
-      b_popped_q <= 1'b0;
       b_emitted_q <= 1'b0;
       reference_q <= '1;
       inside_q <= '0;
@@ -286,27 +215,12 @@ module merge_formal #(
         age_q <= age_q + 1'b1;
       end
       inside_q <= inside_q + 5'(lane_push_count) - 5'(root_pop);
-      // Record lane promises and tracked entries
+      // Record lane promises
       for (int lane = 0; lane < LINKS; lane++) begin
         if (lane_accept[lane]) begin
           sent_valid_q[lane] <= 1'b1;
           sent_time_q[lane]  <= time_in[lane];
-          if (mark_a_in[lane]) begin
-            a_time_q <= time_in[lane];
-            a_link_q <= LINK_W'(lane);
-          end
-          if (mark_b_in[lane]) begin
-            b_time_q <= time_in[lane];
-            b_link_q <= LINK_W'(lane);
-          end
         end
-      end
-      if (a_enter) begin
-        a_entered_q <= 1'b1;
-        a_first_q   <= !b_entered_q;
-      end
-      if (b_enter) begin
-        b_entered_q <= 1'b1;
       end
 
       // Move the window with the root
@@ -316,8 +230,6 @@ module merge_formal #(
         last_pop_time_q <= root_head.timestamp;
         last_pop_link_q <= root_head.link;
       end
-      a_popped_q  <= a_popped_q || pop_a;
-      b_popped_q  <= b_popped_q || pop_b;
       a_emitted_q <= a_emitted_q || out_a;
       b_emitted_q <= b_emitted_q || out_b;
 
@@ -540,11 +452,6 @@ module merge_formal #(
 
     function automatic logic [KEY_W-1:0] key(bx_time_t time_value, bx_link_t link);
       return {ahead(time_value), link};
-    endfunction
-
-    // Lanes feeding a node of the four-link heap, leaves numbered from LINKS
-    function automatic logic below(int node, int lane);
-      return ((LINKS + lane) >> ((node == 1) ? 2 : 1)) == node;
     endfunction
 
     // Buffer position of a tracked single, smaller nearer the root

@@ -12,19 +12,7 @@ module tree_bmc_formal #(
 
   import bx_pkg::*;
 
-  localparam int unsigned LINKS = 4;
-  localparam bx_cfg_t CFG = '{
-      links: LINKS,
-      crystals_per_link: BX_CFG_DEFAULT.crystals_per_link,
-      window_depth: BX_CFG_DEFAULT.window_depth,
-      tof_bins_max: BX_CFG_DEFAULT.tof_bins_max,
-      delay_depth: BX_CFG_DEFAULT.delay_depth,
-      hist_sets: BX_CFG_DEFAULT.hist_sets,
-      hist_ways: BX_CFG_DEFAULT.hist_ways,
-      hist_mshrs: BX_CFG_DEFAULT.hist_mshrs,
-      hist_pending_depth: BX_CFG_DEFAULT.hist_pending_depth,
-      hist_write_depth: BX_CFG_DEFAULT.hist_write_depth
-  };
+  `include "merge_harness.svh"
 
   // Times straddle the wrap of the 48-bit count
   localparam bx_time_t BASE = '1 - bx_time_t'(2 ** (OFFSET_W - 1) - 1);
