@@ -9,7 +9,7 @@ from env import Env, watchdog
 from feature_tests import bench_up, with_records
 from model import lmode, lor, pipeline, regs
 from model.timebase import sext
-from spec_tests import ReadWatch, in_region
+from spec_tests import PlacedHistograms, ReadWatch, in_region
 from top_tests import frame_records, full_check
 
 IDX = pipeline.STAGE
@@ -31,9 +31,11 @@ LOSS_PRESET = (lmode.SAT24 - 40, lmode.SAT24 - 2)
 FIRST_INDEX = (1 << 32) - 2
 
 
-class PlaneBench(sc.Bench):
+class PlaneBench(PlacedHistograms, sc.Bench):
     """Bench with a ring-difference table that gives plane sums below zero, and histograms placed for the planes
     they wrap to."""
+
+    hist_bases = {sc.HIST_BASE_PROMPT: PLANE_PROMPT, sc.HIST_BASE_DELAYED: PLANE_DELAYED}
 
     def __init__(self, env, cfg=None):
         super().__init__(env, cfg)
@@ -42,7 +44,7 @@ class PlaneBench(sc.Bench):
             g.ring_diff[delta + 256] = lor.ring_entry(True, offset)
         self.settings.hist_base_prompt = PLANE_PROMPT
         self.settings.hist_base_delayed = PLANE_DELAYED
-        self.extent = 2 * (1 << 18) * g.views * g.radial_bins * g.tof_bins
+        self.hist_extent = 2 * (1 << 18) * g.views * g.radial_bins * g.tof_bins
 
     async def program(self):
         await super().program()
@@ -50,28 +52,6 @@ class PlaneBench(sc.Bench):
                                  (regs.HIST_BASE_D_LO, regs.HIST_BASE_D_HI, PLANE_DELAYED)):
             await self.env.write(low, value & 0xFFFFFFFF)
             await self.env.write(high, value >> 32)
-
-    def real_base(self, base):
-        return {sc.HIST_BASE_PROMPT: PLANE_PROMPT, sc.HIST_BASE_DELAYED: PLANE_DELAYED}.get(base, base)
-
-    def histogram(self, base):
-        real = self.real_base(base)
-        out = {}
-        for line, value in self.env.memory.lines.items():
-            address = line << 5
-            if value and in_region(address, real, self.extent):
-                for i in range(16):
-                    count = (value >> (16 * i)) & 0xFFFF
-                    if count:
-                        out[address + 2 * i] = count
-        return out
-
-    def zero_histograms(self):
-        memory = self.env.memory
-        for real in (PLANE_PROMPT, PLANE_DELAYED):
-            for line in [l for l in memory.lines if in_region(l << 5, real, self.extent)]:
-                del memory.lines[line]
-        self.hist_initial = {0: {}, 1: {}}
 
 
 def plane_sums(geometry, binned):
@@ -128,9 +108,10 @@ async def test_plane_sum_below_zero(dut):
         # Check every histogram write lands in its class's histogram
         for cycle, address, line, _ in env.hist.write_log:
             check.true(f"histogram write of 0x{line << 5:x} at cycle {cycle} outside both histograms",
-                       in_region(line << 5, PLANE_PROMPT, bench.extent)
-                       or in_region(line << 5, PLANE_DELAYED, bench.extent))
-        wrapped = sum(1 for address in prediction.hist_prompt.counts if address - PLANE_PROMPT >= bench.extent // 2)
+                       in_region(line << 5, PLANE_PROMPT, bench.hist_extent)
+                       or in_region(line << 5, PLANE_DELAYED, bench.hist_extent))
+        wrapped = sum(1 for address in prediction.hist_prompt.counts
+                      if address - PLANE_PROMPT >= bench.hist_extent // 2)
         env.log.info("%d pairs binned, %d with a plane sum below zero (lowest %d), %d prompt counters in the planes "
                      "from 2^17 up, %d ring and %d radial drops", len(sums), len(below), min(values), wrapped,
                      stage[IDX["RING_DROPS"]], stage[IDX["RADIAL_DROPS"]])

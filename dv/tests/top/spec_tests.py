@@ -360,8 +360,40 @@ class HighRing(sc.RingHost):
         return lines
 
 
-class HighBench(sc.Bench):
+class PlacedHistograms:
+    """Histogram reads and clears for a bench whose histograms sit at bases of its own. A bench sets hist_bases,
+    from each nominal base to where it places that histogram, and hist_extent, the bytes each one covers."""
+
+    hist_bases = {}
+    hist_extent = sc.HIST_SPAN
+
+    def real_base(self, base):
+        return self.hist_bases.get(base, base)
+
+    def histogram(self, base):
+        real = self.real_base(base)
+        out = {}
+        for line, value in self.env.memory.lines.items():
+            address = line << 5
+            if value and in_region(address, real, self.hist_extent):
+                for i in range(16):
+                    count = (value >> (16 * i)) & 0xFFFF
+                    if count:
+                        out[address + 2 * i] = count
+        return out
+
+    def zero_histograms(self):
+        memory = self.env.memory
+        for real in self.hist_bases.values():
+            for line in [l for l in memory.lines if in_region(l << 5, real, self.hist_extent)]:
+                del memory.lines[line]
+        self.hist_initial = {0: {}, 1: {}}
+
+
+class HighBench(PlacedHistograms, sc.Bench):
     """Bench with every memory base above 4 GiB and the low address bits of each base register set."""
+
+    hist_bases = {sc.HIST_BASE_PROMPT: HIGH_PROMPT, sc.HIST_BASE_DELAYED: HIGH_DELAYED}
 
     def __init__(self, env, cfg=None):
         super().__init__(env, cfg)
@@ -378,28 +410,6 @@ class HighBench(sc.Bench):
                                           (regs.STATS_BASE_LO, regs.STATS_BASE_HI, HIGH_STATS, 0x1F)):
             await self.env.write(low, (value | ignored) & 0xFFFFFFFF)
             await self.env.write(high, value >> 32)
-
-    def real_base(self, base):
-        return {sc.HIST_BASE_PROMPT: HIGH_PROMPT, sc.HIST_BASE_DELAYED: HIGH_DELAYED}.get(base, base)
-
-    def histogram(self, base):
-        real = self.real_base(base)
-        out = {}
-        for line, value in self.env.memory.lines.items():
-            address = line << 5
-            if value and in_region(address, real, sc.HIST_SPAN):
-                for i in range(16):
-                    count = (value >> (16 * i)) & 0xFFFF
-                    if count:
-                        out[address + 2 * i] = count
-        return out
-
-    def zero_histograms(self):
-        memory = self.env.memory
-        for real in (HIGH_PROMPT, HIGH_DELAYED):
-            for line in [l for l in memory.lines if in_region(l << 5, real, sc.HIST_SPAN)]:
-                del memory.lines[line]
-        self.hist_initial = {0: {}, 1: {}}
 
     def stats_dump(self):
         return sc.stats.Dump(self.env.memory.read, HIGH_STATS, self.scanner.links, self.scanner.crystals_per_link)
