@@ -25,6 +25,18 @@ async def bench_up(env, seed, cfg=None, swap_frame=True):
     return bench, sc.Checker(env.log), np.random.default_rng(seed)
 
 
+async def arm_next(bench, start, stop):
+    """Arm the bench's next frame, with what its prediction needs from the arm, and return the frame number."""
+    env = bench.env
+    number = bench.frame_number
+    bench.frame_number += 1
+    bench.released_at_arm = await bench.released()
+    bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+    await bench.arm(start, stop, number)
+    bench.marks = env.marks()
+    return number
+
+
 @cocotb.test()
 async def test_link_stalled_register(dut):
     """A silent link sets its LINK_STALLED bit and counts one WATCHDOG entry, and a heartbeat clears the bit."""
@@ -414,12 +426,7 @@ async def test_time_tags(dut):
         # Arm a frame that holds one tag, with traffic near its start
         start = env.timebase_of_cycle(env.cycle + 900)
         stop = start + tag_period + 1_600_000
-        number = bench.frame_number
-        bench.frame_number += 1
-        bench.released_at_arm = await bench.released()
-        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
-        await bench.arm(start, stop, number)
-        bench.marks = env.marks()
+        number = await arm_next(bench, start, stop)
         events, _ = bench.phantom(rng, env.timebase.now + 20000, start + 500_000, 6e6, 2e6)
         bench.plan(events, rng, env.cycle + 2, env.cycle + 3000)
         await env.wait_until(env.links_idle, 6000, "end of the first traffic")
@@ -2765,12 +2772,7 @@ async def test_idle_timeout_meets_record(dut):
         stop = env.timebase_of_cycle(end)
 
         # Arm the frame
-        number = bench.frame_number
-        bench.frame_number += 1
-        bench.released_at_arm = await bench.released()
-        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
-        await bench.arm(start, stop, number)
-        bench.marks = env.marks()
+        number = await arm_next(bench, start, stop)
         assert env.cycle < base, f"arm took until cycle {env.cycle}, past the planned traffic at {base}"
         frame = sc.stream.Frame(start, stop, number)
 

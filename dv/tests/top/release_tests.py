@@ -6,7 +6,7 @@ import cocotb
 
 import scenario as sc
 from env import Env, watchdog
-from feature_tests import bench_up, with_records
+from feature_tests import arm_next, bench_up, with_records
 from model import lmode, lor, pipeline, regs
 from model.timebase import sext
 from spec_tests import PlacedHistograms, ReadWatch, in_region
@@ -164,12 +164,7 @@ async def test_loss_totals_saturate(dut):
         start = env.timebase_of_cycle(env.cycle + 900)
         stop = start + int(5000 * CLOCK_LSB)
         quiet_end = start + int(2500 * CLOCK_LSB)
-        number = bench.frame_number
-        bench.frame_number += 1
-        bench.released_at_arm = await bench.released()
-        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
-        await bench.arm(start, stop, number)
-        bench.marks = env.marks()
+        number = await arm_next(bench, start, stop)
         events = bench.phantom(rng, quiet_end, stop + 200_000, 16e6, 2e6)[0]
         bench.last_events = events
         bench.plan(events, rng, env.cycle + 2, env.cycle + 900 + 5000 + 600)

@@ -11,7 +11,7 @@ import env as tb_env
 import scenario as sc
 from env import Env, watchdog
 import feature_tests as ft
-from feature_tests import Clusters
+from feature_tests import Clusters, arm_next
 from model import lmode, pipeline, regs, stimulus, stream
 from model import link as lk
 from model.timebase import TIME_MASK
@@ -947,12 +947,7 @@ async def test_timebase_latch_and_tags(dut):
         tag = lmode.TAG_PERIOD
         start = env.timebase.now + 100_000
         stop = start + 2 * tag + 300_000
-        number = bench.frame_number
-        bench.frame_number += 1
-        bench.released_at_arm = await bench.released()
-        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
-        await bench.arm(start, stop, number)
-        bench.marks = env.marks()
+        number = await arm_next(bench, start, stop)
 
         # Present gate edges stamped exactly at the start, the first tag and the stop
         edges = []
