@@ -597,20 +597,26 @@ async def test_error_responses(dut):
     check_stream(env.records, expected, frame.number)
 
 
-async def stray_response(env, address_waiting=False, limit=20_000):
-    """Present one write response when no write is outstanding, that is when every write address taken so far has
-    its response and none is taken in that cycle. With address_waiting, also wait for a write address that the
-    memory has not taken yet."""
+async def nothing_outstanding(env, valid, ready, pending, address_waiting, limit, what):
+    """Wait for a cycle in which every address taken so far on one channel is answered (pending() is zero) and none
+    is taken. With address_waiting, also wait for an address that the memory has not taken yet."""
     dut = env.dut
     for _ in range(limit):
         await RisingEdge(dut.clk)
         await ReadOnly()
-        taken = dut.m_axi_awvalid.value and dut.m_axi_awready.value
-        waiting = dut.m_axi_awvalid.value and not dut.m_axi_awready.value
-        if env.writes_pending == 0 and not taken and (waiting or not address_waiting):
-            break
-    else:
-        raise AssertionError("timed out waiting for a cycle with no write outstanding")
+        taken = valid.value and ready.value
+        waiting = valid.value and not ready.value
+        if pending() == 0 and not taken and (waiting or not address_waiting):
+            return
+    raise AssertionError(f"timed out waiting for a cycle with no {what} outstanding")
+
+
+async def stray_response(env, address_waiting=False, limit=20_000):
+    """Present one write response when no write is outstanding. With address_waiting, also wait for a write
+    address that the memory has not taken yet."""
+    dut = env.dut
+    await nothing_outstanding(env, dut.m_axi_awvalid, dut.m_axi_awready, lambda: env.writes_pending,
+                              address_waiting, limit, "write")
 
     # Present it in the next cycle, which the monitor samples, and no write can be answered by then
     await RisingEdge(dut.clk)
@@ -666,19 +672,11 @@ async def test_stray_write_response(dut):
 
 
 async def stray_read(env, address_waiting=False, read_id=0, limit=20_000):
-    """Present the last read beat again when no descriptor read is outstanding, that is when every read address
-    taken so far has its data and none is taken in that cycle. With address_waiting, also wait for a read address
-    that the memory has not taken yet."""
+    """Present the last read beat again when no descriptor read is outstanding. With address_waiting, also wait
+    for a read address that the memory has not taken yet."""
     dut = env.dut
-    for _ in range(limit):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        taken = dut.m_axi_arvalid.value and dut.m_axi_arready.value
-        waiting = dut.m_axi_arvalid.value and not dut.m_axi_arready.value
-        if env.reads_pending == 0 and not taken and (waiting or not address_waiting):
-            break
-    else:
-        raise AssertionError("timed out waiting for a cycle with no read outstanding")
+    await nothing_outstanding(env, dut.m_axi_arvalid, dut.m_axi_arready, lambda: env.reads_pending,
+                              address_waiting, limit, "read")
 
     # Present it in the next cycle, which the monitor samples, and no read can be answered by then
     await RisingEdge(dut.clk)
