@@ -362,6 +362,15 @@ class Bench:
             f"{label}: SATURATED_DELAYED {int(dut.saturated_delayed.value)}, model {self.model.saturated[1]}"
         assert int(dut.hist_errors.value) == errors, f"{label}: HIST_ERRORS {int(dut.hist_errors.value)}, sent {errors}"
 
+    async def finish_with_errors(self, done_before, label, errors):
+        """Wait for the frame to complete and the memory to go idle, then check the memory, the counters and one
+        error event for each dropped beat or response."""
+        await self.wait_for(lambda: self.done_count > done_before, 60_000, "frame done")
+        await self.wait_for(self.memory.idle, 1000, "memory idle after done")
+        self.check_memory(label)
+        self.check_counters(label, errors=errors)
+        assert self.error_events == errors, f"{label}: {self.error_events} error events, {errors} expected"
+
     def zero_memory(self):
         """Host zeroes the histograms before arming the next frame."""
         self.memory.lines = {}
@@ -604,11 +613,7 @@ async def test_stray_beside_reads(dut):
         sent += 1
         await bench.wait_for(lambda: not memory.strays and not memory.stray_out, 2000, "stray beat accepted")
         memory.withheld = set()
-    await bench.wait_for(lambda: bench.done_count > done_before, 60_000, "frame done")
-    await bench.wait_for(memory.idle, 1000, "memory idle after done")
-    bench.check_memory("strays beside reads")
-    bench.check_counters("strays beside reads", errors=sent)
-    assert bench.error_events == sent, f"{bench.error_events} error events for {sent} stray beats"
+    await bench.finish_with_errors(done_before, "strays beside reads", sent)
 
 
 @cocotb.test()
@@ -637,11 +642,7 @@ async def test_read_data_before_address(dut):
     for _ in range(4):
         await RisingEdge(dut.clk)
     memory.hold_reads = False
-    await bench.wait_for(lambda: bench.done_count > done_before, 60_000, "frame done")
-    await bench.wait_for(memory.idle, 1000, "memory idle after done")
-    bench.check_memory("read data before address")
-    bench.check_counters("read data before address", errors=1)
-    assert bench.error_events == 1, f"{bench.error_events} error events for one stray beat"
+    await bench.finish_with_errors(done_before, "read data before address", 1)
 
 
 @cocotb.test()
@@ -672,11 +673,7 @@ async def test_duplicate_read_data(dut):
         memory.strays.append(repeated)
         sent += 1
         await bench.wait_for(lambda: not memory.strays and not memory.stray_out, 2000, "repeated beat accepted")
-    await bench.wait_for(lambda: bench.done_count > done_before, 60_000, "frame done")
-    await bench.wait_for(memory.idle, 1000, "memory idle after done")
-    bench.check_memory("duplicate read data")
-    bench.check_counters("duplicate read data", errors=sent)
-    assert bench.error_events == sent, f"{bench.error_events} error events for {sent} repeated beats"
+    await bench.finish_with_errors(done_before, "duplicate read data", sent)
 
 
 @cocotb.test()
@@ -748,9 +745,5 @@ async def test_duplicate_write_response(dut):
         for _ in range(4):
             await RisingEdge(dut.clk)
         memory.hold_writes = False
-    await bench.wait_for(lambda: bench.done_count > done_before, 60_000, "frame done")
-    await bench.wait_for(memory.idle, 1000, "memory idle after done")
+    await bench.finish_with_errors(done_before, "duplicate write response", sent)
     dut._log.info("%d writes answered, %d repeated responses", memory.write_count, sent)
-    bench.check_memory("duplicate write response")
-    bench.check_counters("duplicate write response", errors=sent)
-    assert bench.error_events == sent, f"{bench.error_events} error events for {sent} repeated responses"
