@@ -20,6 +20,7 @@ module flush_formal #(
 
   `define MERGE_HARNESS_LANES
   `define MERGE_HARNESS_FLUSH
+  `define MERGE_HARNESS_LABEL(name) Flush``name
   `include "merge_harness.svh"
 
   logic                        out_valid;
@@ -138,33 +139,9 @@ module flush_formal #(
     end
   end
 
-  // Tracked singles leave their lane head and the root at most once, and never once discarded
+  // Key order and lane promises once the tree has emptied under the present enables
   always_comb begin
     if (started) begin
-      if (a_leave) begin
-        FlushLeaveOnceA : assert (a_entered_q && !a_left_q && !a_discarded_q);
-      end
-      if (b_leave) begin
-        FlushLeaveOnceB : assert (b_entered_q && !b_left_q && !b_discarded_q);
-      end
-      if (pop_a) begin
-        FlushPopOnceA :
-        assert (a_inside && a_left_q && (root_head.timestamp == a_time_q) && (root_head.link == a_link_q));
-      end
-      if (pop_b) begin
-        FlushPopOnceB :
-        assert (b_inside && b_left_q && (root_head.timestamp == b_time_q) && (root_head.link == b_link_q));
-      end
-
-      // A lane's singles leave in arrival order across enables, unless the earlier one was discarded
-      if (pop_b && a_inside && (a_link_q == b_link_q)) begin
-        FlushLaneOrderA : assert (!a_first_q);
-      end
-      if (pop_a && b_inside && (a_link_q == b_link_q)) begin
-        FlushLaneOrderB : assert (a_first_q);
-      end
-
-      // Key order and lane promises once the tree has emptied under the present enables
       if (root_pop && steady && order_valid_q) begin
         FlushKeyOrder :
         assert (!time_before(
@@ -185,8 +162,6 @@ module flush_formal #(
   // Reachability
   always_comb begin
     if (started) begin
-      cover (pop_b && a_discarded_q && (a_link_q == b_link_q));
-      cover (pop_a && !enable_in[a_link_q]);
       cover (|(u_merge.hold_input & valid_in));
       cover (pop_b && steady && order_valid_q && a_discarded_q && (a_link_q == b_link_q));
     end

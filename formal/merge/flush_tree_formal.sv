@@ -15,6 +15,7 @@ module flush_tree_formal (
 
   `define MERGE_HARNESS_LANES
   `define MERGE_HARNESS_FLUSH
+  `define MERGE_HARNESS_LABEL(name) Tree``name
   `include "merge_harness.svh"
 
   localparam int unsigned NODES = LINKS - 1;
@@ -75,32 +76,6 @@ module flush_tree_formal (
       inside_q <= '0;
     end else begin
       inside_q <= inside_next;
-    end
-  end
-
-  // Tracked singles leave their lane head and the root at most once, and in arrival order within a lane
-  always_comb begin
-    if (started) begin
-      if (a_leave) begin
-        TreeLeaveOnceA : assert (a_entered_q && !a_left_q && !a_discarded_q);
-      end
-      if (b_leave) begin
-        TreeLeaveOnceB : assert (b_entered_q && !b_left_q && !b_discarded_q);
-      end
-      if (pop_a) begin
-        TreePopOnceA :
-        assert (a_inside && a_left_q && (root_head.timestamp == a_time_q) && (root_head.link == a_link_q));
-      end
-      if (pop_b) begin
-        TreePopOnceB :
-        assert (b_inside && b_left_q && (root_head.timestamp == b_time_q) && (root_head.link == b_link_q));
-      end
-      if (pop_b && a_inside && (a_link_q == b_link_q)) begin
-        TreeLaneOrderA : assert (!a_first_q);
-      end
-      if (pop_a && b_inside && (a_link_q == b_link_q)) begin
-        TreeLaneOrderB : assert (a_first_q);
-      end
     end
   end
 
@@ -215,8 +190,6 @@ module flush_tree_formal (
   // Reachability
   always_comb begin
     if (started) begin
-      cover (pop_b && a_discarded_q && (a_link_q == b_link_q));
-      cover (pop_a && !enable_in[a_link_q]);
       cover (pop_a && b_inside && (a_link_q == b_link_q));
     end
   end

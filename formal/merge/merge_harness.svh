@@ -14,6 +14,7 @@
       hist_write_depth: BX_CFG_DEFAULT.hist_write_depth
   };
 
+// Marks, lane items and tracked singles, for a harness that defines MERGE_HARNESS_LANES
 `ifdef MERGE_HARNESS_LANES
   // Tracked singles carry their mark in the crystal field
   localparam bx_crystal_t MARK_A = bx_crystal_t'(1);
@@ -123,6 +124,7 @@
   endfunction
 `endif
 
+// Discards at a lane disable, for a harness that also defines MERGE_HARNESS_FLUSH and MERGE_HARNESS_LABEL
 `ifdef MERGE_HARNESS_FLUSH
   logic            [LINKS-1:0] lane_leave;
   bx_single_t      [LINKS-1:0] lane_head;
@@ -180,7 +182,43 @@
       b_left_q <= b_left_q || b_leave;
     end
   end
+
+  // Tracked singles leave their lane head and the root at most once, and in arrival order within a lane unless the
+  // earlier one was discarded. Each harness names these checks through MERGE_HARNESS_LABEL.
+  always_comb begin
+    if (started) begin
+      if (a_leave) begin
+        `MERGE_HARNESS_LABEL(LeaveOnceA) : assert (a_entered_q && !a_left_q && !a_discarded_q);
+      end
+      if (b_leave) begin
+        `MERGE_HARNESS_LABEL(LeaveOnceB) : assert (b_entered_q && !b_left_q && !b_discarded_q);
+      end
+      if (pop_a) begin
+        `MERGE_HARNESS_LABEL(PopOnceA) :
+        assert (a_inside && a_left_q && (root_head.timestamp == a_time_q) && (root_head.link == a_link_q));
+      end
+      if (pop_b) begin
+        `MERGE_HARNESS_LABEL(PopOnceB) :
+        assert (b_inside && b_left_q && (root_head.timestamp == b_time_q) && (root_head.link == b_link_q));
+      end
+      if (pop_b && a_inside && (a_link_q == b_link_q)) begin
+        `MERGE_HARNESS_LABEL(LaneOrderA) : assert (!a_first_q);
+      end
+      if (pop_a && b_inside && (a_link_q == b_link_q)) begin
+        `MERGE_HARNESS_LABEL(LaneOrderB) : assert (a_first_q);
+      end
+    end
+  end
+
+  // Discards and lane order
+  always_comb begin
+    if (started) begin
+      cover (pop_b && a_discarded_q && (a_link_q == b_link_q));
+      cover (pop_a && !enable_in[a_link_q]);
+    end
+  end
 `endif
 
 `undef MERGE_HARNESS_LANES
 `undef MERGE_HARNESS_FLUSH
+`undef MERGE_HARNESS_LABEL
