@@ -11,7 +11,7 @@ import env as tb_env
 import scenario as sc
 from env import Env, watchdog
 import feature_tests as ft
-from feature_tests import Clusters
+from feature_tests import Clusters, arm_next
 from model import lmode, pipeline, regs, stimulus, stream
 from model import link as lk
 from model.timebase import TIME_MASK
@@ -360,8 +360,40 @@ class HighRing(sc.RingHost):
         return lines
 
 
-class HighBench(sc.Bench):
+class PlacedHistograms:
+    """Histogram reads and clears for a bench whose histograms sit at bases of its own. A bench sets hist_bases,
+    from each nominal base to where it places that histogram, and hist_extent, the bytes each one covers."""
+
+    hist_bases = {}
+    hist_extent = sc.HIST_SPAN
+
+    def real_base(self, base):
+        return self.hist_bases.get(base, base)
+
+    def histogram(self, base):
+        real = self.real_base(base)
+        out = {}
+        for line, value in self.env.memory.lines.items():
+            address = line << 5
+            if value and in_region(address, real, self.hist_extent):
+                for i in range(16):
+                    count = (value >> (16 * i)) & 0xFFFF
+                    if count:
+                        out[address + 2 * i] = count
+        return out
+
+    def zero_histograms(self):
+        memory = self.env.memory
+        for real in self.hist_bases.values():
+            for line in [l for l in memory.lines if in_region(l << 5, real, self.hist_extent)]:
+                del memory.lines[line]
+        self.hist_initial = {0: {}, 1: {}}
+
+
+class HighBench(PlacedHistograms, sc.Bench):
     """Bench with every memory base above 4 GiB and the low address bits of each base register set."""
+
+    hist_bases = {sc.HIST_BASE_PROMPT: HIGH_PROMPT, sc.HIST_BASE_DELAYED: HIGH_DELAYED}
 
     def __init__(self, env, cfg=None):
         super().__init__(env, cfg)
@@ -378,28 +410,6 @@ class HighBench(sc.Bench):
                                           (regs.STATS_BASE_LO, regs.STATS_BASE_HI, HIGH_STATS, 0x1F)):
             await self.env.write(low, (value | ignored) & 0xFFFFFFFF)
             await self.env.write(high, value >> 32)
-
-    def real_base(self, base):
-        return {sc.HIST_BASE_PROMPT: HIGH_PROMPT, sc.HIST_BASE_DELAYED: HIGH_DELAYED}.get(base, base)
-
-    def histogram(self, base):
-        real = self.real_base(base)
-        out = {}
-        for line, value in self.env.memory.lines.items():
-            address = line << 5
-            if value and in_region(address, real, sc.HIST_SPAN):
-                for i in range(16):
-                    count = (value >> (16 * i)) & 0xFFFF
-                    if count:
-                        out[address + 2 * i] = count
-        return out
-
-    def zero_histograms(self):
-        memory = self.env.memory
-        for real in (HIGH_PROMPT, HIGH_DELAYED):
-            for line in [l for l in memory.lines if in_region(l << 5, real, sc.HIST_SPAN)]:
-                del memory.lines[line]
-        self.hist_initial = {0: {}, 1: {}}
 
     def stats_dump(self):
         return sc.stats.Dump(self.env.memory.read, HIGH_STATS, self.scanner.links, self.scanner.crystals_per_link)
@@ -937,12 +947,7 @@ async def test_timebase_latch_and_tags(dut):
         tag = lmode.TAG_PERIOD
         start = env.timebase.now + 100_000
         stop = start + 2 * tag + 300_000
-        number = bench.frame_number
-        bench.frame_number += 1
-        bench.released_at_arm = await bench.released()
-        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
-        await bench.arm(start, stop, number)
-        bench.marks = env.marks()
+        number = await arm_next(bench, start, stop)
 
         # Present gate edges stamped exactly at the start, the first tag and the stop
         edges = []
