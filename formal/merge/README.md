@@ -6,7 +6,9 @@ drives it (root infinite and no lane enabled). The lanes take singles and marker
 inputs, and every other input of the block (lane enables, frame start and stop, arm, output ready) is free within the
 assumptions listed below. The harness `flush_formal.sv` instantiates `bx_merge` itself, with its 32-entry lane FIFOs
 and the lane flush, and lets every lane enable change in any cycle. The harness `flush_tree_formal.sv` does the same
-for the lanes and tree alone, with free times. You run every task with `make formal`, or one task
+for the lanes and tree alone, with free times. The configuration, the mark inputs and assumptions, the tracking of the
+two marked singles and the lane-head and root checks of the flush harnesses are shared through `merge_harness.svh`,
+which each harness includes after setting its flags. You run every task with `make formal`, or one task
 with `sby -f merge.sby <task>` in this folder.
 
 ## Properties
