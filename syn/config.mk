@@ -86,6 +86,14 @@ ifeq ($(DESIGN_NAME),bx_lor)
   export MACRO_PLACE_HALO = 4 4
 endif
 
+# bx_stats
+# Give the counter bank macros room. At the default utilization and halo, global placement stopped at a routing
+# congestion of 1.16 and detailed placement could not legalize a repair buffer.
+ifeq ($(DESIGN_NAME),bx_stats)
+  export CORE_UTILIZATION = 25
+  export MACRO_PLACE_HALO = 4 4
+endif
+
 # bx_ctrl
 # Size the die by its ports. The 4-link build has 5,652 ports (the settings to every unit and the counters from them),
 # and at the default utilization its 291 um perimeter holds only 2,972 pin positions.
