@@ -96,10 +96,12 @@ Simulation, proofs and CI:
 | Figure | Result | Measured by |
 |---|---|---|
 | Top-level tests, 4 links | 20 of 20 pass, with histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
-| Feature tests, 4 links | 35 of 35 pass, each driving one feature of the specification through the ports and checking it against the model, including host writes and arms timed to the cycle of an event, the idle timeout and the watchdog crossing timed against a record and an accept, the arm margin, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
-| Specification tests, 4 links | 9 of 9 pass: every link format and receive case, the 2^35 extension edge, calibration field ends, reorder overflow order, the delayed window edges, addresses above 4 GiB and across 4 KiB, descriptor ownership, a configuration write at frame done, the `LINK_ENABLE` lock, the time base latch and host port orderings | `make test` (`dv/tests/top/test_spec.py`) |
+| Feature tests, 4 links | 36 of 36 pass, each driving one feature of the specification through the ports and checking it against the model, including host writes and arms timed to the cycle of an event, the idle timeout and the watchdog crossing timed against a record and an accept with the cycles taken from the time base sampling table, the arm margin and the shortest arm lead after a link enable, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
+| Specification tests, 4 links | 10 of 10 pass: every link format and receive case, the 2^35 extension edge, calibration field ends, reorder overflow order, the delayed window edges, addresses above 4 GiB and across 4 KiB, descriptor ownership, a configuration write at frame done, the `LINK_ENABLE` lock, the time base latch, host port orderings and the cycles in which the link counters count a packet | `make test` (`dv/tests/top/test_spec.py`) |
 | Probes, 4 links | 14 of 14 pass: links disabled and enabled again before an arm, with the link's counters equal to the model and short disables that leave singles on their way, runs of dropped gate edges across the frame start and stop, a merge floor ahead of the time base, a swap with a disabled link, and back-to-back frames with host requests between them, memory stalls, a small ring held by the host and resets in a frame, each frame against the model under a cycle watchdog | `make test` (`dv/tests/top/test_probe.py`) |
-| Constrained-random tests, 4 links | 12 of 12 fixed seeds pass: 6 draw every run-time setting and compare with the model exactly, 6 draw `HORIZON` and `WATCHDOG_LIMIT` over their full ranges and are checked by timing-free invariants | `make test` (`dv/tests/top/test_random.py`) |
+| Release tests, 4 links | 4 of 6 pass and 2 are listed known issues: plane sums below zero, frame loss totals saturating at 2^24 - 1 and the descriptor index across 2^32 (both from loaded flop values), and write responses with no write outstanding on both memory masters, each frame equal to the model | `make test` (`dv/tests/top/test_release.py`) |
+| Corner tests, 4 links | 3 of 4 pass and 1 is a listed known issue: time tags of a frame armed with no link enabled, small buffers under a held write address channel, and a swap completed after the late check expired, each frame equal to the model | `make test` (`dv/tests/top/test_corner.py`) |
+| Constrained-random tests, 4 links | 15 of 15 fixed seeds pass: 6 compare with the model exactly, 9 draw `HORIZON` and `WATCHDOG_LIMIT` over wide ranges and are checked by timing-free invariants; seeds 211, 223 and 227 reach list-mode loss (24 events lost), histogram saturation (59 and 29 increments) and delay-line drops (69) | `make test` (`dv/tests/top/test_random.py`) |
 | Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_ranges.py`) |
 | Singles, 24 links, 40,000 cycles in one frame | 291.0 M singles/s into the window engines (11.66 to 13.21 M/s per link, Poisson), tready never low, every loss, overflow, late and watchdog counter zero, merged singles, dump, list mode and histograms equal to the model | `make test` (`test_top24.py`, test_sustained_singles_24) |
 | Coincidences, 24 links, 104 us | 40.99 M/s prompt plus delayed (3,203 prompt, 1,067 delayed), no loss record, list mode and both histograms equal to the model, each histogram sum equal to its list-mode count | `make test` (`test_top24.py`, test_sustained_coincidences_24) |
@@ -114,9 +116,10 @@ Simulation, proofs and CI:
 | Coverage | lines 99.7%, branches 99.4%, 147 of 147 cover points hit | `make test coverage` |
 | CI | 32 minutes on 8 cores from a clean clone with an empty HOME, with a layout run of 3 threads beside it (lint 2 minutes, elab 2, formal 11 and tests 25 side by side, then mutants 6 and coverage) | `make ci` |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
-| Merge order and conservation through lanes, tree and gate, 4 links | bounded, 10 cycles | `make formal` (`merge/bmc`, `merge/tree_bmc`) |
+| Merge order and conservation through 2-entry lane FIFOs, tree and gate, 4 links, lane enables constant | proved unbounded (k-induction, depth 2, bitwuzla, 17 s, 35 s and 68 s); bounded 10 cycles without the helper invariants | `make formal` (`merge/tree`, `merge/fifo_tree`, `merge/full`, `merge/bmc`, `merge/tree_bmc`) |
+| Merge lane flush, lane enables changing, 4 links | conservation and lane order through the tree proved unbounded (k-induction, 12 s); `bx_merge` with its 32-entry lane FIFOs, key order once settled and lane promises bounded 12 cycles (139 s), and 15 cycles in 18 minutes | `make formal` (`merge/flush_tree`, `merge/flush`), `make formal-long` |
 | Histogram read and write order of a line | proved unbounded (abc pdr) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
-| MSHR merging keeps every increment | proved unbounded (k-induction, depth 4) at 2 sets, 1 way, 2 MSHRs (yices, 12 s) and at 2 sets, 2 ways, 4 MSHRs, a pending table of 4 and a write queue of 3 (bitwuzla, 29 s); bounded, 21 cycles, without the helper invariants (bitwuzla, 486 s) | `make formal` (`hist/merge`, `hist/merge_wide`, `hist/bmc`) |
+| MSHR merging keeps every increment | proved unbounded (k-induction, depth 4) at 2 sets, 1 way, 2 MSHRs (yices, 10 s) and at 2 sets, 2 ways, 4 MSHRs, a pending table of 4 and a write queue of 3 (bitwuzla, 21 s); bounded, 21 cycles, without the helper invariants (bitwuzla, 251 s) | `make formal` (`hist/merge`, `hist/merge_wide`, `hist/bmc`) |
 | MSHR merging at the shallow build's cache sizes (4 sets, 4 ways, 8 MSHRs, a pending table of 8, a write queue of 4) | proved unbounded (k-induction, depth 4, bitwuzla), 225 s | `make formal-long` |
 | List-mode loss totals past 2^24 - 1 | 16,778,226 prompt and 16,777,214 delayed events lost in one frame, close record totals 16,777,215 and 16,777,214, loss record and `LOST_*` equal to the full counts | `make lmode-long` |
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
