@@ -37,11 +37,13 @@ them as TOF sinograms in DRAM and as list mode in a host ring. The block runs on
 - LOR binning with canonical order, crystal map, ring-difference table, view and radial bins without division, exact
   TOF bins and sinogram addresses.
 - A 64-line, 4-way histogram cache with 32 MSHRs that merge increments to lines in flight, saturating 16-bit counters,
-  and a clean write-back and invalidate at every frame close.
+  a clean write-back and invalidate at every frame close, and stray read data and write responses dropped and counted.
 - List mode in 16-byte records (events, 1 ms time tags, gate tags, loss and frame records) written into a host
-  descriptor ring, with loss records when the ring is full.
+  descriptor ring, with loss records when the ring is full, and stray read data and write responses dropped and
+  counted.
 - Per-crystal singles counters dumped per frame with the per-link and per-stage counters.
-- AXI4-Lite registers with a configuration lock during frames, frame arm checks and a level interrupt. The register map
+- AXI4-Lite registers with a configuration lock during frames, frame arm checks (a start at least 2^10 LSB ahead of
+  the time base, so a frame can be armed right after a link enable) and a level interrupt. The register map
   for software is in `sw/bx_regs.h`.
 - RAMs behind two wrappers that tile the ASAP7 platform's macros in the synthesis build: single-port tables on the
   fakeram macros, and the link receive buffers, lane FIFOs, list-mode record queue and histogram line and delta RAMs on
