@@ -124,13 +124,16 @@ class Model:
     initial_levels: int = 0
     records: list = field(default_factory=list)
 
-    def run(self, items, frame, edges):
+    def run(self, items, frame, edges, armed_at=None):
         """items: Item list; edges: (stamp, levels, changed) or (stamp, levels, changed, dropped) in stamp order,
-        from reset on."""
+        from reset on. An edge stamped from armed_at, the time base at the arm, up to the start is before the
+        start even when the start is 2^47 or more ahead."""
         levels = self.initial_levels
         pending = []
+        lead = None if armed_at is None else elapsed(frame.start, armed_at)
         for stamp, edge_levels, changed, dropped in fold_dropped(edges, frame):
-            if precedes(stamp, frame.start):
+            early = lead is not None and 0 < elapsed(frame.start, stamp) <= lead
+            if precedes(stamp, frame.start) or early:
                 levels = edge_levels
             else:
                 pending.append((stamp, edge_levels, changed, dropped))

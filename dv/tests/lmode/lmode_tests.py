@@ -1637,3 +1637,96 @@ async def test_last_tag_near_full_range(dut):
     assert losses == 1 and lost == [1, 0, tags - written], f"lost {lost} in {losses} loss records"
     assert record_type(env.records[-1]) == REC_CLOSE and env.done_pulses == 1
     assert env.counters()[2:5] == lost
+
+
+async def send_held(env, items):
+    """Send items without moving the time base."""
+    dut = env.dut
+    for item in items:
+        dut.in_item.value = item.pack()
+        dut.in_valid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.in_ready.value:
+                break
+        dut.in_valid.value = 0
+
+
+def set_gates(env, levels):
+    env.edges.append((env.timebase, levels, levels ^ env.levels))
+    env.levels = levels
+    env.dut.gate.value = levels
+
+
+def check_gate_tags(env, items, frame, armed_at=None):
+    """Compare the frame's records with the model and require a gate tag for every edge inside the frame."""
+    expected = Model().run(items, frame, env.edges, armed_at)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    assert losses == 0 and lost == [0, 0, 0], f"{losses} loss records, lost {lost}"
+    gates = sum(1 for r in env.records if record_type(r) == REC_GATE_TAG)
+    edges_inside = sum(1 for edge in env.edges if inside(edge[0], frame))
+    assert gates == edges_inside > 0, f"{gates} gate tags written for {edges_inside} edges inside the frame"
+    checked = check_host_levels(env.records, env.edges, frame)
+    env.log.info("%d records with %d gate tags, host gate levels right at %d of them", len(env.records), gates,
+                 checked)
+
+
+@cocotb.test()
+async def test_gate_edge_before_far_start(dut):
+    """A frame armed with its start 2^47 + 2^30 LSB ahead of the time base, and a gate edge just after the arm.
+    The edge is stamped before the start, so it only updates the gate levels, and the edges of the frame are
+    written as gate tags."""
+    env = Env(dut, seed=131, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    armed_at = 5_000_000
+    env.timebase = armed_at
+    dut.timebase.value = armed_at
+    start = (armed_at + (1 << 47) + (1 << 30)) & TIME_MASK
+    frame = Frame(start=start, stop=(start + 130_000_000) & TIME_MASK, number=23)
+    await env.arm(frame)
+
+    # Change the gates just after the arm
+    env.timebase = armed_at + 1000
+    dut.timebase.value = env.timebase
+    set_gates(env, 0x5)
+    await ClockCycles(dut.clk, 20)
+    env.log.info("edge stamped 0x%x LSB before the start", (start - env.timebase) & TIME_MASK)
+
+    # Run the frame with the time base just before its start
+    env.timebase = (start - 5000) & TIME_MASK
+    dut.timebase.value = env.timebase
+    items = make_items(env.rng, frame, events=60, markers=False)
+    await env.drive(items, edge_every=11)
+    await finish_frame(env)
+    check_gate_tags(env, items, frame, armed_at)
+
+
+@cocotb.test()
+async def test_gate_edge_after_early_open(dut):
+    """The time base is held 500 LSB before the start while items at and after the start open the frame, and a gate
+    edge is stamped in that held time. The edge only updates the gate levels, and the edges stamped inside the
+    frame once the time base runs again are written as gate tags."""
+    env = Env(dut, seed=133, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    frame = Frame(start=15_000_000, stop=15_000_000 + 130_000_000, number=29)
+    env.timebase = frame.start - 2000
+    dut.timebase.value = env.timebase
+    await env.arm(frame)
+
+    # Open the frame with the time base held before the start
+    env.timebase = frame.start - 500
+    dut.timebase.value = env.timebase
+    items = make_items(env.rng, frame, events=60, markers=False, before=0)
+    await send_held(env, items[:4])
+    await ClockCycles(dut.clk, 20)
+    assert int(dut.u_dut.u_format.frame_state_q.value) == 2, "frame not open on the early items"
+
+    # Change the gates in the held time, then run the rest of the frame
+    set_gates(env, 0x9)
+    await ClockCycles(dut.clk, 20)
+    env.log.info("edge stamped 500 LSB before the start after the frame open")
+    await env.drive(items[4:], edge_every=11)
+    await finish_frame(env)
+    check_gate_tags(env, items, frame)
