@@ -388,3 +388,14 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        waits for its handshake out of the outstanding count, and a beat that finds no read outstanding is dropped and
        raises the error event.
      - ``dv/tests/lmode`` test_stray_read_data
+   * - T28
+     - A frame is armed without ``CONTROL.SWAP`` with its start 2^47 + 2^30 LSB ahead of the time base, which the
+       arm check allows, and a gate edge follows the arm. The formatter took an edge as before the start only when it
+       preceded the start in serial order, so this edge read as after the stop. It was neither discarded while the
+       frame was armed nor ever due, and every later edge of the frame waited behind it, so no gate tag was written.
+     - major
+     - The formatter keeps the elapsed time of the time base at the arm, less 2^23 LSB. An edge outside the frame
+       whose elapsed time is at or above that value is before the start as well. A time base past the stop by that
+       much while the frame is still open would take an edge past the stop as before the start, and the arm margin
+       keeps it far out of reach.
+     - ``dv/tests/lmode`` test_gate_edge_before_far_start, ``release_tests.py::test_gate_edge_before_far_start``

@@ -37,6 +37,7 @@ module bx_lmode_format
 
   localparam int unsigned GATE_DEPTH = 16;
   localparam int unsigned GATE_COUNT_W = $clog2(GATE_DEPTH + 1);
+  localparam bx_time_t EARLY_MARGIN = bx_time_t'(1) << 23;
 
   typedef enum logic [1:0] {
     FRAME_IDLE,
@@ -213,8 +214,36 @@ module bx_lmode_format
     gate_elapsed_q <= gate_head.stamp - frame_ctl_i.frame_start;
   end
 
+  // Early edge limit
+  // A start 2^47 or more ahead of the arm makes an edge stamped after the arm follow the start in serial order.
+  // Every stamp from half the arm margin before the arm up to the start is taken as before the start as well. The
+  // limit settles two cycles after the arm, while the gate head is still unsettled by the arm.
+  logic     arm_q;
+  bx_time_t arm_elapsed_q;
+  bx_time_t early_limit_q;
+  logic     gate_serial_early;
+  logic     gate_armed_early;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_q <= 1'b0;
+      arm_elapsed_q <= '0;
+      early_limit_q <= '1;
+    end else begin
+      arm_q <= arm_i;
+      if (arm_i) begin
+        arm_elapsed_q <= timebase_i - frame_ctl_i.frame_start;
+      end
+      if (arm_q) begin
+        early_limit_q <= arm_elapsed_q - EARLY_MARGIN;
+      end
+    end
+  end
+
   assign gate_ready = gate_head_valid && gate_settled_q;
-  assign gate_before_start = gate_elapsed_q[TIME_W-1] && (gate_elapsed_q[TIME_W-2:0] != '0);
+  assign gate_serial_early = gate_elapsed_q[TIME_W-1] && (gate_elapsed_q[TIME_W-2:0] != '0);
+  assign gate_armed_early = gate_elapsed_q >= early_limit_q;
+  assign gate_before_start = !gate_in_frame && (gate_serial_early || gate_armed_early);
   assign gate_in_frame = gate_elapsed_q < frame_length_q;
 
   // Time tag state
@@ -478,6 +507,8 @@ module bx_lmode_format
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_tag |-> !tag_beyond_q);
   GateDiscardNotEmitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(gate_discard && gate_due));
+  EarlyLimitSettled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_q |-> !gate_ready);
 
   // Cover points
   CoverGateEdge :
@@ -494,6 +525,8 @@ module bx_lmode_format
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_gate && gate_head_dropped);
   CoverOpenHeldForEarlyEdge :
   cover property (@(posedge clk_i) disable iff (!rst_ni) staged_valid && (kind == ITEM_OPEN) && gate_early);
+  CoverEarlyPastHalfRange :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_discard && gate_armed_early && !gate_serial_early);
   CoverTimeTag :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_tag);
   CoverGateRecord :

@@ -39,10 +39,6 @@ TESTS = [
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
-    "test_gate_edge_before_far_start": (
-        "bx_lmode_format takes an edge as before the start only when it precedes the start in serial order, so with "
-        "a lead of 2^47 or more an edge stamped between the arm and the start is neither discarded nor due and "
-        "holds every gate tag of the frame"),
     "test_gate_edge_after_early_open": (
         "bx_lmode_format discards edges stamped before the start only while the frame is armed, so such an edge "
         "taken after the frame open item is never due and holds every gate tag of the frame"),
