@@ -399,3 +399,12 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        much while the frame is still open would take an edge past the stop as before the start, and the arm margin
        keeps it far out of reach.
      - ``dv/tests/lmode`` test_gate_edge_before_far_start, ``release_tests.py::test_gate_edge_before_far_start``
+   * - T29
+     - The time base is held 500 LSB before the start of a frame armed at the shortest lead, and singles calibrated
+       ahead of it open the frame. A gate edge in the held time is stamped before the start. The formatter discarded
+       such edges only while the frame was armed, so once the frame was open the edge was never due, and the three
+       edges stamped inside the frame waited behind it, so no gate tag was written.
+     - major
+     - The formatter discards an edge stamped before the start in the open frame as well, and the gate levels take
+       its levels there.
+     - ``dv/tests/lmode`` test_gate_edge_after_early_open, ``release_tests.py::test_gate_edge_after_early_open``

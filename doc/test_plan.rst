@@ -211,12 +211,13 @@ Features and error cases
    * - List-mode loss
      - ``bx_lmode_place.CoverRingFullDrop``, ``bx_lmode_place.CoverLossRecord``, ``bx_lmode_format.CoverGateDrop``,
        ``bx_lmode_format.CoverDropOutsideFrame``, ``bx_lmode_format.CoverReportAheadOfTail``,
-       ``bx_lmode_format.CoverOpenHeldForEarlyEdge``, ``bx_lmode_format.CoverEarlyPastHalfRange``
+       ``bx_lmode_format.CoverOpenHeldForEarlyEdge``, ``bx_lmode_format.CoverEarlyPastHalfRange``,
+       ``bx_lmode_format.CoverEarlyEdgeInOpenFrame``
      - ``lmode_tests.py::test_ring_full_mid_frame``, ``lmode_tests.py::test_close_with_full_ring``,
        ``lmode_tests.py::test_gate_edge_burst``, ``lmode_tests.py::test_gate_edge_burst_ring_full``,
        ``lmode_tests.py::test_gate_drops_across_arm``, ``lmode_tests.py::test_gate_drops_across_stop``,
        ``lmode_tests.py::test_gate_drops_between_frames``, ``lmode_tests.py::test_gate_edges_queued_at_open``,
-       ``lmode_tests.py::test_gate_edge_before_far_start``,
+       ``lmode_tests.py::test_gate_edge_before_far_start``, ``lmode_tests.py::test_gate_edge_after_early_open``,
        ``top_tests.py::test_ring_fills_mid_frame``
    * - Write addresses held while buffers of one beat fill, and while buffers that start on the last beat of a 4 KiB
        page go idle after it, so up to two burst commands wait for every record queue beat. No record is lost while

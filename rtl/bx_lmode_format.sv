@@ -286,8 +286,7 @@ module bx_lmode_format
       ((kind == ITEM_CLOSE) || (timed_kind && item_in_frame && (staged.elapsed >= tag_elapsed_q)));
   assign gate_due = frame_open && staged_valid && gate_ready && gate_in_frame &&
       ((kind == ITEM_CLOSE) || (timed_kind && item_in_frame && (staged.elapsed >= gate_elapsed_q)));
-  assign gate_discard = gate_ready &&
-      ((frame_state_q == FRAME_IDLE) || ((frame_state_q == FRAME_ARMED) && gate_before_start));
+  assign gate_discard = gate_ready && ((frame_state_q == FRAME_IDLE) || gate_before_start);
 
   // A gate edge goes ahead of a tag only when it is strictly earlier. Edges and items wait while the next tag is
   // still being compared after the open or a tag, because the tag can be due ahead of them.
@@ -295,8 +294,9 @@ module bx_lmode_format
   assign emit_tag = advance && tag_due && !emit_gate;
   // Hold the item while a new gate head is still being compared, so an edge never falls behind it.
   assign gate_unsettled = gate_head_valid && !gate_settled_q;
-  // Hold the open item until the edges stamped before the start are discarded. In an open frame such an edge is
-  // never due, and every later edge of the frame would wait behind it until the close.
+  // Hold the open item until the edges stamped before the start are discarded, so the open record and the items
+  // behind it carry the gate levels after them. Such an edge that arrives once the frame is open, from a time base
+  // still before the start, is discarded there.
   assign gate_early = gate_ready && gate_before_start;
   assign take_item = advance && staged_valid && tag_settled_q && !tag_due && !gate_due && !gate_unsettled &&
       !((kind == ITEM_OPEN) && gate_early);
@@ -507,6 +507,8 @@ module bx_lmode_format
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_tag |-> !tag_beyond_q);
   GateDiscardNotEmitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(gate_discard && gate_due));
+  DiscardOutsideFrame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_discard && frame_open |-> !gate_in_frame);
   EarlyLimitSettled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_q |-> !gate_ready);
 
@@ -525,6 +527,8 @@ module bx_lmode_format
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_gate && gate_head_dropped);
   CoverOpenHeldForEarlyEdge :
   cover property (@(posedge clk_i) disable iff (!rst_ni) staged_valid && (kind == ITEM_OPEN) && gate_early);
+  CoverEarlyEdgeInOpenFrame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_discard && frame_open);
   CoverEarlyPastHalfRange :
   cover property (@(posedge clk_i) disable iff (!rst_ni) gate_discard && gate_armed_early && !gate_serial_early);
   CoverTimeTag :

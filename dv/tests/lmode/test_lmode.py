@@ -38,11 +38,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_gate_edge_after_early_open": (
-        "bx_lmode_format discards edges stamped before the start only while the frame is armed, so such an edge "
-        "taken after the frame open item is never due and holds every gate tag of the frame"),
-}
+KNOWN_ISSUES = {}
 
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
