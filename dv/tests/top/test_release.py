@@ -34,16 +34,7 @@ TESTS = (
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_gate_edge_before_far_start": (
-        "bx_lmode_format takes a gate edge as stamped before the start only when its elapsed time from the start is "
-        "above 2^47, so with a lead of 2^47 or more, which the arm check allows without CONTROL.SWAP, an edge stamped "
-        "between the arm and the start is neither discarded nor due and holds every gate tag of the frame"),
-    "test_gate_edge_after_early_open": (
-        "bx_lmode_format discards gate edges stamped before the start only until the frame open item is taken, so an "
-        "edge stamped before the start after a frame that opened on items calibrated ahead of a held time base is "
-        "never due and holds every gate tag of the frame"),
-}
+KNOWN_ISSUES = {}
 
 
 def run_one(name):
