@@ -33,6 +33,8 @@ TESTS = [
     "test_last_tag_near_full_range",
     "test_write_stall_small_buffers",
     "test_write_stall_idle_page_ends",
+    "test_gate_edge_before_far_start",
+    "test_gate_edge_after_early_open",
 ]
 
 # Known issues: test name -> the defect that makes it fail
