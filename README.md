@@ -101,7 +101,7 @@ Simulation, proofs and CI:
 | Feature tests, 4 links | 36 of 36 pass, each driving one feature of the specification through the ports and checking it against the model, including host writes and arms timed to the cycle of an event, the idle timeout and the watchdog crossing timed against a record and an accept with the cycles taken from the time base sampling table, the arm margin and the shortest arm lead after a link enable, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
 | Specification tests, 4 links | 10 of 10 pass: every link format and receive case, the 2^35 extension edge, calibration field ends, reorder overflow order, the delayed window edges, addresses above 4 GiB and across 4 KiB, descriptor ownership, a configuration write at frame done, the `LINK_ENABLE` lock, the time base latch, host port orderings and the cycles in which the link counters count a packet | `make test` (`dv/tests/top/test_spec.py`) |
 | Probes, 4 links | 14 of 14 pass: links disabled and enabled again before an arm, with the link's counters equal to the model and short disables that leave singles on their way, runs of dropped gate edges across the frame start and stop, a merge floor ahead of the time base, a swap with a disabled link, and back-to-back frames with host requests between them, memory stalls, a small ring held by the host and resets in a frame, each frame against the model under a cycle watchdog | `make test` (`dv/tests/top/test_probe.py`) |
-| Release tests, 4 links | 4 of 6 pass and 2 are listed known issues: plane sums below zero, frame loss totals saturating at 2^24 - 1 and the descriptor index across 2^32 (both from loaded flop values), and write responses with no write outstanding on both memory masters, each frame equal to the model | `make test` (`dv/tests/top/test_release.py`) |
+| Release tests, 4 links | 6 of 6 pass: plane sums below zero, frame loss totals saturating at 2^24 - 1 and the descriptor index across 2^32 (both from loaded flop values), write responses with no write outstanding on both memory masters, and gate edges stamped before the start of a frame armed 2^47 LSB ahead or after a frame opened early, each frame equal to the model | `make test` (`dv/tests/top/test_release.py`) |
 | Corner tests, 4 links | 3 of 4 pass and 1 is a listed known issue: time tags of a frame armed with no link enabled, small buffers under a held write address channel, and a swap completed after the late check expired, each frame equal to the model | `make test` (`dv/tests/top/test_corner.py`) |
 | Constrained-random tests, 4 links | 15 of 15 fixed seeds pass: 6 compare with the model exactly, 9 draw `HORIZON` and `WATCHDOG_LIMIT` over wide ranges and are checked by timing-free invariants; seeds 211, 223 and 227 reach list-mode loss (24 events lost), histogram saturation (59 and 29 increments) and delay-line drops (69) | `make test` (`dv/tests/top/test_random.py`) |
 | Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_ranges.py`) |
