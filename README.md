@@ -150,7 +150,7 @@ Each unit synthesized alone, before placement, with 780 ps of input and output d
 | bx_calib | 6,183 | 16 | +508 ps | `swap_time_q` to `table_ready_o` (25 cells) | DEFAULT | | | |
 | bx_reorder | 32,707 | 0 | +420 ps | `timebase_i` to the `lane_floor_o` flops | DEFAULT | | | |
 | bx_lor | 30,957 | 10 | +784 ps | `rst_ni` to the four ready outputs | DEFAULT | | | |
-| bx_lmode | 29,927 | 8 | +723 ps | `rst_ni` to `error_event_o` (port to port, 301 ps) | DEFAULT | | | |
+| bx_lmode | 30,284 | 8 | +752 ps | frame start to `u_format.u_input_slice.skid_q` (22 cells) | DEFAULT | | | |
 | bx_ctrl | 46,362 | 0 | +657 ps | `rst_ni` to `lite_rsp_o` | SMALL | 17,540 | 0 | +685 ps |
 | bx_coinc | 52,926 | 0 | +774 ps | `rst_ni` to the row compare `s1_hit_q` | SHALLOW | 13,832 | 0 | +828 ps |
 | bx_delay | 54,179 | 12 | +640 ps | `rst_ni` to the row compare `s1_hit_q` (27 cells) | SHALLOW | 18,431 | 4 | +811 ps |
