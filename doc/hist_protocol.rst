@@ -238,8 +238,10 @@ Field or parameter                  Block        Proof       Wide
 With these sizes there are four lines, two in each set, and a counter saturates at 3. Two increments to one line
 merge, two lines of a set evict each other, and two misses exhaust the MSHRs.
 
-The file has five tasks. The ``order`` task proves the five order assertions unbounded with ``abc pdr``, as one
-conjunction (``OrderChecks``), because the solver then builds one invariant for all of them. The ``merge`` task proves
+The file has five tasks. The ``order`` task proves the five order assertions (``OrderChecks``) unbounded by
+k-induction of depth 4 with bitwuzla, together with the table invariants of the merge proof, which make them
+inductive. ``abc pdr`` also proves them without the invariants, but its time-sliced schedule took from three to more
+than thirty minutes on one netlist depending on the load of the machine. The ``merge`` task proves
 every assertion of the checker unbounded by k-induction of depth 4 with yices, in under half a minute, and
 ``merge_wide`` repeats it at the wide sizes of the table above with bitwuzla. Four steps are needed because the victim
 check compares with the count of three cycles before. The ``bmc`` task checks the same assertions for the first 21

@@ -15,6 +15,8 @@ bmc: depth 21
 cover: mode cover
 cover: depth 20
 order: mode prove
+# The table invariants of the merge proof make the order checks inductive at depth 4.
+order: depth 4
 # The victim check compares with the count of three cycles before, so the induction needs four steps.
 merge: mode prove
 merge: depth 4
@@ -25,7 +27,7 @@ multiclock off
 [engines]
 bmc: smtbmc bitwuzla
 cover: smtbmc yices
-order: abc pdr
+order: smtbmc bitwuzla
 merge: smtbmc yices
 # Yices takes two to four minutes on the wide induction step, bitwuzla under one.
 merge_wide: smtbmc bitwuzla
@@ -33,7 +35,7 @@ merge_wide: smtbmc bitwuzla
 [script]
 bmc: read_slang -DSYNTHESIS -DFORMAL bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_formal.sv --top hist_formal
 cover: read_slang -DSYNTHESIS -DFORMAL bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_formal.sv --top hist_formal
-order: read_slang -DSYNTHESIS -DFORMAL -DHIST_ORDER_PROOF bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_formal.sv --top hist_formal
+order: read_slang -DSYNTHESIS -DFORMAL -DHIST_ORDER_PROOF -DHIST_MERGE_PROOF bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_structure.sv hist_formal.sv --top hist_formal
 merge: read_slang -DSYNTHESIS -DFORMAL -DHIST_MERGE_PROOF bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_structure.sv hist_formal.sv --top hist_formal
 merge_wide: read_slang -DSYNTHESIS -DFORMAL -DHIST_MERGE_PROOF bx_pkg.sv bx_hist_pkg.sv bx_fifo.sv bx_reg_slice.sv bx_ram_1r1w.sv bx_hist_tags.sv bx_hist_mshr.sv bx_hist_pending.sv bx_hist_update.sv bx_hist_lookup.sv bx_hist_access.sv bx_hist_write.sv bx_hist.sv hist_check.sv hist_structure.sv hist_formal.sv -G WAYS=2 -G MSHRS=4 -G PENDING_DEPTH=4 -G WRITE_DEPTH=3 -G ADDRESS_W=5 --top hist_formal
 prep -top hist_formal

@@ -120,7 +120,7 @@ Simulation, proofs and CI:
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through 2-entry lane FIFOs, tree and gate, 4 links, lane enables constant | proved unbounded (k-induction, depth 2, bitwuzla, 17 s, 35 s and 68 s); bounded 10 cycles without the helper invariants | `make formal` (`merge/tree`, `merge/fifo_tree`, `merge/full`, `merge/bmc`, `merge/tree_bmc`) |
 | Merge lane flush, lane enables changing, 4 links | conservation and lane order through the tree proved unbounded (k-induction, 12 s); `bx_merge` with its 32-entry lane FIFOs, key order once settled and lane promises bounded 12 cycles (139 s), and 15 cycles in 18 minutes | `make formal` (`merge/flush_tree`, `merge/flush`), `make formal-long` |
-| Histogram read and write order of a line | proved unbounded (abc pdr) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
+| Histogram read and write order of a line | proved unbounded (k-induction, depth 4, with the table invariants, bitwuzla, 7 s) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
 | MSHR merging keeps every increment | proved unbounded (k-induction, depth 4) at 2 sets, 1 way, 2 MSHRs (yices, 10 s) and at 2 sets, 2 ways, 4 MSHRs, a pending table of 4 and a write queue of 3 (bitwuzla, 21 s); bounded, 21 cycles, without the helper invariants (bitwuzla, 251 s) | `make formal` (`hist/merge`, `hist/merge_wide`, `hist/bmc`) |
 | MSHR merging at the shallow build's cache sizes (4 sets, 4 ways, 8 MSHRs, a pending table of 8, a write queue of 4) | proved unbounded (k-induction, depth 4, bitwuzla), 225 s | `make formal-long` |
 | List-mode loss totals past 2^24 - 1 | 16,778,226 prompt and 16,777,214 delayed events lost in one frame, close record totals 16,777,215 and 16,777,214, loss record and `LOST_*` equal to the full counts | `make lmode-long` |
