@@ -137,8 +137,8 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Layout, bx_link_rx at the default build (the current RTL of bx_link_rx, bx_pkg and the common cells) | every net routed, no router DRC violation; 9,052 cells, 2 macros, 1,761 um2; setup +605 ps at WC and +831 ps at BC, hold +34 ps at WC and +13 ps at BC; clock latency at the flops 198 to 223 ps; 68 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
 | Layout, bx_coinc at the shallow build (the current RTL of bx_coinc, bx_pkg and the common cells) | every net routed, no router DRC violation; 14,202 cells, 1,899 um2; setup +563 ps at WC and +955 ps at BC, hold +34 ps at WC and +17 ps at BC; clock latency at the flops 187 to 224 ps; 86 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | Layout, bx_merge at the 4-link build (the current RTL of bx_merge, bx_pkg and the common cells) | every net routed, no router DRC violation; 20,527 cells, 8 macros, 3,629 um2; setup +584 ps at WC and +791 ps at BC, hold +58 ps at WC and +14 ps at BC; clock latency at the flops 273 to 297 ps; 2 h 9 min on 3 cores | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
-| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (RTL before the two frame arm refusals in bx_ctrl_frame, rows T14 and T15) | as synthesized -8,637 ps; after buffering +771 ps and no failing endpoint, worst path `lite_req_i` to `lite_rsp_o` (253 ps port to port). The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
-| Gate level, 4-link netlist (RTL before the two frame arm refusals in bx_ctrl_frame, rows T14 and T15): 499,725 cells, 62,449 flops, 134 macros | 4 of 4 pass: the two-state cell models against the PDK models (192 cells), every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model | `make gates` |
+| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (RTL of this round before the list-mode gate edge fixes, rows T28 and T29, and with the reorder threshold change of row T23 that was later taken back out) | as synthesized -8,637 ps; after buffering +493 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
+| Gate level, 4-link netlist (RTL of this round before the list-mode gate edge fixes, rows T28 and T29, and with the reorder threshold change of row T23 that was later taken back out): 503,104 cells, 61,886 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 97 minutes beside layouts and CI | `make gates` |
 
 Each unit synthesized alone, before placement, with 780 ps of input and output delay on every port. A unit past
 40,000 cells at the default build is laid out at the reduced build given in the last columns (`SMALL` is 4 links,
@@ -179,7 +179,7 @@ each layout build has the same start and end points as at the default build. `SH
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
 | `make pnr` has passed for three units of the eleven on the current RTL (bx_link_rx, bx_coinc at the shallow build and bx_merge at the 4-link build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB at 80% of its first pass with 1,043 violations after 104 minutes and was stopped; its RTL has changed since (row T24), and the next attempt is a smaller floorplan for its macro field. The first bx_lor run stopped in the power grid on a 0.9 um channel beside a table macro, and its floorplan passes with 4 um macro halos; the first bx_stats run at the 4-link build stopped in detailed placement at a routing congestion of 1.16, and it now takes a larger die (`syn/config.mk`). bx_reorder and bx_delay (shallow build) passed global routing on the current RTL with setup +528 ps and +548 ps at WC and no hold violation, and were in detailed routing when this list was written (`5_global_route.rpt` of `make pnr`). bx_ctrl, bx_hist and bx_lmode changed this round and have not been laid out since. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
-| The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T15 of `doc/design_review.rst`, the reset copies and the histogram build sizes, and `make gates` is of the RTL before rows T14 and T15 (both in bx_ctrl_frame) | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it; every unit was synthesized alone on the current RTL (table above), and `make gates` takes about 75 minutes |
+| The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T29 of `doc/design_review.rst`, the reset copies and the histogram build sizes, and `make gates` is of this round's RTL before rows T28 and T29 and with the reorder change of row T23 that was taken back out | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it, and never beside a detailed route; every unit was synthesized alone (table above; the bx_reorder row is of the RTL with the change of row T23, the others of the current RTL), and `make gates` takes 75 to 100 minutes |
 | `make ci` took 51 minutes in this round's run, above the half hour it aims at | the run shared 8 cores with two 3-thread layout runs and a gate-level build, so it is not a figure of a quiet machine; the test step has 34 more tests than the round before, and it has not been timed alone |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
 | A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
