@@ -113,10 +113,10 @@ Simulation, proofs and CI:
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
 | Randoms chi-square, 24 links | 257.0 over the 276 sector pairs, between the 0.1% and 99.9% points (209.1 and 354.3); mean z by sector difference within +-0.95 | `make test` (`test_top24.py`, test_randoms_24_chi_square) |
 | Randoms, 24 links, 800,000 cycles (2.08 ms), seed 59 | 38,989 delayed pairs of different sectors against 39,284 expected (142 per sector pair), total at z -1.27; 0 pairs beyond 3 sigma (0.71 by chance), 5 beyond 2 sigma (12.0 by chance); chi-square 243.9 (points 209.1 and 354.3); largest mean z by sector difference +2.60 times the root of its pairs (difference 18, bound 4.09), difference 15 at -0.25; list mode equal to the model | `make randoms` |
-| Unit and top-level tests | 320 pass and 4 listed known issues, in 45 minutes on 8 cores with coverage on, beside two 3-thread layout runs and a gate-level build | `make test` |
+| Unit and top-level tests | 320 pass and 4 listed known issues, in 22 minutes on 8 cores with coverage on | `make test` |
 | Mutants | 32 rows: 29 killed, 1 waived with its reason, and 2 gone after their lines were rewritten, each replaced by a new draw | `make mutants` |
 | Coverage | lines 99.7%, branches 99.4%, 156 of 156 cover points hit | `make test coverage` |
-| CI | 51 minutes on 8 cores from a clean clone with an empty HOME, beside two 3-thread layout runs and a gate-level build (lint 3 minutes, elab 3 and tests 45 side by side with formal, then mutants 6 and coverage). In that run `hist/order` under `abc pdr` timed out at 30 minutes, so formal failed; the task now proves by k-induction, and `make formal` on a clean clone then passed all 16 tasks in 11 minutes | `make ci`, `make formal` |
+| CI | 27 minutes on 8 cores from a clean clone with an empty HOME, with nothing else running (lint 1.5 minutes, elab 1.5, formal 7 and tests 22 side by side, then mutants 5 and coverage) | `make ci` |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through 2-entry lane FIFOs, tree and gate, 4 links, lane enables constant | proved unbounded (k-induction, depth 2, bitwuzla, 17 s, 35 s and 68 s); bounded 10 cycles without the helper invariants | `make formal` (`merge/tree`, `merge/fifo_tree`, `merge/full`, `merge/bmc`, `merge/tree_bmc`) |
 | Merge lane flush, lane enables changing, 4 links | conservation and lane order through the tree proved unbounded (k-induction, 12 s); `bx_merge` with its 32-entry lane FIFOs, key order once settled and lane promises bounded 12 cycles (139 s), and 15 cycles in 18 minutes | `make formal` (`merge/flush_tree`, `merge/flush`), `make formal-long` |
@@ -180,7 +180,6 @@ each layout build has the same start and end points as at the default build. `SH
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
 | `make pnr` has passed for three units of the eleven on the current RTL (bx_link_rx, bx_coinc at the shallow build and bx_merge at the 4-link build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB at 80% of its first pass with 1,043 violations after 104 minutes and was stopped; its RTL has changed since (row T24), and the next attempt is a smaller floorplan for its macro field. The first bx_lor run stopped in the power grid on a 0.9 um channel beside a table macro, and its floorplan passes with 4 um macro halos; the first bx_stats run at the 4-link build stopped in detailed placement at a routing congestion of 1.16, and it now takes a larger die (`syn/config.mk`). bx_reorder and bx_delay (shallow build) passed global routing on the current RTL with setup +528 ps and +548 ps at WC and no hold violation, and were stopped in detailed routing to leave the machine to the final CI run (`5_global_route.rpt` of `make pnr`). bx_ctrl, bx_hist and bx_lmode changed this round and have not been laid out since. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
 | The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T29 of `doc/design_review.rst`, the reset copies and the histogram build sizes, and `make gates` is of this round's RTL before rows T28 and T29 and with the reorder change of row T23 that was taken back out | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it, and never beside a detailed route; every unit was synthesized alone on the current RTL (table above), and `make gates` takes 75 to 100 minutes |
-| `make ci` took 51 minutes in this round's run, above the half hour it aims at | the run shared 8 cores with two 3-thread layout runs and a gate-level build, so it is not a figure of a quiet machine; the test step has 34 more tests than the round before, and it has not been timed alone |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
 | A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
 | `test_idle_timeout_meets_record` bounds the lag from a record's trigger to its idle buffer's writes from below only (the status write after, and a padded last beat no earlier than, `IDLE_TIMEOUT` + 6 cycles after the trigger's trailer), 48 cycles below the lag of 118 cycles seen | the specification gives no cycle in which a record enters its buffer and no write timing of the list-mode master; the test also checks that the lag is equal for every idle buffer and the buffer grouping against the model |
