@@ -347,12 +347,13 @@ module bx_calib
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && !swap_complete |=> pending_q);
   SwapCompletesWithFloor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending_q && !swap_arm_i && !time_before(lane_floor_i, swap_time_q) |=> !pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q && !swap_arm_i && !time_before(
+      lane_floor_i, swap_time_q
+  ) |=> !pending_q);
   FloorReachedTakesNewBank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      single_read && pending_q && !time_before(lane_floor_i, swap_time_q) |->
-      ram_address[LOCAL_W] != active_bank_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) single_read && pending_q && !time_before(
+      lane_floor_i, swap_time_q
+  ) |-> ram_address[LOCAL_W] != active_bank_q);
 
   // Cover points
   CoverSwapWithSinglesInFlight :

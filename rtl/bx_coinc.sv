@@ -24,22 +24,22 @@ module bx_coinc #(
 
   import bx_pkg::*;
 
-  localparam int unsigned Depth = CFG.window_depth;
-  localparam int unsigned IndexWidth = window_bits(CFG);
-  localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned WindowWidth = 10;
-  localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Depth - 1);
+  localparam int unsigned DEPTH = CFG.window_depth;
+  localparam int unsigned INDEX_WIDTH = window_bits(CFG);
+  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1);
+  localparam int unsigned WINDOW_WIDTH = 10;
+  localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(DEPTH - 1);
 
   // Later time beyond the window of an earlier one
   function automatic logic beyond_window(bx_time_t opener, bx_time_t later, logic [9:0] window);
     bx_time_t difference;
     difference = later - opener;
     return !difference[TIME_W-1] &&
-        ((difference[TIME_W-2:WindowWidth] != '0) || (difference[WindowWidth-1:0] > window));
+        ((difference[TIME_W-2:WINDOW_WIDTH] != '0) || (difference[WINDOW_WIDTH-1:0] > window));
   endfunction
 
-  function automatic logic [IndexWidth-1:0] next_index(logic [IndexWidth-1:0] index);
-    return (index == LastIndex) ? '0 : index + 1'b1;
+  function automatic logic [INDEX_WIDTH-1:0] next_index(logic [INDEX_WIDTH-1:0] index);
+    return (index == LAST_INDEX) ? '0 : index + 1'b1;
   endfunction
 
   // Input stage
@@ -54,16 +54,16 @@ module bx_coinc #(
   // Window buffer
   logic push;
   logic pop;
-  bx_single_t [Depth-1:0] entries;
-  logic [IndexWidth-1:0] head;
-  logic [IndexWidth-1:0] tail;
-  logic [CountWidth-1:0] used;
+  bx_single_t [DEPTH-1:0] entries;
+  logic [INDEX_WIDTH-1:0] head;
+  logic [INDEX_WIDTH-1:0] tail;
+  logic [COUNT_WIDTH-1:0] used;
   logic full;
   logic empty;
 
   // Opener decision
-  logic [IndexWidth-1:0] decide_q;
-  logic [CountWidth-1:0] pending_q;
+  logic [INDEX_WIDTH-1:0] decide_q;
+  logic [COUNT_WIDTH-1:0] pending_q;
   bx_time_t floor_q;
   logic floor_known_q;
   bx_time_t floor_effective;
@@ -73,7 +73,7 @@ module bx_coinc #(
   logic close_head_q;
   logic close_next_q;
   logic overflow_q;
-  logic [IndexWidth-1:0] close_tag_q;
+  logic [INDEX_WIDTH-1:0] close_tag_q;
   logic head_fresh;
   logic head_closed;
   logic head_overflow;
@@ -92,7 +92,7 @@ module bx_coinc #(
   // Register the window setting
   // The copy is sampled in reset too and has no reset. The window register is locked during a
   // frame, so the cycle it adds is never seen by a single.
-  logic [WindowWidth-1:0] window_q;
+  logic [WINDOW_WIDTH-1:0] window_q;
 
   always_ff @(posedge clk_i) begin
     window_q <= window_i;
@@ -119,7 +119,7 @@ module bx_coinc #(
   assign staged_open = staged_valid && (staged_item.kind == ITEM_OPEN);
 
   // Take singles while a slot is free, markers at once, frame items once drained
-  assign full = (used == CountWidth'(Depth));
+  assign full = (used == COUNT_WIDTH'(DEPTH));
   assign empty = (used == '0);
   assign push = staged_single && !full;
   assign staged_take = push || staged_marker || frame_write;
@@ -161,7 +161,7 @@ module bx_coinc #(
   assign next_beyond = beyond_window(
       entries[next_index(decide_q)].timestamp, floor_effective, window_q
   );
-  assign all_pending_full = full && (pending_q == CountWidth'(Depth));
+  assign all_pending_full = full && (pending_q == COUNT_WIDTH'(DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,8 +170,8 @@ module bx_coinc #(
       overflow_q   <= 1'b0;
       close_tag_q  <= '0;
     end else begin
-      close_head_q <= floor_effective_valid && (pending_q >= CountWidth'(1)) && head_beyond;
-      close_next_q <= floor_effective_valid && (pending_q >= CountWidth'(2)) && next_beyond;
+      close_head_q <= floor_effective_valid && (pending_q >= COUNT_WIDTH'(1)) && head_beyond;
+      close_next_q <= floor_effective_valid && (pending_q >= COUNT_WIDTH'(2)) && next_beyond;
       overflow_q   <= all_pending_full && staged_single && !head_beyond;
       close_tag_q  <= decide_q;
     end
@@ -179,7 +179,7 @@ module bx_coinc #(
 
   // Decide the oldest opener when its window is closed, at a frame item, or on overflow
   // An overflow needs a full buffer of pending openers and the next single in_frame the
-  // oldest window, so the oldest opener has at least Depth partners.
+  // oldest window, so the oldest opener has at least DEPTH partners.
   assign head_fresh = (close_tag_q == decide_q);
   assign head_closed = head_fresh ? close_head_q : close_next_q;
   assign head_overflow = head_fresh && overflow_q && all_pending_full && staged_single;
@@ -194,7 +194,7 @@ module bx_coinc #(
       if (issue) begin
         decide_q <= next_index(decide_q);
       end
-      pending_q <= pending_q + CountWidth'(push) - CountWidth'(issue);
+      pending_q <= pending_q + COUNT_WIDTH'(push) - COUNT_WIDTH'(issue);
     end
   end
 
@@ -222,7 +222,7 @@ module bx_coinc #(
       .req_ready_o    (issue_ready),
       .req_opener_i   (entries[decide_q]),
       .req_base_i     (decide_q),
-      .req_first_i    (CountWidth'(1)),
+      .req_first_i    (COUNT_WIDTH'(1)),
       .req_limit_i    (pending_q),
       .req_overflow_i (head_overflow && !head_closed),
       .retire_o       (retire),
@@ -243,7 +243,7 @@ module bx_coinc #(
 
 `ifndef SYNTHESIS
   // Keep the singles taken and not yet decided, oldest first
-  bx_single_t  undecided[$];
+  bx_single_t undecided[$];
   int unsigned window_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,8 +252,7 @@ module bx_coinc #(
       window_held_q <= 0;
     end else begin
       if (issue) begin
-        IssueNeedsPending :
-        assert ((undecided.size() != 0) && (undecided[0] == entries[decide_q]));
+        IssueNeedsPending : assert ((undecided.size() != 0) && (undecided[0] == entries[decide_q]));
         if (undecided.size() != 0) begin
           void'(undecided.pop_front());
         end
@@ -278,7 +277,7 @@ module bx_coinc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> used != pending_q);
   SingleOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      staged_single && !staged_take |-> window_held_q == Depth);
+      staged_single && !staged_take |-> window_held_q == DEPTH);
   DecidePointerInside :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == used |-> decide_q == head);
   TailFollowsDecide :

@@ -61,18 +61,18 @@ module bx_ctrl
     input logic buffer_done_i
 );
 
-  localparam int unsigned InterruptW = 10;
+  localparam int unsigned INTERRUPT_W = 10;
 
   // Register front end
   bx_time_t frame_start;
   bx_time_t frame_stop;
   logic [15:0] frame_number;
-  logic [InterruptW-1:0] int_enable;
+  logic [INTERRUPT_W-1:0] int_enable;
   logic arm_write;
   logic swap_request;
   logic arm_check;
   logic int_clear;
-  logic [InterruptW-1:0] int_clear_mask;
+  logic [INTERRUPT_W-1:0] int_clear_mask;
 
   // Frame control
   logic frame_busy;
@@ -82,7 +82,7 @@ module bx_ctrl
   logic armed_at_write;
   logic swap_pending_at_write;
   logic [3:0] arm_error;
-  logic [InterruptW-1:0] int_status;
+  logic [INTERRUPT_W-1:0] int_status;
 
   // Table ports
   logic [23:2] table_address;
@@ -103,7 +103,7 @@ module bx_ctrl
       .CFG       (CFG),
       .lite_req_t(lite_req_t),
       .lite_rsp_t(lite_rsp_t),
-      .INTERRUPTS(InterruptW)
+      .INTERRUPTS(INTERRUPT_W)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -187,7 +187,7 @@ module bx_ctrl
   // Arm frames and swaps, and raise interrupts
   bx_ctrl_frame #(
       .CFG       (CFG),
-      .INTERRUPTS(InterruptW)
+      .INTERRUPTS(INTERRUPT_W)
   ) u_frame (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),

@@ -50,22 +50,22 @@ module bx_ctrl_frame
 );
 
   // Interrupt sources
-  localparam int unsigned IntFrameDone = 0;
-  localparam int unsigned IntArmRefused = 1;
-  localparam int unsigned IntSwapDone = 2;
-  localparam int unsigned IntLinkWatchdog = 3;
-  localparam int unsigned IntLinkError = 4;
-  localparam int unsigned IntHistError = 5;
-  localparam int unsigned IntLmodeLoss = 6;
-  localparam int unsigned IntLmodeError = 7;
-  localparam int unsigned IntInitDone = 8;
-  localparam int unsigned IntBufferDone = 9;
+  localparam int unsigned INT_FRAME_DONE = 0;
+  localparam int unsigned INT_ARM_REFUSED = 1;
+  localparam int unsigned INT_SWAP_DONE = 2;
+  localparam int unsigned INT_LINK_WATCHDOG = 3;
+  localparam int unsigned INT_LINK_ERROR = 4;
+  localparam int unsigned INT_HIST_ERROR = 5;
+  localparam int unsigned INT_LMODE_LOSS = 6;
+  localparam int unsigned INT_LMODE_ERROR = 7;
+  localparam int unsigned INT_INIT_DONE = 8;
+  localparam int unsigned INT_BUFFER_DONE = 9;
 
   // Arm margin behind the time base, 2^24 LSB
-  localparam int unsigned ArmMarginLog2 = 24;
+  localparam int unsigned ARM_MARGIN_LOG2 = 24;
 
   // Shortest lead of the start over the time base, 2^10 LSB
-  localparam int unsigned ArmLeadLog2 = 10;
+  localparam int unsigned ARM_LEAD_LOG2 = 10;
 
   // Frame state
   logic frame_busy_q;
@@ -116,18 +116,18 @@ module bx_ctrl_frame
   // Keep the stop at least the margin behind the time base
   // Times still in flight at the arm lag the time base by far less than the margin. A stop closer behind it would
   // make them read as inside the frame.
-  assign stop_in_margin = lead_plus_length[TIME_W] || (&lead_plus_length[TIME_W-1:ArmMarginLog2]);
+  assign stop_in_margin = lead_plus_length[TIME_W] || (&lead_plus_length[TIME_W-1:ARM_MARGIN_LOG2]);
 
   // Keep a swap time less than 2^47 - 2^24 ahead of the time base
   // Bank selection and swap completion compare times with S in serial order. A lane floor or raw time lagging
   // the time base by up to the margin must still read as before S.
-  assign swap_too_far = lead_q[TIME_W-1] || (&lead_q[TIME_W-2:ArmMarginLog2]);
+  assign swap_too_far = lead_q[TIME_W-1] || (&lead_q[TIME_W-2:ARM_MARGIN_LOG2]);
 
   // Keep the start at least 2^10 LSB ahead of the time base
   // Every item that reaches the gate before the first floor of a link just enabled was stamped before the arm, so
   // it leads the time base of the arm by at most the largest calibration offset. A frame opened on such an item
   // would close when that floor steps back before the start.
-  assign lead_short = (lead_q[TIME_W-1:ArmLeadLog2] == '0);
+  assign lead_short = (lead_q[TIME_W-1:ARM_LEAD_LOG2] == '0);
 
   // Collect the arm refusal reasons
   always_comb begin
@@ -141,16 +141,16 @@ module bx_ctrl_frame
   // Raise the interrupt sources
   always_comb begin
     int_events = '0;
-    int_events[IntFrameDone] = frame_done;
-    int_events[IntArmRefused] = arm_check_i && (arm_reasons != '0);
-    int_events[IntSwapDone] = swap_done;
-    int_events[IntLinkWatchdog] = link_watchdog_i;
-    int_events[IntLinkError] = link_error_i;
-    int_events[IntHistError] = hist_error_i;
-    int_events[IntLmodeLoss] = lmode_loss_i;
-    int_events[IntLmodeError] = lmode_error_i;
-    int_events[IntInitDone] = init_done_i && !init_done_q;
-    int_events[IntBufferDone] = buffer_done_i;
+    int_events[INT_FRAME_DONE] = frame_done;
+    int_events[INT_ARM_REFUSED] = arm_check_i && (arm_reasons != '0);
+    int_events[INT_SWAP_DONE] = swap_done;
+    int_events[INT_LINK_WATCHDOG] = link_watchdog_i;
+    int_events[INT_LINK_ERROR] = link_error_i;
+    int_events[INT_HIST_ERROR] = hist_error_i;
+    int_events[INT_LMODE_LOSS] = lmode_loss_i;
+    int_events[INT_LMODE_ERROR] = lmode_error_i;
+    int_events[INT_INIT_DONE] = init_done_i && !init_done_q;
+    int_events[INT_BUFFER_DONE] = buffer_done_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

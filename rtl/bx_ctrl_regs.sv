@@ -57,70 +57,70 @@ module bx_ctrl_regs
     input logic [31:0] producer_i
 );
 
-  localparam int unsigned Links = CFG.links;
-  localparam int unsigned LinkW = link_bits(CFG);
-  localparam int unsigned CrystalW = local_crystal_bits(CFG);
-  localparam logic [31:0] BlockId = 32'hB0AC_0100;
+  localparam int unsigned LINKS = CFG.links;
+  localparam int unsigned LINK_INDEX_W = link_bits(CFG);
+  localparam int unsigned LOCAL_W = local_crystal_bits(CFG);
+  localparam logic [31:0] BLOCK_ID = 32'hB0AC_0100;
 
   // Register offsets
-  localparam logic [23:0] RegId = 24'h000000;
-  localparam logic [23:0] RegBuild = 24'h000004;
-  localparam logic [23:0] RegStatus = 24'h000008;
-  localparam logic [23:0] RegIntStatus = 24'h00000C;
-  localparam logic [23:0] RegIntEnable = 24'h000010;
-  localparam logic [23:0] RegControl = 24'h000014;
-  localparam logic [23:0] RegArmError = 24'h000018;
-  localparam logic [23:0] RegFrameStartLo = 24'h000020;
-  localparam logic [23:0] RegFrameStartHi = 24'h000024;
-  localparam logic [23:0] RegFrameStopLo = 24'h000028;
-  localparam logic [23:0] RegFrameStopHi = 24'h00002C;
-  localparam logic [23:0] RegFrameNumber = 24'h000030;
-  localparam logic [23:0] RegTimebaseLo = 24'h000038;
-  localparam logic [23:0] RegTimebaseHi = 24'h00003C;
-  localparam logic [23:0] RegLinkEnable = 24'h000040;
-  localparam logic [23:0] RegHorizon = 24'h000044;
-  localparam logic [23:0] RegWatchdogLimit = 24'h000048;
-  localparam logic [23:0] RegPromptWindow = 24'h00004C;
-  localparam logic [23:0] RegDelay = 24'h000050;
-  localparam logic [23:0] RegPolicy = 24'h000054;
-  localparam logic [23:0] RegTransaxialCount = 24'h000058;
-  localparam logic [23:0] RegRadialBins = 24'h00005C;
-  localparam logic [23:0] RegTofWidth = 24'h000060;
-  localparam logic [23:0] RegTofBins = 24'h000064;
-  localparam logic [23:0] RegHistBasePLo = 24'h000068;
-  localparam logic [23:0] RegHistBasePHi = 24'h00006C;
-  localparam logic [23:0] RegHistBaseDLo = 24'h000070;
-  localparam logic [23:0] RegHistBaseDHi = 24'h000074;
-  localparam logic [23:0] RegRingBaseLo = 24'h000078;
-  localparam logic [23:0] RegRingBaseHi = 24'h00007C;
-  localparam logic [23:0] RegRingSize = 24'h000080;
-  localparam logic [23:0] RegRingConsumer = 24'h000084;
-  localparam logic [23:0] RegRingProducer = 24'h000088;
-  localparam logic [23:0] RegProducerAddrLo = 24'h00008C;
-  localparam logic [23:0] RegProducerAddrHi = 24'h000090;
-  localparam logic [23:0] RegIdleTimeout = 24'h000094;
-  localparam logic [23:0] RegStatsBaseLo = 24'h000098;
-  localparam logic [23:0] RegStatsBaseHi = 24'h00009C;
-  localparam logic [23:0] RegLostPrompt = 24'h0000A0;
-  localparam logic [23:0] RegLostDelayed = 24'h0000A4;
-  localparam logic [23:0] RegLostOther = 24'h0000A8;
-  localparam logic [23:0] RegLinkStalled = 24'h0000C0;
+  localparam logic [23:0] REG_ID = 24'h000000;
+  localparam logic [23:0] REG_BUILD = 24'h000004;
+  localparam logic [23:0] REG_STATUS = 24'h000008;
+  localparam logic [23:0] REG_INT_STATUS = 24'h00000C;
+  localparam logic [23:0] REG_INT_ENABLE = 24'h000010;
+  localparam logic [23:0] REG_CONTROL = 24'h000014;
+  localparam logic [23:0] REG_ARM_ERROR = 24'h000018;
+  localparam logic [23:0] REG_FRAME_START_LO = 24'h000020;
+  localparam logic [23:0] REG_FRAME_START_HI = 24'h000024;
+  localparam logic [23:0] REG_FRAME_STOP_LO = 24'h000028;
+  localparam logic [23:0] REG_FRAME_STOP_HI = 24'h00002C;
+  localparam logic [23:0] REG_FRAME_NUMBER = 24'h000030;
+  localparam logic [23:0] REG_TIMEBASE_LO = 24'h000038;
+  localparam logic [23:0] REG_TIMEBASE_HI = 24'h00003C;
+  localparam logic [23:0] REG_LINK_ENABLE = 24'h000040;
+  localparam logic [23:0] REG_HORIZON = 24'h000044;
+  localparam logic [23:0] REG_WATCHDOG_LIMIT = 24'h000048;
+  localparam logic [23:0] REG_PROMPT_WINDOW = 24'h00004C;
+  localparam logic [23:0] REG_DELAY = 24'h000050;
+  localparam logic [23:0] REG_POLICY = 24'h000054;
+  localparam logic [23:0] REG_TRANSAXIAL_COUNT = 24'h000058;
+  localparam logic [23:0] REG_RADIAL_BINS = 24'h00005C;
+  localparam logic [23:0] REG_TOF_WIDTH = 24'h000060;
+  localparam logic [23:0] REG_TOF_BINS = 24'h000064;
+  localparam logic [23:0] REG_HIST_BASE_P_LO = 24'h000068;
+  localparam logic [23:0] REG_HIST_BASE_P_HI = 24'h00006C;
+  localparam logic [23:0] REG_HIST_BASE_D_LO = 24'h000070;
+  localparam logic [23:0] REG_HIST_BASE_D_HI = 24'h000074;
+  localparam logic [23:0] REG_RING_BASE_LO = 24'h000078;
+  localparam logic [23:0] REG_RING_BASE_HI = 24'h00007C;
+  localparam logic [23:0] REG_RING_SIZE = 24'h000080;
+  localparam logic [23:0] REG_RING_CONSUMER = 24'h000084;
+  localparam logic [23:0] REG_RING_PRODUCER = 24'h000088;
+  localparam logic [23:0] REG_PRODUCER_ADDR_LO = 24'h00008C;
+  localparam logic [23:0] REG_PRODUCER_ADDR_HI = 24'h000090;
+  localparam logic [23:0] REG_IDLE_TIMEOUT = 24'h000094;
+  localparam logic [23:0] REG_STATS_BASE_LO = 24'h000098;
+  localparam logic [23:0] REG_STATS_BASE_HI = 24'h00009C;
+  localparam logic [23:0] REG_LOST_PROMPT = 24'h0000A0;
+  localparam logic [23:0] REG_LOST_DELAYED = 24'h0000A4;
+  localparam logic [23:0] REG_LOST_OTHER = 24'h0000A8;
+  localparam logic [23:0] REG_LINK_STALLED = 24'h0000C0;
 
   typedef enum logic [3:0] {
-    StateIdle,
-    StateWriteDecode,
-    StateArmCheck,
-    StateReadDecode,
-    StateReadSelect,
-    StateTableRequest,
-    StateTableResponse,
-    StateWriteResponse,
-    StateReadResponse
+    STATE_IDLE,
+    STATE_WRITE_DECODE,
+    STATE_ARM_CHECK,
+    STATE_READ_DECODE,
+    STATE_READ_SELECT,
+    STATE_TABLE_REQUEST,
+    STATE_TABLE_RESPONSE,
+    STATE_WRITE_RESPONSE,
+    STATE_READ_RESPONSE
   } state_e;
 
   typedef enum logic {
-    ReadRegister,
-    ReadLinkCounter
+    READ_REGISTER,
+    READ_LINK_COUNTER
   } read_source_e;
 
   state_e state_q;
@@ -152,7 +152,7 @@ module bx_ctrl_regs
   logic in_stage_counters;
   logic in_module_base;
   logic in_sector_accept;
-  logic [LinkW-1:0] counter_link;
+  logic [LINK_INDEX_W-1:0] counter_link;
   logic [3:0] counter_index;
   logic [4:0] stage_index;
   logic [4:0] row_index;
@@ -167,10 +167,10 @@ module bx_ctrl_regs
   assign in_registers = (address_q[23:8] == 16'h0000);
   assign in_module_base = (address_q[23:8] == 16'h0001) && (address_q[7:2] < 6'(MAX_LINKS));
   assign in_sector_accept = (address_q[23:8] == 16'h0002) && (address_q[7:2] < 6'(MAX_LINKS));
-  assign row_present = (32'(address_q[7:2]) < Links);
+  assign row_present = (32'(address_q[7:2]) < LINKS);
   assign in_stage_counters = (address_q[23:7] == 17'h00008);
-  assign in_link_counters = (address_q[23:11] == 13'h0002) && (32'(address_q[10:6]) < Links);
-  assign counter_link = address_q[6+LinkW-1:6];
+  assign in_link_counters = (address_q[23:11] == 13'h0002) && (32'(address_q[10:6]) < LINKS);
+  assign counter_link = address_q[6+LINK_INDEX_W-1:6];
   assign counter_index = address_q[5:2];
   assign stage_index = address_q[6:2];
   assign row_index = address_q[6:2];
@@ -180,9 +180,9 @@ module bx_ctrl_regs
   logic accept_write;
   logic accept_read;
 
-  assign accept_write = rst_ni && (state_q == StateIdle) && lite_req_i.aw_valid
+  assign accept_write = rst_ni && (state_q == STATE_IDLE) && lite_req_i.aw_valid
       && lite_req_i.w_valid;
-  assign accept_read = rst_ni && (state_q == StateIdle) && lite_req_i.ar_valid
+  assign accept_read = rst_ni && (state_q == STATE_IDLE) && lite_req_i.ar_valid
       && !(lite_req_i.aw_valid && lite_req_i.w_valid);
 
   always_comb begin
@@ -190,9 +190,9 @@ module bx_ctrl_regs
     lite_rsp_o.aw_ready = accept_write;
     lite_rsp_o.w_ready = accept_write;
     lite_rsp_o.ar_ready = accept_read;
-    lite_rsp_o.b_valid = (state_q == StateWriteResponse);
+    lite_rsp_o.b_valid = (state_q == STATE_WRITE_RESPONSE);
     lite_rsp_o.b_resp = error_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    lite_rsp_o.r_valid = (state_q == StateReadResponse);
+    lite_rsp_o.r_valid = (state_q == STATE_READ_RESPONSE);
     lite_rsp_o.r_resp = error_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     lite_rsp_o.r_data = error_q ? '0 : rdata_q;
   end
@@ -203,20 +203,21 @@ module bx_ctrl_regs
     logic bad;
     bad = 1'b0;
     unique case (address)
-      RegFrameStartHi, RegFrameStopHi, RegFrameNumber: bad = (value[31:16] != '0);
-      RegHorizon: bad = (value == '0) || (value > 32'hF_FFFF);
-      RegWatchdogLimit: bad = (value == '0) || (value > 32'd500000);
-      RegPromptWindow: bad = (value < 32'd62) || (value > 32'd1000);
-      RegDelay: bad = (value < 32'd2500) || (value > 32'd125000);
-      RegPolicy: bad = (value[1:0] == 2'd3) || (value[9:8] == 2'd3);
-      RegTransaxialCount: bad = (value < 32'd2) || (value > 32'd4096) || value[0];
-      RegRadialBins: bad = (value == '0) || !value[0] || (value >= {19'd0, transaxial_count});
-      RegTofWidth: bad = (value == '0) || (value > 32'd1023);
-      RegTofBins: bad = (value == '0) || (value > CFG.tof_bins_max);
-      RegHistBasePHi, RegHistBaseDHi, RegRingBaseHi, RegProducerAddrHi, RegStatsBaseHi:
+      REG_FRAME_START_HI, REG_FRAME_STOP_HI, REG_FRAME_NUMBER: bad = (value[31:16] != '0);
+      REG_HORIZON: bad = (value == '0) || (value > 32'hF_FFFF);
+      REG_WATCHDOG_LIMIT: bad = (value == '0) || (value > 32'd500000);
+      REG_PROMPT_WINDOW: bad = (value < 32'd62) || (value > 32'd1000);
+      REG_DELAY: bad = (value < 32'd2500) || (value > 32'd125000);
+      REG_POLICY: bad = (value[1:0] == 2'd3) || (value[9:8] == 2'd3);
+      REG_TRANSAXIAL_COUNT: bad = (value < 32'd2) || (value > 32'd4096) || value[0];
+      REG_RADIAL_BINS: bad = (value == '0) || !value[0] || (value >= {19'd0, transaxial_count});
+      REG_TOF_WIDTH: bad = (value == '0) || (value > 32'd1023);
+      REG_TOF_BINS: bad = (value == '0) || (value > CFG.tof_bins_max);
+      REG_HIST_BASE_P_HI, REG_HIST_BASE_D_HI, REG_RING_BASE_HI, REG_PRODUCER_ADDR_HI, REG_STATS_BASE_HI:
       bad = (value[31:8] != '0);
-      RegRingSize: bad = (value < 32'd2) || (value > 32'd4096) || ((value & (value - 32'd1)) != '0);
-      RegIdleTimeout: bad = (value[31:24] != '0);
+      REG_RING_SIZE:
+      bad = (value < 32'd2) || (value > 32'd4096) || ((value & (value - 32'd1)) != '0);
+      REG_IDLE_TIMEOUT: bad = (value[31:24] != '0);
       default: bad = 1'b0;
     endcase
     return bad;
@@ -225,7 +226,7 @@ module bx_ctrl_regs
   function automatic logic register_writable(logic [23:0] address);
     logic writable;
     unique case (address)
-      RegIntStatus, RegIntEnable, RegControl, RegRingConsumer: writable = 1'b1;
+      REG_INT_STATUS, REG_INT_ENABLE, REG_CONTROL, REG_RING_CONSUMER: writable = 1'b1;
       default: writable = 1'b0;
     endcase
     return writable;
@@ -234,12 +235,12 @@ module bx_ctrl_regs
   function automatic logic register_lockable(logic [23:0] address);
     logic lockable;
     unique case (address)
-      RegFrameStartLo, RegFrameStartHi, RegFrameStopLo, RegFrameStopHi, RegFrameNumber,
-          RegLinkEnable, RegHorizon, RegWatchdogLimit, RegPromptWindow, RegDelay, RegPolicy,
-          RegTransaxialCount, RegRadialBins, RegTofWidth, RegTofBins, RegHistBasePLo,
-          RegHistBasePHi, RegHistBaseDLo, RegHistBaseDHi, RegRingBaseLo, RegRingBaseHi,
-          RegRingSize, RegProducerAddrLo, RegProducerAddrHi, RegIdleTimeout, RegStatsBaseLo,
-          RegStatsBaseHi:
+      REG_FRAME_START_LO, REG_FRAME_START_HI, REG_FRAME_STOP_LO, REG_FRAME_STOP_HI, REG_FRAME_NUMBER,
+          REG_LINK_ENABLE, REG_HORIZON, REG_WATCHDOG_LIMIT, REG_PROMPT_WINDOW, REG_DELAY, REG_POLICY,
+          REG_TRANSAXIAL_COUNT, REG_RADIAL_BINS, REG_TOF_WIDTH, REG_TOF_BINS, REG_HIST_BASE_P_LO,
+          REG_HIST_BASE_P_HI, REG_HIST_BASE_D_LO, REG_HIST_BASE_D_HI, REG_RING_BASE_LO, REG_RING_BASE_HI,
+          REG_RING_SIZE, REG_PRODUCER_ADDR_LO, REG_PRODUCER_ADDR_HI, REG_IDLE_TIMEOUT, REG_STATS_BASE_LO,
+          REG_STATS_BASE_HI:
       lockable = 1'b1;
       default: lockable = 1'b0;
     endcase
@@ -252,61 +253,61 @@ module bx_ctrl_regs
   always_comb begin
     register_value = '0;
     unique case (address_q)
-      RegId: register_value = BlockId;
-      RegBuild: begin
-        register_value[4:0]   = 5'(Links);
-        register_value[11:8]  = 4'(CrystalW);
+      REG_ID: register_value = BLOCK_ID;
+      REG_BUILD: begin
+        register_value[4:0]   = 5'(LINKS);
+        register_value[11:8]  = 4'(LOCAL_W);
         register_value[21:16] = 6'(CFG.window_depth);
         register_value[29:24] = 6'(CFG.tof_bins_max);
       end
-      RegStatus: begin
+      REG_STATUS: begin
         register_value[0] = init_done_i;
         register_value[1] = frame_busy_i;
         register_value[2] = frame_open_i;
         register_value[3] = frame_closing_i;
         register_value[4] = swap_pending_i;
       end
-      RegIntStatus: register_value[INTERRUPTS-1:0] = int_status_i;
-      RegIntEnable: register_value[INTERRUPTS-1:0] = int_enable_q;
-      RegArmError: register_value[3:0] = arm_error_i;
-      RegFrameStartLo: register_value = frame_start_q[31:0];
-      RegFrameStartHi: register_value[15:0] = frame_start_q[47:32];
-      RegFrameStopLo: register_value = frame_stop_q[31:0];
-      RegFrameStopHi: register_value[15:0] = frame_stop_q[47:32];
-      RegFrameNumber: register_value[15:0] = frame_number_q;
-      RegTimebaseLo: register_value = timebase_i[31:0];
-      RegTimebaseHi: register_value[15:0] = timebase_high_q;
-      RegLinkEnable: register_value[Links-1:0] = settings_q.link_enable[Links-1:0];
-      RegHorizon: register_value[19:0] = settings_q.horizon;
-      RegWatchdogLimit: register_value[19:0] = settings_q.watchdog_limit;
-      RegPromptWindow: register_value[9:0] = settings_q.prompt_window;
-      RegDelay: register_value[16:0] = settings_q.delay;
-      RegPolicy: begin
+      REG_INT_STATUS: register_value[INTERRUPTS-1:0] = int_status_i;
+      REG_INT_ENABLE: register_value[INTERRUPTS-1:0] = int_enable_q;
+      REG_ARM_ERROR: register_value[3:0] = arm_error_i;
+      REG_FRAME_START_LO: register_value = frame_start_q[31:0];
+      REG_FRAME_START_HI: register_value[15:0] = frame_start_q[47:32];
+      REG_FRAME_STOP_LO: register_value = frame_stop_q[31:0];
+      REG_FRAME_STOP_HI: register_value[15:0] = frame_stop_q[47:32];
+      REG_FRAME_NUMBER: register_value[15:0] = frame_number_q;
+      REG_TIMEBASE_LO: register_value = timebase_i[31:0];
+      REG_TIMEBASE_HI: register_value[15:0] = timebase_high_q;
+      REG_LINK_ENABLE: register_value[LINKS-1:0] = settings_q.link_enable[LINKS-1:0];
+      REG_HORIZON: register_value[19:0] = settings_q.horizon;
+      REG_WATCHDOG_LIMIT: register_value[19:0] = settings_q.watchdog_limit;
+      REG_PROMPT_WINDOW: register_value[9:0] = settings_q.prompt_window;
+      REG_DELAY: register_value[16:0] = settings_q.delay;
+      REG_POLICY: begin
         register_value[1:0] = settings_q.prompt_policy;
         register_value[9:8] = settings_q.delayed_policy;
       end
-      RegTransaxialCount: register_value[12:0] = settings_q.transaxial_count;
-      RegRadialBins: register_value[11:0] = settings_q.radial_bins;
-      RegTofWidth: register_value[9:0] = settings_q.tof_width;
-      RegTofBins: register_value[TOF_BIN_W-1:0] = settings_q.tof_bins;
-      RegHistBasePLo: register_value = settings_q.hist_base_prompt[31:0];
-      RegHistBasePHi: register_value[7:0] = settings_q.hist_base_prompt[39:32];
-      RegHistBaseDLo: register_value = settings_q.hist_base_delayed[31:0];
-      RegHistBaseDHi: register_value[7:0] = settings_q.hist_base_delayed[39:32];
-      RegRingBaseLo: register_value = settings_q.ring_base[31:0];
-      RegRingBaseHi: register_value[7:0] = settings_q.ring_base[39:32];
-      RegRingSize: register_value[15:0] = settings_q.ring_size;
-      RegRingConsumer: register_value = consumer_q;
-      RegRingProducer: register_value = producer_i;
-      RegProducerAddrLo: register_value = settings_q.producer_address[31:0];
-      RegProducerAddrHi: register_value[7:0] = settings_q.producer_address[39:32];
-      RegIdleTimeout: register_value[23:0] = settings_q.idle_timeout;
-      RegStatsBaseLo: register_value = settings_q.stats_base[31:0];
-      RegStatsBaseHi: register_value[7:0] = settings_q.stats_base[39:32];
-      RegLostPrompt: register_value = stage_counters_i[STAGE_CNT_LOST_PROMPT];
-      RegLostDelayed: register_value = stage_counters_i[STAGE_CNT_LOST_DELAYED];
-      RegLostOther: register_value = stage_counters_i[STAGE_CNT_LOST_OTHER];
-      RegLinkStalled: register_value[Links-1:0] = stalled_i;
+      REG_TRANSAXIAL_COUNT: register_value[12:0] = settings_q.transaxial_count;
+      REG_RADIAL_BINS: register_value[11:0] = settings_q.radial_bins;
+      REG_TOF_WIDTH: register_value[9:0] = settings_q.tof_width;
+      REG_TOF_BINS: register_value[TOF_BIN_W-1:0] = settings_q.tof_bins;
+      REG_HIST_BASE_P_LO: register_value = settings_q.hist_base_prompt[31:0];
+      REG_HIST_BASE_P_HI: register_value[7:0] = settings_q.hist_base_prompt[39:32];
+      REG_HIST_BASE_D_LO: register_value = settings_q.hist_base_delayed[31:0];
+      REG_HIST_BASE_D_HI: register_value[7:0] = settings_q.hist_base_delayed[39:32];
+      REG_RING_BASE_LO: register_value = settings_q.ring_base[31:0];
+      REG_RING_BASE_HI: register_value[7:0] = settings_q.ring_base[39:32];
+      REG_RING_SIZE: register_value[15:0] = settings_q.ring_size;
+      REG_RING_CONSUMER: register_value = consumer_q;
+      REG_RING_PRODUCER: register_value = producer_i;
+      REG_PRODUCER_ADDR_LO: register_value = settings_q.producer_address[31:0];
+      REG_PRODUCER_ADDR_HI: register_value[7:0] = settings_q.producer_address[39:32];
+      REG_IDLE_TIMEOUT: register_value[23:0] = settings_q.idle_timeout;
+      REG_STATS_BASE_LO: register_value = settings_q.stats_base[31:0];
+      REG_STATS_BASE_HI: register_value[7:0] = settings_q.stats_base[39:32];
+      REG_LOST_PROMPT: register_value = stage_counters_i[STAGE_CNT_LOST_PROMPT];
+      REG_LOST_DELAYED: register_value = stage_counters_i[STAGE_CNT_LOST_DELAYED];
+      REG_LOST_OTHER: register_value = stage_counters_i[STAGE_CNT_LOST_OTHER];
+      REG_LINK_STALLED: register_value[LINKS-1:0] = stalled_i;
       default: register_value = '0;
     endcase
   end
@@ -314,14 +315,14 @@ module bx_ctrl_regs
   function automatic logic register_readable(logic [23:0] address);
     logic readable;
     unique case (address)
-      RegId, RegBuild, RegStatus, RegIntStatus, RegIntEnable, RegControl, RegArmError,
-          RegFrameStartLo, RegFrameStartHi, RegFrameStopLo, RegFrameStopHi, RegFrameNumber,
-          RegTimebaseLo, RegTimebaseHi, RegLinkEnable, RegHorizon, RegWatchdogLimit,
-          RegPromptWindow, RegDelay, RegPolicy, RegTransaxialCount, RegRadialBins, RegTofWidth,
-          RegTofBins, RegHistBasePLo, RegHistBasePHi, RegHistBaseDLo, RegHistBaseDHi,
-          RegRingBaseLo, RegRingBaseHi, RegRingSize, RegRingConsumer, RegRingProducer,
-          RegProducerAddrLo, RegProducerAddrHi, RegIdleTimeout, RegStatsBaseLo, RegStatsBaseHi,
-          RegLostPrompt, RegLostDelayed, RegLostOther, RegLinkStalled:
+      REG_ID, REG_BUILD, REG_STATUS, REG_INT_STATUS, REG_INT_ENABLE, REG_CONTROL, REG_ARM_ERROR,
+          REG_FRAME_START_LO, REG_FRAME_START_HI, REG_FRAME_STOP_LO, REG_FRAME_STOP_HI, REG_FRAME_NUMBER,
+          REG_TIMEBASE_LO, REG_TIMEBASE_HI, REG_LINK_ENABLE, REG_HORIZON, REG_WATCHDOG_LIMIT,
+          REG_PROMPT_WINDOW, REG_DELAY, REG_POLICY, REG_TRANSAXIAL_COUNT, REG_RADIAL_BINS, REG_TOF_WIDTH,
+          REG_TOF_BINS, REG_HIST_BASE_P_LO, REG_HIST_BASE_P_HI, REG_HIST_BASE_D_LO, REG_HIST_BASE_D_HI,
+          REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_CONSUMER, REG_RING_PRODUCER,
+          REG_PRODUCER_ADDR_LO, REG_PRODUCER_ADDR_HI, REG_IDLE_TIMEOUT, REG_STATS_BASE_LO, REG_STATS_BASE_HI,
+          REG_LOST_PROMPT, REG_LOST_DELAYED, REG_LOST_OTHER, REG_LINK_STALLED:
       readable = 1'b1;
       default: readable = 1'b0;
     endcase
@@ -332,8 +333,8 @@ module bx_ctrl_regs
   function automatic logic [MAX_LINKS-1:0][MAX_LINKS-1:0] accept_reset();
     logic [MAX_LINKS-1:0][MAX_LINKS-1:0] rows;
     rows = '0;
-    for (int row = 0; row < Links; row++) begin
-      for (int column = row + 1; column < Links; column++) begin
+    for (int row = 0; row < LINKS; row++) begin
+      for (int column = row + 1; column < LINKS; column++) begin
         rows[row][column] = 1'b1;
       end
     end
@@ -343,7 +344,7 @@ module bx_ctrl_regs
   function automatic logic [MAX_LINKS-1:0] link_mask();
     logic [MAX_LINKS-1:0] mask;
     mask = '0;
-    for (int link = 0; link < Links; link++) begin
+    for (int link = 0; link < LINKS; link++) begin
       mask[link] = 1'b1;
     end
     return mask;
@@ -362,24 +363,24 @@ module bx_ctrl_regs
   ) && locked) || value_bad(
       write_address, wdata_q, settings_q.transaxial_count
   );
-  assign register_write = (state_q == StateWriteDecode) && (strobe_q == 4'hF) && in_registers
+  assign register_write = (state_q == STATE_WRITE_DECODE) && (strobe_q == 4'hF) && in_registers
       && !register_refused;
-  assign arm_write_o = register_write && (write_address == RegControl) && wdata_q[0];
+  assign arm_write_o = register_write && (write_address == REG_CONTROL) && wdata_q[0];
   assign swap_request_o = wdata_q[1];
-  assign arm_check_o = (state_q == StateArmCheck);
-  assign int_clear_o = register_write && (write_address == RegIntStatus);
+  assign arm_check_o = (state_q == STATE_ARM_CHECK);
+  assign int_clear_o = register_write && (write_address == REG_INT_STATUS);
   assign int_clear_mask_o = wdata_q[INTERRUPTS-1:0];
 
   assign table_address_o = address_q[23:2];
   assign table_wdata_o = wdata_q;
-  assign table_write_o = (state_q == StateWriteDecode) && (strobe_q == 4'hF);
-  assign table_read_o = (state_q == StateReadDecode);
-  assign table_request_o = (state_q == StateTableRequest);
+  assign table_write_o = (state_q == STATE_WRITE_DECODE) && (strobe_q == 4'hF);
+  assign table_read_o = (state_q == STATE_READ_DECODE);
+  assign table_request_o = (state_q == STATE_TABLE_REQUEST);
 
   // Main sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StateIdle;
+      state_q <= STATE_IDLE;
       address_q <= '0;
       wdata_q <= '0;
       strobe_q <= '0;
@@ -405,25 +406,25 @@ module bx_ctrl_regs
       int_enable_q <= '0;
       timebase_high_q <= '0;
       consumer_q <= '0;
-      read_source_q <= ReadRegister;
+      read_source_q <= READ_REGISTER;
       link_row_q <= '0;
     end else begin
       unique case (state_q)
-        StateIdle: begin
+        STATE_IDLE: begin
           error_q <= 1'b0;
           if (accept_write) begin
             address_q <= lite_req_i.aw.addr[23:0];
             wdata_q   <= lite_req_i.w.data;
             strobe_q  <= lite_req_i.w.strb;
-            state_q   <= StateWriteDecode;
+            state_q   <= STATE_WRITE_DECODE;
           end else if (accept_read) begin
             address_q <= lite_req_i.ar.addr[23:0];
-            state_q   <= StateReadDecode;
+            state_q   <= STATE_READ_DECODE;
           end
         end
 
-        StateWriteDecode: begin
-          state_q <= StateWriteResponse;
+        STATE_WRITE_DECODE: begin
+          state_q <= STATE_WRITE_RESPONSE;
           if (strobe_q != 4'hF) begin
             error_q <= 1'b1;
           end else if (in_registers) begin
@@ -432,44 +433,44 @@ module bx_ctrl_regs
             end else begin
               unique case (write_address)
                 // The frame control clears the interrupt status
-                RegIntStatus: ;
-                RegIntEnable: int_enable_q <= wdata_q[INTERRUPTS-1:0];
-                RegControl: begin
+                REG_INT_STATUS: ;
+                REG_INT_ENABLE: int_enable_q <= wdata_q[INTERRUPTS-1:0];
+                REG_CONTROL: begin
                   if (wdata_q[0]) begin
-                    state_q <= StateArmCheck;
+                    state_q <= STATE_ARM_CHECK;
                   end
                 end
-                RegFrameStartLo: frame_start_q[31:0] <= wdata_q;
-                RegFrameStartHi: frame_start_q[47:32] <= wdata_q[15:0];
-                RegFrameStopLo: frame_stop_q[31:0] <= wdata_q;
-                RegFrameStopHi: frame_stop_q[47:32] <= wdata_q[15:0];
-                RegFrameNumber: frame_number_q <= wdata_q[15:0];
-                RegLinkEnable: settings_q.link_enable <= wdata_q[MAX_LINKS-1:0] & link_mask();
-                RegHorizon: settings_q.horizon <= wdata_q[19:0];
-                RegWatchdogLimit: settings_q.watchdog_limit <= wdata_q[19:0];
-                RegPromptWindow: settings_q.prompt_window <= wdata_q[9:0];
-                RegDelay: settings_q.delay <= wdata_q[16:0];
-                RegPolicy: begin
+                REG_FRAME_START_LO: frame_start_q[31:0] <= wdata_q;
+                REG_FRAME_START_HI: frame_start_q[47:32] <= wdata_q[15:0];
+                REG_FRAME_STOP_LO: frame_stop_q[31:0] <= wdata_q;
+                REG_FRAME_STOP_HI: frame_stop_q[47:32] <= wdata_q[15:0];
+                REG_FRAME_NUMBER: frame_number_q <= wdata_q[15:0];
+                REG_LINK_ENABLE: settings_q.link_enable <= wdata_q[MAX_LINKS-1:0] & link_mask();
+                REG_HORIZON: settings_q.horizon <= wdata_q[19:0];
+                REG_WATCHDOG_LIMIT: settings_q.watchdog_limit <= wdata_q[19:0];
+                REG_PROMPT_WINDOW: settings_q.prompt_window <= wdata_q[9:0];
+                REG_DELAY: settings_q.delay <= wdata_q[16:0];
+                REG_POLICY: begin
                   settings_q.prompt_policy  <= bx_policy_e'(wdata_q[1:0]);
                   settings_q.delayed_policy <= bx_policy_e'(wdata_q[9:8]);
                 end
-                RegTransaxialCount: settings_q.transaxial_count <= wdata_q[12:0];
-                RegRadialBins: settings_q.radial_bins <= wdata_q[11:0];
-                RegTofWidth: settings_q.tof_width <= wdata_q[9:0];
-                RegTofBins: settings_q.tof_bins <= wdata_q[TOF_BIN_W-1:0];
-                RegHistBasePLo: settings_q.hist_base_prompt[31:0] <= {wdata_q[31:5], 5'd0};
-                RegHistBasePHi: settings_q.hist_base_prompt[39:32] <= wdata_q[7:0];
-                RegHistBaseDLo: settings_q.hist_base_delayed[31:0] <= {wdata_q[31:5], 5'd0};
-                RegHistBaseDHi: settings_q.hist_base_delayed[39:32] <= wdata_q[7:0];
-                RegRingBaseLo: settings_q.ring_base[31:0] <= {wdata_q[31:5], 5'd0};
-                RegRingBaseHi: settings_q.ring_base[39:32] <= wdata_q[7:0];
-                RegRingSize: settings_q.ring_size <= wdata_q[15:0];
-                RegRingConsumer: consumer_q <= wdata_q;
-                RegProducerAddrLo: settings_q.producer_address[31:0] <= {wdata_q[31:2], 2'd0};
-                RegProducerAddrHi: settings_q.producer_address[39:32] <= wdata_q[7:0];
-                RegIdleTimeout: settings_q.idle_timeout <= wdata_q[23:0];
-                RegStatsBaseLo: settings_q.stats_base[31:0] <= {wdata_q[31:5], 5'd0};
-                RegStatsBaseHi: settings_q.stats_base[39:32] <= wdata_q[7:0];
+                REG_TRANSAXIAL_COUNT: settings_q.transaxial_count <= wdata_q[12:0];
+                REG_RADIAL_BINS: settings_q.radial_bins <= wdata_q[11:0];
+                REG_TOF_WIDTH: settings_q.tof_width <= wdata_q[9:0];
+                REG_TOF_BINS: settings_q.tof_bins <= wdata_q[TOF_BIN_W-1:0];
+                REG_HIST_BASE_P_LO: settings_q.hist_base_prompt[31:0] <= {wdata_q[31:5], 5'd0};
+                REG_HIST_BASE_P_HI: settings_q.hist_base_prompt[39:32] <= wdata_q[7:0];
+                REG_HIST_BASE_D_LO: settings_q.hist_base_delayed[31:0] <= {wdata_q[31:5], 5'd0};
+                REG_HIST_BASE_D_HI: settings_q.hist_base_delayed[39:32] <= wdata_q[7:0];
+                REG_RING_BASE_LO: settings_q.ring_base[31:0] <= {wdata_q[31:5], 5'd0};
+                REG_RING_BASE_HI: settings_q.ring_base[39:32] <= wdata_q[7:0];
+                REG_RING_SIZE: settings_q.ring_size <= wdata_q[15:0];
+                REG_RING_CONSUMER: consumer_q <= wdata_q;
+                REG_PRODUCER_ADDR_LO: settings_q.producer_address[31:0] <= {wdata_q[31:2], 2'd0};
+                REG_PRODUCER_ADDR_HI: settings_q.producer_address[39:32] <= wdata_q[7:0];
+                REG_IDLE_TIMEOUT: settings_q.idle_timeout <= wdata_q[23:0];
+                REG_STATS_BASE_LO: settings_q.stats_base[31:0] <= {wdata_q[31:5], 5'd0};
+                REG_STATS_BASE_HI: settings_q.stats_base[39:32] <= wdata_q[7:0];
                 default: error_q <= 1'b1;
               endcase
             end
@@ -489,27 +490,27 @@ module bx_ctrl_regs
             if (table_refused_i) begin
               error_q <= 1'b1;
             end else if (table_launch_i) begin
-              state_q <= StateTableRequest;
+              state_q <= STATE_TABLE_REQUEST;
             end
           end else begin
             error_q <= 1'b1;
           end
         end
 
-        StateArmCheck: begin
-          state_q <= StateWriteResponse;
+        STATE_ARM_CHECK: begin
+          state_q <= STATE_WRITE_RESPONSE;
         end
 
-        StateReadDecode: begin
-          state_q <= StateReadSelect;
-          read_source_q <= ReadRegister;
+        STATE_READ_DECODE: begin
+          state_q <= STATE_READ_SELECT;
+          read_source_q <= READ_REGISTER;
           link_row_q <= link_counters_i[counter_link];
-          if (in_registers && register_readable(address_q) && (address_q != RegControl)) begin
+          if (in_registers && register_readable(address_q) && (address_q != REG_CONTROL)) begin
             rdata_q <= register_value;
-            if (address_q == RegTimebaseLo) begin
+            if (address_q == REG_TIMEBASE_LO) begin
               timebase_high_q <= timebase_i[47:32];
             end
-          end else if (in_registers && (address_q == RegControl)) begin
+          end else if (in_registers && (address_q == REG_CONTROL)) begin
             rdata_q <= '0;
           end else if (in_module_base) begin
             rdata_q <= {20'd0, settings_q.module_base[row_index]};
@@ -518,51 +519,51 @@ module bx_ctrl_regs
           end else if (in_stage_counters) begin
             rdata_q <= stage_counters_i[stage_index];
           end else if (in_link_counters) begin
-            read_source_q <= ReadLinkCounter;
+            read_source_q <= READ_LINK_COUNTER;
           end else if (table_hit_i) begin
-            state_q <= StateTableRequest;
+            state_q <= STATE_TABLE_REQUEST;
           end else begin
             error_q <= 1'b1;
           end
         end
 
-        StateReadSelect: begin
-          if (read_source_q == ReadLinkCounter) begin
+        STATE_READ_SELECT: begin
+          if (read_source_q == READ_LINK_COUNTER) begin
             rdata_q <= link_row_q[counter_index];
           end
-          state_q <= StateReadResponse;
+          state_q <= STATE_READ_RESPONSE;
         end
 
-        StateTableRequest: begin
+        STATE_TABLE_REQUEST: begin
           if (table_ready_i) begin
-            state_q <= StateTableResponse;
+            state_q <= STATE_TABLE_RESPONSE;
           end
         end
 
-        StateTableResponse: begin
+        STATE_TABLE_RESPONSE: begin
           if (table_rsp_valid_i) begin
             if (table_rsp_write_i) begin
-              state_q <= StateWriteResponse;
+              state_q <= STATE_WRITE_RESPONSE;
             end else begin
               rdata_q <= table_read_data_i;
-              state_q <= StateReadResponse;
+              state_q <= STATE_READ_RESPONSE;
             end
           end
         end
 
-        StateWriteResponse: begin
+        STATE_WRITE_RESPONSE: begin
           if (lite_req_i.b_ready) begin
-            state_q <= StateIdle;
+            state_q <= STATE_IDLE;
           end
         end
 
-        StateReadResponse: begin
+        STATE_READ_RESPONSE: begin
           if (lite_req_i.r_ready) begin
-            state_q <= StateIdle;
+            state_q <= STATE_IDLE;
           end
         end
 
-        default: state_q <= StateIdle;
+        default: state_q <= STATE_IDLE;
       endcase
     end
   end
@@ -589,14 +590,14 @@ module bx_ctrl_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(lite_rsp_o.b_valid && lite_rsp_o.r_valid));
   DecodeAfterHandshake :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StateWriteDecode) |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == STATE_WRITE_DECODE) |-> $past(
       accept_write
   ));
   ArmCheckAfterHandshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_check_o |-> $past(accept_write, 2));
   AcceptWhenIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (lite_rsp_o.aw_ready || lite_rsp_o.ar_ready) |-> (state_q == StateIdle));
+                   (lite_rsp_o.aw_ready || lite_rsp_o.ar_ready) |-> (state_q == STATE_IDLE));
 
   // Configuration holds while a frame is busy
   ConfigurationLocked :
@@ -618,7 +619,7 @@ module bx_ctrl_regs
   CoverReadSlverr :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lite_rsp_o.r_valid && (lite_rsp_o.r_resp == AXI_RESP_SLVERR));
   CoverLockedWrite :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StateWriteDecode) && locked);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == STATE_WRITE_DECODE) && locked);
 `endif
 
 endmodule

@@ -42,17 +42,17 @@ module bx_ctrl_tables
     input  bx_table_rsp_t ring_rsp_i
 );
 
-  localparam int unsigned Links = CFG.links;
-  localparam int unsigned LinkW = link_bits(CFG);
+  localparam int unsigned LINKS = CFG.links;
+  localparam int unsigned LINK_INDEX_W = link_bits(CFG);
 
   typedef enum logic [1:0] {
-    TargetCalib,
-    TargetMap,
-    TargetRing
+    TARGET_CALIB,
+    TARGET_MAP,
+    TARGET_RING
   } table_target_e;
 
   table_target_e table_target_q;
-  logic [LinkW-1:0] table_link_q;
+  logic [LINK_INDEX_W-1:0] table_link_q;
   bx_table_req_t table_req_q;
   logic table_high_q;
   logic [31:0] calib_staging_q;
@@ -60,7 +60,7 @@ module bx_ctrl_tables
   logic in_ring_table;
   logic in_crystal_map;
   logic in_calib;
-  logic [LinkW-1:0] calib_link_index;
+  logic [LINK_INDEX_W-1:0] calib_link_index;
   logic [15:0] word_address;
   logic stage_write;
   logic table_rsp_valid;
@@ -70,8 +70,8 @@ module bx_ctrl_tables
   assign in_ring_table = (address_i[23:11] == 13'h0008);
   assign in_crystal_map = (address_i[23:15] == 9'h001)
       && (32'(address_i[14:2]) < CFG.crystals_per_link);
-  assign calib_link_index = LinkW'(address_i[23:16] - 8'h10);
-  assign in_calib = (address_i[23:16] >= 8'h10) && (32'(address_i[23:16]) < 32'h10 + Links)
+  assign calib_link_index = LINK_INDEX_W'(address_i[23:16] - 8'h10);
+  assign in_calib = (address_i[23:16] >= 8'h10) && (32'(address_i[23:16]) < 32'h10 + LINKS)
       && (32'(address_i[15:3]) < CFG.crystals_per_link);
   assign word_address = in_ring_table ? 16'(address_i[10:2]) : 16'(address_i[14:2]);
 
@@ -85,21 +85,21 @@ module bx_ctrl_tables
   // Load the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_target_q <= TargetCalib;
+      table_target_q <= TARGET_CALIB;
       table_link_q <= '0;
       table_req_q <= '0;
       table_high_q <= 1'b0;
       calib_staging_q <= '0;
     end else if (write_i && hit_o && !refused_o) begin
       if (in_ring_table || in_crystal_map) begin
-        table_target_q <= in_ring_table ? TargetRing : TargetMap;
+        table_target_q <= in_ring_table ? TARGET_RING : TARGET_MAP;
         table_req_q.write <= 1'b1;
         table_req_q.address <= word_address;
         table_req_q.data <= {32'd0, wdata_i};
       end else if (stage_write) begin
         calib_staging_q <= wdata_i;
       end else begin
-        table_target_q <= TargetCalib;
+        table_target_q <= TARGET_CALIB;
         table_link_q <= calib_link_index;
         table_req_q.write <= 1'b1;
         table_req_q.address <= 16'(address_i[15:3]);
@@ -109,11 +109,11 @@ module bx_ctrl_tables
       table_req_q.write <= 1'b0;
       table_req_q.data  <= '0;
       if (in_ring_table || in_crystal_map) begin
-        table_target_q <= in_ring_table ? TargetRing : TargetMap;
+        table_target_q <= in_ring_table ? TARGET_RING : TARGET_MAP;
         table_req_q.address <= word_address;
         table_high_q <= 1'b0;
       end else begin
-        table_target_q <= TargetCalib;
+        table_target_q <= TARGET_CALIB;
         table_link_q <= calib_link_index;
         table_req_q.address <= 16'(address_i[15:3]);
         table_high_q <= address_i[2];
@@ -129,13 +129,13 @@ module bx_ctrl_tables
     map_req_o = table_req_q;
     ring_valid_o = 1'b0;
     ring_req_o = table_req_q;
-    for (int link = 0; link < Links; link++) begin
+    for (int link = 0; link < LINKS; link++) begin
       calib_req_o[link] = table_req_q;
-      calib_valid_o[link] = request_i && (table_target_q == TargetCalib)
-          && (table_link_q == LinkW'(link));
+      calib_valid_o[link] = request_i && (table_target_q == TARGET_CALIB)
+          && (table_link_q == LINK_INDEX_W'(link));
     end
-    map_valid_o  = request_i && (table_target_q == TargetMap);
-    ring_valid_o = request_i && (table_target_q == TargetRing);
+    map_valid_o  = request_i && (table_target_q == TARGET_MAP);
+    ring_valid_o = request_i && (table_target_q == TARGET_RING);
   end
 
   // Select the response of that table
@@ -144,12 +144,12 @@ module bx_ctrl_tables
     table_rsp_valid = 1'b0;
     table_rsp = '0;
     unique case (table_target_q)
-      TargetMap: begin
+      TARGET_MAP: begin
         ready_o = map_ready_i;
         table_rsp_valid = map_rsp_valid_i;
         table_rsp = map_rsp_i;
       end
-      TargetRing: begin
+      TARGET_RING: begin
         ready_o = ring_ready_i;
         table_rsp_valid = ring_rsp_valid_i;
         table_rsp = ring_rsp_i;
@@ -165,7 +165,7 @@ module bx_ctrl_tables
   // Return the addressed word, and a map entry in its low 16 bits
   always_comb begin
     read_data_o = table_high_q ? table_rsp.data[63:32] : table_rsp.data[31:0];
-    if (table_target_q == TargetMap) begin
+    if (table_target_q == TARGET_MAP) begin
       read_data_o = {16'd0, table_rsp.data[15:0]};
     end
   end

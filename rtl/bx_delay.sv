@@ -25,17 +25,17 @@ module bx_delay #(
 
   import bx_pkg::*;
 
-  localparam int unsigned Depth = CFG.window_depth;
-  localparam int unsigned IndexWidth = window_bits(CFG);
-  localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Depth - 1);
-  localparam int unsigned InFlightDepth = 6;
-  localparam int unsigned InFlightCountWidth = $clog2(InFlightDepth + 1);
-  localparam int unsigned SettleCycles = 3;
-  localparam int unsigned Counters = 6;
+  localparam int unsigned DEPTH = CFG.window_depth;
+  localparam int unsigned INDEX_WIDTH = window_bits(CFG);
+  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1);
+  localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(DEPTH - 1);
+  localparam int unsigned IN_FLIGHT_DEPTH = 6;
+  localparam int unsigned IN_FLIGHT_COUNT_WIDTH = $clog2(IN_FLIGHT_DEPTH + 1);
+  localparam int unsigned SETTLE_CYCLES = 3;
+  localparam int unsigned COUNTERS = 6;
 
-  function automatic logic [IndexWidth-1:0] next_index(logic [IndexWidth-1:0] index);
-    return (index == LastIndex) ? '0 : index + 1'b1;
+  function automatic logic [INDEX_WIDTH-1:0] next_index(logic [INDEX_WIDTH-1:0] index);
+    return (index == LAST_INDEX) ? '0 : index + 1'b1;
   endfunction
 
   // Input stage
@@ -51,15 +51,15 @@ module bx_delay #(
   // Original buffer
   logic push;
   logic pop;
-  bx_single_t [Depth-1:0] entries;
-  logic [IndexWidth-1:0] head;
-  logic [IndexWidth-1:0] tail;
-  logic [CountWidth-1:0] used;
+  bx_single_t [DEPTH-1:0] entries;
+  logic [INDEX_WIDTH-1:0] head;
+  logic [INDEX_WIDTH-1:0] tail;
+  logic [COUNT_WIDTH-1:0] used;
   logic full;
   logic empty;
   logic retire_head_q;
   logic retire_next_q;
-  logic [IndexWidth-1:0] retire_tag_q;
+  logic [INDEX_WIDTH-1:0] retire_tag_q;
   logic retire_ready;
 
   // Input floor
@@ -86,7 +86,7 @@ module bx_delay #(
   logic in_flight_ready;
   logic in_flight_valid;
   bx_time_t in_flight_oldest;
-  logic [InFlightCountWidth-1:0] in_flight_count;
+  logic [IN_FLIGHT_COUNT_WIDTH-1:0] in_flight_count;
   logic copies_none;
 
   // Output floor and tail
@@ -128,7 +128,7 @@ module bx_delay #(
 
   // Take singles while a slot is free, markers at once, frame items once drained
   // A single outside a frame is taken and discarded, because only in-frame singles pair.
-  assign full = (used == CountWidth'(Depth));
+  assign full = (used == COUNT_WIDTH'(DEPTH));
   assign empty = (used == '0);
   assign push = staged_single && in_frame && !full;
   assign staged_take = push || (staged_single && !in_frame) || staged_marker || frame_write;
@@ -203,7 +203,7 @@ module bx_delay #(
 
   // Issue the oldest copy once decided, on overflow or at a frame item
   // An overflowing copy is issued as it stands. Every buffer entry lies in its window, so the
-  // row compare finds Depth partners and the expander discards the group.
+  // row compare finds DEPTH partners and the expander discards the group.
   assign head_overflow = overflow_q && full;
   assign flush = staged_frame;
   assign issue = line_head_valid && (line_head_decided || head_overflow || flush) && issue_ready &&
@@ -212,7 +212,7 @@ module bx_delay #(
   // Hold the time of every copy from issue to retire
   bx_fifo #(
       .item_t(bx_time_t),
-      .DEPTH (InFlightDepth)
+      .DEPTH (IN_FLIGHT_DEPTH)
   ) u_in_flight (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -256,10 +256,10 @@ module bx_delay #(
       retire_next_q <= 1'b0;
       retire_tag_q  <= '0;
     end else begin
-      retire_head_q <= bound_valid_q && (used >= CountWidth'(1)) && time_before(
+      retire_head_q <= bound_valid_q && (used >= COUNT_WIDTH'(1)) && time_before(
           entries[head].timestamp, bound_q
       );
-      retire_next_q <= bound_valid_q && (used >= CountWidth'(2)) && time_before(
+      retire_next_q <= bound_valid_q && (used >= COUNT_WIDTH'(2)) && time_before(
           entries[next_index(head)].timestamp, bound_q
       );
       retire_tag_q <= head;
@@ -275,8 +275,8 @@ module bx_delay #(
   bx_engine_tail #(
       .CFG          (CFG),
       .PAIR_CLASS   (CLASS_DELAYED),
-      .SETTLE_CYCLES(SettleCycles),
-      .COUNTERS     (Counters)
+      .SETTLE_CYCLES(SETTLE_CYCLES),
+      .COUNTERS     (COUNTERS)
   ) u_tail (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -317,7 +317,7 @@ module bx_delay #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> line_head_valid);
   InFlightBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_flight_count < InFlightCountWidth'(InFlightDepth));
+      in_flight_count < IN_FLIGHT_COUNT_WIDTH'(IN_FLIGHT_DEPTH));
   RetireNeedsIssue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> in_flight_valid);
   PopBehindBound :

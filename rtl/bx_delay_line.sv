@@ -25,47 +25,47 @@ module bx_delay_line #(
 
   import bx_pkg::*;
 
-  localparam int unsigned LineDepth = CFG.delay_depth;
-  localparam int unsigned BankDepth = LineDepth / 2;
-  localparam int unsigned PointerWidth = delay_bits(CFG);
-  localparam int unsigned BankAddressWidth = PointerWidth - 1;
-  localparam int unsigned OccupancyWidth = PointerWidth + 1;
-  localparam int unsigned PrefetchDepth = CFG.window_depth + 4;
-  localparam int unsigned SlotWidth = $clog2(PrefetchDepth);
-  localparam int unsigned PrefetchCountWidth = $clog2(PrefetchDepth + 1);
-  localparam int unsigned HeldWidth = $clog2(LineDepth + PrefetchDepth + 1);
-  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(PrefetchDepth - 1);
-  localparam int unsigned CopyWidth = $bits(bx_single_t);
-  localparam int unsigned WindowWidth = 10;
-  localparam int unsigned Banks = 2;
+  localparam int unsigned LINE_DEPTH = CFG.delay_depth;
+  localparam int unsigned BANK_DEPTH = LINE_DEPTH / 2;
+  localparam int unsigned POINTER_WIDTH = delay_bits(CFG);
+  localparam int unsigned BANK_ADDRESS_WIDTH = POINTER_WIDTH - 1;
+  localparam int unsigned OCCUPANCY_WIDTH = POINTER_WIDTH + 1;
+  localparam int unsigned PREFETCH_DEPTH = CFG.window_depth + 4;
+  localparam int unsigned SLOT_WIDTH = $clog2(PREFETCH_DEPTH);
+  localparam int unsigned PREFETCH_COUNT_WIDTH = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned HELD_WIDTH = $clog2(LINE_DEPTH + PREFETCH_DEPTH + 1);
+  localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(PREFETCH_DEPTH - 1);
+  localparam int unsigned COPY_WIDTH = $bits(bx_single_t);
+  localparam int unsigned WINDOW_WIDTH = 10;
+  localparam int unsigned BANKS = 2;
 
   // Later time beyond the window of an earlier one
   function automatic logic beyond_window(bx_time_t opener, bx_time_t later, logic [9:0] window);
     bx_time_t difference;
     difference = later - opener;
     return !difference[TIME_W-1] &&
-        ((difference[TIME_W-2:WindowWidth] != '0) || (difference[WindowWidth-1:0] > window));
+        ((difference[TIME_W-2:WINDOW_WIDTH] != '0) || (difference[WINDOW_WIDTH-1:0] > window));
   endfunction
 
-  function automatic logic [SlotWidth-1:0] next_slot(logic [SlotWidth-1:0] slot);
-    return (slot == LastSlot) ? '0 : slot + 1'b1;
+  function automatic logic [SLOT_WIDTH-1:0] next_slot(logic [SLOT_WIDTH-1:0] slot);
+    return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
   endfunction
 
   // Occupancy
   logic accept;
   logic ram_room;
-  logic [OccupancyWidth-1:0] waiting_q;
-  logic [HeldWidth-1:0] held_q;
+  logic [OCCUPANCY_WIDTH-1:0] waiting_q;
+  logic [HELD_WIDTH-1:0] held_q;
 
   // Write stage
   bx_single_t delayed_copy;
   logic stage_valid_q;
   bx_single_t stage_copy_q;
-  logic [PointerWidth-1:0] write_pointer_q;
+  logic [POINTER_WIDTH-1:0] write_pointer_q;
 
   // Read side
-  logic [OccupancyWidth-1:0] stored_q;
-  logic [PointerWidth-1:0] read_pointer_q;
+  logic [OCCUPANCY_WIDTH-1:0] stored_q;
+  logic [POINTER_WIDTH-1:0] read_pointer_q;
   logic read;
   logic read_pending_q;
   logic read_bank_q;
@@ -73,32 +73,32 @@ module bx_delay_line #(
   logic prefetch_room;
 
   // Banks
-  logic [Banks-1:0] bank_request;
-  logic [Banks-1:0] bank_write;
-  logic [Banks-1:0][BankAddressWidth-1:0] bank_address;
-  logic [Banks-1:0][CopyWidth-1:0] bank_rdata;
+  logic [BANKS-1:0] bank_request;
+  logic [BANKS-1:0] bank_write;
+  logic [BANKS-1:0][BANK_ADDRESS_WIDTH-1:0] bank_address;
+  logic [BANKS-1:0][COPY_WIDTH-1:0] bank_rdata;
 
   // Prefetch buffer
-  bx_single_t [PrefetchDepth-1:0] prefetch_q;
-  logic [SlotWidth-1:0] prefetch_read_q;
-  logic [SlotWidth-1:0] prefetch_write_q;
-  logic [PrefetchCountWidth-1:0] prefetch_count_q;
+  bx_single_t [PREFETCH_DEPTH-1:0] prefetch_q;
+  logic [SLOT_WIDTH-1:0] prefetch_read_q;
+  logic [SLOT_WIDTH-1:0] prefetch_write_q;
+  logic [PREFETCH_COUNT_WIDTH-1:0] prefetch_count_q;
 
   // Decisions
-  logic [SlotWidth-1:0] decide_slot_q;
-  logic [PrefetchCountWidth-1:0] decided_q;
+  logic [SLOT_WIDTH-1:0] decide_slot_q;
+  logic [PREFETCH_COUNT_WIDTH-1:0] decided_q;
   logic candidate_valid;
   logic closing;
   logic leave;
   logic pop_decided;
 
-  // Accept a copy while fewer than LineDepth wait to be decided
+  // Accept a copy while fewer than LINE_DEPTH wait to be decided
   // A decided copy leaves the count but waits in the prefetch buffer until the engine takes it.
-  // Copies held beyond LineDepth come only from originals that the engine keeps for a held copy,
+  // Copies held beyond LINE_DEPTH come only from originals that the engine keeps for a held copy,
   // so there are at most window_depth of them. The prefetch buffer takes them with four to spare,
   // and the RAM room test never drops a copy.
-  assign ram_room = (stored_q + OccupancyWidth'(stage_valid_q)) < OccupancyWidth'(LineDepth);
-  assign accept   = write_i && (waiting_q != OccupancyWidth'(LineDepth)) && ram_room;
+  assign ram_room = (stored_q + OCCUPANCY_WIDTH'(stage_valid_q)) < OCCUPANCY_WIDTH'(LINE_DEPTH);
+  assign accept   = write_i && (waiting_q != OCCUPANCY_WIDTH'(LINE_DEPTH)) && ram_room;
   assign drop_o   = write_i && !accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,8 +106,8 @@ module bx_delay_line #(
       waiting_q <= '0;
       held_q <= '0;
     end else begin
-      waiting_q <= waiting_q + OccupancyWidth'(accept) - OccupancyWidth'(leave);
-      held_q <= held_q + HeldWidth'(accept) - HeldWidth'(pop_i);
+      waiting_q <= waiting_q + OCCUPANCY_WIDTH'(accept) - OCCUPANCY_WIDTH'(leave);
+      held_q <= held_q + HELD_WIDTH'(accept) - HELD_WIDTH'(pop_i);
     end
   end
 
@@ -135,8 +135,8 @@ module bx_delay_line #(
   // Writes always win the bank, so the original stream never waits. After one conflict the
   // two pointers sit on opposite banks while both run every cycle.
   assign bank_conflict = stage_valid_q && (write_pointer_q[0] == read_pointer_q[0]);
-  assign prefetch_room = (prefetch_count_q + PrefetchCountWidth'(read_pending_q)) <
-      PrefetchCountWidth'(PrefetchDepth);
+  assign prefetch_room = (prefetch_count_q + PREFETCH_COUNT_WIDTH'(read_pending_q)) <
+      PREFETCH_COUNT_WIDTH'(PREFETCH_DEPTH);
   assign read = (stored_q != '0) && prefetch_room && !bank_conflict;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,22 +153,22 @@ module bx_delay_line #(
       if (read) begin
         read_pointer_q <= read_pointer_q + 1'b1;
       end
-      stored_q <= stored_q + OccupancyWidth'(stage_valid_q) - OccupancyWidth'(read);
+      stored_q <= stored_q + OCCUPANCY_WIDTH'(stage_valid_q) - OCCUPANCY_WIDTH'(read);
       read_pending_q <= read;
       read_bank_q <= read_pointer_q[0];
     end
   end
 
   // Alternate copies between an even and an odd bank
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     assign bank_write[bank] = stage_valid_q && (write_pointer_q[0] == 1'(bank));
     assign bank_request[bank] = bank_write[bank] || (read && (read_pointer_q[0] == 1'(bank)));
-    assign bank_address[bank] = bank_write[bank] ? write_pointer_q[PointerWidth-1:1] :
-        read_pointer_q[PointerWidth-1:1];
+    assign bank_address[bank] = bank_write[bank] ? write_pointer_q[POINTER_WIDTH-1:1] :
+        read_pointer_q[POINTER_WIDTH-1:1];
 
     bx_ram_sp #(
-        .WIDTH(CopyWidth),
-        .DEPTH(BankDepth)
+        .WIDTH(COPY_WIDTH),
+        .DEPTH(BANK_DEPTH)
     ) u_ram (
         .clk_i    (clk_i),
         .req_i    (bank_request[bank]),
@@ -192,14 +192,14 @@ module bx_delay_line #(
       if (pop_i) begin
         prefetch_read_q <= next_slot(prefetch_read_q);
       end
-      prefetch_count_q <= prefetch_count_q + PrefetchCountWidth'(read_pending_q) -
-          PrefetchCountWidth'(pop_i);
+      prefetch_count_q <= prefetch_count_q + PREFETCH_COUNT_WIDTH'(read_pending_q) -
+          PREFETCH_COUNT_WIDTH'(pop_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < PrefetchDepth; slot++) begin
-      if (read_pending_q && (prefetch_write_q == SlotWidth'(slot))) begin
+    for (int unsigned slot = 0; slot < PREFETCH_DEPTH; slot++) begin
+      if (read_pending_q && (prefetch_write_q == SLOT_WIDTH'(slot))) begin
         prefetch_q[slot] <= bx_single_t'(bank_rdata[read_bank_q]);
       end
     end
@@ -222,7 +222,7 @@ module bx_delay_line #(
       if (leave) begin
         decide_slot_q <= next_slot(decide_slot_q);
       end
-      decided_q <= decided_q + PrefetchCountWidth'(closing) - PrefetchCountWidth'(pop_decided);
+      decided_q <= decided_q + PREFETCH_COUNT_WIDTH'(closing) - PREFETCH_COUNT_WIDTH'(pop_decided);
     end
   end
 
@@ -232,7 +232,7 @@ module bx_delay_line #(
   assign head_copy_o = prefetch_q[prefetch_read_q];
   assign empty_o = (held_q == '0);
 
-  if ((LineDepth < 4) || (LineDepth != (1 << PointerWidth))) begin : g_depth_check
+  if ((LINE_DEPTH < 4) || (LINE_DEPTH != (1 << POINTER_WIDTH))) begin : g_depth_check
     $error("bx_delay_line needs a power-of-two delay_depth of at least 4");
   end
 
@@ -240,31 +240,31 @@ module bx_delay_line #(
   PopNeedsHead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
   WaitingInRange :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= OccupancyWidth'(LineDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= OCCUPANCY_WIDTH'(LINE_DEPTH));
   StoredInRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stored_q + OccupancyWidth'(stage_valid_q) <= OccupancyWidth'(LineDepth));
+      stored_q + OCCUPANCY_WIDTH'(stage_valid_q) <= OCCUPANCY_WIDTH'(LINE_DEPTH));
   PrefetchInRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prefetch_count_q <= PrefetchCountWidth'(PrefetchDepth));
+      prefetch_count_q <= PREFETCH_COUNT_WIDTH'(PREFETCH_DEPTH));
   DecidedInPrefetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) decided_q <= prefetch_count_q);
   PartsAddUp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_q == HeldWidth'(stored_q) + HeldWidth'(stage_valid_q) + HeldWidth'(read_pending_q) +
-      HeldWidth'(prefetch_count_q));
+      held_q == HELD_WIDTH'(stored_q) + HELD_WIDTH'(stage_valid_q) + HELD_WIDTH'(read_pending_q) +
+      HELD_WIDTH'(prefetch_count_q));
   HeldSplits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_q == HeldWidth'(waiting_q) + HeldWidth'(decided_q));
+      held_q == HELD_WIDTH'(waiting_q) + HELD_WIDTH'(decided_q));
   DecideSlotFollows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(decide_slot_q) == (32'(prefetch_read_q) + 32'(decided_q)) % PrefetchDepth);
+      32'(decide_slot_q) == (32'(prefetch_read_q) + 32'(decided_q)) % PREFETCH_DEPTH);
   OneAccessPerBank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read |-> !(stage_valid_q && (write_pointer_q[0] == read_pointer_q[0])));
   DropOnlyWhenWaitingFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drop_o |-> waiting_q == OccupancyWidth'(LineDepth));
+      drop_o |-> waiting_q == OCCUPANCY_WIDTH'(LINE_DEPTH));
 
   // Cover points
   CoverLineFull :
@@ -273,7 +273,7 @@ module bx_delay_line #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) bank_conflict && (stored_q != '0));
   CoverDecidedBehindHeld :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      write_i && (decided_q > PrefetchCountWidth'(1)) && (held_q >= HeldWidth'(LineDepth)));
+      write_i && (decided_q > PREFETCH_COUNT_WIDTH'(1)) && (held_q >= HELD_WIDTH'(LINE_DEPTH)));
 `endif
 
 endmodule

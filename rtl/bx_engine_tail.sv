@@ -5,9 +5,9 @@ module bx_engine_tail #(
     parameter bx_pkg::bx_class_e PAIR_CLASS = bx_pkg::CLASS_PROMPT,
     parameter int unsigned SETTLE_CYCLES = 0,
     parameter int unsigned COUNTERS = 6,
-    localparam int unsigned Depth = CFG.window_depth,
-    localparam int unsigned IndexWidth = bx_pkg::window_bits(CFG),
-    localparam int unsigned CountWidth = $clog2(CFG.window_depth + 1)
+    localparam int unsigned DEPTH = CFG.window_depth,
+    localparam int unsigned INDEX_WIDTH = bx_pkg::window_bits(CFG),
+    localparam int unsigned COUNT_WIDTH = $clog2(CFG.window_depth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,16 +17,16 @@ module bx_engine_tail #(
     output logic                    frame_take_o,
     output logic                    inside_o,
 
-    input  logic                                req_valid_i,
-    output logic                                req_ready_o,
-    input  bx_pkg::bx_single_t                  req_opener_i,
-    input  logic               [IndexWidth-1:0] req_base_i,
-    input  logic               [CountWidth-1:0] req_first_i,
-    input  logic               [CountWidth-1:0] req_limit_i,
-    input  logic                                req_overflow_i,
-    output logic                                retire_o,
+    input  logic                                 req_valid_i,
+    output logic                                 req_ready_o,
+    input  bx_pkg::bx_single_t                   req_opener_i,
+    input  logic               [INDEX_WIDTH-1:0] req_base_i,
+    input  logic               [COUNT_WIDTH-1:0] req_first_i,
+    input  logic               [COUNT_WIDTH-1:0] req_limit_i,
+    input  logic                                 req_overflow_i,
+    output logic                                 retire_o,
 
-    input bx_pkg::bx_single_t [Depth-1:0] entries_i,
+    input bx_pkg::bx_single_t [DEPTH-1:0] entries_i,
     input logic held_empty_i,
     input bx_pkg::bx_time_t floor_i,
     input logic floor_valid_i,
@@ -46,30 +46,30 @@ module bx_engine_tail #(
 
   import bx_pkg::*;
 
-  localparam int unsigned CounterGroups = 0;
-  localparam int unsigned CounterPairs = 1;
-  localparam int unsigned CounterMultiples = 2;
-  localparam int unsigned CounterRejects = 3;
-  localparam int unsigned CounterOverflows = 4;
-  localparam int unsigned GroupCounters = 5;
+  localparam int unsigned COUNTER_GROUPS = 0;
+  localparam int unsigned COUNTER_PAIRS = 1;
+  localparam int unsigned COUNTER_MULTIPLES = 2;
+  localparam int unsigned COUNTER_REJECTS = 3;
+  localparam int unsigned COUNTER_OVERFLOWS = 4;
+  localparam int unsigned GROUP_COUNTERS = 5;
 
   // Group pipeline and expander
   logic group_valid;
   logic group_ready;
   bx_single_t group_opener;
-  logic [IndexWidth-1:0] group_base;
-  logic [CountWidth-1:0] group_partners;
-  logic [CountWidth-1:0] group_accepted;
+  logic [INDEX_WIDTH-1:0] group_base;
+  logic [COUNT_WIDTH-1:0] group_partners;
+  logic [COUNT_WIDTH-1:0] group_accepted;
   logic group_overflow;
-  logic [Depth-1:0] group_accept_mask;
-  logic [IndexWidth-1:0] group_winner;
+  logic [DEPTH-1:0] group_accept_mask;
+  logic [INDEX_WIDTH-1:0] group_winner;
   logic pair_valid;
   logic pair_ready;
   bx_pair_item_t pair_item;
   logic group_found;
   logic multiple_found;
   logic overflow_found;
-  logic [CountWidth-1:0] rejects_found;
+  logic [COUNT_WIDTH-1:0] rejects_found;
 
   // Frame items and markers
   logic staged_frame;
@@ -91,9 +91,9 @@ module bx_engine_tail #(
   logic group_event;
   logic multiple_event;
   logic overflow_event;
-  logic [CountWidth-1:0] reject_count;
+  logic [COUNT_WIDTH-1:0] reject_count;
   logic pair_out;
-  bx_counter_t [GroupCounters-1:0] counters_q;
+  bx_counter_t [GROUP_COUNTERS-1:0] counters_q;
 
   // Compare the opener against the buffer
   bx_row_compare #(
@@ -170,22 +170,22 @@ module bx_engine_tail #(
   if (SETTLE_CYCLES == 0) begin : g_no_settle
     assign settled = drained;
   end else begin : g_settle
-    localparam int unsigned SettleWidth = $clog2(SETTLE_CYCLES + 1);
+    localparam int unsigned SETTLE_WIDTH = $clog2(SETTLE_CYCLES + 1);
 
-    logic [SettleWidth-1:0] settle_q;
+    logic [SETTLE_WIDTH-1:0] settle_q;
 
     // Count idle cycles after the last pair, so the final floor marker leaves first
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        settle_q <= SettleWidth'(SETTLE_CYCLES);
+        settle_q <= SETTLE_WIDTH'(SETTLE_CYCLES);
       end else if (!drained || (staged_valid_i && !staged_frame)) begin
         settle_q <= '0;
-      end else if (settle_q != SettleWidth'(SETTLE_CYCLES)) begin
+      end else if (settle_q != SETTLE_WIDTH'(SETTLE_CYCLES)) begin
         settle_q <= settle_q + 1'b1;
       end
     end
 
-    assign settled = drained && (settle_q == SettleWidth'(SETTLE_CYCLES));
+    assign settled = drained && (settle_q == SETTLE_WIDTH'(SETTLE_CYCLES));
   end
 
   // Merge pairs, markers and frame items into the output queue
@@ -270,16 +270,16 @@ module bx_engine_tail #(
     end else if (counter_clear_i) begin
       counters_q <= '0;
     end else begin
-      counters_q[CounterGroups] <= counters_q[CounterGroups] + COUNTER_W'(group_event);
-      counters_q[CounterPairs] <= counters_q[CounterPairs] + COUNTER_W'(pair_out);
-      counters_q[CounterMultiples] <= counters_q[CounterMultiples] + COUNTER_W'(multiple_event);
-      counters_q[CounterRejects] <= counters_q[CounterRejects] + COUNTER_W'(reject_count);
-      counters_q[CounterOverflows] <= counters_q[CounterOverflows] + COUNTER_W'(overflow_event);
+      counters_q[COUNTER_GROUPS] <= counters_q[COUNTER_GROUPS] + COUNTER_W'(group_event);
+      counters_q[COUNTER_PAIRS] <= counters_q[COUNTER_PAIRS] + COUNTER_W'(pair_out);
+      counters_q[COUNTER_MULTIPLES] <= counters_q[COUNTER_MULTIPLES] + COUNTER_W'(multiple_event);
+      counters_q[COUNTER_REJECTS] <= counters_q[COUNTER_REJECTS] + COUNTER_W'(reject_count);
+      counters_q[COUNTER_OVERFLOWS] <= counters_q[COUNTER_OVERFLOWS] + COUNTER_W'(overflow_event);
     end
   end
 
   // Count dropped copies after the group counters
-  if (COUNTERS > GroupCounters) begin : g_drops
+  if (COUNTERS > GROUP_COUNTERS) begin : g_drops
     bx_counter_t drops_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

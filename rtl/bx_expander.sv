@@ -3,36 +3,36 @@
 module bx_expander #(
     parameter bx_pkg::bx_cfg_t CFG = bx_pkg::BX_CFG_DEFAULT,
     parameter bx_pkg::bx_class_e PAIR_CLASS = bx_pkg::CLASS_PROMPT,
-    localparam int unsigned Depth = CFG.window_depth,
-    localparam int unsigned IndexWidth = bx_pkg::window_bits(CFG),
-    localparam int unsigned CountWidth = $clog2(CFG.window_depth + 1)
+    localparam int unsigned DEPTH = CFG.window_depth,
+    localparam int unsigned INDEX_WIDTH = bx_pkg::window_bits(CFG),
+    localparam int unsigned COUNT_WIDTH = $clog2(CFG.window_depth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input bx_pkg::bx_policy_e policy_i,
 
-    input  logic                                group_valid_i,
-    output logic                                group_ready_o,
-    input  bx_pkg::bx_single_t                  group_opener_i,
-    input  logic               [IndexWidth-1:0] group_base_i,
-    input  logic               [CountWidth-1:0] group_partners_i,
-    input  logic               [CountWidth-1:0] group_accepted_i,
-    input  logic                                group_overflow_i,
-    input  logic               [     Depth-1:0] group_accept_mask_i,
-    input  logic               [IndexWidth-1:0] group_winner_i,
+    input  logic                                 group_valid_i,
+    output logic                                 group_ready_o,
+    input  bx_pkg::bx_single_t                   group_opener_i,
+    input  logic               [INDEX_WIDTH-1:0] group_base_i,
+    input  logic               [COUNT_WIDTH-1:0] group_partners_i,
+    input  logic               [COUNT_WIDTH-1:0] group_accepted_i,
+    input  logic                                 group_overflow_i,
+    input  logic               [      DEPTH-1:0] group_accept_mask_i,
+    input  logic               [INDEX_WIDTH-1:0] group_winner_i,
 
-    input bx_pkg::bx_single_t [Depth-1:0] entries_i,
+    input bx_pkg::bx_single_t [DEPTH-1:0] entries_i,
 
     output logic                  pair_valid_o,
     input  logic                  pair_ready_i,
     output bx_pkg::bx_pair_item_t pair_item_o,
 
-    output logic                  retire_o,
-    output logic                  group_event_o,
-    output logic                  multiple_event_o,
-    output logic                  overflow_event_o,
-    output logic [CountWidth-1:0] reject_count_o
+    output logic                   retire_o,
+    output logic                   group_event_o,
+    output logic                   multiple_event_o,
+    output logic                   overflow_event_o,
+    output logic [COUNT_WIDTH-1:0] reject_count_o
 );
 
   import bx_pkg::*;
@@ -41,25 +41,25 @@ module bx_expander #(
   logic overflow;
   logic multiple;
   logic single_partner;
-  logic [Depth-1:0] emit_mask;
+  logic [DEPTH-1:0] emit_mask;
 
   logic current_valid_q;
   bx_single_t current_opener_q;
-  logic [IndexWidth-1:0] current_base_q;
-  logic [Depth-1:0] current_mask_q;
+  logic [INDEX_WIDTH-1:0] current_base_q;
+  logic [DEPTH-1:0] current_mask_q;
 
-  logic [Depth-1:0] lowest;
-  logic [IndexWidth-1:0] position;
-  logic [IndexWidth:0] slot_sum;
-  logic [IndexWidth-1:0] slot;
+  logic [DEPTH-1:0] lowest;
+  logic [INDEX_WIDTH-1:0] position;
+  logic [INDEX_WIDTH:0] slot_sum;
+  logic [INDEX_WIDTH-1:0] slot;
   logic last_pair;
   logic pair_taken;
   logic done;
 
   // Classify the incoming group
-  assign overflow = group_overflow_i || (group_partners_i >= CountWidth'(Depth));
-  assign multiple = !overflow && (group_partners_i >= CountWidth'(2));
-  assign single_partner = (group_partners_i == CountWidth'(1));
+  assign overflow = group_overflow_i || (group_partners_i >= COUNT_WIDTH'(DEPTH));
+  assign multiple = !overflow && (group_partners_i >= COUNT_WIDTH'(2));
+  assign single_partner = (group_partners_i == COUNT_WIDTH'(1));
 
   // Choose the pairs to emit
   always_comb begin
@@ -79,16 +79,16 @@ module bx_expander #(
   always_comb begin
     lowest   = current_mask_q & (~current_mask_q + 1'b1);
     position = '0;
-    for (int unsigned bit_index = 0; bit_index < Depth; bit_index++) begin
+    for (int unsigned bit_index = 0; bit_index < DEPTH; bit_index++) begin
       if (lowest[bit_index]) begin
-        position = IndexWidth'(bit_index);
+        position = INDEX_WIDTH'(bit_index);
       end
     end
     slot_sum = {1'b0, current_base_q} + {1'b0, position};
-    if (slot_sum >= (IndexWidth + 1)'(Depth)) begin
-      slot_sum = slot_sum - (IndexWidth + 1)'(Depth);
+    if (slot_sum >= (INDEX_WIDTH + 1)'(DEPTH)) begin
+      slot_sum = slot_sum - (INDEX_WIDTH + 1)'(DEPTH);
     end
-    slot = slot_sum[IndexWidth-1:0];
+    slot = slot_sum[INDEX_WIDTH-1:0];
   end
 
   // Form the pair

@@ -53,8 +53,8 @@ module bx_lor
   localparam int unsigned BRANCH_COUNT_W = $clog2(BRANCH_DEPTH + 1);
 
   typedef enum int unsigned {
-    CounterRingDrops   = 0,
-    CounterRadialDrops = 1
+    COUNTER_RING_DROPS   = 0,
+    COUNTER_RADIAL_DROPS = 1
   } counter_e;
 
   // Register the binning settings
@@ -350,8 +350,8 @@ module bx_lor
     end else if (counter_clear_i) begin
       counters_q <= '0;
     end else begin
-      counters_q[CounterRingDrops]   <= counters_q[CounterRingDrops] + COUNTER_W'(ring_drop_q);
-      counters_q[CounterRadialDrops] <= counters_q[CounterRadialDrops] + COUNTER_W'(radial_drop_q);
+      counters_q[COUNTER_RING_DROPS] <= counters_q[COUNTER_RING_DROPS] + COUNTER_W'(ring_drop_q);
+      counters_q[COUNTER_RADIAL_DROPS] <= counters_q[COUNTER_RADIAL_DROPS] + COUNTER_W'(radial_drop_q);
     end
   end
 

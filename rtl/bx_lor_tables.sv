@@ -176,7 +176,7 @@ module bx_lor_tables
   // Model both tables from the host writes
   localparam int unsigned MAP_ENTRIES = CFG.crystals_per_link;
 
-  logic [       MAP_W-1:0] map_model              [MAP_ENTRIES];
+  logic [       MAP_W-1:0] map_model              [ MAP_ENTRIES];
   logic [      RING_W-1:0] ring_model             [RING_ENTRIES];
   logic [ MAP_ENTRIES-1:0] map_known_q;
   logic [RING_ENTRIES-1:0] ring_known_q;

@@ -236,14 +236,14 @@ module bx_merge_tree #(
   // A node floor can step back, and a node can take a smaller key than it took before, while singles taken under
   // the earlier lane enables are still inside, so these checks wait for the tree to settle as well.
   for (genvar node = 1; node < LEAVES; node++) begin : g_node_order_check
-    logic       check_push;
-    bx_time_t   check_push_time;
-    bx_time_t   check_floor;
-    logic       check_floor_valid;
-    bx_time_t   check_push_last_q;
-    logic       check_push_last_valid_q;
-    bx_time_t   check_floor_before_q;
-    logic       check_floor_valid_before_q;
+    logic     check_push;
+    bx_time_t check_push_time;
+    bx_time_t check_floor;
+    logic     check_floor_valid;
+    bx_time_t check_push_last_q;
+    logic     check_push_last_valid_q;
+    bx_time_t check_floor_before_q;
+    logic     check_floor_valid_before_q;
 
     assign check_push = g_node[node].u_node.push;
     assign check_push_time = g_node[node].u_node.push_head.timestamp;

@@ -121,16 +121,16 @@ package bx_pkg;
 
   typedef struct packed {
     logic [15:0] sync;
-    logic [7:0] packet_type;
+    logic [7:0]  packet_type;
     logic [15:0] sequence_number;
     logic [15:0] reserved;
-    logic [7:0] count;
+    logic [7:0]  count;
   } bx_link_header_t;
 
   typedef struct packed {
     bx_crystal_t crystal;
-    bx_energy_t energy;
-    bx_stamp_t stamp;
+    bx_energy_t  energy;
+    bx_stamp_t   stamp;
   } bx_link_single_t;
 
   typedef struct packed {
@@ -142,8 +142,8 @@ package bx_pkg;
   typedef enum logic [1:0] {
     ITEM_SINGLE = 2'd0,
     ITEM_MARKER = 2'd1,
-    ITEM_OPEN = 2'd2,
-    ITEM_CLOSE = 2'd3
+    ITEM_OPEN   = 2'd2,
+    ITEM_CLOSE  = 2'd3
   } bx_item_kind_e;
 
   typedef struct packed {
@@ -160,7 +160,7 @@ package bx_pkg;
   } bx_single_item_t;
 
   typedef enum logic {
-    CLASS_PROMPT = 1'b0,
+    CLASS_PROMPT  = 1'b0,
     CLASS_DELAYED = 1'b1
   } bx_class_e;
 
@@ -206,9 +206,9 @@ package bx_pkg;
 
   // Multiples policies
   typedef enum logic [1:0] {
-    POLICY_DISCARD = 2'd0,
+    POLICY_DISCARD  = 2'd0,
     POLICY_TAKE_ALL = 2'd1,
-    POLICY_HIGHEST = 2'd2
+    POLICY_HIGHEST  = 2'd2
   } bx_policy_e;
 
   // Calibration table entry
@@ -399,12 +399,12 @@ package bx_pkg;
   // AXI4-Lite host port
   typedef struct packed {
     logic [31:0] addr;
-    logic [2:0] prot;
+    logic [2:0]  prot;
   } bx_lite_ax_t;
 
   typedef struct packed {
     logic [31:0] data;
-    logic [3:0] strb;
+    logic [3:0]  strb;
   } bx_lite_w_t;
 
   typedef struct packed {

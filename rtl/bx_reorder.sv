@@ -131,7 +131,9 @@ module bx_reorder #(
   // Newest time after this cycle's item
   // The late check is left out of the select to keep it off the threshold path. A late single never leads the
   // newest time, because the floor never does.
-  assign newer = stage_active && stage_advance && (stage_beat || stage_single) && precedes(newest_q, stage_time);
+  assign newer = stage_active && stage_advance && (stage_beat || stage_single) && precedes(
+      newest_q, stage_time
+  );
 
   // Release the oldest, or the incoming single when it is older still
   assign release_due = used_q[0] && precedes(entry_q[0].timestamp, threshold_q);
@@ -282,12 +284,12 @@ module bx_reorder #(
 
 `ifndef SYNTHESIS
   // Last time sent downstream, for the order check
-  bx_time_t check_last_q;
-  logic     check_last_valid_q;
+  bx_time_t        check_last_q;
+  logic            check_last_valid_q;
 
   // Enable and horizon of the cycle before
-  logic        check_enabled_before_q;
-  logic [19:0] check_horizon_q;
+  logic            check_enabled_before_q;
+  logic     [19:0] check_horizon_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,7 +343,9 @@ module bx_reorder #(
       floor_q, $past(floor_q)
   ));
   FloorNotAheadOfNewest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q |-> !precedes(newest_q, floor_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q |-> !precedes(
+      newest_q, floor_q
+  ));
   ThresholdFollowsNewest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && check_enabled_before_q |->
       threshold_q == newest_q - bx_time_t'(check_horizon_q));

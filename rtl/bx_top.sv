@@ -30,39 +30,39 @@ module bx_top
     input bx_time_t       timebase_i
 );
 
-  localparam int unsigned Links = CFG.links;
-  localparam int unsigned MergeCounters = 4;
-  localparam int unsigned CoincCounters = 5;
-  localparam int unsigned DelayCounters = 6;
-  localparam int unsigned ForkDepth = 8;
-  localparam int unsigned LorCounters = 2;
-  localparam int unsigned HistCounters = 3;
-  localparam int unsigned LmodeCounters = 6;
+  localparam int unsigned LINKS = CFG.links;
+  localparam int unsigned MERGE_COUNTERS = 4;
+  localparam int unsigned COINC_COUNTERS = 5;
+  localparam int unsigned DELAY_COUNTERS = 6;
+  localparam int unsigned FORK_DEPTH = 8;
+  localparam int unsigned LOR_COUNTERS = 2;
+  localparam int unsigned HIST_COUNTERS = 3;
+  localparam int unsigned LMODE_COUNTERS = 6;
 
   // Reset copy of each unit
-  localparam int unsigned ResetMerge = 0;
-  localparam int unsigned ResetFork = 1;
-  localparam int unsigned ResetCoinc = 2;
-  localparam int unsigned ResetDelay = 3;
-  localparam int unsigned ResetLor = 4;
-  localparam int unsigned ResetHist = 5;
-  localparam int unsigned ResetStats = 6;
-  localparam int unsigned ResetLmode = 7;
-  localparam int unsigned ResetCtrl = 8;
-  localparam int unsigned ResetLaneBase = 9;
-  localparam int unsigned ResetLinkRx = 0;
-  localparam int unsigned ResetCalib = 1;
-  localparam int unsigned ResetReorder = 2;
-  localparam int unsigned ResetsPerLane = 3;
-  localparam int unsigned ResetCopies = ResetLaneBase + ResetsPerLane * Links;
+  localparam int unsigned RESET_MERGE = 0;
+  localparam int unsigned RESET_FORK = 1;
+  localparam int unsigned RESET_COINC = 2;
+  localparam int unsigned RESET_DELAY = 3;
+  localparam int unsigned RESET_LOR = 4;
+  localparam int unsigned RESET_HIST = 5;
+  localparam int unsigned RESET_STATS = 6;
+  localparam int unsigned RESET_LMODE = 7;
+  localparam int unsigned RESET_CTRL = 8;
+  localparam int unsigned RESET_LANE_BASE = 9;
+  localparam int unsigned RESET_LINK_RX = 0;
+  localparam int unsigned RESET_CALIB = 1;
+  localparam int unsigned RESET_REORDER = 2;
+  localparam int unsigned RESETS_PER_LANE = 3;
+  localparam int unsigned RESET_COPIES = RESET_LANE_BASE + RESETS_PER_LANE * LINKS;
 
   // Reset synchronizer
   // Give every unit instance its own second-stage flop to avoid one reset net of tens of thousands of pins across
   // the die.
-  logic [ResetCopies-1:0] rst_n;
+  logic [RESET_COPIES-1:0] rst_n;
 
   bx_reset_sync #(
-      .COPIES(ResetCopies)
+      .COPIES(RESET_COPIES)
   ) u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -77,11 +77,11 @@ module bx_top
   logic [31:0] consumer;
   logic [31:0] producer;
 
-  logic [Links-1:0] calib_table_valid;
-  logic [Links-1:0] calib_table_ready;
-  bx_table_req_t [Links-1:0] calib_table_req;
-  logic [Links-1:0] calib_table_rsp_valid;
-  bx_table_rsp_t [Links-1:0] calib_table_rsp;
+  logic [LINKS-1:0] calib_table_valid;
+  logic [LINKS-1:0] calib_table_ready;
+  bx_table_req_t [LINKS-1:0] calib_table_req;
+  logic [LINKS-1:0] calib_table_rsp_valid;
+  bx_table_rsp_t [LINKS-1:0] calib_table_rsp;
 
   logic map_valid;
   logic map_ready;
@@ -94,8 +94,8 @@ module bx_top
   logic ring_rsp_valid;
   bx_table_rsp_t ring_rsp;
 
-  logic [Links-1:0] swap_pending;
-  logic [Links-1:0] stalled;
+  logic [LINKS-1:0] swap_pending;
+  logic [LINKS-1:0] stalled;
   logic frame_open;
   logic frame_close_event;
   logic hist_done;
@@ -104,33 +104,33 @@ module bx_top
   logic stats_done;
   logic init_done;
 
-  bx_counter_t [Links-1:0][LINK_COUNTERS-1:0] link_counters;
+  bx_counter_t [LINKS-1:0][LINK_COUNTERS-1:0] link_counters;
   bx_counter_t [STAGE_COUNTERS-1:0] stage_counters;
 
-  logic [Links-1:0] link_error_event;
-  logic [Links-1:0] link_watchdog_event;
+  logic [LINKS-1:0] link_error_event;
+  logic [LINKS-1:0] link_watchdog_event;
   logic hist_error_event;
   logic lmode_loss_event;
   logic lmode_error_event;
   logic buffer_done_event;
 
   // Lanes
-  logic [Links-1:0] rx_valid;
-  logic [Links-1:0] rx_ready;
-  bx_single_item_t [Links-1:0] rx_item;
-  logic [Links-1:0] cal_valid;
-  logic [Links-1:0] cal_ready;
-  bx_single_item_t [Links-1:0] cal_item;
-  logic [Links-1:0] lane_valid;
-  logic [Links-1:0] lane_ready;
-  logic [Links-1:0] lane_room;
-  logic [Links-1:0] merge_lane_valid;
-  logic [Links-1:0] merge_lane_ready;
-  bx_single_item_t [Links-1:0] lane_item;
-  bx_time_t [Links-1:0] lane_floor;
+  logic [LINKS-1:0] rx_valid;
+  logic [LINKS-1:0] rx_ready;
+  bx_single_item_t [LINKS-1:0] rx_item;
+  logic [LINKS-1:0] cal_valid;
+  logic [LINKS-1:0] cal_ready;
+  bx_single_item_t [LINKS-1:0] cal_item;
+  logic [LINKS-1:0] lane_valid;
+  logic [LINKS-1:0] lane_ready;
+  logic [LINKS-1:0] lane_room;
+  logic [LINKS-1:0] merge_lane_valid;
+  logic [LINKS-1:0] merge_lane_ready;
+  bx_single_item_t [LINKS-1:0] lane_item;
+  bx_time_t [LINKS-1:0] lane_floor;
 
-  for (genvar link = 0; link < Links; link++) begin : g_lane
-    localparam int unsigned LaneReset = ResetLaneBase + ResetsPerLane * link;
+  for (genvar link = 0; link < LINKS; link++) begin : g_lane
+    localparam int unsigned LANE_RESET = RESET_LANE_BASE + RESETS_PER_LANE * link;
 
     bx_counter_t [LINK_RX_COUNTERS-1:0] rx_counters;
     bx_counter_t [  CALIB_COUNTERS-1:0] calib_counters;
@@ -143,7 +143,7 @@ module bx_top
         .link_rsp_t(link_rsp_t)
     ) u_link_rx (
         .clk_i(clk_i),
-        .rst_ni(rst_n[LaneReset+ResetLinkRx]),
+        .rst_ni(rst_n[LANE_RESET+RESET_LINK_RX]),
         .link_req_i(link_req_i[link]),
         .link_rsp_o(link_rsp_o[link]),
         .enable_i(settings.link_enable[link]),
@@ -164,7 +164,7 @@ module bx_top
         .LINK_INDEX(link)
     ) u_calib (
         .clk_i(clk_i),
-        .rst_ni(rst_n[LaneReset+ResetCalib]),
+        .rst_ni(rst_n[LANE_RESET+RESET_CALIB]),
         .in_valid_i(rx_valid[link]),
         .in_ready_o(rx_ready[link]),
         .in_item_i(rx_item[link]),
@@ -189,7 +189,7 @@ module bx_top
         .CFG(CFG)
     ) u_reorder (
         .clk_i(clk_i),
-        .rst_ni(rst_n[LaneReset+ResetReorder]),
+        .rst_ni(rst_n[LANE_RESET+RESET_REORDER]),
         .in_valid_i(cal_valid[link]),
         .in_ready_o(cal_ready[link]),
         .in_item_i(cal_item[link]),
@@ -215,17 +215,17 @@ module bx_top
   logic merged_valid;
   logic merged_ready;
   bx_single_item_t merged_item;
-  bx_counter_t [MergeCounters-1:0] merge_counters;
+  bx_counter_t [MERGE_COUNTERS-1:0] merge_counters;
 
   bx_merge #(
       .CFG(CFG)
   ) u_merge (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetMerge]),
+      .rst_ni(rst_n[RESET_MERGE]),
       .lane_valid_i(merge_lane_valid),
       .lane_ready_o(merge_lane_ready),
       .lane_item_i(lane_item),
-      .lane_enable_i(settings.link_enable[Links-1:0]),
+      .lane_enable_i(settings.link_enable[LINKS-1:0]),
       .frame_ctl_i(frame_ctl),
       .arm_i(arm),
       .out_valid_o(merged_valid),
@@ -247,10 +247,10 @@ module bx_top
 
   bx_fork #(
       .item_t(bx_single_item_t),
-      .DEPTH (ForkDepth)
+      .DEPTH (FORK_DEPTH)
   ) u_engine_fork (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetFork]),
+      .rst_ni(rst_n[RESET_FORK]),
       .in_valid_i(merged_valid),
       .in_ready_o(merged_ready),
       .in_item_i(merged_item),
@@ -266,13 +266,13 @@ module bx_top
   logic prompt_valid;
   logic prompt_ready;
   bx_pair_item_t prompt_item;
-  bx_counter_t [CoincCounters-1:0] coinc_counters;
+  bx_counter_t [COINC_COUNTERS-1:0] coinc_counters;
 
   bx_coinc #(
       .CFG(CFG)
   ) u_coinc (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetCoinc]),
+      .rst_ni(rst_n[RESET_COINC]),
       .in_valid_i(coinc_in_valid),
       .in_ready_o(coinc_in_ready),
       .in_item_i(coinc_in_item),
@@ -290,13 +290,13 @@ module bx_top
   logic delayed_valid;
   logic delayed_ready;
   bx_pair_item_t delayed_item;
-  bx_counter_t [DelayCounters-1:0] delay_counters;
+  bx_counter_t [DELAY_COUNTERS-1:0] delay_counters;
 
   bx_delay #(
       .CFG(CFG)
   ) u_delay (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetDelay]),
+      .rst_ni(rst_n[RESET_DELAY]),
       .in_valid_i(delay_in_valid),
       .in_ready_o(delay_in_ready),
       .in_item_i(delay_in_item),
@@ -318,13 +318,13 @@ module bx_top
   logic record_valid;
   logic record_ready;
   bx_record_item_t record_item;
-  bx_counter_t [LorCounters-1:0] lor_counters;
+  bx_counter_t [LOR_COUNTERS-1:0] lor_counters;
 
   bx_lor #(
       .CFG(CFG)
   ) u_lor (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetLor]),
+      .rst_ni(rst_n[RESET_LOR]),
       .prompt_valid_i(prompt_valid),
       .prompt_ready_o(prompt_ready),
       .prompt_item_i(prompt_item),
@@ -353,7 +353,7 @@ module bx_top
   );
 
   // Histogram
-  bx_counter_t [HistCounters-1:0] hist_counters;
+  bx_counter_t [HIST_COUNTERS-1:0] hist_counters;
 
   bx_hist #(
       .CFG(CFG),
@@ -361,7 +361,7 @@ module bx_top
       .axi_rsp_t(axi_rsp_t)
   ) u_hist (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetHist]),
+      .rst_ni(rst_n[RESET_HIST]),
       .in_valid_i(bin_valid),
       .in_ready_o(bin_ready),
       .in_item_i(bin_item),
@@ -388,7 +388,7 @@ module bx_top
       .CFG(CFG)
   ) u_stats (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetStats]),
+      .rst_ni(rst_n[RESET_STATS]),
       .lane_valid_i(lane_valid),
       .lane_ready_i(lane_ready),
       .lane_item_i(lane_item),
@@ -413,7 +413,7 @@ module bx_top
   );
 
   // List mode
-  bx_counter_t [LmodeCounters-1:0] lmode_counters;
+  bx_counter_t [LMODE_COUNTERS-1:0] lmode_counters;
 
   bx_lmode #(
       .CFG(CFG),
@@ -421,7 +421,7 @@ module bx_top
       .axi_rsp_t(axi_rsp_t)
   ) u_lmode (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetLmode]),
+      .rst_ni(rst_n[RESET_LMODE]),
       .in_valid_i(record_valid),
       .in_ready_o(record_ready),
       .in_item_i(record_item),
@@ -457,18 +457,18 @@ module bx_top
     stage_counters[STAGE_CNT_AFTER_STOP] = merge_counters[1];
     stage_counters[STAGE_CNT_BETWEEN_FRAMES] = merge_counters[2];
     stage_counters[STAGE_CNT_MERGED] = merge_counters[3];
-    for (int index = 0; index < CoincCounters; index++) begin
+    for (int index = 0; index < COINC_COUNTERS; index++) begin
       stage_counters[32'(STAGE_CNT_PROMPT_GROUPS)+index] = coinc_counters[index];
     end
-    for (int index = 0; index < DelayCounters; index++) begin
+    for (int index = 0; index < DELAY_COUNTERS; index++) begin
       stage_counters[32'(STAGE_CNT_DELAYED_GROUPS)+index] = delay_counters[index];
     end
     stage_counters[STAGE_CNT_RING_DROPS]   = lor_counters[0];
     stage_counters[STAGE_CNT_RADIAL_DROPS] = lor_counters[1];
-    for (int index = 0; index < HistCounters; index++) begin
+    for (int index = 0; index < HIST_COUNTERS; index++) begin
       stage_counters[32'(STAGE_CNT_SATURATED_PROMPT)+index] = hist_counters[index];
     end
-    for (int index = 0; index < LmodeCounters; index++) begin
+    for (int index = 0; index < LMODE_COUNTERS; index++) begin
       stage_counters[32'(STAGE_CNT_RECORDS_PROMPT)+index] = lmode_counters[index];
     end
   end
@@ -480,7 +480,7 @@ module bx_top
       .lite_rsp_t(lite_rsp_t)
   ) u_ctrl (
       .clk_i(clk_i),
-      .rst_ni(rst_n[ResetCtrl]),
+      .rst_ni(rst_n[RESET_CTRL]),
       .lite_req_i(lite_req_i),
       .lite_rsp_o(lite_rsp_o),
       .irq_o(irq_o),
@@ -527,17 +527,17 @@ module bx_top
 
 `ifndef SYNTHESIS
   // Reset state of the ports
-  assert property (@(posedge clk_i) !rst_n[ResetHist] |-> !hist_req_o.aw_valid && !hist_req_o.w_valid
+  assert property (@(posedge clk_i) !rst_n[RESET_HIST] |-> !hist_req_o.aw_valid && !hist_req_o.w_valid
                    && !hist_req_o.ar_valid);
-  assert property (@(posedge clk_i) !rst_n[ResetLmode] |-> !lmode_req_o.aw_valid && !lmode_req_o.w_valid
+  assert property (@(posedge clk_i) !rst_n[RESET_LMODE] |-> !lmode_req_o.aw_valid && !lmode_req_o.w_valid
                    && !lmode_req_o.ar_valid);
-  assert property (@(posedge clk_i) !rst_n[ResetCtrl] |-> !irq_o && !lite_rsp_o.aw_ready
+  assert property (@(posedge clk_i) !rst_n[RESET_CTRL] |-> !irq_o && !lite_rsp_o.aw_ready
                    && !lite_rsp_o.w_ready && !lite_rsp_o.ar_ready && !lite_rsp_o.b_valid
                    && !lite_rsp_o.r_valid);
-  for (genvar link = 0; link < Links; link++) begin : g_link_reset_check
-    localparam int unsigned LinkRxReset = ResetLaneBase + ResetsPerLane * link + ResetLinkRx;
+  for (genvar link = 0; link < LINKS; link++) begin : g_link_reset_check
+    localparam int unsigned LINK_RX_RESET = RESET_LANE_BASE + RESETS_PER_LANE * link + RESET_LINK_RX;
 
-    assert property (@(posedge clk_i) !rst_n[LinkRxReset] |-> !link_rsp_o[link].tready);
+    assert property (@(posedge clk_i) !rst_n[LINK_RX_RESET] |-> !link_rsp_o[link].tready);
   end
 
   // Cover points
@@ -545,7 +545,7 @@ module bx_top
   always_comb begin
     cover_traffic = hist_req_o.ar_valid || hist_req_o.aw_valid || lmode_req_o.aw_valid ||
         lmode_req_o.w_valid;
-    for (int unsigned link = 0; link < Links; link++) begin
+    for (int unsigned link = 0; link < LINKS; link++) begin
       cover_traffic = cover_traffic || link_req_i[link].tvalid;
     end
   end
