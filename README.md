@@ -135,18 +135,22 @@ Simulation, proofs and CI:
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
 
-Synthesis, layout and gate level. The synthesis timing report times the netlist as synthesized, then again after it
+Synthesis, layout and gate level. The release 1.0 candidate is commit 75dea04. From that commit on, `rtl/` changes
+only to fix a failing test, a data corruption or a hang, and each such commit names the layouts and synthesis figures
+it voids. A layout counts for the candidate when its unit's source as synthesized (preprocessed with `SYNTHESIS`
+defined), `bx_pkg` and the common cells it instantiates are unchanged since the layout ran, or when its
+`syn/synth.sh` netlist is the same on both revisions. The synthesis timing report times the netlist as synthesized, then again after it
 has buffered every net of more than 64 sinks and run `repair_design`, without placement or wire parasitics:
 
 | Figure | Result | Measured by |
 |---|---|---|
 | Full 24-link bx_top, hierarchical synthesis (RTL before the fixes listed under Known issues) | 1,692,974 cells including 614 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 52 fakeregfile_64x64), 194,534 flops, 1,822,322 um2 with the macros; 2 h 21 min and 5.2 GB in Yosys | `make synth` |
 | Full 24-link bx_top, setup at WC before placement | as synthesized -249.7 ns and 128,410 failing endpoints, set by the synchronized reset driving 38,071 sinks from one unbuffered net; after 3,779 buffers in 160 trees and `repair_design`, no failing endpoint: worst +771 ps on the AXI4-Lite path through bx_ctrl (`lite_req_i` to `lite_rsp_o`, the one combinational port-to-port path, 253 ps) and +815 ps between flops (bx_coinc decision to the row compare) | `make synth` |
-| Layout, bx_link_rx at the default build (the RTL of bx_link_rx, bx_pkg and the common cells before its assertion blocks were rewritten; its source as synthesized, preprocessed with `SYNTHESIS` defined, is unchanged since) | every net routed, no router DRC violation; 9,052 cells, 2 macros, 1,761 um2; setup +605 ps at WC and +831 ps at BC, hold +34 ps at WC and +13 ps at BC; clock latency at the flops 198 to 223 ps; 68 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
-| Layout, bx_coinc at the shallow build (the RTL of bx_coinc, bx_pkg and the common cells before its assertion blocks were rewritten; its source as synthesized, preprocessed with `SYNTHESIS` defined, is unchanged since) | every net routed, no router DRC violation; 14,202 cells, 1,899 um2; setup +563 ps at WC and +955 ps at BC, hold +34 ps at WC and +17 ps at BC; clock latency at the flops 187 to 224 ps; 86 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
-| Layout, bx_merge at the 4-link build (the RTL of bx_merge, bx_pkg and the common cells before the order checks of bx_merge_node and bx_merge_tree were rewritten; its source as synthesized, preprocessed with `SYNTHESIS` defined, is unchanged since) | every net routed, no router DRC violation; 20,527 cells, 8 macros, 3,629 um2; setup +584 ps at WC and +791 ps at BC, hold +58 ps at WC and +14 ps at BC; clock latency at the flops 273 to 297 ps; 2 h 9 min on 3 cores | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
-| Layout, bx_ctrl at the 4-link build (the current RTL of bx_ctrl, bx_pkg and the common cells) | every net routed, no router DRC violation; 24,488 cells, 2,649 um2; setup +185 ps at WC and +841 ps at BC, hold +25 ps at WC and +10 ps at BC, the worst setup path the recovery of `rst_ni` at the register flops through 13 placement buffers; clock latency at the flops 294 to 359 ps; 1 h 58 min on 3 cores beside another layout | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
-| Layout, bx_hist at the shallow build (the current RTL of bx_hist, bx_pkg and the common cells) | every net routed, no router DRC violation; 35,731 cells, 12 macros, 6,261 um2; setup +754 ps at WC and +883 ps at BC, hold +32 ps at WC and +17 ps at BC, the worst setup path the recovery of `rst_ni` at the counter flops; clock latency at the flops 344 to 388 ps; detailed routing peaked at 11.8 GB; 2 h 49 min on 3 cores, of which 37 minutes held while another detailed route ran | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
+| Layout, bx_link_rx at the default build (the RTL of bx_link_rx, bx_pkg and the common cells before its assertion blocks were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 9,052 cells, 2 macros, 1,761 um2; setup +605 ps at WC and +831 ps at BC, hold +34 ps at WC and +13 ps at BC; clock latency at the flops 198 to 223 ps; 68 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_coinc at the shallow build (the RTL of bx_coinc, bx_pkg and the common cells before its assertion blocks were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 differs only in the column numbers of source attributes) | every net routed, no router DRC violation; 14,202 cells, 1,899 um2; setup +563 ps at WC and +955 ps at BC, hold +34 ps at WC and +17 ps at BC; clock latency at the flops 187 to 224 ps; 86 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
+| Layout, bx_merge at the 4-link build (the RTL of bx_merge, bx_pkg and the common cells before the order checks of bx_merge_node and bx_merge_tree were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 20,527 cells, 8 macros, 3,629 um2; setup +584 ps at WC and +791 ps at BC, hold +58 ps at WC and +14 ps at BC; clock latency at the flops 273 to 297 ps; 2 h 9 min on 3 cores | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
+| Layout, bx_ctrl at the 4-link build (the RTL of the commit before the candidate; its netlist there and at 75dea04 differs only in the column numbers of source attributes) | every net routed, no router DRC violation; 24,488 cells, 2,649 um2; setup +185 ps at WC and +841 ps at BC, hold +25 ps at WC and +10 ps at BC, the worst setup path the recovery of `rst_ni` at the register flops through 13 placement buffers; clock latency at the flops 294 to 359 ps; 1 h 58 min on 3 cores beside another layout | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
+| Layout, bx_hist at the shallow build (the RTL of the commit before the candidate; its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 35,731 cells, 12 macros, 6,261 um2; setup +754 ps at WC and +883 ps at BC, hold +32 ps at WC and +17 ps at BC, the worst setup path the recovery of `rst_ni` at the counter flops; clock latency at the flops 344 to 388 ps; detailed routing peaked at 11.8 GB; 2 h 49 min on 3 cores, of which 37 minutes held while another detailed route ran | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (the current RTL) | as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
 | Gate level, 4-link netlist of the current RTL: 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 68 minutes beside a layout and CI | `make gates` |
 
@@ -168,8 +172,10 @@ Each unit synthesized alone, before placement, with 780 ps of input and output d
 | bx_merge | 92,611 | 48 | +789 ps | `rst_ni` to `lane_ready_o` | SMALL | 17,680 | 8 | +840 ps |
 | bx_stats | 191,393 | 96 | +761 ps | frame start to `g_lane.u_bank.elapsed_q` | SMALL | 37,103 | 16 | +885 ps |
 
-All figures come from `syn/synth.sh UNIT BUILD` on the current RTL, setup after the buffering step, and no path fails
-in any unit. Most units' worst path starts at `rst_ni`, which gates the ready outputs and input acceptance, so it is
+All figures come from `syn/synth.sh UNIT BUILD` on the RTL of the commit before the candidate, setup after the
+buffering step, and no path fails in any unit. The candidate only renamed constants and reformatted files, and every
+file it changed has the same tokens as before with the names mapped; of these units, only the five laid out so far
+were synthesized again at their layout builds, with the netlists compared above. Most units' worst path starts at `rst_ni`, which gates the ready outputs and input acceptance, so it is
 timed here against the 780 ps port budget; in bx_top the reset comes from a synchronizer copy instead. The only net of
 more than 64 sinks in any unit netlist is `rst_ni` (3,600 sinks in bx_merge at the default build). The worst path of
 each layout build has the same start and end points as at the default build. `SHALLOW` also gives bx_hist 4 sets and
