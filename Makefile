@@ -14,11 +14,12 @@ FORMAL_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? 3 : 1 )))
 CI_STEPS := lint test elab mutants formal coverage
 
 # Start the longest tests first, so no worker picks one up near the end
-TEST_LONGEST := dv/tests/top/test_top24.py dv/tests/top/test_top.py dv/tests/top/test_ranges.py \
-                dv/tests/top/test_random.py dv/tests/hist dv/tests/top/test_features.py dv/tests/top/test_gate.py \
-                dv/tests/top/test_probe.py dv/tests/common dv/tests/top/test_spec.py \
-                dv/tests/top/test_corner.py dv/tests/top/test_release.py dv/tests/top/test_audit.py \
-                dv/tests/top/test_hunt.py
+TEST_LONGEST := dv/tests/top/test_top24.py dv/tests/top/test_top_ranges.py dv/tests/top/test_top_random.py \
+                dv/tests/hist dv/tests/top/test_top_window.py dv/tests/top/test_top_merge.py \
+                dv/tests/top/test_top_reset.py dv/tests/top/test_top_lmode.py dv/tests/top/test_top_calib.py \
+                dv/tests/top/test_top_link.py dv/tests/top/test_top_control.py dv/tests/common \
+                dv/tests/top/test_top_lor.py dv/tests/top/test_top_hist.py dv/tests/top/test_top_stats.py \
+                dv/tests/top/test_top_reorder.py
 TEST_ORDER := $(TEST_LONGEST) $(filter-out dv/tests/top $(TEST_LONGEST),$(sort $(wildcard dv/tests/*)))
 
 .PHONY: ci lint test elab model mutants formal coverage $(addprefix ci-,$(CI_STEPS))
@@ -112,8 +113,8 @@ lmode-long:
 	  -p no:cacheprovider
 
 # Run the 4-link random seeds that change the block between frames, outside make test
-# Only six of them run in make test (CHANGE_SEEDS in dv/tests/top/test_random.py). This target runs the other 60 and
-# the four long seeds, about 25 minutes of worker time.
+# Only six of them run in make test (CHANGE_SEEDS in dv/tests/top/test_top_random.py). This target runs the other 60
+# and the four long seeds, about 25 minutes of worker time.
 random-long:
 	BX_BUILD=$(abspath $(BUILD)) BX_COVERAGE=$(BX_COVERAGE) $(PYTHON) -m pytest dv/tests/top/run_random_long.py -q \
 	  -p no:cacheprovider -n $(TEST_JOBS)

@@ -10,7 +10,7 @@ from cocotb.triggers import RisingEdge
 import scenario as sc
 from env import Env, watchdog
 from model import regs, stimulus
-from top_tests import full_check
+from top_support import full_check
 
 CONTROL_OUTPUTS = [
     "s_link_tready",

@@ -15,7 +15,7 @@ from env import Env, watchdog
 from model import coinc, lmode, pipeline, stimulus
 from model import link as lk
 from model.timebase import TIME_MASK
-from top_tests import full_check, frame_records
+from top_support import full_check, frame_records
 
 IDX = pipeline.STAGE
 LINKS = 24

@@ -12,7 +12,7 @@ import scenario as sc
 from env import Env, watchdog
 from model import build as bx_build
 from model import coinc, lor, pipeline, regs, stats, stimulus
-from top_tests import full_check
+from top_support import full_check
 
 IDX = pipeline.STAGE
 BUILD_NAME = os.environ.get("BX_RANGE_BUILD", "max24")

@@ -11,13 +11,13 @@ import cocotb
 
 import invariants
 import scenario as sc
-import probe_tests
+import top_support
 from env import Env, watchdog
 from model import build, coinc, lmode, lor, pipeline, regs, stats, stimulus, stream
 from model import link as lk
 from model.calib import CalibEntry
 from model.timebase import TIME_MASK, unwrap
-from top_tests import corruptor, frame_records, full_check
+from top_support import corruptor, frame_records, full_check
 
 IDX = pipeline.STAGE
 LINKS = 4
@@ -808,7 +808,7 @@ class RandomBench(sc.Bench):
         if watch is None or not any(watch.changes):
             prediction = super().predict(frame, hist_initial)
         else:
-            prediction = probe_tests.predict(self, frame)
+            prediction = top_support.predict(self, frame)
 
         # A frame armed with every link disabled closes at the arm, before any edge inside it is stamped
         if self.draw.wide and not self.link_enable:
@@ -1413,7 +1413,7 @@ async def run_seed(dut, seed):
         binned = 0
         stages = []
         if draw.wide:
-            bench.enable_watch = probe_tests.EnableWatch(env, bench.link_enable)
+            bench.enable_watch = top_support.EnableWatch(env, bench.link_enable)
         for index in range(draw.frames):
             if index:
                 await bench.reprogram(index)

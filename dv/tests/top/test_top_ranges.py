@@ -36,7 +36,7 @@ def run_range_build(name):
     build = bx_build.RANGE_BUILDS[name]
     print(f"building {name}: {build}", flush=True)
     start = time.monotonic()
-    runner.run(f"ranges_{name}", "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"], "ranges_tests",
+    runner.run(f"ranges_{name}", "tb_top", runner.read_filelist("bx_top.f") + [HERE / "tb_top.sv"], "top_ranges_tests",
                HERE, parameters=build.parameters(), build_args=("--build-jobs", "2", "--timing"),
                extra_env={"BX_RANGE_BUILD": name},
                no_coverage="each range build repeats RTL that the 4-link build covers, and instrumenting all four "

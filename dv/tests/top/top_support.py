@@ -1,4 +1,4 @@
-"""Probes where requests meet at the top level"""
+"""Support shared by the top-level tests"""
 
 import dataclasses
 import itertools
@@ -16,11 +16,553 @@ import scenario as sc
 from env import Env, watchdog
 from model import lmode, pipeline, regs, stats, stimulus, stream
 from model import link as lk
-from model.calib import CalibBanks, CalibEntry
-from model.timebase import TICKS_PER_CLOCK_X2, TIME_MASK, unwrap
-from top_tests import frame_records, full_check, point_and_line
+from model.calib import CalibEntry
+from model.timebase import TICKS_PER_CLOCK_X2, TIME_MASK, TimeBase
 
 IDX = pipeline.STAGE
+
+
+def frame_records(bench, frame):
+    return sc.frames_of(bench.ring.records()).get(frame.number, [])
+
+
+async def full_check(bench, frame, exact_links=None, skip_stage=(), exact=True):
+    """Predict the frame and compare everything; return (check, prediction, stage, links)."""
+    env = bench.env
+    stage, links = await bench.read_counters()
+    prediction = bench.predict(frame)
+    check = sc.Checker(env.log)
+    check.true(f"stimulus left {len(prediction.at_risk)} singles whose outcome depends on timing",
+               not prediction.at_risk)
+    records = frame_records(bench, frame)
+    env.log.info("frame %d: %d singles merged, %d prompt pairs, %d records, %d histogram counters",
+                 frame.number, stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(records),
+                 len(bench.histogram(sc.HIST_BASE_PROMPT)))
+    if exact:
+        sc.check_exact(check, bench, prediction, stage, links, records, exact_links, skip_stage)
+    sc.check_invariants(check, bench, stage, links, records, bench.settings)
+    if tb_env.STATS_BUILT:
+        sc.check_stats(check, bench, prediction, stage, links)
+    sc.memory_violations(check, env)
+    for problem in bench.ring.check_buffers():
+        check.true(problem, False)
+    producer = await env.read(regs.RING_PRODUCER)
+    check.eq("RING_PRODUCER vs producer index in memory", producer, bench.ring.produced())
+    return check, prediction, stage, links
+
+
+def point_and_line(bench, rng, pair_rate=8e6, single_rate=2e6, pre=200000, post=200000, links=None):
+    def make(start, stop, first_time):
+        begin = max(first_time, start - pre)
+        events, _ = bench.phantom(rng, begin, stop + post, pair_rate, single_rate)
+        if links is not None:
+            events = [e for e in events if e.crystal // bench.scanner.crystals_per_link in links]
+        return events
+    return make
+
+
+def corruptor(rng, crystals_per_link):
+    """Inject link errors into a share of the packets."""
+    counts = {}
+
+    def corrupt(link, words, kind):
+        roll = rng.random()
+        if roll > 0.16:
+            return None
+        choice = int(rng.integers(0, 7))
+        counts[choice] = counts.get(choice, 0) + 1
+        head = words[0][0]
+        if choice == 0:
+            words = list(words)
+            words[-1] = (words[-1][0] ^ 0x10, 1)
+        elif choice == 1:
+            words = [(head ^ (1 << 50), 0)] + words[1:]
+        elif choice == 2 and len(words) > 3:
+            words = list(words)
+            words[1] = (words[1][0], 1)
+        elif choice == 3:
+            words = words[:-1] + [(words[-1][0], 0), (0x5A5A, 1)]
+        elif choice == 4:
+            words = []
+        elif choice == 5 and kind == "singles":
+            payload = [w for w, _ in words[1:-1]]
+            crystal, energy, stamp = lk.decode_single(payload[0])
+            other = (crystal // crystals_per_link + 1) % 4 * crystals_per_link + crystal % crystals_per_link
+            payload[0] = lk.single_word(other, energy, stamp)
+            words = lk.packet(lk.TYPE_SINGLES, (head >> 24) & 0xFFFF, payload)
+        elif choice == 6 and kind == "singles":
+            payload = [w for w, _ in words[1:-1]]
+            crystal, energy, stamp = lk.decode_single(payload[-1])
+            payload[-1] = lk.single_word(crystal, energy, stamp + (1 << 33))
+            words = lk.packet(lk.TYPE_SINGLES, (head >> 24) & 0xFFFF, payload)
+        return words
+
+    return corrupt, counts
+
+
+async def bench_up(env, seed, cfg=None, swap_frame=True):
+    """Bring the block up for one test; return its bench, a checker and the test's random generator."""
+    bench = sc.Bench(env, cfg)
+    await bench.bring_up(swap_frame=swap_frame)
+    return bench, sc.Checker(env.log), np.random.default_rng(seed)
+
+
+async def arm_next(bench, start, stop):
+    """Arm the bench's next frame, with what its prediction needs from the arm, and return the frame number."""
+    env = bench.env
+    number = bench.frame_number
+    bench.frame_number += 1
+    bench.released_at_arm = await bench.released()
+    bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+    await bench.arm(start, stop, number)
+    bench.marks = env.marks()
+    return number
+
+
+def raw_energy_for(entry, target):
+    """Raw energy that calibrates to target with one entry, or None."""
+    for raw in range(1024):
+        if entry.apply(0, raw)[1] == target:
+            return raw
+    return None
+
+
+class Clusters:
+    """Directed singles at calibrated times, kept clear of the phantom."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.cpl = bench.scanner.crystals_per_link
+        self.events = []
+        self.times = []
+
+    def add(self, link, local, time, energy, exact=False):
+        """Add a single of calibrated time and calibrated energy (exact when exact is set); return its crystal."""
+        entry = self.bench.calib[link][local]
+        raw = raw_energy_for(entry, energy)
+        if raw is None and not exact:
+            raw = raw_energy_for(entry, energy + 1)
+        assert raw is not None, f"link {link} crystal {local} cannot reach calibrated energy {energy}"
+        self.events.append(sc.stimulus.Event(self.bench.raw_for(link, local, time), link * self.cpl + local, raw))
+        self.times.append(time)
+        return link * self.cpl + local
+
+    def clear_of(self, events, span):
+        return [e for e in events if all(abs(e.time - t) > span for t in self.times)]
+
+
+async def settle(env):
+    """Wait for the next clock edge and for the design to settle after it; return the bench cycle."""
+    await RisingEdge(env.dut.clk)
+    await ReadOnly()
+    return env.cycle
+
+
+async def wait_for_cycle(env, cycle):
+    """Settle on the cycle before the given one, then return at the edge that starts it."""
+    while env.cycle < cycle - 1:
+        await settle(env)
+    await RisingEdge(env.dut.clk)
+
+
+class PortWatch:
+    """Host handshakes, irq edges and link trailers by the bench cycle in which they are presented."""
+
+    def __init__(self, env):
+        self.env = env
+        self.writes = []
+        self.reads = []
+        self.hist_beats = []
+        self.lmode_beats = []
+        self.irq_rises = []
+        self.irq_falls = []
+        self.trailers = [[] for _ in range(env.links)]
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        address_at = data_at = None
+        level = 0
+        while True:
+            cycle = await settle(self.env)
+
+            # Pair the address and data handshakes of each write
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                address_at = cycle
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                data_at = cycle
+            if address_at is not None and data_at is not None:
+                self.writes.append(max(address_at, data_at))
+                address_at = data_at = None
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.reads.append(cycle)
+            if int(dut.m_axi_hist_rvalid.value) and int(dut.m_axi_hist_rready.value):
+                self.hist_beats.append(cycle)
+            if int(dut.m_axi_lmode_rvalid.value) and int(dut.m_axi_lmode_rready.value):
+                self.lmode_beats.append(cycle)
+
+            # Record irq edges
+            now = int(dut.irq.value)
+            if now != level:
+                (self.irq_rises if now else self.irq_falls).append(cycle)
+                level = now
+
+            # Record trailer handshakes
+            fired = int(dut.s_link_tvalid.value) & int(dut.s_link_tready.value) & int(dut.s_link_tlast.value)
+            link = 0
+            while fired:
+                if fired & 1:
+                    self.trailers[link].append(cycle)
+                fired >>= 1
+                link += 1
+
+    def stop(self):
+        self.task.cancel()
+
+
+async def timed_write(env, watch, cycle, address, value):
+    """Issue a write at the edge that starts cycle; return (handshake cycle, response)."""
+    await wait_for_cycle(env, cycle)
+    count = len(watch.writes)
+    operation = env.host.init_write(address, value.to_bytes(4, "little"))
+    await operation.wait()
+    return watch.writes[count], int(operation.data.resp)
+
+
+async def timed_read(env, watch, cycle, address):
+    """Issue a read at the edge that starts cycle; return (address handshake cycle, value)."""
+    await wait_for_cycle(env, cycle)
+    count = len(watch.reads)
+    operation = env.host.init_read(address, 4)
+    await operation.wait()
+    return watch.reads[count], int.from_bytes(operation.data.data, "little")
+
+
+async def quiet_link(env, link):
+    """Stop the heartbeats of one link and wait until it presents no word."""
+    env.auto_heartbeat[link] = False
+    lane = env.lanes[link]
+    await env.wait_until(lambda: lane.ptr >= len(lane.words) and not lane.valid, 400, f"link {link} quiet", step=1)
+    await env.wait_cycles(4)
+
+
+async def issue_delays(env, watch):
+    """Return the cycles from issuing a write and a read to their handshakes, with the host port idle."""
+    issue = env.cycle + 4
+    handshake, _ = await timed_write(env, watch, issue, regs.INT_STATUS, 0)
+    write = handshake - issue
+    issue = env.cycle + 4
+    accepted, _ = await timed_read(env, watch, issue, regs.ID)
+    env.log.info("write handshake %d and read address handshake %d cycles after issue", write, accepted - issue)
+    return write, accepted - issue
+
+
+async def frame_check(bench, frame, skip_stage=(), dump=True, exact_links=None):
+    """full_check with the per-crystal dump left to the caller when dump is False."""
+    if dump:
+        return await full_check(bench, frame, exact_links=exact_links, skip_stage=skip_stage)
+    env = bench.env
+    stage, links = await bench.read_counters()
+    prediction = bench.predict(frame)
+    check = sc.Checker(env.log)
+    check.true(f"stimulus left {len(prediction.at_risk)} singles whose outcome depends on timing",
+               not prediction.at_risk)
+    records = frame_records(bench, frame)
+    sc.check_exact(check, bench, prediction, stage, links, records, exact_links, skip_stage)
+    sc.check_invariants(check, bench, stage, links, records, bench.settings)
+    sc.memory_violations(check, env)
+    for problem in bench.ring.check_buffers():
+        check.true(problem, False)
+    return check, prediction, stage, links
+
+
+COUNTER_MASK = (1 << 32) - 1
+
+
+async def read_entry(env, link, local):
+    low = await env.read(regs.calib(link, local))
+    high = await env.read(regs.calib(link, local, True))
+    return high << 32 | low
+
+
+async def jump_quiet(env, lsb):
+    """Jump the time base with every link quiet, so no packet is checked against it across the jump."""
+    for link in range(env.links):
+        env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 2000,
+                         "links quiet")
+    await env.wait_cycles(100)
+    env.jump_timebase(lsb)
+    env.log.info("time base jumped by 0x%x LSB at cycle %d", lsb, env.cycle)
+    for link in range(env.links):
+        env.auto_heartbeat[link] = True
+    env.wake_lanes()
+    await env.wait_cycles(400)
+
+
+async def first_held(env, watch, send, address, read_delay, recover, guess=1, limit=6, settle_cycles=None):
+    """Return how many cycles after its reference cycle a register first holds an event.
+
+    send() makes one event and returns its planned reference cycle and a function that gives the actual one once
+    it has passed, and recover() lets the event pass before the next. Each read is timed one cycle further towards
+    the edge, so a few events find it. Nothing may change the register between the baseline read and the event
+    but the event. With settle_cycles given, the register is read again that many cycles after the probe and must
+    then differ from the baseline, which catches a baseline made stale by a clear.
+    """
+    held = {}
+    offset = guess
+    for _ in range(limit):
+        before = await env.read(address)
+        planned, actual = await send()
+        accepted, value = await timed_read(env, watch, planned + offset - 1 - read_delay, address)
+        if settle_cycles is not None:
+            await env.wait_cycles(settle_cycles)
+            settled = await env.read(address)
+            assert settled != before, (f"0x{address:x} still reads its baseline {before} {settle_cycles} cycles "
+                                       "after the probe, so the baseline did not hold before the event")
+        await recover()
+        seen = accepted + 1 - actual()
+        held[seen] = value != before
+        first = min((o for o, h in held.items() if h), default=None)
+        if first is not None and first - 1 in held and not held[first - 1]:
+            break
+        offset = seen - 1 if held[seen] else seen + 1
+    env.log.info("register 0x%x holds the event by cycle from its reference: %s", address, sorted(held.items()))
+    first = min((o for o, h in held.items() if h), default=None)
+    assert first is not None and first - 1 in held, f"no cycle found where 0x{address:x} first holds the event: {held}"
+    assert all(h == (o >= first) for o, h in held.items()), f"0x{address:x} read held and then not: {held}"
+    return first
+
+
+class PacketEvents:
+    """Packets queued on one quiet link, referenced to their trailer handshakes."""
+
+    lead = 12
+
+    def __init__(self, env, watch, link):
+        self.env, self.watch, self.link = env, watch, link
+
+    async def queue(self, words, cycle):
+        """Queue one packet from cycle on; return a function that gives its trailer cycle once sent."""
+        lane = self.env.lanes[self.link]
+        trailers = self.watch.trailers[self.link]
+        index = len(trailers) + sum(lane.lasts[lane.ptr:])
+
+        # A trailer taken in this cycle is listed already and leaves the lane's queue only at the next edge
+        if lane.valid and lane.lasts[lane.ptr] and trailers and trailers[-1] == self.env.cycle:
+            index -= 1
+        self.env.queue_packet(self.link, words, cycle)
+        return lambda: self.watch.trailers[self.link][index]
+
+
+# Time base sampling of payload word 0, in cycles after its trailer handshake
+TIME_CHECK_SAMPLE = 2
+
+ACCEPT = lk.ACCEPT_DELAY
+
+# Stall entry in cycle c takes the time base of c - 2, LINK_STALLED shows it from c + 1 and WATCHDOG from c + 2
+STALL_SAMPLE = 2
+
+
+class SteppedTimeBase(TimeBase):
+    """Scanner time base that can hold still and step forward in chosen cycles, and never steps back."""
+
+    def __init__(self, env):
+        super().__init__()
+        self.doubled = env.timebase.doubled
+        self.env = env
+        self.held = False
+        self.steps = {}
+
+    def tick(self, clocks=1):
+        step = self.steps.pop(self.env.cycle, None)
+        if step is not None:
+            value, self.held = step
+            self.doubled = 2 * value
+        elif not self.held:
+            self.doubled += TICKS_PER_CLOCK_X2 * clocks
+        return self.doubled >> 1
+
+    def presented(self, cycle, before, value, step_cycle, held):
+        """Time base presented in cycle around a step from a held value to value in step_cycle."""
+        if cycle < step_cycle:
+            return before
+        return value if held else (2 * value + TICKS_PER_CLOCK_X2 * (cycle - step_cycle)) >> 1
+
+
+# Local crystals of the late check test: one whose offset takes its lane floor past S, and one to probe with
+PRIME, PROBE = 1, 2
+PRIME_ENTRY = CalibEntry(time_offset=1023, energy_gain=1024, energy_offset=0, window_low=0, window_high=1023)
+PROBE_ENTRY = CalibEntry(time_offset=0, energy_gain=1024, energy_offset=0, window_low=0, window_high=1023)
+
+
+async def stepped_bench_up(env, cfg):
+    """Bring the block up with the prime and probe calibration entries on every link and a time base the test can
+    hold and step; return the bench and a checker."""
+    bench = sc.Bench(env, cfg)
+    for entries in bench.calib:
+        entries[PRIME], entries[PROBE] = PRIME_ENTRY, PROBE_ENTRY
+    await bench.bring_up()
+    check = sc.Checker(env.log)
+    env.timebase = SteppedTimeBase(env)
+    return bench, check
+
+
+def probe_single(env, cpl, link, local, raw):
+    return lk.singles_packet(env.next_sequence(link), [(link * cpl + local, 420, raw)])
+
+
+async def quiet_links(env):
+    for link in range(env.links):
+        env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 400,
+                         "links quiet", step=1)
+    await env.wait_cycles(4)
+
+
+async def held_time_base(env, check, cycles=200):
+    """Hold the time base, check that TIMEBASE reads the held value cycles later, and return that value."""
+    timebase = env.timebase
+    timebase.held = True
+    held = timebase.now
+    await env.wait_cycles(cycles)
+    low = await env.read(regs.TIMEBASE_LO)
+    seen = (await env.read(regs.TIMEBASE_HI)) << 32 | low
+    check.eq(f"TIMEBASE {cycles} cycles into a hold of the time base", seen, held & TIME_MASK)
+    env.log.info("time base held at 0x%012x from cycle %d", held & TIME_MASK, env.cycle - cycles)
+    return held
+
+
+RAMP_SINGLES = 120
+RAMP_STEP = 8
+
+FRAME_LENGTH = 300_000
+
+
+def ramp_packets(env, cpl, link, last_raw):
+    """Packets of PRIME singles whose raw times climb by RAMP_STEP to last_raw, 30 singles to a packet."""
+    raws = [last_raw - RAMP_STEP * (RAMP_SINGLES - 1 - j) for j in range(RAMP_SINGLES)]
+    return [lk.singles_packet(env.next_sequence(link), [(link * cpl + PRIME, 420, raw) for raw in raws[n:n + 30]])
+            for n in range(0, RAMP_SINGLES, 30)]
+
+
+ADDRESS_MASK = (1 << 40) - 1
+
+
+def in_region(address, base, size):
+    return (address - base) & ADDRESS_MASK < size
+
+
+class PlacedHistograms:
+    """Histogram reads and clears for a bench whose histograms sit at bases of its own. A bench sets hist_bases,
+    from each nominal base to where it places that histogram, and hist_extent, the bytes each one covers."""
+
+    hist_bases = {}
+    hist_extent = sc.HIST_SPAN
+
+    def real_base(self, base):
+        return self.hist_bases.get(base, base)
+
+    def histogram(self, base):
+        real = self.real_base(base)
+        out = {}
+        for line, value in self.env.memory.lines.items():
+            address = line << 5
+            if value and in_region(address, real, self.hist_extent):
+                for i in range(16):
+                    count = (value >> (16 * i)) & 0xFFFF
+                    if count:
+                        out[address + 2 * i] = count
+        return out
+
+    def zero_histograms(self):
+        memory = self.env.memory
+        for real in self.hist_bases.values():
+            for line in [l for l in memory.lines if in_region(l << 5, real, self.hist_extent)]:
+                del memory.lines[line]
+        self.hist_initial = {0: {}, 1: {}}
+
+
+class ReadWatch:
+    """Read address handshakes of both masters."""
+
+    def __init__(self, env):
+        self.env = env
+        self.hist = []
+        self.lmode = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+
+            # Skip the power-up edges, where the flops still hold their random start values
+            if self.env.in_reset:
+                continue
+            fire = int(dut.mem_fire.value)
+            if fire & 4:
+                self.hist.append((self.env.cycle, int(dut.m_axi_hist_arid.value), int(dut.m_axi_hist_araddr.value)))
+            if fire >> 5 & 4:
+                self.lmode.append((self.env.cycle, int(dut.m_axi_lmode_araddr.value)))
+
+    def stop(self):
+        self.task.cancel()
+
+
+class ResetWatch:
+    """The rst_n level and the time base presented in every cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = {}
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            cycle = await settle(self.env)
+            self.cycles[cycle] = (int(dut.rst_n.value), int(dut.timebase.value))
+
+    def last_reset_cycle(self, after):
+        """The cycle between the two edges that release the reset whose rst_n rise is the first after a cycle."""
+        rise = min(c for c, (level, _) in self.cycles.items() if c > after and level
+                   and not self.cycles[c - 1][0])
+        return rise + 1
+
+    def stall_entry(self, newest, limit, first):
+        """First cycle from first on whose time base two cycles earlier is more than limit past newest."""
+        cycle = first
+        while not limit < (self.cycles[cycle - STALL_SAMPLE][1] - newest) & TIME_MASK < 1 << 47:
+            cycle += 1
+        return cycle
+
+    def stop(self):
+        self.task.cancel()
+
+
+def spec_drop(bench, crystal_a, crystal_b):
+    """Drop reason of a pair by the Geometry rules (None when kept)."""
+    cpl = bench.scanner.crystals_per_link
+    columns = bench.scanner.columns
+    geometry = bench.settings.geometry
+    positions = []
+    for crystal in sorted((crystal_a, crystal_b)):
+        link, local = divmod(crystal, cpl)
+        ta = link * columns + local % columns
+        positions.append((local // columns, ta % geometry.transaxial_count))
+    (ring_a, ta), (ring_b, tb) = positions
+    if ring_b - ring_a in bench.cfg.invalid_deltas:
+        return "RING_DROPS"
+    n = geometry.transaxial_count
+    q = n // 2 - abs(ta - tb)
+    if ta + tb >= n:
+        q = -q
+    if abs(q) > (geometry.radial_bins - 1) // 2:
+        return "RADIAL_DROPS"
+    return None
+
+
 LINKS = 4
 ALL_LINKS = (1 << LINKS) - 1
 LSB_PER_CYCLE = 325.5
@@ -285,8 +827,6 @@ async def check_frame(bench, frame, exact_links=None, skip_stage=(), compare_rec
     return check, prediction, stage, links, records
 
 
-# Link disable and enable before an arm
-
 ENABLE_GAPS = (1, 2, 4, 8, 16, 32, 64)
 
 
@@ -354,80 +894,6 @@ async def reenable_rounds(env, seed, rounds, counters=False, rate=60e6, cut=4):
     check.finish()
 
 
-@cocotb.test()
-async def test_reenable_before_arm(dut):
-    """A link is disabled and enabled again 1 to 64 cycles later while its source keeps sending, and a frame is
-    armed at once with its start close to the time base. Every single inside the frame equals the model."""
-    env = Env(dut, seed=81)
-    rounds = [(2, gap, 1, 48, 12) for gap in ENABLE_GAPS]
-    await watchdog(reenable_rounds(env, 81, rounds), 12000 + len(rounds) * (8000 + DUMP_CYCLES),
-                   "test_reenable_before_arm")
-
-
-@cocotb.test()
-async def test_reenable_random(dut):
-    """Random links, gaps, double toggles, packet cuts and leads of the link re-enable before an arm."""
-    env = Env(dut, seed=85)
-    rand = random.Random(85)
-    rounds = [(rand.randrange(LINKS), rand.randrange(1, 41), rand.choice((1, 1, 2)), rand.choice((16, 48, 96)),
-               rand.choice((8, 12, 40))) for _ in range(8)]
-    env.log.info("rounds (link, gap, toggles, cut of the other links, extra lead): %s", rounds)
-    await watchdog(reenable_rounds(env, 85, rounds), 12000 + len(rounds) * (8000 + DUMP_CYCLES),
-                   "test_reenable_random")
-
-
-@cocotb.test()
-async def test_reenable_counters(dut):
-    """The first four rounds of test_reenable_before_arm, with the counters of the link enabled again compared with
-    the model, each change at its write handshake cycle."""
-    env = Env(dut, seed=81)
-    rounds = [(2, gap, 1, 48, 12) for gap in ENABLE_GAPS[:4]]
-    await watchdog(reenable_rounds(env, 81, rounds, counters=True), 12000 + len(rounds) * (8000 + DUMP_CYCLES),
-                   "test_reenable_counters")
-
-
-@cocotb.test()
-async def test_reenable_long_packets(dut):
-    """Links disabled for a few cycles while they send long packets at a high rate, so the enable can come while
-    singles accepted before the disable are still on their way to the reorder buffer. The counters of the link
-    enabled again equal the model, with the changes at their write handshakes."""
-    env = Env(dut, seed=88)
-    rand = random.Random(88)
-    rounds = [(rand.randrange(LINKS), rand.choice((1, 1, 2, 4)), rand.choice((1, 2)), 48, 12) for _ in range(6)]
-    env.log.info("rounds (link, gap, toggles, cut of the other links, extra lead): %s", rounds)
-    await watchdog(reenable_rounds(env, 88, rounds, counters=True, rate=150e6, cut=40),
-                   12000 + len(rounds) * (8000 + DUMP_CYCLES), "test_reenable_long_packets")
-
-
-# Dropped gate edges around frame boundaries
-
-def edge_levels(start_level, count, salt):
-    """Gate levels of count edges in a row, each different from the one before."""
-    levels, level = [], start_level
-    for n in range(count):
-        level ^= 1 + (n * salt) % 15
-        levels.append(level)
-    return levels
-
-
-def host_levels(check, what, records, edges, stop, initial=0):
-    """Follow the gate levels a host reads from gate tags and gate state records, and compare them with the
-    levels presented at each such record and at the frame close."""
-    level = initial
-    for record in records:
-        fields = lmode.decode(record)
-        if fields["type"] in ("gate_tag", "gate_state"):
-            stamp = unwrap(fields["time"], edges[-1].stamp if edges else 0)
-            truth = lmode.gate_levels_at(edges, stamp)
-            check.eq(f"{what}: levels of the {fields['type']} record at 0x{fields['time']:012x}", fields["levels"],
-                     truth)
-            level = fields["levels"]
-        if fields["type"] == "frame_close":
-            truth = lmode.gate_levels_at(edges, stop - 1)
-            check.eq(f"{what}: gate levels the host holds at frame close", level, truth)
-    return level
-
-
 def loss_totals(check, what, records, stage, lost_other):
     """Loss records of a frame against LOST_OTHER and the frame close record's totals."""
     losses = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.LOSS]
@@ -446,334 +912,6 @@ def loss_totals(check, what, records, stage, lost_other):
                        and lmode.record_type(records[index + 1]) == lmode.GATE_STATE)
     return losses
 
-
-def without(records, kinds):
-    return [r for r in records if lmode.record_type(r) not in kinds]
-
-
-@cocotb.test()
-async def test_gate_drops_across_close(dut):
-    """A run of dropped gate edges starts inside a frame and ends after its stop. The frame's loss records add up
-    to LOST_OTHER and the close record's totals, and the levels the host reads are right at the close. The next
-    frame writes every one of its edges."""
-    env = Env(dut, seed=82)
-    burst, depth, inside_count = 60, 16, 30
-
-    async def body():
-        # Hold the stream floor about 90 cycles behind the time base, so no edge leaves the FIFO during the burst
-        bench = sc.Bench(env, sc.Config(horizon=30000))
-        await bench.bring_up()
-        rng = np.random.default_rng(82)
-        check = sc.Checker(env.log)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-
-        # Plan three spaced edges and a burst over the stop
-        lead, frame_cycles = 900, 3000
-        now = env.cycle
-        spaced = edge_levels(0, 3, 5)
-        for n, value in enumerate(spaced):
-            env.plan_gate(now + lead + 400 + 500 * n, value)
-        burst_first = now + lead + frame_cycles - inside_count
-        for n, value in enumerate(edge_levels(spaced[-1], burst, 7)):
-            env.plan_gate(burst_first + n, value)
-        frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=4e6), rng, lead_cycles=lead,
-                                      frame_cycles=frame_cycles)
-        lost_other = await env.read(regs.LOST_OTHER)
-        sub, prediction, stage, links, records = await check_frame(bench, frame, skip_stage=("LOST_OTHER",),
-                                                                   compare_records=False)
-        check.errors += sub.errors
-
-        # Split the burst at the stop and at the FIFO depth
-        edges = lmode.gate_edges(env.gate_samples)
-        run = edges[3:3 + burst]
-        check.eq("burst edges presented", len(run), burst)
-        crossing = sum(1 for e in run if frame.contains(e.stamp & TIME_MASK))
-        dropped_inside = sum(1 for e in run[depth:] if frame.contains(e.stamp & TIME_MASK))
-        env.log.info("burst: %d of %d edges inside the frame, %d of them dropped, LOST_OTHER %d at frame done",
-                     crossing, burst, dropped_inside, lost_other)
-        check.true(f"burst does not cross the stop ({crossing} of {burst} edges inside)", 16 < crossing < burst)
-        check.true(f"LOST_OTHER {lost_other} outside the {dropped_inside} to {burst - depth} edges dropped",
-                   dropped_inside <= lost_other <= burst - depth)
-
-        # Check the losses, the gate tags and the levels at the close
-        loss_totals(check, "frame over the stop", records, stage, lost_other)
-        kept = [e for e in edges[:3] + run[:depth] if frame.contains(e.stamp & TIME_MASK)]
-        tags = [r for r in records if lmode.record_type(r) == lmode.GATE_TAG]
-        check.eq("gate tags of the frame over the stop", [lmode.decode(r) for r in tags],
-                 [lmode.decode(lmode.gate_tag_record(e.stamp, e.levels, e.changed)) for e in kept])
-        host = host_levels(check, "frame over the stop", records, edges, frame.stop)
-        expected = lmode.frame_records(frame, prediction.binned, edges=kept)
-        sc.compare_records(check, without(records, (lmode.LOSS, lmode.GATE_STATE)), expected,
-                           "records of the frame over the stop, without loss and gate state records")
-
-        # Run a frame with spaced edges after the burst
-        now = env.cycle
-        later = edge_levels(edges[-1].levels, 4, 3)
-        for n, value in enumerate(later):
-            env.plan_gate(now + lead + 300 + 400 * n, value)
-        bench.zero_histograms()
-        frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=4e6), rng, lead_cycles=lead,
-                                      frame_cycles=frame_cycles)
-        lost_other = await env.read(regs.LOST_OTHER)
-        sub, prediction, stage, links, records = await check_frame(bench, frame, skip_stage=("LOST_OTHER",))
-        check.errors += [f"next frame: {e}" for e in sub.errors]
-        edges = lmode.gate_edges(env.gate_samples)
-        check.eq("LOST_OTHER of the next frame", lost_other, 0)
-        loss_totals(check, "next frame", records, stage, lost_other)
-        host_levels(check, "next frame", records, edges, frame.stop, host)
-        env.log.info("next frame: %d gate tags, LOST_OTHER %d",
-                     sum(1 for r in records if lmode.record_type(r) == lmode.GATE_TAG), lost_other)
-        check.finish()
-
-    await watchdog(body(), 45000, "test_gate_drops_across_close")
-
-
-@cocotb.test()
-async def test_gate_drops_across_arm(dut):
-    """A run of dropped gate edges starts before an arm and ends inside the frame. The frame's loss record counts
-    what LOST_OTHER counts, and its gate state record gives the levels after the last dropped edge."""
-    env = Env(dut, seed=83)
-    burst, depth = 80, 16
-
-    async def body():
-        bench = sc.Bench(env, sc.Config(horizon=30000))
-        await bench.bring_up()
-        rng = np.random.default_rng(83)
-        check = sc.Checker(env.log)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-        watch = WriteWatch(env)
-        write = await write_cycles(env)
-
-        # Start the burst about 40 cycles before the arm's response and the frame about 20 cycles after it
-        frame_cycles = 3000
-        now = env.cycle
-        arm_cycle = now + 6 * write
-        levels = edge_levels(0, burst, 7)
-        for n, value in enumerate(levels):
-            env.plan_gate(arm_cycle - 40 + n, value)
-        spaced = edge_levels(levels[-1], 3, 5)
-        for n, value in enumerate(spaced):
-            env.plan_gate(arm_cycle + 600 + 500 * n, value)
-        start = env.timebase_of_cycle(arm_cycle + 20)
-        stop = start + int(frame_cycles * LSB_PER_CYCLE)
-        frame = await arm_frame(bench, start, stop)
-        armed_at = watch.cycles[-1]
-        watch.stop()
-
-        # Send traffic from the arm on
-        events = point_and_line(bench, rng, pair_rate=4e6)(start, stop, env.timebase_of_cycle(env.cycle + 52))
-        bench.last_events = events
-        bench.plan(events, rng, env.cycle + 2, env.cycle + frame_cycles + 600)
-        await finish_frame(bench, frame, 20000 + frame_cycles + DUMP_CYCLES)
-        lost_other = await env.read(regs.LOST_OTHER)
-        sub, prediction, stage, links, records = await check_frame(bench, frame, skip_stage=("LOST_OTHER",),
-                                                                   compare_records=False)
-        check.errors += sub.errors
-
-        # Bound LOST_OTHER by the dropped edges stamped inside the frame and those dropped after the arm's write
-        edges = lmode.gate_edges(env.gate_samples)
-        run = edges[:burst]
-        first_cycle = arm_cycle - 40
-        dropped_cycles = [first_cycle + n for n in range(depth, burst)]
-        low = sum(1 for e in run[depth:] if frame.contains(e.stamp & TIME_MASK))
-        high = sum(1 for c in dropped_cycles if c >= armed_at - write - 2)
-        inside = sum(1 for e in run if frame.contains(e.stamp & TIME_MASK))
-        env.log.info("burst: %d edges, %d inside the frame, arm response at cycle %d, LOST_OTHER %d (%d dropped "
-                     "inside the frame, %d after the arm)", burst, inside, armed_at, lost_other, low, high)
-        check.true(f"burst does not reach into the frame ({inside} edges inside)", 0 < inside < burst - depth)
-        check.true(f"burst does not start before the arm (first edge at cycle {first_cycle}, arm response at "
-                   f"{armed_at})", first_cycle + depth < armed_at - 2)
-        check.true(f"LOST_OTHER {lost_other} outside the {low} to {high} edges dropped inside the frame or after the "
-                   "arm",
-                   low <= lost_other <= high)
-
-        # Expect one loss record for the run, with LOST_OTHER, and the levels after its last edge
-        loss_totals(check, "frame after the arm", records, stage, lost_other)
-        host_levels(check, "frame after the arm", records, edges, frame.stop)
-        reported = [lmode.GateEdge(run[-1].stamp, run[-1].levels, 0, lost_other)] + edges[burst:]
-        expected = lmode.frame_records(frame, prediction.binned, edges=reported)
-        sc.compare_records(check, records, expected, "records of the frame after the arm")
-        check.finish()
-
-    await watchdog(body(), 35000, "test_gate_drops_across_arm")
-
-
-@cocotb.test()
-async def test_gate_drops_between_frames(dut):
-    """A run of dropped gate edges falls between two frames, and the next frame has edges from its first cycles
-    on. Every edge stamped inside that frame is a gate tag or counted in LOST_OTHER, the loss records add up to
-    LOST_OTHER, and the levels the host reads are right."""
-    env = Env(dut, seed=87)
-    burst = 40
-
-    async def body():
-        bench = sc.Bench(env, sc.Config(horizon=30000))
-        await bench.bring_up()
-        rng = np.random.default_rng(87)
-        check = sc.Checker(env.log)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-
-        # Run a burst between frames, then arm with edges from the frame's first cycles on
-        levels = edge_levels(0, burst, 7)
-        first = env.cycle + 20
-        for n, value in enumerate(levels):
-            env.plan_gate(first + n, value)
-        await env.wait_cycles(burst + 40)
-        lead, frame_cycles = 900, 3000
-        now = env.cycle
-        for offset, value in zip((3, 40, 150, 500), edge_levels(levels[-1], 4, 5)):
-            env.plan_gate(now + lead + offset, value)
-        frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=4e6), rng, lead_cycles=lead,
-                                      frame_cycles=frame_cycles)
-        lost_other = await env.read(regs.LOST_OTHER)
-        sub, prediction, stage, links, records = await check_frame(bench, frame, skip_stage=("LOST_OTHER",),
-                                                                   compare_records=False)
-        check.errors += sub.errors
-
-        # Account for every edge stamped inside the frame
-        edges = lmode.gate_edges(env.gate_samples)
-        inside = [e for e in edges if frame.contains(e.stamp & TIME_MASK)]
-        expected_tags = {e.stamp & TIME_MASK: lmode.decode(lmode.gate_tag_record(e.stamp, e.levels, e.changed))
-                         for e in inside}
-        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.GATE_TAG]
-        for tag in tags:
-            check.eq(f"gate tag at 0x{tag['time']:012x}", tag, expected_tags.get(tag["time"]))
-        check.eq("gate tags + LOST_OTHER vs edges stamped inside the frame", len(tags) + lost_other, len(inside))
-        env.log.info("burst of %d edges between the frames, %d edges inside the next frame, %d gate tags, "
-                     "LOST_OTHER %d", burst, len(inside), len(tags), lost_other)
-        loss_totals(check, "frame after the burst", records, stage, lost_other)
-        host_levels(check, "frame after the burst", records, edges, frame.stop)
-        kept = [e for e in inside if e.stamp & TIME_MASK in {t["time"] for t in tags}]
-        expected = lmode.frame_records(frame, prediction.binned, edges=kept)
-        sc.compare_records(check, without(records, (lmode.LOSS, lmode.GATE_STATE)), expected,
-                           "records of the frame after the burst, without loss and gate state records")
-        check.finish()
-
-    await watchdog(body(), 35000, "test_gate_drops_between_frames")
-
-
-# Merge floor ahead of the time base
-
-@cocotb.test()
-async def test_gate_floor_ahead_of_timebase(dut):
-    """Every lane sends heartbeats 40,000 LSB ahead of the time base with HORIZON 1, so the merge floor leads it.
-    A frame whose stop lies before the next floor opens and closes at once with nothing inside, when the floor
-    taken before the arm is inside the frame, when it is just before the start, and when a link enabled just
-    before the arm steps the floor back behind the start. A normal frame follows."""
-    env = Env(dut, seed=84)
-    ahead, period, toggled = 40000, 128, 3
-    # Heartbeat whose floor is the last item before each arm, the start's offset from that floor, and whether a
-    # link is disabled and enabled again just before the arm
-    cases = ((4, -100, False), (44, 100, False), (84, -100, True))
-    beats = cases[-1][0] + 8
-
-    async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        rng = np.random.default_rng(84)
-        check = sc.Checker(env.log)
-        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
-
-        # Stop the automatic heartbeats and wait for every link to go quiet
-        await env.write(regs.HORIZON, 1)
-        for l in range(LINKS):
-            env.auto_heartbeat[l] = False
-        await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 2000,
-                             "links quiet", step=4)
-
-        # Predict from here on, every link between packets, because the model takes one HORIZON
-        quiet = env.marks()
-        settings = dataclasses.replace(bench.settings, horizon=1)
-        enable_watch = EnableWatch(env, ALL_LINKS)
-
-        # Send heartbeats ahead of the time base on every link in the same cycle
-        first = env.cycle + 200
-        times = []
-        for k in range(beats):
-            cycle = first + k * period
-            time = env.timebase_of_cycle(cycle) + ahead
-            times.append(time)
-            for l in range(LINKS):
-                env.queue_packet(l, lk.heartbeat_packet(env.next_sequence(l), time), cycle)
-
-        for beat, offset, toggle in cases:
-            # Put the frame next to the floor of one heartbeat and stop it before the next one's
-            floor = times[beat] - 1
-            start = floor + offset
-            stop = start + int(period * LSB_PER_CYCLE / 2)
-            what = f"frame with the floor before the arm {'inside' if offset < 0 else 'before the start'}"
-            what += f" and link {toggled} enabled just before the arm" if toggle else ""
-            number = bench.frame_number
-            bench.frame_number += 1
-            for address, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF),
-                                   (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
-                                   (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF),
-                                   (regs.FRAME_NUMBER, number)):
-                await env.write(address, value)
-            await env.wait_cycles(first + beat * period + period // 2 - env.cycle)
-            if toggle:
-                await env.write(regs.LINK_ENABLE, ALL_LINKS & ~(1 << toggled))
-                await env.write(regs.LINK_ENABLE, ALL_LINKS)
-            await env.write(regs.CONTROL, regs.CTRL_ARM)
-            marks, armed_at = env.marks(), env.timebase.now
-            lead = start - env.timebase.now
-            check.eq(f"{what}: ARM_ERROR", await env.read(regs.ARM_ERROR), 0)
-            env.log.info("frame %d armed at cycle %d, %d cycles after heartbeat %d: start %d LSB ahead of the time "
-                         "base and %d LSB from the floor, frame %d LSB, next floor %d LSB past the start", number,
-                         env.cycle, env.cycle - first - beat * period, beat, lead, offset, stop - start,
-                         times[beat + 1] - 1 - start)
-            frame = stream.Frame(start, stop, number)
-            await env.wait_irq(regs.IRQ_FRAME_DONE, 3000 + DUMP_CYCLES)
-            env.log.info("frame %d done at cycle %d", number, env.cycle)
-
-            # Predict the frame from the heartbeats and the enable changes
-            banks = []
-            for entries in bench.calib:
-                banks.append(CalibBanks(settings.horizon, settings.watchdog_limit))
-                banks[-1].active = dict(entries)
-            enables = [[dataclasses.replace(c, index=c.index - quiet[l]) for c in enable_watch.changes[l]]
-                       for l in range(LINKS)]
-            words = [with_cycles(env, env.sent[l][quiet[l]:]) for l in range(LINKS)]
-            prediction = pipeline.predict(settings, words, banks, frame,
-                                          hist_initial={0: {}, 1: {}}, marks=[m - q for m, q in zip(marks, quiet)],
-                                          enables=enables, armed_at=armed_at)
-            check.true(f"{what}: {len(prediction.at_risk)} singles whose outcome depends on timing",
-                       not prediction.at_risk)
-            check.eq(f"{what}: frame done vs the model's gate closing the frame", True, prediction.gate_closed)
-
-            # Compare the records and the gate counters
-            await env.wait_cycles(200)
-            await bench.ring.poll()
-            records = frame_records(bench, frame)
-            check.eq(f"{what}: records", [lmode.decode(r) for r in records],
-                     [lmode.decode(r) for r in prediction.records])
-            stage = await env.stage_counters()
-            for name in ("BEFORE_START", "AFTER_STOP", "BETWEEN_FRAMES", "MERGED"):
-                check.eq(f"{what}: {name}", stage[IDX[name]], prediction.stage[IDX[name]])
-            check.eq(f"{what}: STATUS.ARMED, OPEN and CLOSING",
-                     await env.read(regs.STATUS) & (regs.ST_ARMED | regs.ST_OPEN | regs.ST_CLOSING), 0)
-            env.log.info("%s: model gate %s, %d records", what,
-                         "opens and closes" if prediction.gate_opened and prediction.gate_closed else "stays armed",
-                         len(prediction.records))
-
-        # Return to heartbeats at the time base and run a frame with traffic
-        enable_watch.stop()
-        await env.wait_until(lambda: all(lane.ptr >= len(lane.words) for lane in env.lanes), 4000,
-                             "end of the heartbeats ahead", step=16)
-        await env.write(regs.HORIZON, bench.cfg.horizon)
-        for l in range(LINKS):
-            env.auto_heartbeat[l] = True
-        env.wake_lanes()
-        await env.wait_cycles(ahead // 300 + 200)
-        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
-        sub, _, _, _ = await full_check(bench, frame)
-        check.errors += [f"frame after: {e}" for e in sub.errors]
-        check.finish()
-
-    await watchdog(body(), 60000, "test_gate_floor_ahead_of_timebase")
-
-
-# Requests between back-to-back frames under memory backpressure
 
 HIST_REGIONS = ((sc.HIST_BASE_PROMPT, sc.HIST_BASE_DELAYED), (0x0400_0000, 0x0500_0000))
 STRESS_FRAMES = 6
@@ -1063,88 +1201,4 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_
     await watchdog(body(), budget, f"test_stress_seed_{seed}")
 
 
-@cocotb.test()
-async def test_stress_seed_5(dut):
-    """Back-to-back frames with random requests between them, memory backpressure and a reset, seed 5."""
-    await stress(dut, 5)
-
-
-@cocotb.test()
-async def test_stress_seed_12(dut):
-    """Back-to-back frames with random requests between them, memory backpressure and a reset, seed 12."""
-    await stress(dut, 12)
-
-
-@cocotb.test()
-async def test_stress_seed_4(dut):
-    """Back-to-back frames as above with 10% ready gaps and a 300-cycle read latency, seed 4."""
-    await stress(dut, 4)
-
-
-@cocotb.test()
-async def test_stress_reset_in_close_seed_23(dut):
-    """Back-to-back frames on the small ring held now and then, with the reset after one frame's stop, during its
-    close-out or dump, seed 23."""
-    await stress(dut, 23, ring_size=4, buffer_length=256, holds=True, reset_late=True)
-
-
-@cocotb.test()
-async def test_stress_small_ring_seed_19(dut):
-    """Back-to-back frames as above on a ring of four 256-byte buffers that the host holds now and then, so records
-    are lost and frame close records wait for a buffer, seed 19."""
-    await stress(dut, 19, ring_size=4, buffer_length=256, holds=True)
-
-
-# Swap while a link is disabled
-
-@cocotb.test()
-async def test_swap_then_reenable(dut):
-    """A bank swap completes while a link is disabled, and the link, enabled again before the next arm, calibrates
-    its singles with the new bank. Both frames equal the model."""
-    env = Env(dut, seed=86)
-    link = 1
-
-    async def body():
-        bench = sc.Bench(env)
-        await bench.bring_up()
-        check = sc.Checker(env.log)
-        rng = np.random.default_rng(86)
-        others = [l for l in range(LINKS) if l != link]
-
-        # Disable the link and arm a swap frame with new tables on every link
-        bench.enable_watch = EnableWatch(env, bench.settings.link_enable)
-        bench.settings.link_enable = ALL_LINKS & ~(1 << link)
-        await env.write(regs.LINK_ENABLE, bench.settings.link_enable)
-        tables = stress_tables(random.Random(86), bench.scanner)
-        await bench.load_shadow(tables)
-        bench.shadow = tables
-
-        def swap_events(start, stop, first_time):
-            events = point_and_line(bench, rng)(start, stop, first_time)
-            return stamped_for_swap(bench, events, start)
-
-        frame = await bench.run_frame(swap_events, rng, lead_cycles=900, frame_cycles=3000, swap=True)
-        status = await env.read(regs.INT_STATUS)
-        check.true(f"SWAP_DONE not raised with link {link} disabled (INT_STATUS 0x{status:x})",
-                   status & regs.IRQ_SWAP_DONE)
-        sub, _, _, _, _ = await check_frame(bench, frame, exact_links=others)
-        check.errors += [f"swap frame: {e}" for e in sub.errors]
-        bench.swap_done()
-
-        # Enable the link while it sends, and run a frame on the new bank
-        await env.write(regs.LINK_ENABLE, ALL_LINKS)
-        bench.settings.link_enable = ALL_LINKS
-        bench.zero_histograms()
-        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
-        sub, prediction, stage, links, _ = await check_frame(bench, frame, exact_links=others)
-        check.errors += [f"frame after the enable: {e}" for e in sub.errors]
-        inside = sum(1 for s in prediction.inside if s.link == link)
-        check.true(f"only {inside} singles of link {link} inside the frame after the enable", inside >= 20)
-        check.eq(f"link {link} CALIB_LATE after the enable", links[link][lk.CALIB_LATE],
-                 prediction.link_counters[link][lk.CALIB_LATE])
-        env.log.info("frame after the enable: %d singles of link %d inside, mismatches %d", inside, link,
-                     len(check.errors))
-        bench.enable_watch.stop()
-        check.finish()
-
-    await watchdog(body(), 50000, "test_swap_then_reenable")
+CLOCK_LSB = 325.5

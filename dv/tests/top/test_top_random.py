@@ -41,8 +41,8 @@ def cocotb_name(seed):
 
 def run_seed(seed):
     """Build once, run one seed in its own simulator invocation and folder, and return its outcome."""
-    return runner.run_top(BUILD_NAME, "random_tests", HERE, cocotb_name(seed), runner.BUILD / BUILD_NAME / f"seed{seed}",
-                          "random")
+    return runner.run_top(BUILD_NAME, "top_random_tests", HERE, cocotb_name(seed),
+                          runner.BUILD / BUILD_NAME / f"seed{seed}", "random")
 
 
 @pytest.mark.parametrize("seed", [
@@ -56,7 +56,7 @@ def test_random(seed):
 
 
 def kind_seeds(kind):
-    import random_tests
+    import top_random_tests as random_tests
 
     return getattr(random_tests, f"{kind.upper()}_SEEDS")
 
@@ -81,7 +81,7 @@ class TestChanges:
 
 def test_draws_inside_ranges():
     """Every drawn setting is one the specification allows, and the list-mode memory stays clear of the rest."""
-    import random_tests
+    import top_random_tests as random_tests
     import scenario
 
     assert random_tests.LINK_ERROR_SEED in SEEDS, f"link error seed {random_tests.LINK_ERROR_SEED} not drawn"
@@ -138,7 +138,7 @@ def test_full_range_keeps_other_draws(monkeypatch):
     """A full-range seed draws every setting but HORIZON and WATCHDOG_LIMIT as it would without the wide ranges."""
     from dataclasses import asdict
 
-    import random_tests
+    import top_random_tests as random_tests
 
     wide = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.FULL_RANGE_SEEDS}
     monkeypatch.setattr(random_tests, "FULL_RANGE_SEEDS", ())
@@ -153,7 +153,7 @@ def test_stress_keeps_other_draws(monkeypatch):
     """A stress seed draws every setting but the limits and those of its regime as it would without them."""
     from dataclasses import asdict
 
-    import random_tests
+    import top_random_tests as random_tests
 
     stress = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.STRESS_SEEDS}
     monkeypatch.setattr(random_tests, "STRESS_SEEDS", {})
@@ -192,7 +192,7 @@ def test_invariant_rules():
 
 def wide_problems(draw):
     """Settings of a wide seed outside their ranges, or memory regions that overlap."""
-    import random_tests
+    import top_random_tests as random_tests
     import scenario
 
     if not draw.wide:

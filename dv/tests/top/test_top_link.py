@@ -1,0 +1,58 @@
+"""Link receive and time extension tests of bx_top at 4 links"""
+
+import pytest
+
+from top_parts import check, parts_of, run_one
+
+MODULE = "top_link_tests"
+
+# Known issues: test name -> the defect that makes it fail
+KNOWN_ISSUES = {}
+
+# Parts of about equal serial run time, the longest first
+PARTS = parts_of(MODULE, [
+    [
+        "test_packet_count_cycle",
+        "test_rated_load",
+        "test_link_disable_and_enable",
+        "test_reenable_counters",
+        "test_disable_with_full_receive_buffer",
+        "test_watchdog_meets_accept",
+        "test_link_stalled_register",
+    ],
+    [
+        "test_epoch_rollover_in_window",
+        "test_dead_link_rated_load",
+        "test_time_wrap_frame",
+        "test_reenable_long_packets",
+        "test_time_check_boundaries",
+        "test_enable_resync_cases",
+    ],
+    [
+        "test_link_format_cases",
+        "test_link_silent_frame",
+        "test_link_errors_under_traffic",
+        "test_late_tlast_and_heartbeat_extension",
+        "test_tready_low_on_full_buffer",
+        "test_watchdog_exit_and_reset_load",
+    ],
+], KNOWN_ISSUES)
+
+
+# One class per part, because pytest-xdist with --dist loadscope keeps a class on one worker
+class TestTopLinkPart1:
+    @pytest.mark.parametrize("name", PARTS[0])
+    def test_top_link(self, name):
+        check(name, *run_one(name, MODULE, "link"))
+
+
+class TestTopLinkPart2:
+    @pytest.mark.parametrize("name", PARTS[1])
+    def test_top_link(self, name):
+        check(name, *run_one(name, MODULE, "link"))
+
+
+class TestTopLinkPart3:
+    @pytest.mark.parametrize("name", PARTS[2])
+    def test_top_link(self, name):
+        check(name, *run_one(name, MODULE, "link"))

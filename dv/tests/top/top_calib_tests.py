@@ -1,0 +1,1077 @@
+"""Calibration and bank swap tests of bx_top at 4 links"""
+
+import dataclasses
+import random
+
+import numpy as np
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import scenario as sc
+from env import Env, watchdog
+from model import calib, lmode, regs, stats, stimulus
+from model import link as lk
+from model.calib import CalibEntry
+from model.timebase import TIME_MASK, TIME_MOD, distance
+from top_support import (ALL_LINKS, COUNTER_MASK, EnableWatch, IDX, LINKS, PRIME, PRIME_ENTRY, PROBE, PROBE_ENTRY,
+                         PacketEvents, PortWatch, SteppedTimeBase, TIME_CHECK_SAMPLE, bench_up, check_frame,
+                         frame_records, full_check, held_time_base, jump_quiet, point_and_line, probe_single,
+                         quiet_links, read_entry, settle, stamped_for_swap, stepped_bench_up, stress_tables,
+                         wait_for_cycle)
+
+
+async def frame_past_half_range(env, bench, rng, check, swap_time):
+    """Run a frame with the time base past half its range from the swap time; require every single to pass the
+    late check."""
+    elapsed = (env.timebase.now - swap_time) & sc.TIME_MASK
+    env.log.info("time base 0x%x LSB past the swap time", elapsed)
+    check.true(f"time base only 0x{elapsed:x} LSB past the swap time", elapsed >= 1 << 47)
+    frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+    sub, prediction, stage, links = await full_check(bench, frame)
+    check.errors += sub.errors
+    for link in range(4):
+        check.eq(f"link {link} CALIB_LATE", links[link][lk.CALIB_LATE], 0)
+    behind = sum(1 for single in prediction.inside if (single.raw_time - swap_time) & sc.TIME_MASK >= 1 << 47)
+    check.true(f"only {behind} model singles inside the frame precede the swap time", behind > 50)
+    check.eq("MERGED against the model's singles inside the frame", stage[IDX["MERGED"]], len(prediction.inside))
+    env.log.info("%d singles merged, %d of them serially before the swap time", stage[IDX["MERGED"]], behind)
+
+
+LATE_CHECK_SAMPLE = 4
+
+LATE_CHECK_COUNTERS = (lk.TIME_ERRORS, lk.CALIB_LATE, lk.LATE_SINGLES)
+
+
+async def late_check_frame(env, bench, watch, number, places, hold, check):
+    """Arm a swap frame the shortest lead ahead of the held time base and step the held time base to just before S,
+    complete the swap on every lane with a single whose offset takes the lane floor past S, then step the time base
+    to S + 2 * WATCHDOG_LIMIT, less one LSB and held when hold is set, with one single before S on each link whose
+    late check samples the time base around the step. Return the outcomes by place."""
+    limit = bench.cfg.watchdog_limit
+    cpl = bench.scanner.crystals_per_link
+    timebase = env.timebase
+    await quiet_links(env)
+    timebase.held = True
+    env.log.info("time base held at 0x%012x from cycle %d", timebase.now, env.cycle)
+    events = [PacketEvents(env, watch, link) for link in range(env.links)]
+    start = timebase.now + regs.ARM_LEAD_MIN
+
+    # Arm a swap at S the shortest lead ahead of the time base
+    await bench.load_shadow([{PRIME: PRIME_ENTRY, PROBE: PROBE_ENTRY} for _ in range(env.links)])
+    await env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE)
+    await bench.arm(start, start + 3 * limit, number, swap=True)
+    check.true(f"frame {number}: SWAP_PENDING not set by the swap arm",
+               await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+
+    # Hold the time base one LSB before S from here on
+    held_at = start - 1
+    timebase.steps[env.cycle + 1] = (held_at, True)
+    await env.wait_cycles(4)
+    env.log.info("time base stepped to S - 1 and held from cycle %d", env.cycle - 3)
+
+    # Complete the swap on every lane with calibrated times S + 200 l + 1
+    banks = []
+    for link in range(env.links):
+        raw = start + 1 + 200 * link - PRIME_ENTRY.time_offset
+        env.queue_packet(link, probe_single(env, cpl, link, PRIME, raw), env.cycle + 2)
+        model = calib.CalibBanks(bench.cfg.horizon, limit)
+        model.active = {PRIME: PRIME_ENTRY, PROBE: PROBE_ENTRY}
+        model.shadow = dict(model.active)
+        model.arm_swap(start)
+        model.observe(PRIME_ENTRY.apply(raw, 420)[0], held_at)
+        check.true(f"frame {number}: model lane {link} did not complete the swap", model.swap_time is None)
+        banks.append(model)
+    await env.wait_cycles(60)
+    check.eq(f"frame {number}: SWAP_PENDING with every lane floor past S",
+             await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+    check.true(f"frame {number}: SWAP_DONE not raised", await env.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE)
+    before = [[await env.read(regs.link_counter(link, j)) for j in LATE_CHECK_COUNTERS] for link in range(env.links)]
+
+    # Step the time base with one single before S whose late check samples the cycle place from the step
+    step = await settle(env) + 60
+    planned, trailers = [], []
+    for link, place in enumerate(places):
+        planned.append(step + place - LATE_CHECK_SAMPLE)
+        trailers.append(await events[link].queue(probe_single(env, cpl, link, PROBE, start - 2), planned[-1] - 2))
+    target = start + 2 * limit - (1 if hold else 0)
+    timebase.steps[step] = (target, hold)
+    await wait_for_cycle(env, step + 40)
+    env.log.info("time base stepped to S + 2 * WATCHDOG_LIMIT%s in cycle %d", " - 1, held," if hold else "", step)
+    timebase.held = False
+    for link in range(env.links):
+        env.auto_heartbeat[link] = True
+    env.wake_lanes()
+
+    # Predict each single from the time base of its time check and late check cycles
+    outcomes = {}
+    names = [lk.LINK_COUNTER_NAMES[j] for j in LATE_CHECK_COUNTERS]
+    for link in range(env.links):
+        trailer = trailers[link]()
+        check.eq(f"link {link}: trailer of the single", trailer, planned[link])
+        received, calibrated = trailer + TIME_CHECK_SAMPLE, trailer + LATE_CHECK_SAMPLE
+        if distance(start - 2, timebase.presented(received, held_at, target, step, hold)) > limit:
+            expected = lk.TIME_ERRORS
+        else:
+            _, dropped = banks[link].select(PROBE, start - 2, timebase.presented(calibrated, held_at, target, step,
+                                                                                 hold))
+            expected = lk.CALIB_LATE if dropped else lk.LATE_SINGLES
+        after = [await env.read(regs.link_counter(link, j)) for j in LATE_CHECK_COUNTERS]
+        moved = [(a - b) & COUNTER_MASK for a, b in zip(after, before[link])]
+        place = calibrated - step
+        outcomes[(hold, place)] = moved
+        env.log.info("link %d: single late checked %+d cycles from the step, %s", link, place,
+                     dict(zip(names, moved)))
+        check.eq(f"link {link}: {names} for a single late checked {place:+d} cycles from the step{' held' * hold}",
+                 moved, [int(j == expected) for j in LATE_CHECK_COUNTERS])
+    await env.wait_irq(regs.IRQ_FRAME_DONE, 20000)
+    return outcomes
+
+
+async def arm_at_margin(env, check, what, start, stop, timebase, control, expected):
+    """Write the frame registers and CONTROL; check the response, ARM_ERROR and ARM_REFUSED of the arm."""
+    await env.write(regs.INT_STATUS, regs.IRQ_ARM_REFUSED)
+    for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                            (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF)):
+        await env.write(register, value)
+    lead = (start - timebase) & TIME_MASK
+    length = (stop - start) & TIME_MASK
+    env.log.info("%s: lead %d, F %d, lead + F = 2^48 - %d", what, lead, length, TIME_MOD - lead - length)
+    check.eq(f"{what}: response", await env.write_resp(regs.CONTROL, control), regs.OKAY)
+    check.eq(f"{what}: ARM_ERROR", await env.read(regs.ARM_ERROR), expected)
+    status = await env.read(regs.INT_STATUS)
+    check.eq(f"{what}: ARM_REFUSED (INT_STATUS 0x{status:x})", bool(status & regs.IRQ_ARM_REFUSED), expected != 0)
+
+
+def reserved_bits(link, local):
+    """Value written into bits 63:54 of a calibration entry, never zero."""
+    return (0x2A5 + 37 * link + 11 * local) % 0x3FF + 1
+
+
+class ReservedBench(sc.Bench):
+    """Bench that writes every calibration entry with its reserved bits set, and reads ARM_ERROR right behind the
+    response of every arm."""
+
+    def __init__(self, env, watch, cfg=None):
+        super().__init__(env, cfg)
+        self.watch = watch
+        self.arms = []
+
+    async def load_shadow(self, tables):
+        for l, entries in enumerate(tables):
+            for k, entry in entries.items():
+                value = entry.pack() | reserved_bits(l, k) << 54
+                await self.env.write(regs.calib(l, k), value & 0xFFFFFFFF)
+                await self.env.write(regs.calib(l, k, True), value >> 32)
+
+    async def arm(self, start, stop, number, swap=False, expect_error=0):
+        env = self.env
+        for address, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                               (regs.FRAME_STOP_LO, stop & 0xFFFFFFFF), (regs.FRAME_STOP_HI, stop >> 32 & 0xFFFF),
+                               (regs.FRAME_NUMBER, number)):
+            await env.write(address, value)
+
+        # Present the ARM_ERROR read once the CONTROL write has its handshake, so it is served after the response
+        writes, reads = len(self.watch.writes), len(self.watch.reads)
+        control = regs.CTRL_ARM | (regs.CTRL_SWAP if swap else 0)
+        write = env.host.init_write(regs.CONTROL, control.to_bytes(4, "little"))
+        while len(self.watch.writes) == writes:
+            await settle(env)
+        await RisingEdge(env.dut.clk)
+        read = env.host.init_read(regs.ARM_ERROR, 4)
+        await write.wait()
+        await read.wait()
+        await settle(env)
+        error = int.from_bytes(read.data.data, "little")
+        self.arms.append((number, self.watch.writes[writes], self.watch.reads[reads], int(write.data.resp), error))
+        self.log.info("frame %d arm: write handshake at cycle %d, ARM_ERROR read at cycle %d returns 0x%x", number,
+                      self.watch.writes[writes], self.watch.reads[reads], error)
+        if expect_error is not None:
+            assert error == expect_error, f"frame {number}: ARM_ERROR 0x{error:x}, expected 0x{expect_error:x}"
+        return error
+
+
+async def no_link_frame(env, bench, check, what, start, stop, number, held, control):
+    """Arm a frame with every link disabled at a held time base; require it accepted and done with the model's
+    records."""
+    await env.write(regs.FRAME_NUMBER, number)
+    await arm_at_margin(env, check, what, start, stop, held, control, 0)
+    status = await env.wait_irq(regs.IRQ_FRAME_DONE, 30000 + 2 * stats.dump_beats(4, bench.scanner.crystals_per_link))
+    check.eq(f"{what}: SWAP_DONE with FRAME_DONE (INT_STATUS 0x{status:x})", bool(status & regs.IRQ_SWAP_DONE),
+             bool(control & regs.CTRL_SWAP))
+    await env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE)
+    check.eq(f"{what}: STATUS after frame done",
+             await env.read(regs.STATUS) & (regs.ST_ARMED | regs.ST_OPEN | regs.ST_CLOSING | regs.ST_SWAP_PENDING), 0)
+    await env.wait_cycles(300)
+    await bench.ring.poll()
+    frame = sc.stream.Frame(start, stop, number)
+    sc.compare_records(check, frame_records(bench, frame), lmode.frame_records(frame, []), what)
+
+
+async def read_entries(env, probes):
+    out = {}
+    for link, local in probes:
+        low = await env.read(regs.calib(link, local))
+        high = await env.read(regs.calib(link, local, True))
+        out[(link, local)] = high << 32 | low
+    return out
+
+
+class DoneWatch:
+    """Poll STATUS, then INT_STATUS, until a read shows the armed frame done."""
+
+    def __init__(self, env, check, what, swap):
+        self.env = env
+        self.check = check
+        self.what = what
+        self.swap = swap
+        self.armed = False
+        self.done = None
+
+    async def run(self):
+        env = self.env
+        while self.done is None:
+            block = await env.read(regs.STATUS)
+            if block & regs.ST_ARMED:
+                self.armed = True
+                continue
+            if not self.armed:
+                continue
+
+            # Require the swap complete in the read that first shows the frame done
+            self.done = env.cycle
+            if not self.swap:
+                return
+            self.check.eq(f"{self.what}: SWAP_PENDING when ARMED first reads clear", block & regs.ST_SWAP_PENDING, 0)
+            status = await env.read(regs.INT_STATUS)
+            self.check.true(f"{self.what}: SWAP_DONE clear in the INT_STATUS read after ARMED fell "
+                            f"(0x{status:x})", status & regs.IRQ_SWAP_DONE)
+
+
+@cocotb.test()
+async def test_bank_swap_in_flight(dut):
+    """A swap armed with a frame while singles stream on every lane around S; each single uses the bank its raw
+    time selects, singles after the lane completed with a raw time before S are late."""
+    env = Env(dut, seed=26)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        env.set_busy(10)
+        rng = np.random.default_rng(26)
+        sc_ = bench.scanner
+        cpl = sc_.crystals_per_link
+        # the new bank: opposite time offsets, higher gain, its own window
+        new = []
+        for entries in bench.calib:
+            new.append({k: CalibEntry(time_offset=-e.time_offset, energy_gain=e.energy_gain + 70,
+                                      energy_offset=e.energy_offset + 9, window_low=320, window_high=740)
+                        for k, e in entries.items()})
+        await bench.load_shadow(new)
+        bench.shadow = new
+        old = bench.calib
+        # crystals whose old offset moves a raw time before S into the frame
+        early = {l: [k for k, e in old[l].items() if e.time_offset > 150] for l in range(4)}
+        late_per_link = 3
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 120000, 6e6, 3e6)
+            for l in range(4):
+                for n in range(22):
+                    k = early[l][n % len(early[l])] if n % 2 == 0 else int(rng.integers(0, 64))
+                    t = start + int(rng.integers(-400, 400))
+                    events.append(stimulus.Event(t, l * cpl + k, int(rng.integers(390, 450))))
+            return events
+
+        def forced(start, stop):
+            # raw times before S sent once every lane has long completed the swap
+            out = []
+            for l in range(4):
+                for n in range(late_per_link):
+                    out.append((start + 150000 + 3000 * n, stimulus.Event(start - 2000 - 100 * n, l * cpl + n, 420)))
+            return out
+
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000, swap=True, forced=forced)
+        check, prediction, stage, links = await full_check(bench, frame)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"SWAP_DONE not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
+        check.eq("SWAP_PENDING after the frame", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+        for l in range(4):
+            check.eq(f"link {l} CALIB_LATE (model)", prediction.link_counters[l][lk.CALIB_LATE], late_per_link)
+        # each in-frame single against the bank its raw time selects
+        start = frame.start
+        by_crystal = {}
+        old_used = new_used = 0
+        for s in prediction.inside:
+            by_crystal.setdefault(s.crystal, []).append(s)
+            if abs(s.raw_time - start) < 1000:
+                old_used += s.raw_time < start
+                new_used += s.raw_time >= start
+        records = frame_records(bench, frame)
+        checked = 0
+        for r in records:
+            if lmode.record_type(r) != lmode.EVENT:
+                continue
+            d = lmode.decode(r)
+            for crystal, energy in ((d["crystal_a"], d["energy_a"]), (d["crystal_b"], d["energy_b"])):
+                candidates = [s for s in by_crystal.get(crystal, [])
+                              if abs(sc.unbounded(env, d["time"]) - s.time) <= bench.cfg.window]
+                if len(candidates) != 1:
+                    continue
+                s = candidates[0]
+                bank = old if s.raw_time < start else new
+                entry = bank[s.link][crystal & (cpl - 1)]
+                _, e_cal, _ = entry.apply(s.raw_time & TIME_MASK, s.raw_energy)
+                check.eq(f"event energy of crystal {crystal} at raw 0x{s.raw_time & TIME_MASK:x}", energy, e_cal)
+                checked += 1
+        check.true(f"too few event singles matched to their bank ({checked})", checked >= 20)
+        env.log.info("near S: %d singles from the old bank, %d from the new; %d event singles checked", old_used,
+                     new_used, checked)
+        bench.swap_done()
+        bench.zero_histograms()
+        # the next frame runs on the new bank alone
+        frame2 = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+        check2, _, _, _ = await full_check(bench, frame2)
+        check.errors += check2.errors
+        check.finish()
+
+    await watchdog(body(), 65000, "test_bank_swap_in_flight")
+
+
+@cocotb.test()
+async def test_table_swap_refused_while_pending(dut):
+    """Shadow writes are refused while a swap is pending, a second swap arm is refused, and after the swap the
+    shadow bank holds the previous active entries."""
+    env = Env(dut, seed=29)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        old = bench.calib
+        probe = [(l, k) for l in range(4) for k in (0, 17, 63)]
+        new = {(l, k): CalibEntry(time_offset=7 * l - k, energy_gain=1000 + k, energy_offset=-l, window_low=100,
+                                  window_high=900) for l, k in probe}
+        for (l, k), entry in new.items():
+            value = entry.pack()
+            await env.write(regs.calib(l, k), value & 0xFFFFFFFF)
+            await env.write(regs.calib(l, k, True), value >> 32)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        start = env.timebase.now + 1_500_000
+        await bench.arm(start, start + 60_000, 0x51, swap=True)
+        check.true("SWAP_PENDING after a swap arm", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+        for (l, k), entry in new.items():
+            value = entry.pack()
+            resp = await env.write_resp(regs.calib(l, k), 0x1234)
+            check.eq(f"low word write of link {l} entry {k} while pending", resp, regs.SLVERR)
+            resp = await env.write_resp(regs.calib(l, k, True), 0x5)
+            check.eq(f"high word write of link {l} entry {k} while pending", resp, regs.SLVERR)
+            low, resp_low = await env.read_resp(regs.calib(l, k))
+            high, resp_high = await env.read_resp(regs.calib(l, k, True))
+            check.eq(f"shadow read of link {l} entry {k} while pending", (resp_low, resp_high), (regs.OKAY, regs.OKAY))
+            check.eq(f"shadow entry of link {l} entry {k} unchanged", high << 32 | low, value)
+        await env.write(regs.CONTROL, regs.CTRL_ARM | regs.CTRL_SWAP)
+        error = await env.read(regs.ARM_ERROR)
+        check.true(f"second swap arm: ARM_ERROR 0x{error:x} lacks the swap bit", error & regs.ARM_ERR_SWAP)
+        check.true(f"second swap arm: ARM_ERROR 0x{error:x} lacks the busy bit", error & regs.ARM_ERR_BUSY)
+        check.true("ARM_REFUSED not raised", await env.read(regs.INT_STATUS) & regs.IRQ_ARM_REFUSED)
+        check.true("SWAP_PENDING after a refused second swap", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+        status = await env.wait_irq(regs.IRQ_FRAME_DONE, 30000)
+        check.true(f"SWAP_DONE not raised with frame done (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
+        check.eq("SWAP_PENDING after the frame", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+        for l, k in probe:
+            low = await env.read(regs.calib(l, k))
+            high = await env.read(regs.calib(l, k, True))
+            check.eq(f"shadow entry of link {l} entry {k} after the swap (previous active)", high << 32 | low,
+                     old[l][k].pack())
+        value = new[(0, 17)].pack() ^ 0x3
+        check.eq("shadow write after the swap", await env.write_resp(regs.calib(0, 17), value & 0xFFFFFFFF), regs.OKAY)
+        check.eq("shadow write after the swap", await env.write_resp(regs.calib(0, 17, True), value >> 32), regs.OKAY)
+        low = await env.read(regs.calib(0, 17))
+        high = await env.read(regs.calib(0, 17, True))
+        check.eq("shadow entry written after the swap", high << 32 | low, value)
+        check.finish()
+
+    await watchdog(body(), 35000, "test_table_swap_refused_while_pending")
+
+
+@cocotb.test()
+async def test_swap_at_exact_start(dut):
+    """Singles at raw times S - 1, S and S + 1 of a swap frame: the one at exactly S and the one after it use the
+    new bank."""
+    env = Env(dut, seed=54)
+
+    async def body():
+        bench, _, rng = await bench_up(env, 54)
+        cpl = bench.scanner.crystals_per_link
+        old = bench.calib
+
+        # Load a new bank whose gains tell the banks apart by energy
+        new = [{k: dataclasses.replace(e, energy_gain=e.energy_gain + 150, window_high=900) for k, e in entries.items()}
+               for entries in old]
+        await bench.load_shadow(new)
+        bench.shadow = new
+
+        # Pick probe crystals whose time offsets keep them inside the frame that starts at S
+        probes = [(link, next(k for k in sorted(old[link]) if old[link][k].time_offset > 50), offset)
+                  for link, offset in ((0, -1), (1, 0), (3, 1))]
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 100000, 4e6, 1e6)
+            events = [e for e in events if abs(e.time - start) > 12000]
+            # Give each probe a partner on link 2, 100 LSB later after calibration in either bank
+            for n, (link, local, offset) in enumerate(probes):
+                events.append(sc.stimulus.Event(start + offset, link * cpl + local, 430))
+                calibrated = start + offset + old[link][local].time_offset
+                partner = calibrated + 100 - old[2][40 + n].time_offset
+                events.append(sc.stimulus.Event(partner, 2 * cpl + 40 + n, 430))
+            return events
+
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=3000, swap=True)
+        check, prediction, _, _ = await full_check(bench, frame)
+        for link, local, offset in probes:
+            crystal = link * cpl + local
+            bank = new if offset >= 0 else old
+            other = old if offset >= 0 else new
+            expected = bank[link][local].apply(0, 430)[1]
+            check.true(f"raw energy 430 gives {expected} in both banks on link {link}",
+                       expected != other[link][local].apply(0, 430)[1])
+            seen = {s.energy for s in prediction.merged if s.crystal == crystal and s.raw_time == frame.start + offset}
+            check.eq(f"model energy of the single at S {offset:+d} on link {link}", seen, {expected})
+        at_start = {(l * cpl + k, frame.start + offset) for l, k, offset in probes}
+        swapped = sum(1 for p in prediction.prompt_pairs
+                      if {(p.first.crystal, p.first.raw_time), (p.second.crystal, p.second.raw_time)} & at_start)
+        check.true(f"only {swapped} model pairs hold a probe single", swapped >= len(probes))
+        env.log.info("%d model pairs hold a single at S - 1, S or S + 1", swapped)
+        bench.swap_done()
+        check.finish()
+
+    await watchdog(body(), 30000, "test_swap_at_exact_start")
+
+
+@cocotb.test()
+async def test_calibration_staging(dut):
+    """A calibration high-word write takes the last staged low word, whatever link or entry that was for. A
+    high-word write and a refused low-word write leave the staged word as it was, and a read returns the shadow
+    bank, never the staged word."""
+    env = Env(dut, seed=62)
+
+    async def body():
+        check = sc.Checker(env.log)
+        await env.reset()
+        entries = [(0, 10), (1, 20), (2, 30), (3, 40), (2, 31)]
+        values = [CalibEntry(-100 + 37 * n, 900 + 41 * n, 5 - 3 * n, 100 + 20 * n, 800 + 30 * n).pack()
+                  for n in range(len(entries) + 8)]
+
+        # Load every entry with its own pair
+        expected = {}
+        for entry, value in zip(entries, values):
+            await env.write(regs.calib(*entry), value & 0xFFFFFFFF)
+            await env.write(regs.calib(*entry, True), value >> 32)
+            expected[entry] = value
+        for entry in entries:
+            check.eq(f"calibration entry {entry} after its own pair", await read_entry(env, *entry), expected[entry])
+        env.log.info("%d calibration entries loaded by pairs", len(entries))
+        spare = iter(values[len(entries):])
+
+        # Stage two low words of other entries before a high word
+        first, second, high = next(spare), next(spare), next(spare)
+        await env.write(regs.calib(*entries[0]), first & 0xFFFFFFFF)
+        await env.write(regs.calib(*entries[1]), second & 0xFFFFFFFF)
+        await env.write(regs.calib(*entries[2], True), high >> 32)
+        expected[entries[2]] = (high >> 32) << 32 | second & 0xFFFFFFFF
+
+        # Write a high word with nothing staged since the last one
+        high = next(spare)
+        await env.write(regs.calib(*entries[3], True), high >> 32)
+        expected[entries[3]] = (high >> 32) << 32 | second & 0xFFFFFFFF
+
+        # Refuse a low word with partial strobes, then write a high word
+        refused, high = next(spare), next(spare)
+        check.eq("low word with partial strobes", await env.write_resp(regs.calib(*entries[4]), refused, length=2),
+                 regs.SLVERR)
+        await env.write(regs.calib(*entries[4], True), high >> 32)
+        expected[entries[4]] = (high >> 32) << 32 | second & 0xFFFFFFFF
+
+        # Read a staged entry before its high word
+        await env.write(regs.calib(*entries[0]), first & 0xFFFFFFFF)
+        check.eq(f"low word of {entries[0]} read with a low word staged", await env.read(regs.calib(*entries[0])),
+                 expected[entries[0]] & 0xFFFFFFFF)
+        await env.write(regs.calib(*entries[0], True), expected[entries[0]] >> 32)
+        expected[entries[0]] = (expected[entries[0]] >> 32) << 32 | first & 0xFFFFFFFF
+
+        # Read every entry back
+        for entry in entries:
+            seen = await read_entry(env, *entry)
+            check.eq(f"calibration entry {entry}", seen, expected[entry])
+            env.log.info("entry %s: 0x%014x", entry, seen)
+        check.finish()
+
+    await watchdog(body(), 20000, "test_calibration_staging")
+
+
+@cocotb.test()
+async def test_late_check_after_half_range(dut):
+    """A frame more than 2^47 LSB (18.8 minutes) of time base after the last swap, so that its singles precede the
+    swap time in serial order: no single is dropped as CALIB_LATE, because the late check expired at twice
+    WATCHDOG_LIMIT after the swap. A frame in between keeps every gap between frames below 2^47 LSB."""
+    env = Env(dut, seed=66)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 66)
+        swap_time = await env.read(regs.FRAME_START_HI) << 32 | await env.read(regs.FRAME_START_LO)
+
+        # Move the time base a quarter of its range and run a frame there
+        await jump_quiet(env, 1 << 46)
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=2000)
+        sub, _, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Move it past half its range from the swap time
+        bench.zero_histograms()
+        await jump_quiet(env, (1 << 46) + (1 << 30))
+        await frame_past_half_range(env, bench, rng, check, swap_time)
+        check.finish()
+
+    await watchdog(body(), 50000, "test_late_check_after_half_range")
+
+
+@cocotb.test()
+async def test_frame_after_half_range_pause(dut):
+    """A frame armed more than 2^47 LSB (18.8 minutes) of time base after the previous frame closed, with the late
+    check of that frame's swap long expired: the frame equals the model and no single is CALIB_LATE."""
+    env = Env(dut, seed=67)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 67)
+        swap_time = await env.read(regs.FRAME_START_HI) << 32 | await env.read(regs.FRAME_START_LO)
+
+        # Move the time base past half its range in two steps, each below 2^47
+        await jump_quiet(env, 1 << 46)
+        await jump_quiet(env, (1 << 46) + (1 << 30))
+        await frame_past_half_range(env, bench, rng, check, swap_time)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_frame_after_half_range_pause")
+
+
+@cocotb.test()
+async def test_late_check_expiry(dut):
+    """Singles whose raw time precedes S, late checked from two cycles before to two cycles after the time base
+    reaches S + 2 * WATCHDOG_LIMIT: they count in CALIB_LATE before that cycle, and from that cycle on the check has
+    expired, so they reach the reorder buffer and are late behind the floor. A time base held one LSB short keeps the
+    check on, and a single whose time check already sees that time base fails it."""
+    env = Env(dut, seed=73)
+
+    async def body():
+        bench, check = await stepped_bench_up(env, sc.Config(horizon=1, window=62, watchdog_limit=20000,
+                                                             identity_time=True))
+        watch = PortWatch(env)
+        outcomes = {}
+        for number, places, hold in ((0x50, (-2, -1, 0, 1), False), (0x51, (-1, 0, 1, 2), True)):
+            outcomes.update(await late_check_frame(env, bench, watch, number, places, hold, check))
+        check.true(f"singles placed at {sorted(outcomes)}, not on both sides of the step and of the held time check",
+                   {(False, -1), (False, 0), (True, 1), (True, 2)} <= set(outcomes))
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 30000, "test_late_check_expiry")
+
+
+@cocotb.test()
+async def test_arm_while_swap_pending(dut):
+    """A swap frame is armed, and arms with and without CONTROL.SWAP while its swap is pending are refused with
+    ARM_ERROR 0x9 and 0x1. The frame then matches the model, with SWAP_DONE raised before FRAME_DONE. With the time
+    base held, an arm with CONTROL.SWAP whose stop lies 2,000 LSB behind the time base is refused with bit 2 alone
+    and changes nothing, a stop exactly 2^24 LSB behind is refused and one 2^24 + 1 LSB behind is accepted."""
+    env = Env(dut, seed=72)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 72)
+        env.timebase = SteppedTimeBase(env)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        old = bench.calib
+        new = [{k: dataclasses.replace(e, energy_gain=e.energy_gain + 150, window_high=900) for k, e in entries.items()}
+               for entries in old]
+        await bench.load_shadow(new)
+        bench.shadow = new
+
+        # Arm a swap frame with S well ahead, so its swap stays pending through the next arms
+        lead_cycles, frame_cycles = 1500, 3000
+        number = bench.frame_number
+        bench.frame_number += 1
+        bench.released_at_arm = await bench.released()
+        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+        swap_time = env.timebase_of_cycle(env.cycle + lead_cycles)
+        stop = swap_time + int(frame_cycles * 325.5)
+        await bench.arm(swap_time, stop, number, swap=True)
+        bench.marks = env.marks()
+        bench.swap_time = swap_time
+        bench.swaps.append((swap_time, bench.marks, new))
+        frame = sc.stream.Frame(swap_time, stop, number)
+        status = await env.read(regs.STATUS)
+        check.eq(f"STATUS.ARMED and SWAP_PENDING after the swap arm (STATUS 0x{status:x})",
+                 status & (regs.ST_ARMED | regs.ST_SWAP_PENDING), regs.ST_ARMED | regs.ST_SWAP_PENDING)
+
+        # Refuse arms with and without CONTROL.SWAP while the swap is pending
+        for control, expected in ((regs.CTRL_ARM | regs.CTRL_SWAP, regs.ARM_ERR_BUSY | regs.ARM_ERR_SWAP),
+                                  (regs.CTRL_ARM, regs.ARM_ERR_BUSY)):
+            what = f"arm{' with CONTROL.SWAP' if control & regs.CTRL_SWAP else ''} while the swap is pending"
+            await env.write(regs.INT_STATUS, regs.IRQ_ARM_REFUSED)
+            check.eq(f"{what}: response", await env.write_resp(regs.CONTROL, control), regs.OKAY)
+            check.eq(f"{what}: ARM_ERROR", await env.read(regs.ARM_ERROR), expected)
+            check.true(f"{what}: ARM_REFUSED not raised", await env.read(regs.INT_STATUS) & regs.IRQ_ARM_REFUSED)
+        check.eq("shadow bank write with the swap pending", await env.write_resp(regs.calib(0, 0), 0), regs.SLVERR)
+        status = await env.read(regs.STATUS)
+        check.eq(f"STATUS.ARMED and SWAP_PENDING after the refused arms (STATUS 0x{status:x})",
+                 status & (regs.ST_ARMED | regs.ST_SWAP_PENDING), regs.ST_ARMED | regs.ST_SWAP_PENDING)
+        ahead = swap_time - env.timebase.now
+        check.true(f"time base at S before the refused arms were done ({ahead} LSB before S)", ahead > 0)
+        env.log.info("frame %d armed with a swap at S 0x%012x, arms refused %d LSB before S", number,
+                     swap_time & TIME_MASK, ahead)
+
+        # Send the frame's traffic, keeping singles clear of S by more than the reorder span
+        first = env.cycle + 2
+        events, _ = bench.phantom(rng, max(env.timebase_of_cycle(first + 50), swap_time - 300000), stop + 100000,
+                                  4e6, 1e6)
+        events = [e for e in events if abs(e.time - swap_time) > 12000]
+        last = first + int((stop - env.timebase.now) / 325.5) + 600
+        bench.plan(events, rng, first, last)
+        env.log.info("traffic planned for cycles %d to %d (%d events)", first, last, len(events))
+
+        # Require SWAP_DONE in a read that still shows FRAME_DONE clear
+        limit = last - env.cycle + 20000
+        begin = env.cycle
+        status = 0
+        while not status & (regs.IRQ_SWAP_DONE | regs.IRQ_FRAME_DONE):
+            assert env.cycle - begin < limit, f"neither SWAP_DONE nor FRAME_DONE within {limit} cycles"
+            await env.wait_cycles(20)
+            status = await env.read(regs.INT_STATUS)
+        check.eq(f"SWAP_DONE and FRAME_DONE in the first read with either (INT_STATUS 0x{status:x})",
+                 status & (regs.IRQ_SWAP_DONE | regs.IRQ_FRAME_DONE), regs.IRQ_SWAP_DONE)
+        env.log.info("SWAP_DONE read at cycle %d, %d LSB past S", env.cycle, env.timebase.now - swap_time)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, limit + 2 * sc.stats.dump_beats(4, bench.scanner.crystals_per_link))
+        env.log.info("frame %d done at cycle %d", number, env.cycle)
+        await env.wait_until(env.links_idle, 20000, "end of link traffic")
+        await env.wait_cycles(300 + bench.cfg.horizon // 300)
+        await bench.ring.poll()
+        check.eq("SWAP_PENDING after frame done", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+
+        # Check the frame against the model
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Check the stimulus reaches the swap: the model takes every single of the frame from the new bank
+        cpl = bench.scanner.crystals_per_link
+        for single in prediction.inside:
+            entry = new[single.link][single.crystal & (cpl - 1)]
+            check.eq(f"model energy of the single at raw 0x{single.raw_time & TIME_MASK:x}", single.energy,
+                     entry.apply(single.raw_time, single.raw_energy)[1])
+        check.true(f"{len(prediction.inside)} model singles in the frame, fewer than 20", len(prediction.inside) >= 20)
+        check.true("no single merged in the frame, so the counter check below could not fail",
+                   stage[IDX["MERGED"]] > 0)
+        bench.swap_done()
+
+        # Refuse an arm with CONTROL.SWAP whose stop lies 2,000 LSB behind the held time base
+        held = await held_time_base(env, check)
+        counters = await env.stage_counters()
+        swap_time = held + 2278500
+        assert regs.arm_times_refused(swap_time, held - 2000, held, swap=True)
+        await arm_at_margin(env, check, "swap arm with its stop 2,000 LSB behind the time base", swap_time,
+                            held - 2000, held, regs.CTRL_ARM | regs.CTRL_SWAP, regs.ARM_ERR_TIMES)
+        status = await env.read(regs.STATUS)
+        check.eq(f"STATUS.ARMED and SWAP_PENDING after the refused swap arm (STATUS 0x{status:x})",
+                 status & (regs.ST_ARMED | regs.ST_SWAP_PENDING), 0)
+        check.eq("stage counters after the refused arm", await env.stage_counters(), counters)
+        local, entry = next(iter(bench.shadow[0].items()))
+        check.eq("shadow bank low word write after the refused swap arm",
+                 await env.write_resp(regs.calib(0, local), entry.pack() & 0xFFFFFFFF), regs.OKAY)
+        check.eq("shadow bank high word write after the refused swap arm",
+                 await env.write_resp(regs.calib(0, local, True), entry.pack() >> 32), regs.OKAY)
+
+        # Refuse a stop exactly 2^24 LSB behind the time base, and accept one 2^24 + 1 LSB behind
+        margins = (regs.ARM_MARGIN, regs.ARM_MARGIN + 1)
+        assert [regs.arm_times_refused(swap_time, held - behind, held) for behind in margins] == [True, False]
+        for behind in margins:
+            refused = regs.arm_times_refused(swap_time, held - behind, held)
+            await arm_at_margin(env, check, f"arm with its stop {behind} LSB behind the time base", swap_time,
+                                held - behind, held, regs.CTRL_ARM, regs.ARM_ERR_TIMES if refused else 0)
+
+        # Let the time base run, and require the accepted frame armed and not yet open
+        env.timebase.held = False
+        await env.wait_cycles(400)
+        status = await env.read(regs.STATUS)
+        check.eq(f"STATUS 400 cycles after the arm at the margin (STATUS 0x{status:x})",
+                 status & (regs.ST_ARMED | regs.ST_OPEN | regs.ST_CLOSING), regs.ST_ARMED)
+        check.eq("FRAME_DONE after the arm at the margin", await env.read(regs.INT_STATUS) & regs.IRQ_FRAME_DONE, 0)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_arm_while_swap_pending")
+
+
+@cocotb.test()
+async def test_calib_reserved_bits_and_arm_error(dut):
+    """Every calibration entry is written with bits 63:54 set. The writes are acknowledged, both words read back as
+    written, and a frame calibrated through those entries equals the model, which ignores the bits. An arm refused
+    for a zero frame length and the accepted arms after it each show their outcome to an ARM_ERROR read presented
+    right behind the CONTROL write."""
+    env = Env(dut, seed=85)
+
+    async def body():
+        watch = PortWatch(env)
+        bench = ReservedBench(env, watch)
+        await bench.bring_up(swap_frame=False)
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(85)
+
+        # Read sample entries of each link back from the shadow bank
+        crystals = sorted(bench.calib[0])
+        for link in range(env.links):
+            for local in (crystals[0], crystals[1], crystals[len(crystals) // 2], crystals[-1]):
+                value = bench.calib[link][local].pack() | reserved_bits(link, local) << 54
+                seen = await env.read(regs.calib(link, local)) | await env.read(regs.calib(link, local, True)) << 32
+                check.eq(f"calibration entry {local} of link {link} read back", hex(seen), hex(value))
+
+        # Refuse an arm for its zero length, then make the loaded bank active with an accepted swap arm
+        now = env.timebase.now
+        check.eq("ARM_ERROR read behind an arm of zero length",
+                 await bench.arm(now + 100_000, now + 100_000, 0x31, expect_error=None), regs.ARM_ERR_TIMES)
+        await bench.swap_frame()
+
+        # Run a frame through the entries with their reserved bits set
+        frame = await bench.run_frame(lambda start, stop, first: bench.phantom(rng, max(first, start - 200_000),
+                                                                               stop + 200_000, 10e6, 2e6)[0],
+                                      rng, lead_cycles=900, frame_cycles=4000)
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        check.true(f"only {len(prediction.binned)} model pairs in the frame", len(prediction.binned) >= 50)
+
+        # Check every arm got OKAY and its ARM_ERROR read came after the write handshake
+        check.eq("arms and the ARM_ERROR their reads returned", [(number, error) for number, *_, error in bench.arms],
+                 [(0x31, regs.ARM_ERR_TIMES), (0x3F, 0), (frame.number, 0)])
+        for number, handshake, accepted, response, _ in bench.arms:
+            check.eq(f"response to the arm of frame 0x{number:x}", response, regs.OKAY)
+            check.true(f"ARM_ERROR read of frame 0x{number:x} at cycle {accepted}, not after the write handshake at "
+                       f"{handshake}", accepted > handshake)
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 40000, "test_calib_reserved_bits_and_arm_error")
+
+
+@cocotb.test()
+async def test_swap_lead_limit(dut):
+    """With every link disabled and the time base held, a swap arm with a lead of 2^47 - 2^24 is refused with
+    ARM_ERROR bit 2 and changes nothing, while the same lead without the swap and a swap one LSB closer are
+    accepted. The shadow bank reads the incoming entries until the swap and the outgoing ones after it."""
+    env = Env(dut, seed=302)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 302)
+        env.timebase = SteppedTimeBase(env)
+        old = bench.calib
+        probes = [(link, local) for link in range(4) for local in (0, 21)]
+        incoming = {(link, local): CalibEntry(time_offset=9 * link - local, energy_gain=1001 + local,
+                                              energy_offset=-link, window_low=50, window_high=950).pack()
+                    for link, local in probes}
+
+        # Disable every link and load the incoming entries
+        await env.write(regs.LINK_ENABLE, 0)
+        for (link, local), value in incoming.items():
+            await env.write(regs.calib(link, local), value & 0xFFFFFFFF)
+            await env.write(regs.calib(link, local, True), value >> 32)
+        check.eq("shadow entries after loading", await read_entries(env, probes), incoming)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        held = await held_time_base(env, check)
+        length = 100_000
+
+        # Refuse a swap at the lead limit, and change nothing
+        env.log.info("swap arm at a lead of 2^47 - 2^24")
+        counters = await env.stage_counters()
+        start = held + regs.SWAP_LEAD_LIMIT
+        assert regs.arm_times_refused(start, start + length, held, swap=True)
+        await env.write(regs.FRAME_NUMBER, 0x70)
+        await arm_at_margin(env, check, "swap arm at the lead limit", start, start + length, held,
+                            regs.CTRL_ARM | regs.CTRL_SWAP, regs.ARM_ERR_TIMES)
+        check.eq("STATUS after the refused swap arm",
+                 await env.read(regs.STATUS) & (regs.ST_ARMED | regs.ST_SWAP_PENDING), 0)
+        check.eq("stage counters after the refused swap arm", await env.stage_counters(), counters)
+        value = incoming[probes[1]]
+        check.eq("shadow low word write after the refused swap arm",
+                 await env.write_resp(regs.calib(*probes[1]), value & 0xFFFFFFFF), regs.OKAY)
+        check.eq("shadow high word write after the refused swap arm",
+                 await env.write_resp(regs.calib(*probes[1], True), value >> 32), regs.OKAY)
+
+        # Accept the same lead without the swap, and a lead past 2^47
+        assert not regs.arm_times_refused(start, start + length, held)
+        env.log.info("arms without the swap at leads of 2^47 - 2^24 and 2^47 + 1000")
+        await no_link_frame(env, bench, check, "arm at the lead limit without the swap", start, start + length,
+                            0x71, held, regs.CTRL_ARM)
+        far = held + (1 << 47) + 1000
+        assert not regs.arm_times_refused(far, far + length, held)
+        await no_link_frame(env, bench, check, "arm past half the range without the swap", far, far + length,
+                            0x72, held, regs.CTRL_ARM)
+        check.eq("shadow entries after frames without the swap", await read_entries(env, probes), incoming)
+
+        # Accept a swap one LSB inside the limit, which completes at once with no lane enabled
+        start = held + regs.SWAP_LEAD_LIMIT - 1
+        assert not regs.arm_times_refused(start, start + length, held, swap=True)
+        env.log.info("swap arm at a lead of 2^47 - 2^24 - 1")
+        await no_link_frame(env, bench, check, "swap arm inside the lead limit", start, start + length, 0x73, held,
+                            regs.CTRL_ARM | regs.CTRL_SWAP)
+        outgoing = {probe: old[probe[0]][probe[1]].pack() for probe in probes}
+        check.eq("shadow entries after the swap (outgoing bank)", await read_entries(env, probes), outgoing)
+        check.finish()
+
+    await watchdog(body(), 60000, "test_swap_lead_limit")
+
+
+@cocotb.test()
+async def test_swap_racing_close(dut):
+    """Swap frames of one cycle and three cycles of scanner time, each armed right after the previous frame done,
+    with singles at raw S - 1, S and S + 1 on every link. SWAP_DONE and the fall of SWAP_PENDING come no later than
+    FRAME_DONE, the next swap arm is accepted, and every frame equals the model."""
+    env = Env(dut, seed=406)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 406)
+        cpl = bench.scanner.crystals_per_link
+        old = bench.calib
+        new = [{k: dataclasses.replace(e, time_offset=-e.time_offset, energy_gain=e.energy_gain + 60, window_high=800)
+                for k, e in entries.items()} for entries in old]
+        await bench.load_shadow(new)
+        bench.shadow = new
+
+        for number, (cycles, swap) in enumerate(((1, True), (3, True), (2500, False))):
+            def make(start, stop, first_time):
+                events, _ = bench.phantom(rng, first_time, stop + 60000, 6e6, 3e6)
+                for link in range(4):
+                    for offset in (-1, 0, 1):
+                        events.append(sc.stimulus.Event(start + offset, link * cpl + 10 + offset, 430))
+                return events
+
+            await env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE | regs.IRQ_FRAME_DONE)
+            watch = DoneWatch(env, check, f"frame {bench.frame_number}", swap)
+            task = cocotb.start_soon(watch.run())
+            frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=cycles, swap=swap)
+            await task
+            sub, prediction, stage, _ = await full_check(bench, frame)
+            check.errors += sub.errors
+            if swap:
+                bench.swap_done()
+            check.eq(f"frame {frame.number}: SWAP_PENDING", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+            env.log.info("frame %d of %d cycles: done seen in cycle %d, %d singles merged", frame.number, cycles,
+                         watch.done, stage[IDX["MERGED"]])
+            bench.zero_histograms()
+        check.finish()
+
+    await watchdog(body(), 60000, "test_swap_racing_close")
+
+
+@cocotb.test()
+async def test_swap_then_reenable(dut):
+    """A bank swap completes while a link is disabled, and the link, enabled again before the next arm, calibrates
+    its singles with the new bank. Both frames equal the model."""
+    env = Env(dut, seed=86)
+    link = 1
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(86)
+        others = [l for l in range(LINKS) if l != link]
+
+        # Disable the link and arm a swap frame with new tables on every link
+        bench.enable_watch = EnableWatch(env, bench.settings.link_enable)
+        bench.settings.link_enable = ALL_LINKS & ~(1 << link)
+        await env.write(regs.LINK_ENABLE, bench.settings.link_enable)
+        tables = stress_tables(random.Random(86), bench.scanner)
+        await bench.load_shadow(tables)
+        bench.shadow = tables
+
+        def swap_events(start, stop, first_time):
+            events = point_and_line(bench, rng)(start, stop, first_time)
+            return stamped_for_swap(bench, events, start)
+
+        frame = await bench.run_frame(swap_events, rng, lead_cycles=900, frame_cycles=3000, swap=True)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"SWAP_DONE not raised with link {link} disabled (INT_STATUS 0x{status:x})",
+                   status & regs.IRQ_SWAP_DONE)
+        sub, _, _, _, _ = await check_frame(bench, frame, exact_links=others)
+        check.errors += [f"swap frame: {e}" for e in sub.errors]
+        bench.swap_done()
+
+        # Enable the link while it sends, and run a frame on the new bank
+        await env.write(regs.LINK_ENABLE, ALL_LINKS)
+        bench.settings.link_enable = ALL_LINKS
+        bench.zero_histograms()
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+        sub, prediction, stage, links, _ = await check_frame(bench, frame, exact_links=others)
+        check.errors += [f"frame after the enable: {e}" for e in sub.errors]
+        inside = sum(1 for s in prediction.inside if s.link == link)
+        check.true(f"only {inside} singles of link {link} inside the frame after the enable", inside >= 20)
+        check.eq(f"link {link} CALIB_LATE after the enable", links[link][lk.CALIB_LATE],
+                 prediction.link_counters[link][lk.CALIB_LATE])
+        env.log.info("frame after the enable: %d singles of link %d inside, mismatches %d", inside, link,
+                     len(check.errors))
+        bench.enable_watch.stop()
+        check.finish()
+
+    await watchdog(body(), 50000, "test_swap_then_reenable")
+
+
+@cocotb.test()
+async def test_swap_after_late_check_expiry(dut):
+    """HORIZON is 50,000 and WATCHDOG_LIMIT 20,000, so a lane floor reaches the swap time S only once the time base
+    is past S + 2 * WATCHDOG_LIMIT. The time base is held there while the swap is pending, and a heartbeat at
+    S + HORIZON on each link then completes it. The late check has expired and stays off, so singles whose raw time
+    precedes S pass calibration and CALIB_LATE stays 0.
+
+    A single before S fails the time check once the time base is past S + WATCHDOG_LIMIT, so the time base is then
+    stepped back to S and held while the singles arrive. Each link sends one single whose new-bank offset of 1023
+    puts it at or after the lane floor S, which is merged, and one with offset 0, which precedes the floor and is
+    counted in LATE_SINGLES."""
+    env = Env(dut, seed=94)
+    limit, horizon = 20000, 50000
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(horizon=horizon, watchdog_limit=limit))
+        env.heartbeat_cycles = 24
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        cpl = bench.scanner.crystals_per_link
+        env.timebase = SteppedTimeBase(env)
+        timebase = env.timebase
+        before = [[await env.read(regs.link_counter(link, j)) for j in (lk.CALIB_LATE, lk.LATE_SINGLES)]
+                  for link in range(env.links)]
+
+        # Load the incoming bank and arm the swap at S
+        tables = [{PRIME: PRIME_ENTRY, PROBE: PROBE_ENTRY} for _ in range(env.links)]
+        await bench.load_shadow(tables)
+        await env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE)
+        start = env.timebase_of_cycle(env.cycle + 300)
+        stop = start + 200_000
+        number = bench.frame_number
+        bench.frame_number += 1
+        bench.released_at_arm = await bench.released()
+        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+        await bench.arm(start, stop, number, swap=True)
+        bench.marks = env.marks()
+        bench.swaps.append((start, bench.marks, tables))
+        bench.last_events = []
+        frame = sc.stream.Frame(start, stop, number)
+
+        # Let the time base run past S + 2 * WATCHDOG_LIMIT, then quiet the links and hold it
+        await env.wait_until(lambda: timebase.now >= start + 2 * limit + 1000, 2000, "S + 2 * WATCHDOG_LIMIT",
+                             step=1)
+        await quiet_links(env)
+        timebase.held = True
+        held = timebase.now
+        await env.wait_cycles(50)
+        status = await env.read(regs.STATUS)
+        check.true(f"SWAP_PENDING clear with the time base {held - start} LSB past S", status & regs.ST_SWAP_PENDING)
+        env.log.info("time base held %d LSB past S at cycle %d, swap pending", held - start, env.cycle)
+
+        # Complete the swap with a heartbeat at S + HORIZON on each link
+        for link in range(env.links):
+            env.queue_packet(link, lk.heartbeat_packet(env.next_sequence(link), start + horizon), env.cycle + 1)
+        await env.wait_cycles(60)
+        check.eq("SWAP_PENDING after the heartbeats at S + HORIZON",
+                 await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+        check.true("SWAP_DONE not raised", await env.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE)
+
+        # Step the time base back to S and send singles before S
+        timebase.steps[env.cycle + 1] = (start, True)
+        await env.wait_cycles(4)
+        for link in range(env.links):
+            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [
+                (link * cpl + PRIME, 420, start - 100 - 10 * link), (link * cpl + PROBE, 420, start - 2)]),
+                env.cycle + 1)
+        await env.wait_cycles(60)
+        env.log.info("singles before S sent with the time base held at S from cycle %d", env.cycle - 64)
+
+        # Run the time base again and finish the frame
+        timebase.held = False
+        for link in range(env.links):
+            env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000 + 2 * sc.stats.dump_beats(4, cpl))
+        await env.wait_until(env.links_idle, 20000, "end of link traffic")
+        await env.wait_cycles(400)
+        await bench.ring.poll()
+
+        # Compare with the model, and check CALIB_LATE and LATE_SINGLES against the Bank selection and Reorder rules
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+        for name, j, expected in (("CALIB_LATE", lk.CALIB_LATE, 0), ("LATE_SINGLES", lk.LATE_SINGLES, 1)):
+            index = (lk.CALIB_LATE, lk.LATE_SINGLES).index(j)
+            check.eq(f"model {name} moved per link", [prediction.link_counters[link][j] - before[link][index]
+                                                      for link in range(env.links)], [expected] * env.links)
+            check.eq(f"{name} moved per link", [links[link][j] - before[link][index] for link in range(env.links)],
+                     [expected] * env.links)
+        merged = sorted((s.link, s.crystal % cpl, s.time - start) for s in prediction.inside)
+        check.eq("model singles merged (link, local, time - S)", merged,
+                 [(link, PRIME, 923 - 10 * link) for link in range(env.links)])
+        check.eq("MERGED", stage[IDX["MERGED"]], env.links)
+        env.log.info("CALIB_LATE %s, LATE_SINGLES %s, %d singles merged",
+                     [links[link][lk.CALIB_LATE] for link in range(env.links)],
+                     [links[link][lk.LATE_SINGLES] for link in range(env.links)], stage[IDX["MERGED"]])
+        check.finish()
+
+    await watchdog(body(), 40000, "test_swap_after_late_check_expiry")
+
+
+@cocotb.test()
+async def test_swap_with_disabled_link(dut):
+    """A swap armed while one link is disabled completes, and the disabled link takes the new bank as well."""
+    env = Env(dut, seed=61)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+
+        # Load new shadow entries on every link
+        old = bench.calib
+        probe = [(link, crystal) for link in range(4) for crystal in (0, 17)]
+        new = {(link, crystal): CalibEntry(time_offset=5 * link - crystal, energy_gain=1010 + crystal,
+                                           energy_offset=link, window_low=90, window_high=910)
+               for link, crystal in probe}
+        for (link, crystal), entry in new.items():
+            value = entry.pack()
+            await env.write(regs.calib(link, crystal), value & 0xFFFFFFFF)
+            await env.write(regs.calib(link, crystal, True), value >> 32)
+
+        # Disable link 3 and arm a frame with the swap
+        await env.write(regs.LINK_ENABLE, 0x7)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        start = env.timebase.now + 1_500_000
+        env.log.info("arm a swap frame with link 3 disabled")
+        await bench.arm(start, start + 60_000, 0x61, swap=True)
+        status = await env.wait_irq(regs.IRQ_FRAME_DONE,
+                                    30000 + 2 * stats.dump_beats(4, bench.scanner.crystals_per_link))
+        check.true(f"SWAP_DONE not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
+        check.eq("STATUS.SWAP_PENDING after the swap", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+
+        # Check that the shadow bank now holds the previous active entries
+        env.log.info("read back the shadow bank of the enabled links")
+        for link, crystal in probe:
+            low = await env.read(regs.calib(link, crystal))
+            high = await env.read(regs.calib(link, crystal, True))
+            check.eq(f"shadow of link {link} entry {crystal} after the swap (previous active)", high << 32 | low,
+                     old[link][crystal].pack())
+
+        # Enable link 3 again and read its shadow bank
+        env.log.info("enable link 3 and read back its shadow bank")
+        await env.write(regs.LINK_ENABLE, 0xF)
+        await env.wait_cycles(40)
+        for crystal in (0, 17):
+            low = await env.read(regs.calib(3, crystal))
+            high = await env.read(regs.calib(3, crystal, True))
+            check.eq(f"shadow of re-enabled link 3 entry {crystal}", high << 32 | low, old[3][crystal].pack())
+        check.finish()
+
+    await watchdog(body(), 60000, "test_swap_with_disabled_link")

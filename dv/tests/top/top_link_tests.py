@@ -1,0 +1,1310 @@
+"""Link receive and time extension tests of bx_top at 4 links"""
+
+import random
+
+import numpy as np
+
+import cocotb
+
+import env as tb_env
+import scenario as sc
+from env import Env, watchdog
+from model import pipeline, regs, stimulus
+from model import link as lk
+from model.timebase import TIME_MASK
+from top_support import (ACCEPT, COUNTER_MASK, Clusters, DUMP_CYCLES, ENABLE_GAPS, IDX, LINKS, PacketEvents, PortWatch,
+                         ResetWatch, STALL_SAMPLE, SteppedTimeBase, TIME_CHECK_SAMPLE, bench_up, corruptor, first_held,
+                         full_check, held_time_base, issue_delays, point_and_line, quiet_link, reenable_rounds, settle,
+                         timed_read, wait_for_cycle)
+
+
+def framing_garbage(link):
+    """Replace every packet of one link with a packet of a wrong sync word."""
+
+    def corrupt(target, words, kind):
+        if target != link:
+            return None
+        return [(words[0][0] ^ (1 << 60), 0)] + list(words[1:])
+
+    return corrupt
+
+
+STALLED_SHOWN = 1
+WATCHDOG_SHOWN = 2
+
+
+def heartbeat_words(env, link):
+    return lk.heartbeat_packet(env.next_sequence(link), env.timebase.now)
+
+
+def crossing_cycle(env, newest, limit):
+    """First cycle in which the time base presented is more than limit past the newest time of a lane."""
+    cycle = env.cycle
+    while env.timebase_of_cycle(cycle) - newest <= limit:
+        cycle += 1
+    return cycle
+
+
+def build_packet(ptype, sequence, payload, count=None, reserved=0, trailer_high=0, crc_xor=0):
+    """Return the (word, tlast) list of one packet with any header fields and a correct or spoiled CRC."""
+    head = lk.header(ptype, sequence, len(payload) if count is None else count, reserved=reserved)
+    crc = lk.crc32_words([head] + list(payload)) ^ crc_xor
+    return [(head, 0)] + [(word, 0) for word in payload] + [((trailer_high & 0xFFFFFFFF) << 32 | crc, 1)]
+
+
+def format_cases(env, link, cpl):
+    """Return the format cases of one link as (name, builder, raises LINK_ERROR, counter moves).
+
+    Each builder makes its packet from the sequence number and time base of the moment it is called. Bad packets
+    carry the next sequence number without using it up, because they do not move the expected value.
+    """
+    base = link * cpl
+
+    def filler():
+        return lk.single_word(base + 9, 420, env.timebase.now - 5000)
+
+    def now():
+        return env.timebase.now
+
+    def unused():
+        return env.sequence[link]
+
+    def used():
+        return env.next_sequence(link)
+
+    return [
+        # Send an empty singles packet with reserved header bits and trailer bits 63:32 set
+        ("empty singles packet", lambda: build_packet(lk.TYPE_SINGLES, used(), [], reserved=0xA5C3,
+                                                      trailer_high=0xDEADBEEF), False, {"PACKETS": 1}),
+
+        # Break the header type, the count limit and the one-word rule of epochs and heartbeats
+        ("type 0", lambda: build_packet(0, unused(), [filler()]), True, {"FRAMING_ERRORS": 1}),
+        ("type 4", lambda: build_packet(4, unused(), [filler()]), True, {"FRAMING_ERRORS": 1}),
+        ("count 31", lambda: build_packet(lk.TYPE_SINGLES, unused(), [filler()] * 31), True, {"FRAMING_ERRORS": 1}),
+        ("epoch of two words", lambda: build_packet(lk.TYPE_EPOCH, unused(), [now() >> 36] * 2), True,
+         {"FRAMING_ERRORS": 1}),
+        ("heartbeat of no word", lambda: build_packet(lk.TYPE_HEARTBEAT, unused(), []), True, {"FRAMING_ERRORS": 1}),
+
+        # End a packet with tlast on its header, so the next word is taken as a header
+        ("tlast on the header", lambda: [(lk.header(lk.TYPE_SINGLES, unused(), 2), 1)], True, {"FRAMING_ERRORS": 1}),
+
+        # Spoil the CRC of a heartbeat, an epoch and five singles
+        ("heartbeat with a bad CRC", lambda: lk.heartbeat_packet(unused(), now(), crc_xor=1), True,
+         {"CRC_ERRORS": 1, "LOST_SINGLES": 1}),
+        ("epoch with a bad CRC", lambda: lk.epoch_packet(unused(), now() >> 36, crc_xor=0x100), True,
+         {"CRC_ERRORS": 1, "LOST_SINGLES": 1}),
+        ("singles with a bad CRC", lambda: lk.singles_packet(unused(), [(base + 11 + n, 420, now() - 4000 + 30 * n)
+                                                                        for n in range(5)], crc_xor=0x8000_0000),
+         True, {"CRC_ERRORS": 1, "LOST_SINGLES": 5}),
+
+        # Send a single of link 0 stamped far from the reference, then one of this link, which must still extend
+        # from the old reference
+        ("single of another link", lambda: lk.singles_packet(used(), [(5, 420, now() + (1 << 34)),
+                                                                      (base + 12, 420, now() - 5000)]), True,
+         {"PACKETS": 1, "SINGLES": 2, "RANGE_ERRORS": 1}),
+
+        # Repeat the last sequence number, which counts as a gap of 2^16 - 1 packets
+        ("repeated sequence number", lambda: lk.heartbeat_packet((env.sequence[link] - 1) & 0xFFFF, now()), True,
+         {"PACKETS": 1, "SEQUENCE_GAPS": 1, "LOST_PACKETS": 0xFFFF}),
+
+        # Send a heartbeat too far ahead of the time base
+        ("heartbeat ahead", lambda: lk.heartbeat_packet(used(), now() + 400_000), True,
+         {"PACKETS": 1, "TIME_ERRORS": 1}),
+
+        # Fill a packet with the most singles it can hold
+        ("full singles packet", lambda: lk.singles_packet(used(), [(base + (7 * n) % 64, 400 + n,
+                                                                     now() - 6000 + 150 * n)
+                                                                    for n in range(lk.MAX_PAYLOAD)]),
+         False, {"PACKETS": 1, "SINGLES": lk.MAX_PAYLOAD}),
+    ]
+
+
+# Count cycles after the trailer handshake of payload word 0
+# A register first shows an event in the cycle after the one it belongs to, and a read returns the value held in
+# the cycle after its read address handshake.
+PACKET_COUNTED = 2
+TIME_ERROR_COUNTED = 6
+CALIB_LATE_COUNTED = 8
+SHOWN_AFTER_EVENT = 1
+READ_SAMPLE = 1
+PACKET_FIRST_SAMPLE = PACKET_COUNTED + SHOWN_AFTER_EVENT
+TIME_ERROR_FIRST_SAMPLE = TIME_ERROR_COUNTED + SHOWN_AFTER_EVENT
+CALIB_LATE_FIRST_SAMPLE = CALIB_LATE_COUNTED + SHOWN_AFTER_EVENT
+
+
+async def sample_sweep(env, watch, events, read_delay, counter, make, offsets):
+    """Send one packet per offset on a quiet link, and read a counter of that link so that the read samples that
+    many cycles after the packet's trailer handshake. Return what the read saw the counter move by sampled offset,
+    and the total move of each packet read back once it has settled."""
+    address = regs.link_counter(events.link, counter)
+    moved, totals = {}, []
+    for offset in offsets:
+        before = await env.read(address)
+        cycle = await settle(env)
+        words = make()
+        planned = cycle + events.lead + len(words) - 1
+        trailer = await events.queue(words, cycle + events.lead)
+        accepted, value = await timed_read(env, watch, planned + offset - READ_SAMPLE - read_delay, address)
+        await env.wait_cycles(30)
+        after = await env.read(address)
+        moved[accepted + READ_SAMPLE - trailer()] = (value - before) & COUNTER_MASK
+        totals.append((after - before) & COUNTER_MASK)
+    return moved, totals
+
+
+def check_exact(check, what, moved, totals, amount, first, offsets):
+    """Check a sweep against the first sampled cycle that must hold the count."""
+    check.eq(f"{what}: sampled offsets", sorted(moved), list(offsets))
+    check.eq(f"{what}: total moves", totals, [amount] * len(offsets))
+    for seen, value in sorted(moved.items()):
+        check.eq(f"{what}: read sampling {seen:+d} cycles from the trailer handshake", value,
+                 amount if seen >= first else 0)
+
+
+# A lane whose N is still past the limit enters the stall again this many cycles after an acceptance
+STALL_AGAIN = 2
+# LSB by which a lagging heartbeat stays inside the time check, so that a synthetic heartbeat holding it a cycle does
+# not fail it
+LAG_MARGIN = 400
+
+
+async def stall_link(env, link):
+    """Wait until a quiet link is stalled, then clear INT_STATUS."""
+    for _ in range(60):
+        if await env.read(regs.LINK_STALLED) >> link & 1:
+            break
+        await env.wait_cycles(20)
+    await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+
+async def watchdog_moves(env, link):
+    return [await env.read(regs.link_counter(link, j)) for j in (lk.PACKETS, lk.TIME_ERRORS, lk.WATCHDOG)]
+
+
+class FormatSequence:
+    """Hand-made packets of one link, built from the sequence number and time base of the moment they are sent."""
+
+    def __init__(self, env, bench, link):
+        self.env = env
+        self.bench = bench
+        self.link = link
+        self.base = link * bench.scanner.crystals_per_link
+
+    def singles(self, crystals, behind):
+        env = self.env
+        now = env.timebase.now
+        entries = [(self.base + local, 420, self.bench.raw_for(self.link, local, now - behind + 40 * n))
+                   for n, local in enumerate(crystals)]
+        return lk.singles_packet(env.next_sequence(self.link), entries)
+
+    def late_tlast(self, count, extra):
+        """A packet whose counted trailer has tlast clear, with tlast extra words later."""
+        env = self.env
+        payload = [lk.single_word(self.base + 3, 420, env.timebase.now - 3000)] * count
+        words = build_packet(lk.TYPE_SINGLES, env.sequence[self.link], payload)
+        words[-1] = (words[-1][0], 0)
+        return words + [(0x1234_5678_9ABC_DEF0 + n, int(n == extra - 1)) for n in range(extra)]
+
+
+async def sample_tready(env, link, samples):
+    """Record (cycle, tready) of one link in every cycle."""
+    while True:
+        cycle = await settle(env)
+        samples.append((cycle, int(env.dut.s_link_tready.value) >> link & 1))
+
+
+def packets_of(words):
+    """Split (word, tlast, timebase) entries into packets at each tlast."""
+    out, current = [], []
+    for entry in words:
+        current.append(entry)
+        if entry[1]:
+            out.append(current)
+            current = []
+    return out, current
+
+
+class QuietLink:
+    """One quiet link driven word by word between frames, with a receive model that follows its enables."""
+
+    def __init__(self, env, link, cpl):
+        self.env = env
+        self.link = link
+        self.cpl = cpl
+        self.enables = 0xF
+        self.model = lk.LinkRx(link, cpl, 250000, env.reset_timebase)
+        self.fed = 0
+
+    def catch_up(self):
+        for word, last, timebase in self.env.sent[self.link][self.fed:]:
+            self.model.feed(word, last, timebase)
+        self.fed = len(self.env.sent[self.link])
+
+    async def send(self, words):
+        env, lane = self.env, self.env.lanes[self.link]
+        env.queue_packet(self.link, words, env.cycle)
+        await env.wait_until(lambda: lane.ptr >= len(lane.words) and not lane.valid, 500,
+                             f"words of link {self.link} sent", step=1)
+        await env.wait_cycles(12)
+        self.catch_up()
+
+    async def enable(self, on):
+        self.catch_up()
+        bit = 1 << self.link
+        self.enables = self.enables | bit if on else self.enables & ~bit
+        await self.env.write(regs.LINK_ENABLE, self.enables)
+        if on:
+            self.model.enable(self.env.timebase.now)
+        else:
+            self.model.disable()
+        await self.env.wait_cycles(12)
+
+    def singles(self, sequence, count=3):
+        now = self.env.timebase.now
+        return lk.singles_packet(sequence, [(self.link * self.cpl + 20 + n, 420, now - 3000 + 50 * n)
+                                            for n in range(count)])
+
+
+@cocotb.test()
+async def test_link_silent_frame(dut):
+    """Link 2 stays silent for the whole frame; its lane stalls and the others are exact."""
+    env = Env(dut, seed=12)
+    env.auto_heartbeat[2] = False
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(watchdog_limit=40000))
+        await bench.bring_up()
+        rng = np.random.default_rng(12)
+        frame = await bench.run_frame(point_and_line(bench, rng, links=(0, 1, 3)), rng, lead_cycles=900,
+                                      frame_cycles=5000, traffic_links=[0, 1, 3])
+        check, _, _, links = await full_check(bench, frame, exact_links=[0, 1, 3])
+        check.eq("silent link PACKETS", links[2][lk.PACKETS], 0)
+        check.true(f"silent link WATCHDOG {links[2][lk.WATCHDOG]}, expected at least 1", links[2][lk.WATCHDOG] >= 1)
+        for l in (0, 1, 3):
+            check.eq(f"link {l} WATCHDOG", links[l][lk.WATCHDOG], 0)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LINK_WATCHDOG not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_WATCHDOG)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_link_silent_frame")
+
+
+@cocotb.test()
+async def test_epoch_rollover_in_window(dut):
+    """A frame across a 2^36 epoch boundary with pairs whose windows straddle it."""
+    boundary = 0x12F << 36
+    env = Env(dut, seed=13, timebase=boundary - 9_000_000)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        start_time = boundary - 1_200_000
+        await env.wait_until(lambda: env.timebase.now >= start_time - 700_000, 40000, "time before the boundary")
+        rng = np.random.default_rng(13)
+        cpl = bench.scanner.crystals_per_link
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 100000, 6e6, 2e6)
+            # pairs across the boundary, calibrated times set exactly
+            for i, (d0, d1) in enumerate([(-200, 150), (-1, 0), (-300, 199), (-500, 0), (-10, 480)]):
+                a_local, b_local = 16 + i, 32 + (i + 8) % 16
+                ta = boundary + d0 + 20000 * (i % 2)
+                events.append(stimulus.Event(bench.raw_for(0, a_local, ta), a_local, 420))
+                events.append(stimulus.Event(bench.raw_for(2, b_local, ta + d1 - d0), 2 * cpl + b_local, 430))
+            return events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=0, frame_cycles=7000, start_time=start_time)
+        check, prediction, _, _ = await full_check(bench, frame)
+        across = [b for b in prediction.binned
+                  if min(b.event_time, b.event_time + abs(b.tof)) < boundary <= b.event_time + abs(b.tof)]
+        check.true("no model pair straddles the epoch boundary", len(across) >= 2)
+        env.log.info("%d pairs straddle the epoch boundary", len(across))
+        check.finish()
+
+    await watchdog(body(), 75000, "test_epoch_rollover_in_window")
+
+
+@cocotb.test()
+async def test_link_errors_under_traffic(dut):
+    """CRC, framing, sequence, range and time errors mixed into traffic; counters and outputs exact."""
+    env = Env(dut, seed=18)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        rng = np.random.default_rng(18)
+        corrupt, counts = corruptor(np.random.default_rng(180), bench.scanner.crystals_per_link)
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=5000,
+                                      corrupt=corrupt)
+        env.log.info("injected errors by kind: %s", dict(sorted(counts.items())))
+        check, prediction, _, links = await full_check(bench, frame)
+        for name in ("CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS", "RANGE_ERRORS", "TIME_ERRORS"):
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.true(f"model saw no {name}", sum(c[j] for c in prediction.link_counters) > 0)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LINK_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_ERROR)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_link_errors_under_traffic")
+
+
+@cocotb.test()
+async def test_rated_load(dut):
+    """12 M singles/s per link with memory latency 120 and backpressure: no loss up to the window engine."""
+    env = Env(dut, seed=24)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        env.set_busy(25)
+        rng = np.random.default_rng(24)
+        frame_cycles = 10000
+        # 16 M pairs/s give about 8 M singles/s per link, and uncorrelated singles make up the rest
+        target = 12.3e6
+
+        def make(start, stop, first_time):
+            begin, end = max(first_time, start - 100000), stop + 100000
+            events, _ = bench.phantom(rng, begin, end, 16e6, 0.0)
+            # top each link up to the target rate with uncorrelated singles
+            span = (end - begin) * 8e-12
+            cpl = bench.scanner.crystals_per_link
+            for l in range(4):
+                have = sum(1 for e in events if e.crystal // cpl == l) / span
+                events += stimulus.singles(rng, bench.scanner, max(target - have, 0.0), begin, end, [l])
+            return events
+
+        env.tready_low = [0] * 4
+
+        async def watch():
+            await env.wait_cycles(950)
+            env.tready_low_watch = True
+            await env.wait_cycles(frame_cycles)
+            env.tready_low_watch = False
+
+        cocotb.start_soon(watch())
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=frame_cycles)
+        check, prediction, stage, links = await full_check(bench, frame)
+        seconds = frame_cycles * tb_env.CLOCK_PS * 1e-12
+        for l in range(4):
+            for name in ("TREADY_LOW", "TIME_ERRORS", "LATE_SINGLES", "OVERFLOWS", "WATCHDOG"):
+                check.eq(f"link {l} {name}", links[l][lk.LINK_COUNTER_NAMES.index(name)], 0)
+        check.eq("tready low cycles seen at the links during the frame", env.tready_low, [0] * 4)
+        rates = [sum(1 for s in prediction.inside if s.link == l) / seconds / 1e6 for l in range(4)]
+        coincidences = stage[IDX["PROMPT_PAIRS"]] / seconds / 1e6
+        env.log.info("measured singles rate per link inside the frame: %s M/s", [f"{r:.2f}" for r in rates])
+        env.log.info("measured prompt coincidence rate: %.2f M/s (%d pairs in %.1f us); memory reads in flight "
+                     "peaked at %d", coincidences, stage[IDX["PROMPT_PAIRS"]], seconds * 1e6,
+                     env.hist.max_reads_in_flight)
+        raw_rates = [sum(1 for s in prediction.lanes[l]) for l in range(4)]
+        env.log.info("calibrated singles per link over the whole traffic: %s", raw_rates)
+        cpl = bench.scanner.crystals_per_link
+        offered = [sum(1 for e in bench.last_events if e.crystal // cpl == l and frame.contains(e.time & TIME_MASK))
+                   / seconds / 1e6 for l in range(4)]
+        env.log.info("offered singles rate per link before the energy window: %s M/s",
+                     [f"{r:.2f}" for r in offered])
+        check.true(f"offered load below 11.5 M singles/s per link: {offered}", min(offered) > 11.5)
+        check.finish()
+
+    await watchdog(body(), 55000, "test_rated_load")
+
+
+@cocotb.test()
+async def test_dead_link_rated_load(dut):
+    """Link 1 dies at the arm while the others run 12 M singles/s: no healthy tready falls, only link 1 stalls."""
+    env = Env(dut, seed=27)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        env.set_busy(20)
+        rng = np.random.default_rng(27)
+        frame_cycles = 7000
+        target = 12.3e6
+        healthy = [0, 2, 3]
+
+        def make(start, stop, first_time):
+            begin, end = max(first_time, start - 100000), stop + 100000
+            events, _ = bench.phantom(rng, begin, end, 16e6, 0.0)
+            cpl = bench.scanner.crystals_per_link
+            events = [e for e in events if e.crystal // cpl in healthy]
+            span = (end - begin) * 8e-12
+            for l in healthy:
+                have = sum(1 for e in events if e.crystal // cpl == l) / span
+                events += stimulus.singles(rng, bench.scanner, max(target - have, 0.0), begin, end, [l])
+            return events
+
+        env.tready_low = [0] * 4
+
+        async def watch():
+            env.auto_heartbeat[1] = False
+            env.log.info("link 1 falls silent at cycle %d", env.cycle)
+            await env.wait_cycles(60)
+            env.tready_low_watch = True
+            await env.wait_cycles(frame_cycles + 900)
+            env.tready_low_watch = False
+
+        cocotb.start_soon(watch())
+        await env.wait_cycles(100)
+        before = await env.link_counters(1)
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=frame_cycles, traffic_links=healthy)
+        check, prediction, stage, links = await full_check(bench, frame, exact_links=healthy)
+        for l in healthy:
+            for name in ("TREADY_LOW", "WATCHDOG", "TIME_ERRORS", "LATE_SINGLES", "OVERFLOWS"):
+                check.eq(f"link {l} {name}", links[l][lk.LINK_COUNTER_NAMES.index(name)], 0)
+            check.eq(f"tready low cycles seen on healthy link {l}", env.tready_low[l], 0)
+        check.true(f"dead link WATCHDOG {links[1][lk.WATCHDOG]} did not count",
+                   links[1][lk.WATCHDOG] > before[lk.WATCHDOG])
+        check.eq("dead link PACKETS during the frame", links[1][lk.PACKETS], before[lk.PACKETS])
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LINK_WATCHDOG not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_WATCHDOG)
+        seconds = frame_cycles * tb_env.CLOCK_PS * 1e-12
+        cpl = bench.scanner.crystals_per_link
+        offered = [sum(1 for e in bench.last_events if e.crystal // cpl == l and frame.contains(e.time & TIME_MASK))
+                   / seconds / 1e6 for l in healthy]
+        env.log.info("offered singles rate on the healthy links: %s M/s", [f"{r:.2f}" for r in offered])
+        check.true(f"offered load below 11.5 M singles/s per healthy link: {offered}", min(offered) > 11.5)
+        check.finish()
+
+    await watchdog(body(), 50000, "test_dead_link_rated_load")
+
+
+@cocotb.test()
+async def test_link_stalled_register(dut):
+    """A silent link sets its LINK_STALLED bit and counts one WATCHDOG entry, and a heartbeat clears the bit."""
+    env = Env(dut, seed=41)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 41, sc.Config(watchdog_limit=60000), swap_frame=False)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        check.eq("LINK_STALLED with every link sending", await env.read(regs.LINK_STALLED), 0)
+        before = await env.read(regs.link_counter(2, lk.WATCHDOG))
+
+        # Silence link 2 for three watchdog limits
+        env.auto_heartbeat[2] = False
+        env.log.info("link 2 falls silent at cycle %d", env.cycle)
+        await env.wait_cycles(3 * 60000 // 325 + 100)
+        check.eq("LINK_STALLED while link 2 is silent", await env.read(regs.LINK_STALLED), 0x4)
+        check.eq("link 2 WATCHDOG entries", await env.read(regs.link_counter(2, lk.WATCHDOG)) - before, 1)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LINK_WATCHDOG not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_WATCHDOG)
+        for link in (0, 1, 3):
+            check.eq(f"link {link} WATCHDOG", await env.read(regs.link_counter(link, lk.WATCHDOG)), 0)
+
+        # Resume heartbeats
+        env.auto_heartbeat[2] = True
+        env.wake_lanes()
+        await env.wait_cycles(200)
+        env.log.info("link 2 sends again from cycle %d", env.cycle - 200)
+        check.eq("LINK_STALLED after link 2 resumed", await env.read(regs.LINK_STALLED), 0)
+        check.eq("link 2 WATCHDOG entries after the stall", await env.read(regs.link_counter(2, lk.WATCHDOG)) - before,
+                 1)
+        check.finish()
+
+    await watchdog(body(), 15000, "test_link_stalled_register")
+
+
+@cocotb.test()
+async def test_link_disable_and_enable(dut):
+    """A disabled link keeps tready high, counts nothing and never holds the merge; re-enabled, it is exact."""
+    env = Env(dut, seed=42)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 42)
+
+        # Disable link 3 between packets, so the model knows its last word before the disable
+        await quiet_link(env, 3)
+        bench.enables = [[] for _ in range(4)]
+        bench.enables[3].append(pipeline.LinkEnable(len(env.sent[3]), False, env.timebase.now))
+        await env.write(regs.LINK_ENABLE, 0x7)
+        bench.settings.link_enable = 0x7
+        env.auto_heartbeat[3] = True
+        env.wake_lanes()
+
+        # Send it singles and bad packets through a whole frame
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        frozen = await env.link_counters(3)
+        env.tready_low = [0] * 4
+        env.tready_low_watch = True
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000,
+                                      corrupt=framing_garbage(3))
+        env.tready_low_watch = False
+        sub, prediction, stage, links = await full_check(bench, frame, exact_links=[0, 1, 2])
+        check.errors += sub.errors
+        check.eq("disabled link counters", links[3], frozen)
+        check.eq("tready low cycles of the disabled link", env.tready_low[3], 0)
+        check.eq("LINK_STALLED with link 3 disabled", await env.read(regs.LINK_STALLED), 0)
+        status = await env.read(regs.INT_STATUS)
+        check.eq(f"LINK_ERROR and LINK_WATCHDOG from the disabled link (INT_STATUS 0x{status:x})",
+                 status & (regs.IRQ_LINK_ERROR | regs.IRQ_LINK_WATCHDOG), 0)
+        sent = sum(1 for e in bench.last_events if e.crystal // bench.scanner.crystals_per_link == 3)
+        check.true(f"too few singles sent on the disabled link ({sent})", sent >= 50)
+        env.log.info("frame %d: %d singles sent on disabled link 3, its counters frozen", frame.number, sent)
+
+        # Enable link 3 while it is quiet, so its first word after the enable is a header
+        env.auto_heartbeat[3] = False
+        await env.wait_until(lambda: env.lanes[3].ptr >= len(env.lanes[3].words) and not env.lanes[3].valid, 2000,
+                             "link 3 quiet")
+        await env.wait_cycles(8)
+        first_word = len(env.sent[3])
+        bench.enables[3].append(pipeline.LinkEnable(first_word, True, env.timebase.now))
+        await env.write(regs.LINK_ENABLE, 0xF)
+        bench.settings.link_enable = 0xF
+        env.auto_heartbeat[3] = True
+        env.wake_lanes()
+        env.log.info("link 3 enabled at cycle %d after %d words", env.cycle, first_word)
+        bench.zero_histograms()
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+
+        # Predict link 3 from reset with its disable and enable
+        sub, prediction, stage, links = await full_check(bench, frame, exact_links=[0, 1, 2])
+        check.errors += sub.errors
+        for name in sc.LINK_CHECKED:
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"re-enabled link 3 counter {name}", links[3][j], prediction.link_counters[3][j])
+        merged = sum(1 for s in prediction.inside if s.link == 3)
+        check.true(f"too few singles of link 3 inside the frame ({merged})", merged >= 20)
+        env.log.info("frame %d: %d singles of link 3 merged after the enable", frame.number, merged)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_link_disable_and_enable")
+
+
+@cocotb.test()
+async def test_time_wrap_frame(dut):
+    """A frame across the wrap of the 48-bit time base, with pairs whose windows straddle it."""
+    env = Env(dut, seed=51, timebase=sc.TIME_MASK + 1 - 5_000_000)
+
+    async def body():
+        bench, _, rng = await bench_up(env, 51)
+        wrap = sc.TIME_MASK + 1
+        start_time = wrap - 600_000
+        await env.wait_until(lambda: env.timebase.now >= start_time - 400_000, 20000, "time before the wrap")
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 100000, 6e6, 2e6)
+            clusters = Clusters(bench)
+            for n, offset in enumerate((-300, -1, 0, -450, -20)):
+                clusters.add(0, n, wrap + offset, 430)
+                clusters.add(2, n + 32, wrap + offset + 350, 440)
+            return clusters.clear_of(events, 2000) + clusters.events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=0, frame_cycles=4000, start_time=start_time)
+        check, prediction, _, _ = await full_check(bench, frame)
+        across = [b for b in prediction.binned if b.event_time < wrap <= b.event_time + abs(b.tof)]
+        check.true(f"only {len(across)} model pairs straddle the wrap", len(across) >= 3)
+        env.log.info("%d pairs straddle the wrap, frame from 0x%012x to 0x%012x", len(across),
+                     frame.start & sc.TIME_MASK, frame.stop & sc.TIME_MASK)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_time_wrap_frame")
+
+
+@cocotb.test()
+async def test_tready_low_on_full_buffer(dut):
+    """A burst on link 0 while link 1 holds the merge back fills the lane, the reorder buffer and the receive
+    buffer; tready falls, TREADY_LOW counts exactly the low cycles seen at the port, and no single is lost."""
+    env = Env(dut, seed=53)
+    burst_size = 200
+    silence_cycles = 800
+
+    async def body():
+        bench, _, rng = await bench_up(env, 53, sc.Config(watchdog_limit=500000))
+        cpl = bench.scanner.crystals_per_link
+        seen = {}
+
+        def forced(start, stop):
+            # Send the burst in time order within one horizon, so each single past 32 overflows the buffer
+            delivery = start + 200000
+            seen["delivery"] = delivery
+            return [(delivery, sc.stimulus.Event(bench.raw_for(0, 5, delivery - 12000 + 50 * n), 5, 420))
+                    for n in range(burst_size)]
+
+        async def hold_link_1():
+            await env.wait_until(lambda: "delivery" in seen and env.timebase.now >= seen["delivery"] - 30000, 5000,
+                                 "time of the burst", step=4)
+            seen["before"] = await env.read(regs.link_counter(0, lk.TREADY_LOW))
+            env.tready_low = [0] * 4
+            env.tready_low_watch = True
+            env.auto_heartbeat[1] = False
+            env.log.info("link 1 holds the merge from cycle %d", env.cycle)
+            await env.wait_cycles(silence_cycles)
+            env.auto_heartbeat[1] = True
+            env.wake_lanes()
+            env.log.info("link 1 sends again from cycle %d", env.cycle)
+            await env.wait_cycles(1000)
+            env.tready_low_watch = False
+            seen["after"] = await env.read(regs.link_counter(0, lk.TREADY_LOW))
+
+        holder = cocotb.start_soon(hold_link_1())
+        frame = await bench.run_frame([], rng, lead_cycles=900, frame_cycles=3000, forced=forced, traffic_links=[0])
+        await holder
+        check, prediction, stage, links = await full_check(bench, frame)
+        low = env.tready_low[0]
+        check.true("tready of link 0 never fell", low > 0)
+        check.eq("link 0 TREADY_LOW over the burst vs low cycles seen", seen["after"] - seen["before"], low)
+        check.eq("tready low cycles of the other links", env.tready_low[1:], [0, 0, 0])
+        overflows = prediction.link_counters[0][lk.OVERFLOWS]
+        check.eq("model reorder overflows of the burst", overflows, burst_size - 32)
+        check.eq("link 0 OVERFLOWS", links[0][lk.OVERFLOWS], overflows)
+        check.eq("link 1 WATCHDOG", links[1][lk.WATCHDOG], 0)
+        env.log.info("tready of link 0 low for %d cycles, %d reorder overflows, %d singles merged", low,
+                     links[0][lk.OVERFLOWS], stage[IDX["MERGED"]])
+        check.finish()
+
+    await watchdog(body(), 35000, "test_tready_low_on_full_buffer")
+
+
+@cocotb.test()
+async def test_watchdog_meets_accept(dut):
+    """A heartbeat on a silent link accepted from six cycles before to two cycles after the cycle in which the lane
+    would enter the stalled state. Accepted by that cycle, it keeps the lane out of the stall, and accepted later it
+    finds the lane stalled, counted in WATCHDOG and raising LINK_WATCHDOG."""
+    env = Env(dut, seed=70)
+    limit = 60000
+
+    async def body():
+        bench, check, _ = await bench_up(env, 70, sc.Config(watchdog_limit=limit), swap_frame=False)
+        env.ring_task.cancel()
+        watch = PortWatch(env)
+        link = 0
+        await env.write(regs.INT_ENABLE, 0)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        _, read_delay = await issue_delays(env, watch)
+        await quiet_link(env, link)
+        events = PacketEvents(env, watch, link)
+
+        async def silence():
+            cycle = await settle(env)
+            newest = env.timebase.now
+            await events.queue(lk.heartbeat_packet(env.next_sequence(link), newest), cycle + 2)
+            entry = crossing_cycle(env, newest, limit) + STALL_SAMPLE
+            return entry, lambda: entry
+
+        async def end_stall():
+            await events.queue(heartbeat_words(env, link), env.cycle + 1)
+            await env.wait_cycles(30)
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Check the cycles in which the registers first show a stall
+        await end_stall()
+        for name, address, shown in (("LINK_STALLED", regs.LINK_STALLED, STALLED_SHOWN),
+                                     ("WATCHDOG", regs.link_counter(link, lk.WATCHDOG), WATCHDOG_SHOWN),
+                                     ("INT_STATUS", regs.INT_STATUS, WATCHDOG_SHOWN)):
+            first = await first_held(env, watch, silence, address, read_delay, end_stall, guess=shown)
+            env.log.info("%s first shows the stall %d cycles after its entry", name, first)
+            check.eq(f"cycles from the stall entry to the first cycle {name} shows it", first, shown)
+
+        # Sweep the heartbeat's acceptance across the stall entry that the heartbeat before it sets up
+        outcomes = {}
+        for target in range(-6, 3):
+            await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+            before = await env.read(regs.link_counter(link, lk.WATCHDOG))
+            check.eq(f"LINK_STALLED before the heartbeat at {target:+d}", await env.read(regs.LINK_STALLED), 0)
+            entry, _ = await silence()
+            planned = entry + target - ACCEPT
+            trailer = await events.queue(lk.heartbeat_packet(env.next_sequence(link), env.timebase_of_cycle(
+                planned - 2)), planned - 2)
+            await wait_for_cycle(env, entry + 40)
+
+            # Keep the link sending while the counters are read
+            env.auto_heartbeat[link] = True
+            env.wake_lanes()
+            check.eq(f"trailer of the heartbeat at {target:+d}", trailer(), planned)
+            accepted = trailer() + ACCEPT
+            stalled = accepted > entry
+            entered = (await env.read(regs.link_counter(link, lk.WATCHDOG)) - before) & COUNTER_MASK
+            status = await env.read(regs.INT_STATUS)
+            outcomes[accepted - entry] = entered
+            env.log.info("heartbeat accepted %+d cycles from the stall entry: WATCHDOG +%d, INT_STATUS 0x%x",
+                         accepted - entry, entered, status)
+            check.eq(f"WATCHDOG entries for a heartbeat accepted {accepted - entry:+d} cycles from the stall entry",
+                     entered, int(stalled))
+            check.eq(f"LINK_WATCHDOG for a heartbeat accepted {accepted - entry:+d} cycles from the stall entry",
+                     bool(status & regs.IRQ_LINK_WATCHDOG), stalled)
+            check.eq(f"LINK_STALLED after a heartbeat at {target:+d}", await env.read(regs.LINK_STALLED), 0)
+            await quiet_link(env, link)
+        check.true(f"heartbeats accepted at {sorted(outcomes)}, not at 0 and +1 from the stall entry",
+                   {0, 1} <= set(outcomes))
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 20000, "test_watchdog_meets_accept")
+
+
+@cocotb.test()
+async def test_link_format_cases(dut):
+    """Every framing rule, CRC errors on each packet type, empty and full singles packets, ignored header and
+    trailer bits, a single of another link, sequence numbers across their wrap and one repeated, and a heartbeat
+    too far from the time base, each checked for LINK_ERROR. Then an epoch that leaves two singles exactly half
+    the stamp range from the reference, one LSB apart: the one at 2^35 extends downwards and is used, the other
+    extends upwards and fails the time check."""
+    # Put the time base half way into epoch 0x345 during the frame
+    epoch = 0x345
+    tie = (epoch << 36) + (1 << 35)
+    env = Env(dut, seed=71, timebase=tie - 9_000_000)
+    link = 3
+
+    # Start every link's sequence numbers just short of their wrap at 2^16
+    env.sequence[:] = [0xFFC0 + 7 * l for l in range(env.links)]
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(71)
+        cpl = bench.scanner.crystals_per_link
+        start_time = tie - 1_000_000
+        await env.wait_until(lambda: env.timebase.now >= start_time - 700_000, 40000, "time base short of the frame")
+        tie_local, missed_local, partner_local = 21, 22, 37
+        tie_calibrated = tie + bench.calib[link][tie_local].time_offset
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 100_000, 6e6, 2e6)
+            events = [e for e in events if abs(e.time - tie_calibrated) > 3000]
+            partner = tie_calibrated + 100
+            events.append(stimulus.Event(bench.raw_for(1, partner_local, partner), cpl + partner_local, 430))
+            return events
+
+        before = await env.link_counters(link)
+        seen = {}
+
+        async def inject():
+            # Send the format cases one at a time early in the frame, each after the link's last packet
+            await env.wait_until(lambda: env.timebase.now >= start_time + 100_000, 6000, "format cases", step=4)
+            lane = env.lanes[link]
+            moves = seen["moves"] = {}
+            for name, builder, error, delta in format_cases(env, link, cpl):
+                await env.write(regs.INT_STATUS, regs.IRQ_LINK_ERROR)
+                await env.wait_until(lambda: lane.ptr >= len(lane.words) and not lane.valid, 200, "link idle", step=1)
+                env.queue_packet(link, builder(), env.cycle)
+                await env.wait_cycles(80)
+                raised = bool(await env.read(regs.INT_STATUS) & regs.IRQ_LINK_ERROR)
+                check.eq(f"LINK_ERROR after the {name}", raised, error)
+                for counter, amount in delta.items():
+                    moves[counter] = moves.get(counter, 0) + amount
+            env.log.info("format cases sent on link %d up to cycle %d", link, env.cycle)
+
+            # Send the next epoch, then singles at stamps 2^35 - 1 and 2^35 from its reference
+            await env.wait_until(lambda: env.timebase.now >= tie + 3000, 6000, "tie time", step=1)
+            env.queue_packet(link, lk.epoch_packet(env.next_sequence(link), epoch + 1), env.cycle)
+            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [
+                (link * cpl + missed_local, 420, tie - 1), (link * cpl + tie_local, 420, tie)]), env.cycle)
+            env.log.info("epoch 0x%x and the two half-range singles queued at cycle %d", epoch + 1, env.cycle)
+
+        task = cocotb.start_soon(inject())
+        frame = await bench.run_frame(make, rng, lead_cycles=0, frame_cycles=4500, start_time=start_time,
+                                      traffic_links=[0, 1, 2])
+        await task
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Compare the counter moves of the crafted link with the rules applied by hand
+        moves = dict(seen["moves"])
+        moves["SINGLES"] += 2
+        moves["TIME_ERRORS"] += 1
+        for name in ("FRAMING_ERRORS", "CRC_ERRORS", "LOST_SINGLES", "SEQUENCE_GAPS", "LOST_PACKETS", "RANGE_ERRORS"):
+            moves.setdefault(name, 0)
+        for name, expected in moves.items():
+            if name == "PACKETS":
+                continue
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"link {link} {name} moves", (links[link][j] - before[j]) & 0xFFFFFFFF, expected)
+        tie_crystal = link * cpl + tie_local
+        used = [b for b in prediction.binned if tie_crystal in (b.crystal_a, b.crystal_b)]
+        check.true("model pairs no single of the tie crystal", len(used) >= 1)
+        check.true("model kept the single at 2^35 - 1",
+                   all(s.crystal != link * cpl + missed_local for s in prediction.inside))
+        env.log.info("link %d moves %s, %d model pairs hold the single at 2^35", link,
+                     {n: (links[link][lk.LINK_COUNTER_NAMES.index(n)] - before[lk.LINK_COUNTER_NAMES.index(n)])
+                      & 0xFFFFFFFF for n in moves}, len(used))
+        check.finish()
+
+    await watchdog(body(), 75000, "test_link_format_cases")
+
+
+@cocotb.test()
+async def test_packet_count_cycle(dut):
+    """Good heartbeat and singles packets on a quiet link, with PACKETS and SINGLES read so that each read samples
+    from zero to four cycles after the packet's trailer handshake. A good packet counts in the second cycle after its
+    trailer handshake, the register first shows it in the cycle after that, and a read returns the value held in the
+    cycle after its read address handshake, so the first read to see the count samples three cycles after the
+    trailer handshake. A single that fails the time check, and one before a completed swap time, count in
+    TIME_ERRORS and CALIB_LATE six and eight cycles after the trailer handshake, and the sweeps check the first read
+    to hold each."""
+    env = Env(dut, seed=83)
+
+    async def body():
+        limit = 500000
+        bench, check, _ = await bench_up(env, 83, sc.Config(watchdog_limit=limit))
+        watch = PortWatch(env)
+        link = 1
+        base = link * bench.scanner.crystals_per_link
+        _, read_delay = await issue_delays(env, watch)
+        await quiet_link(env, link)
+        events = PacketEvents(env, watch, link)
+        exact = range(0, 5)
+
+        def heartbeat():
+            return lk.heartbeat_packet(env.next_sequence(link), env.timebase.now)
+
+        def singles():
+            now = env.timebase.now
+            return lk.singles_packet(env.next_sequence(link), [(base + 5, 420, now - 3000), (base + 6, 430, now - 2960)])
+
+        # Sweep PACKETS and SINGLES reads across the count of good packets
+        for what, counter, make, amount in (("PACKETS of a heartbeat", lk.PACKETS, heartbeat, 1),
+                                            ("PACKETS of a singles packet", lk.PACKETS, singles, 1),
+                                            ("SINGLES of a singles packet", lk.SINGLES, singles, 2)):
+            moved, totals = await sample_sweep(env, watch, events, read_delay, counter, make, exact)
+            env.log.info("%s: reads by sampled offset %s", what, sorted(moved.items()))
+            check_exact(check, what, moved, totals, amount, PACKET_FIRST_SAMPLE, exact)
+
+        # Sweep TIME_ERRORS reads across a single stamped far ahead of the time base
+        def far():
+            return lk.singles_packet(env.next_sequence(link), [(base + 5, 420, env.timebase.now + 4 * limit)])
+
+        wide = range(0, 13)
+        moved, totals = await sample_sweep(env, watch, events, read_delay, lk.TIME_ERRORS, far, wide)
+        check_exact(check, "TIME_ERRORS", moved, totals, 1, TIME_ERROR_FIRST_SAMPLE, wide)
+
+        # Arm a swap just ahead of the time base and let every lane complete it
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await bench.load_shadow(bench.calib)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        start = env.timebase.now + 20000
+        await bench.arm(start, start + 30000, 0x41, swap=True)
+        for _ in range(40):
+            if not await env.read(regs.STATUS) & regs.ST_SWAP_PENDING:
+                break
+            await env.wait_cycles(20)
+        check.eq("SWAP_PENDING 800 cycles after the swap arm", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+        await quiet_link(env, link)
+
+        # Sweep CALIB_LATE reads across a single before S, while the late check is on and the time check passes
+        def before_swap():
+            return lk.singles_packet(env.next_sequence(link), [(base + 5, 420, start - 64)])
+
+        late = range(2, 13)
+        moved, totals = await sample_sweep(env, watch, events, read_delay, lk.CALIB_LATE, before_swap, late)
+        elapsed = env.timebase.now - start
+        env.log.info("CALIB_LATE sweep ended %d LSB after S", elapsed)
+        check.true(f"CALIB_LATE sweep ran until {elapsed} LSB after S, past the time check of its singles",
+                   elapsed < limit)
+        check_exact(check, "CALIB_LATE", moved, totals, 1, CALIB_LATE_FIRST_SAMPLE, late)
+
+        # Let the frame close
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000)
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 60000, "test_packet_count_cycle")
+
+
+@cocotb.test()
+async def test_watchdog_exit_and_reset_load(dut):
+    """A stalled link gets a heartbeat that passes the time check but leaves N just over the watchdog limit: the
+    acceptance ends the stall, and the lane enters it again two cycles later, counting WATCHDOG and raising
+    LINK_WATCHDOG once more. A heartbeat at the time base ends the next stall for good, until N falls behind again.
+    Then the block is reset with the link silent, and the lane stalls exactly when the time base of the last cycle
+    of reset falls more than WATCHDOG_LIMIT behind, so N was loaded with it."""
+    env = Env(dut, seed=84)
+    limit = 60000
+
+    async def body():
+        bench, check, _ = await bench_up(env, 84, sc.Config(watchdog_limit=limit), swap_frame=False)
+        env.ring_task.cancel()
+        watch = PortWatch(env)
+        link = 0
+        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_WATCHDOG)
+        await quiet_link(env, link)
+        events = PacketEvents(env, watch, link)
+
+        async def heartbeat(lag):
+            """Queue a heartbeat lag LSB behind the time base of its time check; return the planned trailer cycle,
+            a function giving the actual one and the heartbeat's time."""
+            cycle = await settle(env)
+            first = cycle + events.lead
+            planned = first + 2
+            time = env.timebase_of_cycle(planned + TIME_CHECK_SAMPLE) - lag
+            trailer = await events.queue(lk.heartbeat_packet(env.next_sequence(link), time), first)
+            return planned, trailer, time
+
+        # Stall the link, then send a heartbeat that leaves N just past the limit
+        await stall_link(env, link)
+        before = await watchdog_moves(env, link)
+        rises = len(watch.irq_rises)
+        planned, trailer, _ = await heartbeat(limit - LAG_MARGIN)
+        await env.wait_cycles(80)
+        after = await watchdog_moves(env, link)
+        check.eq("trailer of the lagging heartbeat", trailer(), planned)
+        check.eq("PACKETS, TIME_ERRORS and WATCHDOG moves after the lagging heartbeat",
+                 [(a - b) & COUNTER_MASK for a, b in zip(after, before)], [1, 0, 1])
+        check.eq("LINK_STALLED after the lagging heartbeat", await env.read(regs.LINK_STALLED) >> link & 1, 1)
+
+        # Allow for a synthetic heartbeat holding the word for a cycle before its acceptance
+        entries = [trailer() + ACCEPT + hold + STALL_AGAIN for hold in (0, 1)]
+        seen = watch.irq_rises[rises:rises + 1]
+        check.true(f"irq rises {seen} after the lagging heartbeat, not at a stall entry of {entries} plus "
+                   f"{WATCHDOG_SHOWN}", len(seen) == 1 and seen[0] - WATCHDOG_SHOWN in entries)
+        env.log.info("lagging heartbeat: trailer at cycle %d, irq at %s", trailer(), seen)
+
+        # End the stall with a heartbeat at the time base, which keeps the lane out until N falls behind again
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        before = await watchdog_moves(env, link)
+        rises = len(watch.irq_rises)
+        planned, trailer, newest = await heartbeat(0)
+        await env.wait_cycles(60)
+        check.eq("trailer of the heartbeat at the time base", trailer(), planned)
+        check.eq("LINK_STALLED after the heartbeat at the time base", await env.read(regs.LINK_STALLED) >> link & 1, 0)
+        check.eq("WATCHDOG soon after the heartbeat at the time base",
+                 (await env.read(regs.link_counter(link, lk.WATCHDOG)) - before[2]) & COUNTER_MASK, 0)
+        entry = crossing_cycle(env, newest, limit) + STALL_SAMPLE
+        await wait_for_cycle(env, entry + 40)
+        check.eq("irq rises after the heartbeat at the time base", watch.irq_rises[rises:],
+                 [entry + WATCHDOG_SHOWN])
+        check.eq("WATCHDOG once N fell behind again",
+                 (await env.read(regs.link_counter(link, lk.WATCHDOG)) - before[2]) & COUNTER_MASK, 1)
+        env.log.info("heartbeat at the time base: stall again at cycle %d", entry)
+
+        # Reset with the link silent and the others sending heartbeats
+        resets = ResetWatch(env)
+        bench.ring.running = False
+        start = env.cycle
+        await env.reset()
+        await env.write(regs.INT_ENABLE, regs.IRQ_LINK_WATCHDOG)
+        last = resets.last_reset_cycle(start)
+        newest = resets.cycles[last][1]
+        rises = len(watch.irq_rises)
+        await env.wait_until(lambda: env.cycle > last + 2 + (250000 + 4000) // 325, 2000, "stall after reset", step=8)
+        entry = resets.stall_entry(newest, 250000, last + 3)
+        await env.wait_cycles(20)
+        resets.stop()
+        check.eq("WATCHDOG_LIMIT after reset", await env.read(regs.WATCHDOG_LIMIT), 250000)
+        check.eq("irq rises after reset", watch.irq_rises[rises:], [entry + WATCHDOG_SHOWN])
+        check.eq("LINK_STALLED after reset", await env.read(regs.LINK_STALLED), 1 << link)
+        check.eq("WATCHDOG after reset", await env.read(regs.link_counter(link, lk.WATCHDOG)), 1)
+        check.eq("time base of the last cycle of reset kept by the bench", env.reset_timebase & TIME_MASK, newest)
+        env.log.info("last cycle of reset %d at time base 0x%x, stall entry at cycle %d", last, newest, entry)
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 20000, "test_watchdog_exit_and_reset_load")
+
+
+@cocotb.test()
+async def test_late_tlast_and_heartbeat_extension(dut):
+    """On link 2 inside a frame: packets whose tlast comes one and two words after the counted trailer, an epoch far
+    ahead of the time base, singles that extend from it and fail the time check, then a heartbeat near the time base
+    that is used without extension and brings the singles after it back. The link counters, LINK_ERROR and the
+    frame equal the model."""
+    env = Env(dut, seed=303)
+    hand_link = 2
+
+    async def body():
+        bench, check, rng = await bench_up(env, 303)
+        sender = FormatSequence(env, bench, hand_link)
+        others = [link for link in range(4) if link != hand_link]
+        before = await env.link_counters(hand_link)
+        await env.write(regs.INT_STATUS, regs.IRQ_LINK_ERROR)
+        steps = []
+
+        async def send(what, packets):
+            await env.wait_until(lambda: env.lanes[hand_link].ptr >= len(env.lanes[hand_link].words), 2000,
+                                 f"link {hand_link} idle before {what}", step=2)
+            for words in packets:
+                env.queue_packet(hand_link, words, env.cycle)
+            steps.append((what, env.cycle))
+            env.log.info("link %d: %s queued at cycle %d", hand_link, what, env.cycle)
+            await env.wait_cycles(150)
+
+        async def hand_traffic():
+            await env.wait_cycles(1400)
+            await send("good singles", [sender.singles((4, 5, 6), 3000)])
+            await send("tlast one word after the trailer", [sender.late_tlast(1, 1)])
+            await send("tlast two words after the trailer", [sender.late_tlast(0, 2)])
+            await send("good singles after the framing errors", [sender.singles((7, 8), 3000)])
+
+            # Send the epoch, its singles, the heartbeat and the singles after it back to back
+            now = env.timebase.now
+            epoch = lk.epoch_packet(env.next_sequence(hand_link), (now >> 36) + 3)
+            stray = sender.singles((9, 10), 3000)
+            heartbeat = lk.heartbeat_packet(env.next_sequence(hand_link), now - 2000)
+            after = sender.singles((11, 12, 13), 1500)
+            await send("epoch far ahead, singles, heartbeat and singles", [epoch, stray, heartbeat, after])
+
+        traffic = cocotb.start_soon(hand_traffic())
+        frame = await bench.run_frame(point_and_line(bench, rng, links=others), rng, lead_cycles=900,
+                                      frame_cycles=4000, traffic_links=others)
+        check.true("hand packets not all sent before frame done", traffic.done())
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Require the hand packets to reach the counters they aim at
+        moved = {name: (links[hand_link][j] - before[j]) & 0xFFFFFFFF
+                 for j, name in enumerate(lk.LINK_COUNTER_NAMES)}
+        env.log.info("link %d counter moves: %s", hand_link, {k: v for k, v in moved.items() if v})
+        check.true(f"FRAMING_ERRORS moved by {moved['FRAMING_ERRORS']}, not by the two late tlast packets",
+                   moved["FRAMING_ERRORS"] >= 2)
+        check.true(f"TIME_ERRORS moved by {moved['TIME_ERRORS']}, not by the singles after the epoch",
+                   moved["TIME_ERRORS"] >= 2)
+        check.eq("sequence gaps on the hand link", moved["SEQUENCE_GAPS"], 0)
+        merged = [s for s in prediction.inside if s.link == hand_link]
+        check.true(f"only {len(merged)} singles of link {hand_link} merged in the model", len(merged) >= 8)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LINK_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_ERROR)
+        env.log.info("hand packets queued at cycles %s", [cycle for _, cycle in steps])
+        check.finish()
+
+    await watchdog(body(), 40000, "test_late_tlast_and_heartbeat_extension")
+
+
+@cocotb.test()
+async def test_disable_with_full_receive_buffer(dut):
+    """Link 0 is disabled while its receive buffer is full and tready is low, because a silent link 1 holds the
+    merge. tready is high from the third cycle after the write handshake, TREADY_LOW counts the low cycles up to
+    the cycle after the handshake, and the packets whose trailer was taken by the handshake cycle are counted as the
+    model gives. Enabled again on a quiet link, it takes the next word as a header."""
+    env = Env(dut, seed=307)
+    burst_packets = 8
+
+    async def body():
+        bench, check, _ = await bench_up(env, 307, sc.Config(watchdog_limit=500000))
+        cpl = bench.scanner.crystals_per_link
+        watch = PortWatch(env)
+        samples = []
+
+        # Quiet links 0 and 1 and take the counters of link 0
+        await quiet_link(env, 0)
+        await quiet_link(env, 1)
+        before = await env.link_counters(0)
+        start_index = len(env.sent[0])
+        first_trailer = len(watch.trailers[0])
+        sampler = cocotb.start_soon(sample_tready(env, 0, samples))
+
+        # Send a burst on link 0 while link 1 stays silent
+        now = env.timebase.now
+        for packet in range(burst_packets):
+            singles = [(local, 420, bench.raw_for(0, local, now - 6000 + 20 * (30 * packet + n)))
+                       for n, local in enumerate(range(30))]
+            env.queue_packet(0, lk.singles_packet(env.next_sequence(0), singles), env.cycle)
+        env.log.info("burst of %d packets queued on link 0 at cycle %d", burst_packets, env.cycle)
+        await env.wait_until(lambda: sum(1 for _, ready in samples[-30:] if not ready) >= 30, 600,
+                             "tready of link 0 low for 30 cycles", step=2)
+
+        # Disable link 0 with tready low
+        count = len(watch.writes)
+        write = env.host.init_write(regs.LINK_ENABLE, (0xE).to_bytes(4, "little"))
+        await write.wait()
+        handshake = watch.writes[count]
+        check.eq("LINK_ENABLE write response", int(write.data.resp), regs.OKAY)
+        env.log.info("link 0 disabled by the write handshake in cycle %d", handshake)
+        await env.wait_cycles(60)
+        level = {cycle: ready for cycle, ready in samples}
+        check.true(f"tready of link 0 high in cycle {handshake + 1}, so the disable did not meet a full buffer",
+                   level.get(handshake + 1) == 0)
+        late_low = [cycle for cycle, ready in samples if cycle >= handshake + 3 and not ready]
+        check.eq("cycles from the third after the handshake with tready of link 0 low", late_low, [])
+
+        # Compare the counters of the disabled link
+        counted = await env.link_counters(0)
+        low = sum(1 for cycle, ready in samples if cycle <= handshake + 1 and not ready)
+        check.eq("TREADY_LOW of link 0", (counted[lk.TREADY_LOW] - before[lk.TREADY_LOW]) & 0xFFFFFFFF, low)
+        trailers = watch.trailers[0][first_trailer:]
+        taken = sum(1 for cycle in trailers if cycle <= handshake)
+        packets, _ = packets_of(env.sent[0][start_index:])
+        check.true(f"only {taken} of {burst_packets} packets taken by the disable", 0 < taken < burst_packets)
+        taken_words = start_index + sum(len(packet) for packet in packets[:taken])
+        model = lk.LinkRx(0, cpl, 500000, env.reset_timebase)
+        for word, last, timebase in env.sent[0][:taken_words]:
+            model.feed(word, last, timebase)
+        for index in range(lk.WATCHDOG):
+            check.eq(f"link 0 {lk.LINK_COUNTER_NAMES[index]} after the disable", counted[index],
+                     model.counters[index])
+        env.log.info("%d low cycles before the disable, %d packets taken by it, trailers at %s", low, taken,
+                     trailers[:taken + 1])
+
+        # Let the rest of the burst go while disabled, then enable link 0 on a quiet link
+        env.auto_heartbeat[1] = True
+        env.wake_lanes()
+        await env.wait_until(lambda: env.lanes[0].ptr >= len(env.lanes[0].words) and not env.lanes[0].valid, 2000,
+                             "rest of the burst sent", step=4)
+        await env.wait_cycles(20)
+        model.disable()
+        for word, last, timebase in env.sent[0][taken_words:]:
+            model.feed(word, last, timebase)
+        enabled_at = len(env.sent[0])
+        await env.write(regs.LINK_ENABLE, 0xF)
+        model.enable(env.timebase.now)
+        env.auto_heartbeat[0] = True
+        env.wake_lanes()
+        await env.wait_cycles(300)
+        await quiet_link(env, 0)
+        for word, last, timebase in env.sent[0][enabled_at:]:
+            model.feed(word, last, timebase)
+        final = await env.link_counters(0)
+        for index in range(lk.WATCHDOG):
+            check.eq(f"link 0 {lk.LINK_COUNTER_NAMES[index]} after the enable", final[index], model.counters[index])
+        check.true("no packet counted after the enable", final[lk.PACKETS] > counted[lk.PACKETS])
+        sampler.cancel()
+        watch.stop()
+        check.finish()
+
+    await watchdog(body(), 30000, "test_disable_with_full_receive_buffer")
+
+
+@cocotb.test()
+async def test_enable_resync_cases(dut):
+    """Between frames on a quiet link: a framing error whose skip to tlast outlasts a disable with no word, a packet
+    cut by a disable with no word, a packet begun while disabled and ended after the enable, and a whole packet sent
+    while disabled with the first packet after the enable out of sequence. The receive counters equal the model
+    after each case."""
+    env = Env(dut, seed=308)
+    link = 2
+
+    async def body():
+        bench, check, _ = await bench_up(env, 308)
+        cpl = bench.scanner.crystals_per_link
+        await quiet_link(env, link)
+        driver = QuietLink(env, link, cpl)
+        driver.catch_up()
+        junk = [(0x0123_4567_89AB_CDEF + n, 0) for n in range(2)]
+
+        async def compare(what):
+            seen = await env.link_counters(link)
+            moved = [name for index, name in enumerate(lk.LINK_COUNTER_NAMES[:lk.WATCHDOG])
+                     if seen[index] != driver.model.counters[index]]
+            for index in range(lk.WATCHDOG):
+                check.eq(f"{what}: link {link} {lk.LINK_COUNTER_NAMES[index]}", seen[index],
+                         driver.model.counters[index])
+            env.log.info("%s: counters %s%s", what, seen[:lk.WATCHDOG],
+                         f", differ in {moved}" if moved else "")
+
+        async def good_packets():
+            await driver.send(lk.heartbeat_packet(env.next_sequence(link), env.timebase.now - 1000))
+            await driver.send(driver.singles(env.next_sequence(link)))
+
+        # Keep skipping to tlast across a disable with no word
+        header = lk.header(lk.TYPE_SINGLES, env.sequence[link], 1, sync=0xB0C4)
+        await driver.send([(header, 0)] + junk)
+        await driver.enable(False)
+        await driver.enable(True)
+        await driver.send([(0x1111, 0), (0x2222, 1)])
+        await good_packets()
+        await compare("framing skip across a disable")
+
+        # Cut a packet by a disable with no word, so its rest gives a framing error
+        cut = driver.singles(env.next_sequence(link))
+        await driver.send(cut[:2])
+        await driver.enable(False)
+        await driver.enable(True)
+        await driver.send(cut[2:])
+        await good_packets()
+        await compare("packet cut by a disable")
+
+        # Begin a packet while disabled and end it after the enable
+        await driver.enable(False)
+        split = driver.singles(env.next_sequence(link))
+        await driver.send(split[:3])
+        await driver.enable(True)
+        await driver.send(split[3:])
+        await good_packets()
+        await compare("packet across the enable")
+
+        # Send a whole packet while disabled, then one out of sequence after the enable
+        await driver.enable(False)
+        await driver.send(driver.singles(env.next_sequence(link)))
+        await driver.enable(True)
+        env.sequence[link] = (env.sequence[link] + 1000) & 0xFFFF
+        await good_packets()
+        await compare("whole packet while disabled")
+
+        check.true(f"FRAMING_ERRORS of the model only {driver.model.counters[lk.FRAMING_ERRORS]}",
+                   driver.model.counters[lk.FRAMING_ERRORS] >= 2)
+        check.finish()
+
+    await watchdog(body(), 20000, "test_enable_resync_cases")
+
+
+@cocotb.test()
+async def test_time_check_boundaries(dut):
+    """With the time base held, singles and heartbeats exactly WATCHDOG_LIMIT ahead of and behind it pass the time
+    check and those one LSB further fail it. A lane whose newest time is exactly the limit behind stays out of the
+    stall, and stalls once the time base steps one LSB on, as the receive model and the watchdog rule give."""
+    env = Env(dut, seed=312)
+    link = 1
+    limit = 40_000
+
+    async def body():
+        bench, check, _ = await bench_up(env, 312, sc.Config(watchdog_limit=limit))
+        env.timebase = SteppedTimeBase(env)
+        cpl = bench.scanner.crystals_per_link
+        await quiet_link(env, link)
+        driver = QuietLink(env, link, cpl)
+        driver.model.watchdog_limit = limit
+        driver.catch_up()
+        held = await held_time_base(env, check)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+        # Send singles and heartbeats at the limit and one LSB past it, on both sides
+        base = link * cpl + 30
+        offsets = (limit, -limit, limit + 1, -(limit + 1))
+        singles = [(base + n, 420, held + offset) for n, offset in enumerate(offsets)]
+        await driver.send(lk.singles_packet(env.next_sequence(link), singles))
+        for offset in (limit + 1, -(limit + 1), limit, -limit):
+            await driver.send(lk.heartbeat_packet(env.next_sequence(link), held + offset))
+        seen = await env.link_counters(link)
+        for index in range(lk.WATCHDOG):
+            check.eq(f"link {link} {lk.LINK_COUNTER_NAMES[index]} after the boundary packets", seen[index],
+                     driver.model.counters[index])
+        check.eq("TIME_ERRORS of the model", driver.model.counters[lk.TIME_ERRORS], 4)
+        check.eq("newest time of the model", driver.model.newest, (held - limit) & TIME_MASK)
+
+        # Hold the newest time exactly the limit behind, then step the time base one LSB on
+        await env.wait_cycles(40)
+        check.eq("LINK_STALLED with the newest time the limit behind", await env.read(regs.LINK_STALLED), 0)
+        check.eq("WATCHDOG with the newest time the limit behind",
+                 await env.read(regs.link_counter(link, lk.WATCHDOG)), seen[lk.WATCHDOG])
+        env.timebase.doubled = 2 * (held + 1)
+        env.log.info("time base stepped to 0x%012x at cycle %d", (held + 1) & TIME_MASK, env.cycle)
+        await env.wait_cycles(40)
+        check.eq("LINK_STALLED one LSB past the limit", await env.read(regs.LINK_STALLED), 1 << link)
+        check.eq("WATCHDOG one LSB past the limit", await env.read(regs.link_counter(link, lk.WATCHDOG)),
+                 (seen[lk.WATCHDOG] + 1) & 0xFFFFFFFF)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LINK_WATCHDOG not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LINK_WATCHDOG)
+
+        # Let the time base run and the link resume
+        env.timebase.held = False
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_cycles(200)
+        check.eq("LINK_STALLED after the heartbeats resume", await env.read(regs.LINK_STALLED), 0)
+        check.finish()
+
+    await watchdog(body(), 30000, "test_time_check_boundaries")
+
+
+@cocotb.test()
+async def test_reenable_counters(dut):
+    """The first four rounds of test_reenable_before_arm, with the counters of the link enabled again compared with
+    the model, each change at its write handshake cycle."""
+    env = Env(dut, seed=81)
+    rounds = [(2, gap, 1, 48, 12) for gap in ENABLE_GAPS[:4]]
+    await watchdog(reenable_rounds(env, 81, rounds, counters=True), 12000 + len(rounds) * (8000 + DUMP_CYCLES),
+                   "test_reenable_counters")
+
+
+@cocotb.test()
+async def test_reenable_long_packets(dut):
+    """Links disabled for a few cycles while they send long packets at a high rate, so the enable can come while
+    singles accepted before the disable are still on their way to the reorder buffer. The counters of the link
+    enabled again equal the model, with the changes at their write handshakes."""
+    env = Env(dut, seed=88)
+    rand = random.Random(88)
+    rounds = [(rand.randrange(LINKS), rand.choice((1, 1, 2, 4)), rand.choice((1, 2)), 48, 12) for _ in range(6)]
+    env.log.info("rounds (link, gap, toggles, cut of the other links, extra lead): %s", rounds)
+    await watchdog(reenable_rounds(env, 88, rounds, counters=True, rate=150e6, cut=40),
+                   12000 + len(rounds) * (8000 + DUMP_CYCLES), "test_reenable_long_packets")

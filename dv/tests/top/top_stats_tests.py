@@ -1,0 +1,242 @@
+"""Statistics dump tests of bx_top at 4 links"""
+
+import numpy as np
+
+import cocotb
+
+import env as tb_env
+import scenario as sc
+from env import Env, watchdog
+from model import regs, stats, stimulus
+from model import link as lk
+from top_support import COUNTER_MASK, IDX, bench_up, frame_check, full_check, point_and_line, quiet_link
+
+
+def generate_scope(parent, name, index):
+    try:
+        return getattr(parent, name)[index]
+    except (AttributeError, IndexError, KeyError, TypeError):
+        return parent._id(f"{name}[{index}]", extended=False)
+
+
+def link_counter_flops(dut, link):
+    return generate_scope(dut.dut, "g_lane", link).u_link_rx.u_counters.counters_q
+
+
+def stats_words(dut, link):
+    return generate_scope(dut.dut.u_stats, "g_lane", link).u_bank.u_ram.g_array.memory_q
+
+
+@cocotb.test()
+async def test_per_crystal_dump(dut):
+    """Two frames with singles before start and after stop; each dump holds exactly that frame's in-frame singles."""
+    env = Env(dut, seed=25)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        env.set_busy(15)
+        rng = np.random.default_rng(25)
+        sc_ = bench.scanner
+        check = sc.Checker(env.log)
+        for round_ in range(2):
+            bench.zero_histograms()
+            # a few hot crystals get singles before, inside and after the frame
+            hot = [(l, int(k)) for l in range(4) for k in rng.choice(sc_.rings * sc_.columns, 3, replace=False)]
+
+            def make(start, stop, first_time, hot=hot):
+                events, _ = bench.phantom(rng, first_time, stop + 150000, 6e6, 3e6)
+                for l, k in hot:
+                    for t in list(range(start - 40000, start, 9000)) + list(range(start + 3000, stop, 70000)) + \
+                            list(range(stop, stop + 50000, 11000)):
+                        events.append(stimulus.Event(bench.raw_for(l, k, t), l * sc_.crystals_per_link + k, 420))
+                return events
+
+            arm_cycle = env.cycle
+            frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000 + 1500 * round_)
+            sub, prediction, stage, links = await full_check(bench, frame)
+            check.errors += sub.errors
+            counts = prediction.crystal_counts
+            check.true("model frame has no single before start", prediction.stage[IDX["BEFORE_START"]] > 0)
+            check.true("model frame has no single after stop", prediction.stage[IDX["AFTER_STOP"]] > 0)
+            check.true("hot crystals counted fewer than 5 times in the frame",
+                       all(counts.get(h, 0) >= 5 for h in hot))
+            # dump beats: every beat of the region once, full strobes, after the arm
+            base = sc.STATS_BASE >> 5
+            beats = [(line, strb) for cycle, _, line, strb in env.lmode.write_log
+                     if cycle > arm_cycle and base <= line < base + stats.dump_beats(4, sc_.crystals_per_link)]
+            lines = sorted(line for line, _ in beats)
+            check.eq(f"frame {frame.number}: dump beats written", len(beats), stats.dump_beats(4, sc_.crystals_per_link))
+            check.eq(f"frame {frame.number}: dump beats cover the region once", lines,
+                     list(range(base, base + stats.dump_beats(4, sc_.crystals_per_link))))
+            check.true(f"frame {frame.number}: dump beat with partial strobes",
+                       all(strb == tb_env.FULL_STRB for _, strb in beats))
+            env.log.info("frame %d: %d crystals counted, %d singles in frame, dump of %d beats", frame.number,
+                         len(counts), sum(counts.values()), len(beats))
+        check.finish()
+
+    await watchdog(body(), 65000, "test_per_crystal_dump")
+
+
+@cocotb.test()
+async def test_counters_wrap(dut):
+    """Link counters preloaded near 2^32 through the simulator count past it modulo 2^32, and per-crystal
+    counters preloaded the same way dump their counts modulo 2^32, with their neighbours in the same RAM word
+    unchanged."""
+    env = Env(dut, seed=61)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 61)
+        link = 1
+        cpl = bench.scanner.crystals_per_link
+
+        # Read the link's receive counters with the link quiet
+        await quiet_link(env, link)
+        before = await env.link_counters(link)
+        others = [await env.link_counters(l) for l in range(4) if l != link]
+        flops = link_counter_flops(dut, link)
+        raw = int(flops.value)
+        count = len(flops) // 32
+        stored = [(raw >> 32 * j) & COUNTER_MASK for j in range(count)]
+        if not check.eq(f"link {link} counter flops against the registers", stored, before[:count]):
+            check.finish()
+
+        # Preload four counters just below 2^32
+        preload = {lk.PACKETS: COUNTER_MASK - 1, lk.SINGLES: COUNTER_MASK - 3, lk.CRC_ERRORS: COUNTER_MASK,
+                   lk.LOST_SINGLES: COUNTER_MASK - 1}
+        for j, value in preload.items():
+            raw = raw & ~(COUNTER_MASK << 32 * j) | value << 32 * j
+        flops.value = raw
+        await env.wait_cycles(2)
+        start = dict(enumerate(before))
+        start.update(preload)
+        check.eq(f"link {link} counters after the preload", await env.link_counters(link),
+                 [start[j] for j in range(16)])
+        env.log.info("link %d counters preloaded at cycle %d: %s", link, env.cycle,
+                     {lk.LINK_COUNTER_NAMES[j]: hex(v) for j, v in preload.items()})
+
+        # Send three good packets of three singles, then one with a bad CRC
+        mark = len(env.sent[link])
+        expected_sequence = env.sequence[link]
+        cycle = env.cycle + 4
+        for n in range(3):
+            stamp = env.timebase.now - 4000 + 500 * n
+            singles = [(link * cpl + 3 * n + i, 420, stamp + 30 * i) for i in range(3)]
+            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), singles), cycle)
+        bad = [(link * cpl + 20 + i, 420, env.timebase.now - 1000 + 20 * i) for i in range(4)]
+        env.queue_packet(link, lk.singles_packet(env.sequence[link], bad, crc_xor=0x10), cycle)
+        await env.wait_until(lambda: len(env.sent[link]) >= mark + 3 * 5 + 6, 400, "packets sent", step=4)
+        await env.wait_cycles(40)
+
+        # Predict from the preloaded values with the receive model
+        receiver = lk.LinkRx(link, cpl, bench.cfg.watchdog_limit, env.sent[link][mark][2])
+        receiver.counters = [start[j] for j in range(16)]
+        receiver.expected = expected_sequence
+        for word, last, timebase in env.sent[link][mark:]:
+            receiver.feed(word, last, timebase & sc.TIME_MASK)
+        after = await env.link_counters(link)
+        for j in range(lk.TREADY_LOW + 1):
+            check.eq(f"link {link} counter {lk.LINK_COUNTER_NAMES[j]}", after[j], receiver.counters[j])
+        for j in preload:
+            check.true(f"link {link} counter {lk.LINK_COUNTER_NAMES[j]} did not wrap", after[j] < preload[j])
+        for l, seen in zip((l for l in range(4) if l != link), others):
+            now = await env.link_counters(l)
+            for j in range(lk.TREADY_LOW + 1):
+                if j != lk.PACKETS:
+                    check.eq(f"link {l} counter {lk.LINK_COUNTER_NAMES[j]}", now[j], seen[j])
+        env.log.info("link %d counters after the wrap: %s", link,
+                     {lk.LINK_COUNTER_NAMES[j]: after[j] for j in preload})
+        # Resume heartbeats, which release the singles still held in the reorder buffer
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_cycles(300)
+
+        # Preload one word of eight per-crystal counters just below 2^32
+        words = stats_words(dut, link)
+        word = 2
+        check.eq(f"per-crystal word {word} of link {link} after the last dump", int(words[word].value), 0)
+        crystals = {8 * word + j: COUNTER_MASK - 7 + j for j in range(8)}
+        words[word].value = sum(value << 32 * j for j, value in enumerate(crystals.values()))
+        await env.wait_cycles(2)
+        env.log.info("per-crystal counters of locals %d to %d on link %d preloaded", 8 * word, 8 * word + 7, link)
+
+        # Send 3, 12 and 1 singles to three of the eight crystals inside a frame
+        bursts = {8 * word + 1: 3, 8 * word + 6: 12, 8 * word + 7: 1}
+
+        def forced(start, stop):
+            out = []
+            for n, (local, size) in enumerate(bursts.items()):
+                for i in range(size):
+                    calibrated = start + 200000 + 100000 * n + 3000 * i
+                    stamp = bench.raw_for(link, local, calibrated)
+                    out.append((stamp + 9000, sc.stimulus.Event(stamp, link * cpl + local, 420)))
+            return out
+
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000,
+                                      forced=forced)
+        # Leave the preloaded link out of the model's counters, which start from reset
+        sub, prediction, _, _ = await frame_check(bench, frame, dump=False,
+                                                  exact_links=[l for l in range(4) if l != link])
+        check.errors += sub.errors
+
+        # Expect the preloaded counts plus the model's, modulo 2^32
+        expected = dict(prediction.crystal_counts)
+        for local, value in crystals.items():
+            total = (expected.get((link, local), 0) + value) & COUNTER_MASK
+            expected.pop((link, local), None)
+            if total:
+                expected[(link, local)] = total
+        for local, size in bursts.items():
+            check.true(f"model counts {prediction.crystal_counts.get((link, local), 0)} singles on local {local}, "
+                       f"fewer than the {size} sent", prediction.crystal_counts.get((link, local), 0) >= size)
+        dump = bench.stats_dump()
+        for local in crystals:
+            seen, wanted = dump.crystals.get((link, local), 0), expected.get((link, local), 0)
+            check.eq(f"per-crystal counter of local {local} on link {link}", seen, wanted)
+            env.log.info("local %d: preload 0x%08x, dumped 0x%08x", local, crystals[local], seen)
+        others = {key: value for key, value in dump.crystals.items() if key[0] != link or key[1] not in crystals}
+        check.eq("per-crystal counters outside the preloaded word",
+                 others, {key: value for key, value in expected.items() if key[0] != link or key[1] not in crystals})
+        check.eq(f"per-crystal word {word} of link {link} after the dump", int(words[word].value), 0)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_counters_wrap")
+
+
+@cocotb.test()
+async def test_dump_with_disabled_link(dut):
+    """A frame with link 2 disabled while its source keeps sending. The dump writes every beat once, link 2's
+    crystals stay at zero, its per-link counters stand still, and the frame equals the model."""
+    env = Env(dut, seed=405)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 405, sc.Config(link_enable=0b1011))
+        sc_ = bench.scanner
+        check.eq("LINK_ENABLE", await env.read(regs.LINK_ENABLE), 0b1011)
+        before = await env.link_counters(2)
+        logged = len(env.lmode.write_log)
+
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=3000)
+        # Leave link 2 out of the model's counters, because it counted heartbeats from reset until programmed
+        check_full, prediction, stage, links = await full_check(bench, frame, exact_links=(0, 1, 3))
+        check.errors += check_full.errors
+
+        # Check the dump beats and link 2 in it
+        beats = stats.dump_beats(sc_.links, sc_.crystals_per_link)
+        region = range(sc.STATS_BASE >> 5, (sc.STATS_BASE >> 5) + beats)
+        written = [line for _, _, line, _ in env.lmode.write_log[logged:] if line in region]
+        check.eq("dump beats written", len(written), beats)
+        check.eq("dump beats written twice or missed", len(set(written)), beats)
+        strobes = {strb for _, _, line, strb in env.lmode.write_log[logged:] if line in region}
+        check.eq("dump strobes", strobes, {(1 << 32) - 1})
+        dump = bench.stats_dump()
+        check.eq("link 2 crystals in the dump", {k: v for k, v in dump.crystals.items() if k[0] == 2}, {})
+        check.eq("link 2 counters across the frame", links[2], before)
+        check.eq("link 2 counters in the dump", dump.links[2], before)
+        sent = sum(1 for e in bench.last_events if e.crystal // sc_.crystals_per_link == 2)
+        check.true(f"only {sent} singles sent on link 2", sent > 50)
+        check.true("no single merged", stage[IDX["MERGED"]] > 0)
+        env.log.info("%d singles sent on disabled link 2, %d merged from the others", sent, stage[IDX["MERGED"]])
+        check.finish()
+
+    await watchdog(body(), 40000, "test_dump_with_disabled_link")

@@ -1,0 +1,541 @@
+"""Window engine tests of bx_top at 4 links"""
+
+import dataclasses
+
+import numpy as np
+
+import cocotb
+
+import scenario as sc
+from env import Env, watchdog
+from model import coinc, lmode, regs, stimulus
+from model import link as lk
+from top_support import Clusters, IDX, bench_up, frame_records, full_check, point_and_line, spec_drop
+
+
+def common_energy(entries, near):
+    """Lowest calibrated energy from near on that every entry can give."""
+    reachable = [{entry.apply(0, raw)[1] for raw in range(1024)} for entry in entries]
+    return next(e for e in range(near, 1024) if all(e in values for values in reachable))
+
+
+async def host_table_traffic(bench, check, delay_cycles):
+    """Read the crystal map and ring-difference table, and write and read shadow calibration entries, while
+    singles and pairs use the tables."""
+    env = bench.env
+    geometry = bench.settings.geometry
+    await env.wait_cycles(delay_cycles)
+    started = env.cycle
+    for k, (ring, transaxial) in geometry.crystal_map.items():
+        check.eq(f"crystal map entry {k} read under traffic", await env.read(regs.crystal_map(k)),
+                 sc.lor.map_entry(ring, transaxial))
+    for index, entry in geometry.ring_diff.items():
+        value = await env.read(regs.ring_diff(index))
+        check.eq(f"ring-difference entry {index} read under traffic", value & 0x8003FFFF, entry)
+    for k in range(0, 64, 4):
+        value = dataclasses.replace(bench.calib[1][k], energy_gain=900 + k).pack()
+        await env.write(regs.calib(1, k), value & 0xFFFFFFFF)
+        await env.write(regs.calib(1, k, True), value >> 32)
+        low = await env.read(regs.calib(1, k))
+        high = await env.read(regs.calib(1, k, True))
+        check.eq(f"shadow entry {k} of link 1 written under traffic", high << 32 | low, value)
+    env.log.info("host table accesses ran from cycle %d to %d", started, env.cycle)
+
+
+# Calibration entries at the ends of their fields: clamps at 1023 and 0, and the extreme time offsets
+EXTREME_ENTRIES = {
+    (0, 60): dict(energy_gain=4095, energy_offset=1023, window_low=0, window_high=1023),
+    (1, 61): dict(energy_gain=0, energy_offset=-1024, window_low=0, window_high=1023),
+    (2, 62): dict(time_offset=-1024),
+    (3, 63): dict(time_offset=1023, energy_gain=2048, energy_offset=0, window_low=1023, window_high=1023),
+}
+
+# Rows that refuse sectors 0 and 2 through row 0 but set bit 0 of row 2, and accept 1 and 3 through row 1 only
+LOWER_BIT_ROWS = [0b0000, 0b1000, 0b0001, 0b0000]
+
+ENGINE_NAMES = ("GROUPS", "PAIRS", "MULTIPLES", "REJECTS", "OVERFLOWS")
+
+
+@dataclasses.dataclass
+class Placed:
+    time: int
+    link: int
+    crystal: int
+    energy: int
+
+
+def accepted(table, a, b):
+    return bool(table[min(a, b)] >> max(a, b) & 1)
+
+
+def decide(opener, partners, policy, table, depth, counts):
+    """Count one group by the grouping rule, and return the partners that pair with the opener."""
+    k = len(partners)
+    if k == 0:
+        return []
+    counts["GROUPS"] += 1
+    if k >= depth:
+        counts["OVERFLOWS"] += 1
+        return []
+    if k >= 2:
+        counts["MULTIPLES"] += 1
+        if policy == coinc.DISCARD:
+            return []
+    good = [p for p in partners if accepted(table, opener.link, p.link)]
+    counts["REJECTS"] += k - len(good)
+    if k >= 2 and policy == coinc.HIGHEST and good:
+        good = [max(good, key=lambda p: (p.energy, -partners.index(p)))]
+    counts["PAIRS"] += len(good)
+    return good
+
+
+def expected_engines(placed, window, delay, depth, table, prompt_policy, delayed_policy):
+    """Engine counters and pairs of the singles as placed, in stream order (time, link, placement)."""
+    stream = sorted(placed, key=lambda s: (s.time, s.link))
+    prompt = dict.fromkeys(ENGINE_NAMES, 0)
+    delayed = dict.fromkeys(ENGINE_NAMES, 0)
+    pairs = []
+    for i, opener in enumerate(stream):
+        partners = [s for s in stream[i + 1:] if s.time - opener.time <= window]
+        pairs += [(0, opener, p) for p in decide(opener, partners, prompt_policy, table, depth, prompt)]
+    for single in stream:
+        copy = dataclasses.replace(single, time=single.time + delay)
+        partners = [s for s in stream if 0 <= s.time - copy.time <= window]
+        pairs += [(1, copy, p) for p in decide(copy, partners, delayed_policy, table, depth, delayed)]
+    return prompt, delayed, pairs
+
+
+def check_engines(check, what, stage, prompt, delayed):
+    for name in ENGINE_NAMES:
+        check.eq(f"{what}: PROMPT_{name}", stage[IDX["PROMPT_" + name]], prompt[name])
+        check.eq(f"{what}: DELAYED_{name}", stage[IDX["DELAYED_" + name]], delayed[name])
+
+
+def place(clusters, placed, link, local, time, energy, exact=True):
+    crystal = clusters.add(link, local, time, energy, exact=exact)
+    entry = clusters.bench.calib[link][local]
+    raw = clusters.events[-1].energy
+    placed.append(Placed(time, link, crystal, entry.apply(0, raw)[1]))
+
+
+async def set_policies(bench, prompt, delayed):
+    await bench.env.write(regs.POLICY, prompt | delayed << 8)
+    bench.settings.prompt_policy, bench.settings.delayed_policy = prompt, delayed
+
+
+@cocotb.test()
+async def test_e2e_point_and_line(dut):
+    """One frame of a point and a line source with randoms, checked exactly against the model."""
+    env = Env(dut, seed=11)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        env.set_busy(20)
+        rng = np.random.default_rng(11)
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=6000)
+        check, prediction, stage, _ = await full_check(bench, frame)
+        env.log.info("model: %d prompt pairs binned, %d ring drops, %d radial drops", len(prediction.binned),
+                     prediction.stage[IDX["RING_DROPS"]], prediction.stage[IDX["RADIAL_DROPS"]])
+        check.true("phantom produced too few pairs to mean anything", len(prediction.binned) >= 50)
+        check.finish()
+
+    await watchdog(body(), 45000, "test_e2e_point_and_line")
+
+
+@cocotb.test()
+async def test_window_edge(dut):
+    """Singles exactly on the window edge are inside, one LSB beyond are outside."""
+    env = Env(dut, seed=15)
+
+    async def body():
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        rng = np.random.default_rng(15)
+        cpl = bench.scanner.crystals_per_link
+        w = bench.cfg.window
+
+        def make(start, stop, first_time):
+            events = []
+            t = start + 15000
+            for i in range(60):
+                gap = (w, w + 1, 0, -w)[i % 4]
+                la, lb = (0, 2) if i % 3 else (1, 3)
+                ka, kb = (i * 7) % 64, (i * 11 + 3) % 64
+                events.append(stimulus.Event(bench.raw_for(la, ka, t), la * cpl + ka, 420))
+                events.append(stimulus.Event(bench.raw_for(lb, kb, t + gap), lb * cpl + kb, 410))
+                t += 9000
+            return events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2500)
+        check, prediction, _, _ = await full_check(bench, frame)
+        edge = [b for b in prediction.binned if abs(b.tof) == w]
+        check.true("model has no pair on the window edge", len(edge) >= 20)
+        check.true("model paired singles one LSB beyond the window",
+                   all(abs(b.tof) <= w for b in prediction.binned))
+        check.finish()
+
+    await watchdog(body(), 35000, "test_window_edge")
+
+
+@cocotb.test()
+async def test_policies_sectors_and_delay(dut):
+    """Discard and highest on both engines with directed multiples and a tie, a sparse sector table, two DELAY
+    and PROMPT_WINDOW settings, and host table accesses under traffic."""
+    env = Env(dut, seed=44)
+
+    # Accept 0-1, 0-2, 1-1, 1-3 and 2-3, and refuse 0-0, 0-3, 1-2, 2-2 and 3-3
+    accept = [0b0110, 0b1010, 0b1000, 0b0000]
+    frames = [
+        dict(prompt=sc.coinc.DISCARD, delayed=sc.coinc.HIGHEST, delay=4000, window=500),
+        dict(prompt=sc.coinc.HIGHEST, delayed=sc.coinc.DISCARD, delay=125000, window=300),
+    ]
+
+    async def body():
+        bench, check, rng = await bench_up(env, 44, sc.Config(sector_accept=accept))
+        for number, setting in enumerate(frames):
+            await env.write(regs.POLICY, setting["prompt"] | setting["delayed"] << 8)
+            await env.write(regs.DELAY, setting["delay"])
+            await env.write(regs.PROMPT_WINDOW, setting["window"])
+            s = bench.settings
+            s.prompt_policy, s.delayed_policy = setting["prompt"], setting["delayed"]
+            s.delay, s.window = setting["delay"], setting["window"]
+            env.log.info("frame settings %s", setting)
+            bench.zero_histograms()
+            ties = []
+
+            def make(start, stop, first_time, setting=setting, ties=ties):
+                events, _ = bench.phantom(rng, first_time, stop + 150000, 4e6, 1e6)
+                clusters = Clusters(bench)
+                delay, window = setting["delay"], setting["window"]
+                t = start + 30000
+                for n in range(12):
+                    # Build a multiple with its opener on link 0 and partners on links 1 to 3
+                    tie = common_energy([bench.calib[1][n + 16], bench.calib[2][n + 32]], 450)
+                    a = clusters.add(0, n, t, 430)
+                    b = clusters.add(1, n + 16, t + 60, tie, exact=True)
+                    c = clusters.add(2, n + 32, t + 120, tie if n % 2 else tie + 20, exact=n % 2)
+                    clusters.add(3, n + 48, t + window - n, 400)
+                    if n % 2:
+                        ties.append((a, b, c))
+
+                    # Add a single whose delayed copy lands just before the multiple
+                    clusters.add(1 + n % 3, n + 20, t - delay - 40, 420)
+                    t += delay + 3 * window + 20000
+                return clusters.clear_of(events, 2 * window + 9000) + clusters.events
+
+            host = cocotb.start_soon(host_table_traffic(bench, check, 1200)) if number == 0 else None
+            frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000 if number == 0 else 7000)
+            if host is not None:
+                await host
+            sub, prediction, stage, _ = await full_check(bench, frame)
+            check.errors += sub.errors
+            expect = prediction.stage
+            for name in ("PROMPT_MULTIPLES", "DELAYED_MULTIPLES", "PROMPT_REJECTS", "DELAYED_REJECTS"):
+                check.true(f"frame {frame.number}: model has no {name}", expect[IDX[name]] > 0)
+            rejected = sum(counters[lk.ENERGY_REJECTS] for counters in prediction.link_counters)
+            check.true(f"frame {frame.number}: model has no single outside the energy window", rejected > 0)
+            if setting["prompt"] == sc.coinc.HIGHEST:
+                chosen = {(p.first.crystal, p.second.crystal) for p in prediction.prompt_pairs}
+                won = sum(1 for a, b, c in ties if (a, b) in chosen and (a, c) not in chosen)
+                check.eq(f"frame {frame.number}: ties won by the earlier partner in the model", won, len(ties))
+            env.log.info("frame %d: prompt %d pairs of %d multiples, delayed %d pairs of %d multiples, rejects %d and "
+                         "%d", frame.number, stage[IDX["PROMPT_PAIRS"]], stage[IDX["PROMPT_MULTIPLES"]],
+                         stage[IDX["DELAYED_PAIRS"]], stage[IDX["DELAYED_MULTIPLES"]], stage[IDX["PROMPT_REJECTS"]],
+                         stage[IDX["DELAYED_REJECTS"]])
+        check.finish()
+
+    await watchdog(body(), 60000, "test_policies_sectors_and_delay")
+
+
+@cocotb.test()
+async def test_delayed_edges_and_class_order(dut):
+    """Delayed partners at u - t' of -1, 0, W and W + 1, prompt and delayed pairs with equal event times, and
+    calibration entries at the ends of their fields; then a frame with RADIAL_BINS at or above TRANSAXIAL_COUNT and
+    pairs of one crystal in both classes."""
+    env = Env(dut, seed=72)
+
+    async def body():
+        # Take the widest radial range, so every directed pair is binned
+        bench = sc.Bench(env, sc.Config(radial_bins=63))
+        for (link, local), fields in EXTREME_ENTRIES.items():
+            bench.calib[link][local] = dataclasses.replace(bench.calib[link][local], **fields)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(72)
+        cpl = bench.scanner.crystals_per_link
+        window, delay = bench.settings.window, bench.settings.delay
+        probes = {}
+
+        def make(start, stop, first_time):
+            events, _ = bench.phantom(rng, first_time, stop + 150_000, 3e6, 1e6)
+            clusters = Clusters(bench)
+            t = start + 30_000
+            for n in range(6):
+                # Place partners one LSB outside and exactly on the near edge of a delayed window
+                clusters.add(0, n, t, 430)
+                clusters.add(1, 10 + n, t + delay - 1, 420)
+                near = clusters.add(2, 20 + n, t + delay, 420)
+                probes.setdefault("near", []).append((near, t + delay))
+                t += 40_000
+
+                # Place partners exactly on and one LSB outside the far edge
+                clusters.add(0, 30 + n, t, 430)
+                far = clusters.add(3, n, t + delay + window, 420)
+                clusters.add(1, 40 + n, t + delay + window + 1, 420)
+                probes.setdefault("far", []).append((far, t + delay + window))
+                t += 40_000
+
+                # Open a prompt and a delayed group at one event time
+                clusters.add(3, 10 + n, t - delay, 430)
+                clusters.add(1, 20 + n, t, 420)
+                clusters.add(2, 30 + n, t + 200, 425)
+                probes.setdefault("equal", []).append(t)
+                t += 40_000
+            events = clusters.clear_of(events, 2 * window + 9000) + clusters.events
+
+            # Send singles through the extreme calibration entries, one of them outside its window
+            for n in range(4):
+                when = t + 20_000 * n
+                for (link, local), raw_energy, offset in (((0, 60), 420, 0), ((1, 61), 420, 120),
+                                                           ((2, 62), 430, 300), ((3, 63), 600, 410)):
+                    events.append(stimulus.Event(bench.raw_for(link, local, when + offset), link * cpl + local,
+                                                 raw_energy))
+                events.append(stimulus.Event(bench.raw_for(3, 63, when + 5000), 3 * cpl + 63, 420))
+            return events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=6000)
+        sub, prediction, stage, links = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Confirm the stimulus reached each case in the model
+        delayed = [p for p in prediction.delayed_pairs]
+        for name in ("near", "far"):
+            hits = sum(1 for crystal, time in probes[name]
+                       if any(p.second.crystal == crystal and p.second.time == time for p in delayed))
+            check.eq(f"model delayed pairs on the {name} window edge", hits, len(probes[name]))
+        outside = [p for p in delayed if not 0 <= p.second.time - p.event_time <= window]
+        check.eq("model delayed pairs outside the window", outside, [])
+        order = [(b.event_time, b.pair_class) for b in prediction.binned]
+        ties = [t for t in probes["equal"] if (t, 0) in order and (t, 1) in order]
+        check.eq("event times held by both classes in the model", len(ties), len(probes["equal"]))
+        energies = {b.energy_a for b in prediction.binned} | {b.energy_b for b in prediction.binned}
+        check.true(f"model event energies miss a clamp ({sorted(energies)[:3]} ... {sorted(energies)[-3:]})",
+                   {0, 1023} <= energies)
+
+        # Check the prompt pair leads the delayed pairs of its event time in list mode
+        records = [lmode.decode(r) for r in frame_records(bench, frame) if lmode.record_type(r) == lmode.EVENT]
+        for t in probes["equal"]:
+            classes = [r["pair_class"] for r in records if r["time"] == t & sc.TIME_MASK]
+            check.true(f"records at event time 0x{t & sc.TIME_MASK:x}: classes {classes}, prompt not first",
+                       len(classes) >= 2 and classes[0] == 0 and 1 in classes and classes == sorted(classes))
+        env.log.info("%d delayed pairs, %d equal-time groups, energies from %d to %d", len(delayed), len(ties),
+                     min(energies), max(energies))
+
+        # Leave RADIAL_BINS above a smaller TRANSAXIAL_COUNT
+        geometry = bench.settings.geometry
+        radial, count = 63, 40
+        await env.write(regs.RADIAL_BINS, radial)
+        await env.write(regs.TRANSAXIAL_COUNT, count)
+        check.eq("RADIAL_BINS kept above TRANSAXIAL_COUNT", (await env.read(regs.RADIAL_BINS),
+                                                              await env.read(regs.TRANSAXIAL_COUNT)), (radial, count))
+        geometry.radial_bins, geometry.transaxial_count = radial, count
+
+        # Accept pairs within one sector, so that pairs of one crystal reach the binner, which keeps them at this R
+        accept = [row | 1 << a for a, row in enumerate(bench.settings.sector_accept)]
+        for a, row in enumerate(accept):
+            await env.write(regs.sector_accept(a), row)
+        bench.settings.sector_accept = accept
+        bench.zero_histograms()
+
+        def same_crystal(start, stop, first_time):
+            events, _ = bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000, 8e6, 2e6)
+            clusters = Clusters(bench)
+            t = start + 40_000
+            for n in range(5):
+                clusters.add(0, 5 + n, t, 430)
+                clusters.add(0, 5 + n, t + 300, 420)
+                clusters.add(1, 7 + n, t + 20_000, 430)
+                clusters.add(1, 7 + n, t + 20_000 + delay + 100, 420)
+                t += 60_000
+            return clusters.clear_of(events, 2 * window + 9000) + clusters.events
+
+        frame = await bench.run_frame(same_crystal, rng, lead_cycles=900, frame_cycles=4000)
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        same = {(b.pair_class, b.tof) for b in prediction.binned if b.crystal_a == b.crystal_b}
+        check.true(f"model pairs of one crystal {sorted(same)} miss a class or the opener-first TOF",
+                   {(0, 300), (1, 100)} <= same)
+        half, views = (radial - 1) // 2, count // 2
+        radials = {b.radial for b in prediction.binned}
+        check.eq("model RADIAL_DROPS with R at or above N", prediction.stage[IDX["RADIAL_DROPS"]], 0)
+        check.true(f"model radial bins {sorted(radials)} outside {half - views} to {half + views}",
+                   radials and min(radials) >= half - views and max(radials) <= half + views)
+        check.true(f"only {len(prediction.binned)} model pairs binned at N {count}", len(prediction.binned) >= 50)
+        env.log.info("R %d at N %d: %d pairs binned, radial bins %d to %d", radial, count, len(prediction.binned),
+                     min(radials), max(radials))
+        check.finish()
+
+    await watchdog(body(), 60000, "test_delayed_edges_and_class_order")
+
+
+@cocotb.test()
+async def test_sector_accept_lower_bits(dut):
+    """SECTOR_ACCEPT rows with a bit below the diagonal set: row 2 bit 0 is set while row 0 bit 2 is clear, so the
+    pairs of sectors 0 and 2 are refused, and row 1 bit 3 accepts sectors 1 and 3 while row 3 bit 1 is clear. The
+    frame equals the model, with both pair kinds present."""
+    env = Env(dut, seed=313)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 313, sc.Config(sector_accept=LOWER_BIT_ROWS))
+        rows = [await env.read(regs.sector_accept(row)) for row in range(4)]
+        check.eq("SECTOR_ACCEPT rows read back", rows, LOWER_BIT_ROWS)
+
+        # Run one frame of point and line sources
+        frame = await bench.run_frame(point_and_line(bench, rng, pair_rate=12e6), rng, lead_cycles=900,
+                                      frame_cycles=3000)
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+
+        # Require refused pairs of sectors 0 and 2 and kept pairs of sectors 1 and 3
+        local_bits = bench.settings.geometry.local_bits
+        kept = {tuple(sorted((b.crystal_a >> local_bits, b.crystal_b >> local_bits))) for b in prediction.binned}
+        rejects = prediction.stage[sc.pipeline.STAGE["PROMPT_REJECTS"]]
+        check.true(f"model pairs of sectors {sorted(kept)} lack sectors 1 and 3", (1, 3) in kept)
+        check.true(f"model pairs of sectors {sorted(kept)} hold sectors 0 and 2", (0, 2) not in kept)
+        check.true(f"only {rejects} prompt rejects in the model", rejects >= 5)
+        env.log.info("sector pairs kept %s, %d prompt rejects", sorted(kept), rejects)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_sector_accept_lower_bits")
+
+
+@cocotb.test()
+async def test_group_depth_policies(dut):
+    """Bursts of M - 1 to M + 2 singles at one time but the last two on the window edge, and partner bursts of
+    M - 1, M, M + 1 and 2 singles DELAY plus 0 to W later, under every policy on both engines, and at W of 1000
+    with DELAY of 2500. Groups of M - 2 to M + 1 partners and equal-time ties in link order
+    meet each policy, and the counters equal both the model and a count made from the placed singles."""
+    env = Env(dut, seed=401)
+    frames = ((coinc.DISCARD, coinc.HIGHEST, 500, 12500), (coinc.TAKE_ALL, coinc.DISCARD, 500, 12500),
+              (coinc.HIGHEST, coinc.TAKE_ALL, 500, 12500), (coinc.HIGHEST, coinc.HIGHEST, 1000, 2500))
+
+    async def body():
+        bench, check, rng = await bench_up(env, 401)
+        build = await env.read(regs.BUILD)
+        depth = build >> 16 & 0x3F
+        env.log.info("window depth M = %d from BUILD 0x%08x", depth, build)
+        check.eq("window depth of the 4-link build", depth, bench.settings.window_depth)
+        s = bench.settings
+        used = [(link, local) for link in range(4) for local in range(16, 64)]
+        energy = common_energy([bench.calib[link][local] for link, local in used], 440)
+        env.log.info("every burst single at calibrated energy %d", energy)
+
+        for prompt_policy, delayed_policy, window, delay in frames:
+            await set_policies(bench, prompt_policy, delayed_policy)
+            await env.write(regs.PROMPT_WINDOW, window)
+            await env.write(regs.DELAY, delay)
+            s.window, s.delay = window, delay
+            cases = ((depth - 1, depth - 1, 100), (depth, depth, 0), (depth + 1, depth + 1, window),
+                     (depth + 2, 2, 250))
+            bench.zero_histograms()
+            env.log.info("frame with prompt policy %d, delayed policy %d, W %d and DELAY %d", prompt_policy,
+                         delayed_policy, window, delay)
+            placed = []
+
+            def make(start, stop, first_time, placed=placed, cases=cases, window=window):
+                clusters = Clusters(bench)
+                t = start + 20000
+                for first, second, offset in cases:
+                    # Lay a burst with its last two singles on the window edge, and a partner burst after the copies
+                    for i in range(first):
+                        place(clusters, placed, i % 4, 16 + i // 4, t + (window if i >= first - 2 else 0), energy)
+                    for i in range(second):
+                        place(clusters, placed, (i + 1) % 4, 40 + i // 4, t + s.delay + offset, energy)
+                    t += s.delay + s.window + 20000
+                return clusters.events
+
+            frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=1800)
+            sub, prediction, stage, _ = await full_check(bench, frame)
+            check.errors += sub.errors
+            prompt, delayed, _ = expected_engines(placed, s.window, s.delay, depth, s.sector_accept,
+                                                  prompt_policy, delayed_policy)
+            check_engines(check, f"frame {frame.number}", stage, prompt, delayed)
+            check.true(f"frame {frame.number}: no prompt group of M - 1 partners",
+                       prompt["MULTIPLES"] > 0 and prompt["OVERFLOWS"] > 0)
+            env.log.info("frame %d: prompt %s, delayed %s", frame.number, prompt, delayed)
+        check.finish()
+
+    await watchdog(body(), 90000, "test_group_depth_policies")
+
+
+@cocotb.test()
+async def test_sector_table_asymmetric(dut):
+    """A sector table that accepts 0-0, 0-3, 1-2 and 2-2 only, with a bit below the diagonal set, against single
+    pairs of every ordered link pair, highest multiples whose top-energy partner is refused or whose accepted
+    partners tie, and delayed take-all groups on every link."""
+    env = Env(dut, seed=402)
+    table = [0b1001, 0b0101, 0b0100, 0b0000]
+    multiples = (
+        (1, ((0, 600), (3, 560), (2, 420))),
+        (3, ((0, 400), (2, 650))),
+        (0, ((0, 500), (1, 640), (3, 520))),
+        (2, ((2, 450), (1, 450))),
+        (3, ((1, 500), (3, 500))),
+        (1, ((1, 450), (2, 450), (2, 450))),
+        (0, ((3, 520), (0, 520))),
+    )
+
+    async def body():
+        bench, check, rng = await bench_up(env, 402, sc.Config(sector_accept=table))
+        await set_policies(bench, coinc.HIGHEST, coinc.TAKE_ALL)
+        s = bench.settings
+        for a in range(4):
+            check.eq(f"SECTOR_ACCEPT[{a}] read back", await env.read(regs.sector_accept(a)), table[a])
+        placed = []
+
+        def make(start, stop, first_time):
+            clusters = Clusters(bench)
+            t = start + 20000
+
+            # Pair every ordered link pair once
+            for a in range(4):
+                for b in range(4):
+                    place(clusters, placed, a, 2 + 4 * b, t, 430, exact=False)
+                    place(clusters, placed, b, 3 + 4 * a, t + 100, 440, exact=False)
+                    t += 9000
+
+            # Build multiples whose best energy is refused
+            for n, (opener, partners) in enumerate(multiples):
+                place(clusters, placed, opener, 20 + n, t, 430)
+                for m, (link, energy) in enumerate(partners):
+                    place(clusters, placed, link, 30 + 3 * n + m, t + 60 * (m + 1), energy)
+                t += 9000
+
+            # Give each link's copy a partner on every link
+            t += 30000
+            for a in range(4):
+                place(clusters, placed, a, 50 + a, t, 430, exact=False)
+                for b in range(4):
+                    place(clusters, placed, b, 56 + b, t + s.delay + 50 * (b + 1), 420, exact=False)
+                t += 40000
+            return clusters.events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2400)
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        prompt, delayed, pairs = expected_engines(placed, s.window, s.delay, s.window_depth, table, coinc.HIGHEST,
+                                                  coinc.TAKE_ALL)
+        check_engines(check, "asymmetric table", stage, prompt, delayed)
+
+        # Compare the crystal pairs of the events with the placed pairs
+        seen = sorted((e["pair_class"], min(e["crystal_a"], e["crystal_b"]), max(e["crystal_a"], e["crystal_b"]))
+                      for e in (sc.lmode.decode(r) for r in frame_records(bench, frame))
+                      if e["type"] == "event")
+        expected = sorted((c, min(o.crystal, p.crystal), max(o.crystal, p.crystal)) for c, o, p in pairs
+                          if spec_drop(bench, o.crystal, p.crystal) is None)
+        check.eq("event crystal pairs against the placed singles", seen, expected)
+        env.log.info("prompt %s, delayed %s, %d events", prompt, delayed, len(seen))
+        check.finish()
+
+    await watchdog(body(), 40000, "test_sector_table_asymmetric")
