@@ -12,11 +12,8 @@ for path in (ROOT / "dv" / "common", ROOT / "dv", HERE):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-import cocotb_tools.runner  # noqa: E402
-
 import runner  # noqa: E402
-
-BUILD_NAME = "random"
+from top_parts import BUILD_NAME, run_one  # noqa: E402
 
 # Seeds fixed before the first run, kept when one fails. From 7 on they draw HORIZON and WATCHDOG_LIMIT over their
 # whole ranges and are checked by invariants instead of the model, and the last three also draw the settings of
@@ -28,9 +25,6 @@ SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152, 211, 223, 227)
 # 322 runs a frame with R above N, 934 loses list-mode records, and 1342 arms its first frame with no link enabled.
 CHANGE_SEEDS = {"wide": (311, 322), "dense": (702,), "edge": (934,), "host": (1194,), "idle": (1342,)}
 
-# Keep the C++ compile to two jobs, because the machine is shared
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
-
 # Known issues: seed -> the defect that makes it fail
 KNOWN_ISSUES = {}
 
@@ -40,9 +34,8 @@ def cocotb_name(seed):
 
 
 def run_seed(seed):
-    """Build once, run one seed in its own simulator invocation and folder, and return its outcome."""
-    return runner.run_top(BUILD_NAME, "top_random_tests", HERE, cocotb_name(seed),
-                          runner.BUILD / BUILD_NAME / f"seed{seed}", "random")
+    """Run one seed in its own simulator invocation and folder of the shared 4-link build, and return its outcome."""
+    return run_one(cocotb_name(seed), "top_random_tests", "random", folder=runner.BUILD / BUILD_NAME / f"seed{seed}")
 
 
 @pytest.mark.parametrize("seed", [
