@@ -12,26 +12,26 @@ KNOWN_ISSUES = {}
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [
     [
-        "test_arm_meets_list_mode_error",
-        "test_arm_meets_frame_done",
-        "test_lock_and_interrupt_rules",
-        "test_stress_seed_4",
-        "test_swap_without_arm",
-    ],
-    [
-        "test_config_write_meets_frame_done",
-        "test_register_range_walk",
-        "test_host_port_and_reset_cases",
         "test_stress_seed_12",
-        "test_register_access_rules",
+        "test_config_write_meets_frame_done",
+        "test_link_enable_locked_in_frame",
+        "test_host_port_and_reset_cases",
+        "test_clear_meets_event",
     ],
     [
-        "test_link_enable_locked_in_frame",
+        "test_arm_meets_list_mode_error",
         "test_arm_meets_stage_event",
-        "test_timebase_latch_and_tags",
-        "test_stress_seed_5",
-        "test_clear_meets_event",
+        "test_arm_meets_frame_done",
+        "test_register_range_walk",
         "test_table_access_rules",
+    ],
+    [
+        "test_stress_seed_5",
+        "test_stress_seed_4",
+        "test_lock_and_interrupt_rules",
+        "test_timebase_latch_and_tags",
+        "test_register_access_rules",
+        "test_swap_without_arm",
     ],
 ], KNOWN_ISSUES)
 

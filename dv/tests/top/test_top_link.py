@@ -12,29 +12,29 @@ KNOWN_ISSUES = {}
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [
     [
-        "test_packet_count_cycle",
-        "test_rated_load",
+        "test_reenable_long_packets",
         "test_link_disable_and_enable",
-        "test_reenable_counters",
-        "test_disable_with_full_receive_buffer",
+        "test_packet_count_cycle",
+        "test_late_tlast_and_heartbeat_extension",
+        "test_enable_resync_cases",
+        "test_watchdog_exit_and_reset_load",
+    ],
+    [
+        "test_epoch_rollover_in_window",
+        "test_link_format_cases",
+        "test_rated_load",
+        "test_link_silent_frame",
+        "test_time_check_boundaries",
         "test_watchdog_meets_accept",
         "test_link_stalled_register",
     ],
     [
-        "test_epoch_rollover_in_window",
+        "test_reenable_counters",
         "test_dead_link_rated_load",
         "test_time_wrap_frame",
-        "test_reenable_long_packets",
-        "test_time_check_boundaries",
-        "test_enable_resync_cases",
-    ],
-    [
-        "test_link_format_cases",
-        "test_link_silent_frame",
         "test_link_errors_under_traffic",
-        "test_late_tlast_and_heartbeat_extension",
         "test_tready_low_on_full_buffer",
-        "test_watchdog_exit_and_reset_load",
+        "test_disable_with_full_receive_buffer",
     ],
 ], KNOWN_ISSUES)
 

@@ -11,8 +11,8 @@ KNOWN_ISSUES = {}
 
 PARTS = parts_of(MODULE, [
     [
-        "test_drops_with_tof_ends",
         "test_tof_bin_edges",
+        "test_drops_with_tof_ends",
         "test_plane_sum_below_zero",
         "test_module_base_beyond_n",
         "test_lor_binning_cases",

@@ -9,20 +9,30 @@ MODULE = "top_merge_tests"
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {}
 
+# Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [
     [
-        "test_arm_lead_after_enable",
-        "test_gate_floor_ahead_of_timebase",
-        "test_frame_with_no_link",
-        "test_identical_stamps",
         "test_reenable_before_arm",
-        "test_reenable_random",
+        "test_gate_floor_ahead_of_timebase",
         "test_between_frames_and_silent_frame",
+        "test_frame_with_no_link",
+    ],
+    [
+        "test_reenable_random",
+        "test_arm_lead_after_enable",
+        "test_identical_stamps",
     ],
 ], KNOWN_ISSUES)
 
 
-class TestTopMerge:
+# One class per part, because pytest-xdist with --dist loadscope keeps a class on one worker
+class TestTopMergePart1:
     @pytest.mark.parametrize("name", PARTS[0])
+    def test_top_merge(self, name):
+        check(name, *run_one(name, MODULE, "merge"))
+
+
+class TestTopMergePart2:
+    @pytest.mark.parametrize("name", PARTS[1])
     def test_top_merge(self, name):
         check(name, *run_one(name, MODULE, "merge"))

@@ -11,9 +11,9 @@ KNOWN_ISSUES = {}
 
 PARTS = parts_of(MODULE, [
     [
-        "test_late_singles_and_reorder_overflow",
         "test_reorder_overflow_order",
         "test_late_behind_new_threshold",
+        "test_late_singles_and_reorder_overflow",
     ],
 ], KNOWN_ISSUES)
 

@@ -11,13 +11,13 @@ KNOWN_ISSUES = {}
 
 PARTS = parts_of(MODULE, [
     [
-        "test_reset_mid_traffic",
-        "test_arm_after_reset",
-        "test_reset_load_cycle",
-        "test_reset_during_dump",
-        "test_reset_alone_first_access",
         "test_stress_reset_in_close_seed_23",
+        "test_reset_during_dump",
+        "test_reset_mid_traffic",
+        "test_reset_alone_first_access",
+        "test_arm_after_reset",
         "test_reset_loads_reference",
+        "test_reset_load_cycle",
     ],
 ], KNOWN_ISSUES)
 

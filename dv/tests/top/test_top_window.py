@@ -12,12 +12,12 @@ KNOWN_ISSUES = {}
 PARTS = parts_of(MODULE, [
     [
         "test_group_depth_policies",
-        "test_policies_sectors_and_delay",
         "test_delayed_edges_and_class_order",
-        "test_e2e_point_and_line",
-        "test_sector_accept_lower_bits",
-        "test_sector_table_asymmetric",
+        "test_policies_sectors_and_delay",
         "test_window_edge",
+        "test_e2e_point_and_line",
+        "test_sector_table_asymmetric",
+        "test_sector_accept_lower_bits",
     ],
 ], KNOWN_ISSUES)
 
