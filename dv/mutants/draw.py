@@ -251,7 +251,7 @@ def test_of(unit, path):
         return f"dv/tests/common/test_common.py::test_{Path(path).stem.removeprefix('bx_')}"
     # Control has no bench of its own, and the top-level tests drive its registers
     if unit == "ctrl":
-        return "dv/tests/top/test_top.py"
+        return "dv/tests/top/test_top_control.py"
     return f"dv/tests/{unit}/test_{unit}.py"
 
 
