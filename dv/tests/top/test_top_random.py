@@ -12,11 +12,8 @@ for path in (ROOT / "dv" / "common", ROOT / "dv", HERE):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-import cocotb_tools.runner  # noqa: E402
-
 import runner  # noqa: E402
-
-BUILD_NAME = "random"
+from top_parts import BUILD_NAME, run_one  # noqa: E402
 
 # Seeds fixed before the first run, kept when one fails. From 7 on they draw HORIZON and WATCHDOG_LIMIT over their
 # whole ranges and are checked by invariants instead of the model, and the last three also draw the settings of
@@ -28,9 +25,6 @@ SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152, 211, 223, 227)
 # 322 runs a frame with R above N, 934 loses list-mode records, and 1342 arms its first frame with no link enabled.
 CHANGE_SEEDS = {"wide": (311, 322), "dense": (702,), "edge": (934,), "host": (1194,), "idle": (1342,)}
 
-# Keep the C++ compile to two jobs, because the machine is shared
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
-
 # Known issues: seed -> the defect that makes it fail
 KNOWN_ISSUES = {}
 
@@ -40,9 +34,8 @@ def cocotb_name(seed):
 
 
 def run_seed(seed):
-    """Build once, run one seed in its own simulator invocation and folder, and return its outcome."""
-    return runner.run_top(BUILD_NAME, "random_tests", HERE, cocotb_name(seed), runner.BUILD / BUILD_NAME / f"seed{seed}",
-                          "random")
+    """Run one seed in its own simulator invocation and folder of the shared 4-link build, and return its outcome."""
+    return run_one(cocotb_name(seed), "top_random_tests", "random", folder=runner.BUILD / BUILD_NAME / f"seed{seed}")
 
 
 @pytest.mark.parametrize("seed", [
@@ -56,7 +49,7 @@ def test_random(seed):
 
 
 def kind_seeds(kind):
-    import random_tests
+    import top_random_tests as random_tests
 
     return getattr(random_tests, f"{kind.upper()}_SEEDS")
 
@@ -81,7 +74,7 @@ class TestChanges:
 
 def test_draws_inside_ranges():
     """Every drawn setting is one the specification allows, and the list-mode memory stays clear of the rest."""
-    import random_tests
+    import top_random_tests as random_tests
     import scenario
 
     assert random_tests.LINK_ERROR_SEED in SEEDS, f"link error seed {random_tests.LINK_ERROR_SEED} not drawn"
@@ -138,7 +131,7 @@ def test_full_range_keeps_other_draws(monkeypatch):
     """A full-range seed draws every setting but HORIZON and WATCHDOG_LIMIT as it would without the wide ranges."""
     from dataclasses import asdict
 
-    import random_tests
+    import top_random_tests as random_tests
 
     wide = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.FULL_RANGE_SEEDS}
     monkeypatch.setattr(random_tests, "FULL_RANGE_SEEDS", ())
@@ -153,7 +146,7 @@ def test_stress_keeps_other_draws(monkeypatch):
     """A stress seed draws every setting but the limits and those of its regime as it would without them."""
     from dataclasses import asdict
 
-    import random_tests
+    import top_random_tests as random_tests
 
     stress = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.STRESS_SEEDS}
     monkeypatch.setattr(random_tests, "STRESS_SEEDS", {})
@@ -192,7 +185,7 @@ def test_invariant_rules():
 
 def wide_problems(draw):
     """Settings of a wide seed outside their ranges, or memory regions that overlap."""
-    import random_tests
+    import top_random_tests as random_tests
     import scenario
 
     if not draw.wide:
