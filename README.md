@@ -98,18 +98,21 @@ Simulation, proofs and CI:
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Top-level tests, 4 links | 20 of 20 pass, with histograms, list mode, statistics and counters equal to the reference model | `make test` (`dv/tests/top/test_top.py`) |
-| Feature tests, 4 links | 37 of 37 pass, each driving one feature of the specification through the ports and checking it against the model, including gate edges between frames that leave the gate-edge FIFO free for an edge just after the next start, host writes and arms timed to the cycle of an event, the idle timeout and the watchdog crossing timed against a record and an accept with the cycles taken from the time base sampling table, the arm margin and the shortest arm lead after a link enable, stray histogram read data and counters wrapping at 2^32 (the table in `doc/test_plan.rst`, Features at the top level) | `make test` (`test_features.py`, `test_gate.py`) |
-| Specification tests, 4 links | 15 of 15 pass: every link format and receive case, the 2^35 extension edge, calibration field ends, reorder overflow order, the delayed window edges, addresses above 4 GiB and across 4 KiB, descriptor ownership, a configuration write at frame done, the `LINK_ENABLE` lock, the time base latch, host port orderings, the cycles in which the link counters count a packet, the watchdog exit and the reset load of R, N and T, reserved calibration bits and the `ARM_ERROR` read behind an arm, gate edges dropped outside the frame, loss counts wrapping at 2^32, and R, N and T loaded from the last cycle of reset with the time base jumping just over 2^35 LSB into it and one single per link late against T - `HORIZON` | `make test` (`dv/tests/top/test_spec.py`) |
-| Probes, 4 links | 14 of 14 pass: links disabled and enabled again before an arm, with the link's counters equal to the model and short disables that leave singles on their way, runs of dropped gate edges across the frame start and stop, a merge floor ahead of the time base, a swap with a disabled link, and back-to-back frames with host requests between them, memory stalls, a small ring held by the host and resets in a frame, each frame against the model under a cycle watchdog | `make test` (`dv/tests/top/test_probe.py`) |
-| Audit tests, 4 links | 13 of 13 pass: ignored descriptor bits, the swap lead limit, a late `tlast` and heartbeat extension, list-mode read IDs and stray read data, the reference loaded at reset, the table access rules, a disable with a full receive buffer, enable resynchronization cases, a time tag lost on a full ring, a module base beyond N, TOF bin edges, the time check boundaries and the sector acceptance bits below the diagonal, each against the model | `make test` (`dv/tests/top/test_audit.py`) |
-| Hunt tests, 4 links | 8 of 8 pass: groups of M - 2 to M + 1 partners under every policy, an asymmetric sector table, ring and radial drops beside TOF bins at their ends, saturation while MSHRs merge, the dump with a link disabled, swap frames racing their close, lock and interrupt rules in an open frame, and a full ring with idle timeouts, each frame equal to the model | `make test` (`dv/tests/top/test_hunt.py`) |
-| Release tests, 4 links | 6 of 6 pass: plane sums below zero, frame loss totals saturating at 2^24 - 1 and the descriptor index across 2^32 (both from loaded flop values), write responses with no write outstanding on both memory masters, and gate edges stamped before the start of a frame armed 2^47 LSB ahead or after a frame opened early, each frame equal to the model | `make test` (`dv/tests/top/test_release.py`) |
-| Corner tests, 4 links | 4 of 4 pass: time tags of a frame armed with no link enabled, small buffers under a held write address channel, a swap completed after the late check expired, and a single just behind a `T - HORIZON` that the item before it moved, each frame equal to the model | `make test` (`dv/tests/top/test_corner.py`) |
+| Top-level tests, link receive and time extension, 4 links | 19 of 19 pass: packet formats, the receive checks and their counters, time extension at its edges, the time check and the watchdog at their limits, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
+| Top-level tests, calibration and bank swap, 4 links | 14 of 14 pass: bank swaps with singles in flight and at `S`, the late check and its expiry, the swap lead limit, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
+| Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
+| Top-level tests, merge and frame gate, 4 links | 7 of 7 pass: merge order at equal times, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, and a merge floor ahead of the time base, each checked against the model | `make test` (`dv/tests/top/test_top_merge.py`) |
+| Top-level tests, window engines, 4 links | 7 of 7 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges, `DELAY` and `PROMPT_WINDOW` settings, and sector tables, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
+| Top-level tests, LOR and TOF binning, 4 links | 5 of 5 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N and plane sums below zero, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
+| Top-level tests, histogram cache and its master, 4 links | 8 of 8 pass: back-to-back increments, saturation while MSHRs merge, two frames on one base, memory stalls, bases above 4 GiB, error responses, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
+| Top-level tests, list mode and the host ring, 4 links | 28 of 28 pass: time and gate tags, dropped gate edges, descriptor ownership and ignored bits, idle completion, full, held and moved rings, read errors and stray beats, loss records and totals, and the descriptor index across 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_lmode.py`) |
+| Top-level tests, statistics dump, 4 links | 3 of 3 pass: the per-crystal dump of singles inside the frame, a dump with a link disabled, and counters wrapping at 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_stats.py`) |
+| Top-level tests, registers, frames and interrupt, 4 links | 16 of 16 pass: reset values, SLVERR cases, register ranges, table access, the configuration lock, W1C and `irq_o`, host writes timed to the cycle of a block event, and back-to-back frames with random host requests, each checked against the model | `make test` (`dv/tests/top/test_top_control.py`) |
+| Top-level tests, resets, 4 links | 7 of 7 pass: the initialization sweep, the first access after reset, resets in traffic, in the dump and in a frame close, and `R`, `N` and `T` loaded from the last cycle of reset, each checked against the model | `make test` (`dv/tests/top/test_top_reset.py`) |
 | Port protocol checks, 4 links | the AXI4 rules of both masters (valid held until ready, payload stable while waiting, at most 16 beats for list mode and 1 for the histogram, no 4 KiB crossing, `WLAST` on the last beat so every burst carries `AWLEN` + 1 beats) and the AXI4-Lite rules of the host port are checked in every cycle of every top-level test, and 9 of 9 faults planted at the ports of a copy of the 4-link design are caught, each by its own rule | `make test` (`dv/tests/common/test_protocol_checks.py`) |
-| Constrained-random tests, 4 links | 21 of 21 seeds pass: 15 fixed seeds, of which 6 compare with the model exactly and 9 draw `HORIZON` and `WATCHDOG_LIMIT` over wide ranges and are checked by timing-free invariants (seeds 211, 223 and 227 reach list-mode loss of 24 events, histogram saturation of 59 and 29 increments and delay-line drops of 69, and seeds 17 and 58 lose 5 and 56 list-mode records), and 6 seeds that change settings, tables, rings, bases and link enables between frames (wide 311 and 322, dense 702, edge 934, host 1194, idle 1342), compared with the model exactly, seed 934 losing 109 list-mode records | `make test` (`dv/tests/top/test_random.py`) |
+| Constrained-random tests, 4 links | 21 of 21 seeds pass: 15 fixed seeds, of which 6 compare with the model exactly and 9 draw `HORIZON` and `WATCHDOG_LIMIT` over wide ranges and are checked by timing-free invariants (seeds 211, 223 and 227 reach list-mode loss of 24 events, histogram saturation of 59 and 29 increments and delay-line drops of 69, and seeds 17 and 58 lose 5 and 56 list-mode records), and 6 seeds that change settings, tables, rings, bases and link enables between frames (wide 311 and 322, dense 702, edge 934, host 1194, idle 1342), compared with the model exactly, seed 934 losing 109 list-mode records | `make test` (`dv/tests/top/test_top_random.py`) |
 | Constrained-random changes between frames, 4 links | 64 of 64 pass: the other 60 seeds that change the block between frames (wide 22, dense 11, edge 11, host 11, idle 5) and the long seeds 601, 613, 627 and 638, each compared with the model exactly; list-mode loss in seeds 446 (1 record), 779 (29), 1122 (3), 1212 (1), 601 (5) and 627 (15), and no seed reaches histogram saturation or delay-line drops | `make random-long` |
-| Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_ranges.py`) |
+| Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_top_ranges.py`) |
 | Singles, 24 links, 40,000 cycles in one frame | 291.0 M singles/s into the window engines (11.66 to 13.21 M/s per link, Poisson), tready never low, every loss, overflow, late and watchdog counter zero, merged singles, dump, list mode and histograms equal to the model | `make test` (`test_top24.py`, test_sustained_singles_24) |
 | Coincidences, 24 links, 104 us | 40.99 M/s prompt plus delayed (3,203 prompt, 1,067 delayed), no loss record, list mode and both histograms equal to the model, each histogram sum equal to its list-mode count | `make test` (`test_top24.py`, test_sustained_coincidences_24) |
 | Coincidences, 24 links, one 1.04 ms frame | 39.93 M/s prompt plus delayed (31,107 prompt, 10,487 delayed), tready never low, every loss, overflow, late and watchdog counter zero, 20,932 true pairs all found with their TOF, no loss record, list mode and both histograms equal to the model, each histogram sum equal to its list-mode count, no histogram read outstanding after frame done | `make soak-coincidences` |
@@ -184,7 +187,7 @@ each layout build has the same start and end points as at the default build. `SH
 | The randoms target is measured at 198 M singles/s with a 0.5 ns window, not at 288 M/s | at 288 M/s the narrowest window gives about 80 M coincidences/s, twice the rated load the test must stay within |
 | Key order and lane promises while lane enables change, and the RAM path of the lane FIFOs, are checked bounded only (12 cycles in `make formal`, 15 in `make formal-long`), and key order and the merge node order checks apply only once the tree has settled after an enable change, which under steady traffic can take long (not measured) | the unbounded proofs hold the enables constant and use 2-entry lane FIFOs, which never write their RAM; conservation and lane order through the tree are proved unbounded with enables changing (`merge/flush_tree`) |
 | A copy whose window the input floor has passed still counts against the delay line until it leaves the count, in write order, at most one a cycle and only from the line's output buffer of `window_depth` + 4 copies, as Coincidence engines states. After a floor step that passes the windows of a full line, the single taken in the next cycle loses its copy (`delay_tests.py::test_line_floor_passes_all`, row T61 of `doc/design_review.rst`) | taking passed copies out of the count at once needs the times of every copy in the RAM at once, so a second read port or a register per entry. At rated load the line holds about 30 copies at the reset `DELAY` and about 290 at the largest, far below 1,024 |
-| `spec_tests.py::test_reset_load_cycle` keeps the calibration tables loaded before its reset, where the specification's Reset section says the tables hold undefined contents until you load them | the late-single check must follow the reset within the 680 cycles before the lanes stall, too few to load the tables again; the RTL tables are RAMs without reset, so the test would fail, not pass, if they lost their contents |
+| `top_reset_tests.py::test_reset_load_cycle` keeps the calibration tables loaded before its reset, where the specification's Reset section says the tables hold undefined contents until you load them | the late-single check must follow the reset within the 680 cycles before the lanes stall, too few to load the tables again; the RTL tables are RAMs without reset, so the test would fail, not pass, if they lost their contents |
 | The MSHR merging proofs use 2-bit counters, two a line (4-bit counters, eight a line, in `hist/merge_counters`), and run at no more than 2 sets, 2 ways and 4 MSHRs. They take from the RTL the cycle in which `HIST_ERRORS` counts a beat and the three-cycle delay of the saturation count, and they do not cover bx_hist_watch | this keeps each induction within seconds; a run with 16-bit counters, sixteen a line, was stopped undecided after 7 minutes, and bx_hist_watch runs in the unit tests |
 | The delay line's exact count is checked only through two lower bounds, and its rule that a copy is dropped only when the line is full only to 20 cycles. The line's own depth check allows depths below the specification's range of 64 to 1,024, and at `delay_depth` 4 a copy can be dropped while only three are undecided, because the oldest is still on its way from the RAM (found by the proof harness, outside the range the specification allows) | the exact count needs the times of every copy held; `abc pdr` did not close the drop check in 19 minutes, and k-induction at depth 10 fails from an unreachable state. At depth 8 or more the oldest copy of a full line was written at least 7 cycles earlier, so the case cannot arise in a legal build |
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
@@ -192,9 +195,9 @@ each layout build has the same start and end points as at the default build. `SH
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
 | `make pnr` has passed for five units of the eleven on RTL whose synthesized source is current (bx_link_rx, bx_ctrl and bx_merge at the 4-link build, and bx_coinc and bx_hist at the shallow build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB at 80% of its first pass with 1,043 violations after 104 minutes and was stopped; its RTL has changed since (rows T24 and T55). Its next attempt uses a smaller floorplan, a 320.76 by 372.6 um die with the table macros in two halves whose pins face a logic strip in the middle and 12 um channels in front of the pins (`syn/config.mk`, `syn/calib_macros.tcl`), so far run through the floorplan step only. The first bx_lor run stopped in the power grid on a 0.9 um channel beside a table macro, and its floorplan passes with 4 um macro halos; the first bx_stats run at the 4-link build stopped in detailed placement at a routing congestion of 1.16, and it now takes a larger die (`syn/config.mk`); neither has run again. bx_lmode at the default build is in detailed routing on the current RTL. bx_ctrl needed 14.4 GB there and bx_hist 11.8 GB, so detailed routes run one at a time. bx_reorder (changed by row T23) and bx_delay (shallow build) passed global routing on earlier RTL with setup +528 ps and +548 ps at WC and no hold violation. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
 | The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T61 of `doc/design_review.rst`, the reset copies and the histogram build sizes | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it, and never beside a detailed route; every unit was synthesized alone (table above) and `make gates` ran on the current RTL |
-| A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and the probe `probe_tests.py::test_gate_floor_ahead_of_timebase` |
+| A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and by `top_merge_tests.py::test_gate_floor_ahead_of_timebase` |
 | A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
-| `test_idle_timeout_meets_record` bounds the lag from a record's trigger to its idle buffer's writes from below only (the status write after, and a padded last beat no earlier than, `IDLE_TIMEOUT` + 6 cycles after the trigger's trailer), 48 cycles below the lag of 118 cycles seen | the specification gives no cycle in which a record enters its buffer and no write timing of the list-mode master; the test also checks that the lag is equal for every idle buffer and the buffer grouping against the model |
+| `top_lmode_tests.py::test_idle_timeout_meets_record` bounds the lag from a record's trigger to its idle buffer's writes from below only (the status write after, and a padded last beat no earlier than, `IDLE_TIMEOUT` + 6 cycles after the trigger's trailer), 48 cycles below the lag of 118 cycles seen | the specification gives no cycle in which a record enters its buffer and no write timing of the list-mode master; the test also checks that the lag is equal for every idle buffer and the buffer grouping against the model |
 | `RELEASED` of a link disabled and enabled again may fall short of the model by the singles a lane FIFO flush can catch | the flush depends on timing the ports do not show; every other counter of the link must match the model exactly |
-| The loss totals past 2^24 - 1 and the descriptor index wrap at 2^32 are tested at the top level from values loaded into the list-mode flops through the simulator (`test_release.py`), not reached by counting | 2^24 lost events or 2^32 buffers take far too long to simulate; the values are loaded where nothing is in flight, and the count itself is run to 2^24 in the unit bench by `make lmode-long`. A fault in how the block reaches those states by counting would not be seen |
+| The loss totals past 2^24 - 1 and the descriptor index wrap at 2^32 are tested at the top level from values loaded into the list-mode flops through the simulator (`top_lmode_tests.py::test_loss_totals_saturate` and `test_descriptor_index_wrap`), not reached by counting | 2^24 lost events or 2^32 buffers take far too long to simulate; the values are loaded where nothing is in flight, and the count itself is run to 2^24 in the unit bench by `make lmode-long`. A fault in how the block reaches those states by counting would not be seen |
 | At window depth 4 (the `SHALLOW` layout build) the engines do not keep up with rated load: in the unit benches the prompt engine stalled 2,495 cycles over 1,502 items at one single per cycle, and the delayed engine 5,823 of 9,931 cycles at 0.75 per cycle | the specification gives no throughput below the default depth; the depth is a build parameter, and the default build ships |
