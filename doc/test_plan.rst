@@ -8,6 +8,13 @@ runs the rated load and the customer's three targets, and four more builds cover
 configuration. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
 are checked in every test.
 
+The top-level testbench places bx_top in ``dv/tests/top/tb_top.sv``, which adds the port protocol checkers. ``Env``
+in ``env.py`` drives the clock, the time base, the links and the host port, and serves both AXI4 masters from a memory
+model with a set read latency and gaps on its channels. ``Bench`` in ``scenario.py`` programs the block, sends the
+phantom traffic, predicts each frame with the model in ``dv/model`` and compares what the block wrote with the
+prediction. The random tests whose timing limits the model cannot follow use the timing-free rules of
+``invariants.py`` instead. The top-level tests are grouped by area of the specification, one test file per area.
+
 Coverage is measured on the same runs. The target is 90% of the RTL's lines and branches after the exclusions in
 ``dv/coverage_exclusions.txt``, each of which carries its reason. On top of that, each feature and corner case below has
 one or more cover points. A cover point is a named ``cover property`` (``CoverXxx``) placed in the module's assertion
@@ -40,34 +47,34 @@ Customer corner cases
      - Tests
    * - A link silent for a whole frame
      - ``bx_merge.CoverSilentLaneFrame``, ``bx_link_rx_watchdog.CoverWatchdogStall``, ``bx_link_rx_watchdog.CoverStalledMarker``
-     - ``top_tests.py::test_link_silent_frame``, ``top_tests.py::test_r8_dead_link_rated_load``,
+     - ``top_link_tests.py::test_link_silent_frame``, ``top_link_tests.py::test_dead_link_rated_load``,
        ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``merge_tests.py::test_silent_frame``
    * - An epoch rollover inside an open window
      - ``bx_link_rx_time.CoverEpochMarker``, ``bx_link_rx_time.CoverEpochNextInWindow``,
        ``bx_link_rx_time.CoverEpochPreviousInWindow``, ``bx_row_compare.CoverEpochInWindow``
-     - ``top_tests.py::test_epoch_rollover_in_window``, ``link_rx_tests.py::test_epoch_rollover_in_window``
+     - ``top_link_tests.py::test_epoch_rollover_in_window``, ``link_rx_tests.py::test_epoch_rollover_in_window``
    * - Identical time stamps on different links
      - ``bx_merge_node.CoverEqualHeads``, ``bx_row_compare.CoverIdenticalStamps``
-     - ``top_tests.py::test_identical_stamps``, ``coinc_tests.py::test_identical_times``,
+     - ``top_merge_tests.py::test_identical_stamps``, ``coinc_tests.py::test_identical_times``,
        ``merge_tests.py::test_random_lanes``, and the tasks ``tree``, ``fifo_tree`` and ``full`` of
        ``formal/merge/merge.sby``
    * - A single exactly on the window edge
      - ``bx_row_compare.CoverWindowEdge``, ``bx_row_compare.CoverJustBeyondEdge``
-     - ``top_tests.py::test_window_edge``, ``coinc_tests.py::test_window_edge``, ``delay_tests.py::test_window_edge``
+     - ``top_window_tests.py::test_window_edge``, ``coinc_tests.py::test_window_edge``, ``delay_tests.py::test_window_edge``
    * - Back-to-back increments to one bin
      - ``bx_hist_access.CoverBackToBackLine``, ``bx_hist_access.CoverBackToBackDelta``, ``bx_hist_lookup.CoverMissMerged``,
        ``bx_stats_bank.CoverBackToBackWord``
-     - ``top_tests.py::test_back_to_back_bin``, ``cocotb_hist.py::test_back_to_back_forwarding``,
+     - ``top_hist_tests.py::test_back_to_back_bin``, ``cocotb_hist.py::test_back_to_back_forwarding``,
        ``stats_tests.py::test_back_to_back``
    * - The host ring filling mid-frame
      - ``bx_lmode_place.CoverRingFullDrop``, ``bx_lmode_place.CoverDescriptorWait``,
        ``bx_lmode_place.CoverLossRecord``, ``bx_lmode_fetch.CoverRingEmpty``
-     - ``top_tests.py::test_ring_fills_mid_frame``, ``lmode_tests.py::test_ring_full_mid_frame``,
+     - ``top_lmode_tests.py::test_ring_fills_mid_frame``, ``lmode_tests.py::test_ring_full_mid_frame``,
        ``lmode_tests.py::test_close_with_full_ring``
    * - A table bank swap with singles in flight
      - ``bx_calib.CoverSwapWithSinglesInFlight``, ``bx_calib.CoverSwapComplete``, ``bx_calib.CoverLateDrop``,
        ``bx_calib.CoverLateCheckExpiry``, ``bx_ctrl_frame.CoverSwapArm``
-     - ``top_tests.py::test_r7_bank_swap_in_flight``, ``calib_tests.py::test_bank_swap_in_flight``,
+     - ``top_calib_tests.py::test_bank_swap_in_flight``, ``calib_tests.py::test_bank_swap_in_flight``,
        ``calib_tests.py::test_swap_expiry``, ``calib_tests.py::test_swap_completed_after_expiry``
 
 Features and error cases
@@ -85,18 +92,18 @@ Features and error cases
        ``bx_delay``, ``bx_lor``, ``bx_hist``, ``bx_lmode`` and ``bx_top``, and ``bx_stats.CoverResetMidDump``
      - ``test_reset_mid_traffic`` in ``link_rx_tests.py``, ``reorder_tests.py``, ``merge_tests.py``,
        ``calib_tests.py``, ``coinc_tests.py``, ``delay_tests.py``, ``lor_tests.py``, ``cocotb_hist.py``,
-       ``lmode_tests.py`` and ``top_tests.py``, and ``stats_tests.py::test_reset_mid_dump``
+       ``lmode_tests.py`` and ``top_reset_tests.py``, and ``stats_tests.py::test_reset_mid_dump``
    * - Link receive errors
      - ``bx_link_rx_frame.CoverCrcError``, ``bx_link_rx_frame.CoverFramingError``, ``bx_link_rx_frame.CoverSequenceGap``,
        ``bx_link_rx_time.CoverRangeError``, ``bx_link_rx_time.CoverTimeError``
-     - ``link_rx_tests.py::test_error_cases``, ``top_tests.py::test_link_errors_under_traffic``
+     - ``link_rx_tests.py::test_error_cases``, ``top_link_tests.py::test_link_errors_under_traffic``
    * - Link receive buffer full
      - ``bx_link_rx_frame.CoverBufferFull``
      - ``link_rx_tests.py::test_tready_full_backpressure``
    * - Link disabled in the middle of a packet
      - ``bx_link_rx_frame.CoverDisableMidPacket``
      - ``link_rx_tests.py::test_disable_mid_packet``, ``link_rx_tests.py::test_disable_with_source_running``,
-       ``feature_tests.py::test_link_disable_and_enable``
+       ``top_link_tests.py::test_link_disable_and_enable``
    * - Error responses on the memory masters
      - ``bx_hist.CoverReadError``, ``bx_hist.CoverWriteError``, ``bx_hist.CoverUnexpectedReadData``,
        ``bx_lmode_fetch.CoverFetchError``, ``bx_lmode_write.CoverWriteError``,
@@ -104,7 +111,7 @@ Features and error cases
      - ``cocotb_hist.py::test_error_responses``, ``cocotb_hist.py::test_unexpected_read_data``,
        ``cocotb_hist.py::test_stray_beside_reads``, ``cocotb_hist.py::test_read_data_before_address``,
        ``cocotb_hist.py::test_duplicate_read_data``, ``lmode_tests.py::test_error_responses``,
-       ``lmode_tests.py::test_stray_write_response``, ``top_tests.py::test_axi_error_responses``
+       ``lmode_tests.py::test_stray_write_response``, ``top_hist_tests.py::test_axi_error_responses``
    * - Histogram write response with no write outstanding, between frames and repeated while write-backs wait to be
        sent
      - ``bx_hist.CoverStrayWriteResponse``
@@ -116,8 +123,8 @@ Features and error cases
    * - Error responses on the host port
      - ``bx_ctrl_regs.CoverWriteSlverr``, ``bx_ctrl_regs.CoverReadSlverr``, ``bx_ctrl_regs.CoverLockedWrite``,
        ``bx_ctrl_tables.CoverCalibWriteRefused``, ``bx_ctrl_frame.CoverArmRefused``, ``bx_ctrl_frame.CoverInterrupt``
-     - ``top_tests.py::test_register_access_rules``, ``top_tests.py::test_r4_arm_after_reset``,
-       ``top_tests.py::test_table_swap_refused_while_pending``
+     - ``top_control_tests.py::test_register_access_rules``, ``top_reset_tests.py::test_arm_after_reset``,
+       ``top_calib_tests.py::test_table_swap_refused_while_pending``
    * - Host writes in the cycle of a block event (W1C, arm reasons, lock, calibration refusal, arm at frame done)
      - none
      - ``ctrl_tests.py::test_arm_at_frame_done``, ``ctrl_tests.py::test_clear_meets_event``,
@@ -128,12 +135,12 @@ Features and error cases
        frame longer than 2^47 LSB)
      - ``bx_ctrl_frame.CoverArmRefused``
      - ``ctrl_tests.py::test_arm_margin``, ``ctrl_tests.py::test_arm_lead``,
-       ``feature_tests.py::test_arm_while_swap_pending``
+       ``top_calib_tests.py::test_arm_while_swap_pending``
    * - A lead of 0 and one below, at and one above 2^10 LSB, long after any link enable and four cycles after a
        ``LINK_ENABLE`` write that enables a link, with and without ``CONTROL.SWAP``
      - ``bx_ctrl_frame.CoverLeadShort``
      - ``ctrl_tests.py::test_arm_lead``, ``ctrl_tests.py::test_arm_lead_after_enable``,
-       ``feature_tests.py::test_arm_lead_after_enable``
+       ``top_merge_tests.py::test_arm_lead_after_enable``
    * - A swap armed near or past half the time range ahead of the time base
      - ``bx_ctrl_frame.CoverSwapTooFar``
      - ``ctrl_tests.py::test_swap_arm_far_ahead``, ``calib_tests.py::test_swap_far_ahead``
@@ -144,7 +151,7 @@ Features and error cases
    * - A plane sum below zero, which wraps modulo 2^18 (sums of -1, 0 and -2^17 and up to 2^17 + 252, at 202
        transaxial positions with 13 TOF bins and at 4,094 with 41)
      - none
-     - ``lor_tests.py::test_plane_wrap``, ``release_tests.py::test_plane_sum_below_zero``
+     - ``lor_tests.py::test_plane_wrap``, ``top_lor_tests.py::test_plane_sum_below_zero``
    * - ``RING_CONSUMER`` from 2^32 - 3 wrapping past zero, every descriptor read checked for ownership modulo 2^32
      - none
      - ``lmode_tests.py::test_consumer_wrap``
@@ -154,10 +161,10 @@ Features and error cases
    * - Loss totals of the frame close record saturating at 2^24 - 1, with the loss record and ``LOST_*`` holding
        the full counts (2^24 + 999 prompt and 2^24 - 2 delayed events lost, run by ``make lmode-long``)
      - none
-     - ``lmode_tests.py::test_close_loss_saturation``, ``release_tests.py::test_loss_totals_saturate``
+     - ``lmode_tests.py::test_close_loss_saturation``, ``top_lmode_tests.py::test_loss_totals_saturate``
    * - MSHR exhaustion
      - ``bx_hist_lookup.CoverMshrExhausted``, ``bx_hist_mshr.CoverAllBusy``
-     - ``cocotb_hist.py::test_mshr_exhaustion``, ``top_tests.py::test_r10_memory_stall_no_deadlock``
+     - ``cocotb_hist.py::test_mshr_exhaustion``, ``top_hist_tests.py::test_memory_stall_no_deadlock``
    * - Write-back pending when a miss to the same line arrives
      - ``bx_hist_lookup.CoverMissOnPendingWriteBack``, ``bx_hist_mshr.CoverAllocateHeld``,
        ``bx_hist_pending.CoverLookupMatch``
@@ -187,7 +194,7 @@ Features and error cases
        ``reorder_tests.py::test_saturated_backpressure``, ``reorder_tests.py::test_late_behind_newest``
    * - Watchdog stall and recovery
      - ``bx_link_rx_watchdog.CoverWatchdogStall``, ``bx_link_rx_watchdog.CoverStalledMarker``, ``bx_link_rx_watchdog.CoverStallRecovery``
-     - ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``top_tests.py::test_link_silent_frame``
+     - ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``top_link_tests.py::test_link_silent_frame``
    * - A synthetic heartbeat due in the cycle a single leaves the time extension stage, the packet sent 0 to 23
        cycles after the lane reports the stall, with the output always ready and with holds of up to three cycles
      - none
@@ -229,7 +236,7 @@ Features and error cases
        ``lmode_tests.py::test_gate_drops_across_arm``, ``lmode_tests.py::test_gate_drops_across_stop``,
        ``lmode_tests.py::test_gate_drops_between_frames``, ``lmode_tests.py::test_gate_edges_queued_at_open``,
        ``lmode_tests.py::test_gate_edge_before_far_start``, ``lmode_tests.py::test_gate_edge_after_early_open``,
-       ``lmode_tests.py::test_gate_edges_between_frames_free``, ``top_tests.py::test_ring_fills_mid_frame``
+       ``lmode_tests.py::test_gate_edges_between_frames_free``, ``top_lmode_tests.py::test_ring_fills_mid_frame``
    * - Write addresses held while buffers of one beat fill, and while buffers that start on the last beat of a 4 KiB
        page go idle after it, so up to two burst commands wait for every record queue beat. No record is lost while
        the ring and the 64-record queue have room.
@@ -244,7 +251,7 @@ Features and error cases
        ``bx_lmode_place.CoverCloseRecord``, ``bx_lmode_place.CoverPageEnd``, ``bx_lmode_write.CoverOutstandingLimit``
      - ``lmode_tests.py::test_records_and_tags``, ``lmode_tests.py::test_sustained_rate``,
        ``lmode_tests.py::test_dump_beside_records``, ``lmode_tests.py::test_gate_edge_at_tag_time``,
-       ``top_tests.py::test_gate_tags``
+       ``top_lmode_tests.py::test_gate_tags``
    * - New ring between frames
      - ``bx_lmode_fetch.CoverFlushDiscard``, ``bx_lmode.CoverCounterFlush``
      - ``lmode_tests.py::test_two_frames_new_ring``
@@ -253,13 +260,13 @@ Features and error cases
        ``bx_stats_bank.CoverRoomLow``, ``bx_stats_burst.CoverPageSplit``, ``bx_lmode_write.CoverDumpIssue``,
        ``bx_lmode_write.CoverDumpBesideRecords``, ``bx_ctrl_frame.CoverStatsDumpDone``
      - ``stats_tests.py::test_counts_and_dump``, ``stats_tests.py::test_dump_duration``,
-       ``lmode_tests.py::test_dump_beside_records``, ``top_tests.py::test_r4_per_crystal_dump``
+       ``lmode_tests.py::test_dump_beside_records``, ``top_stats_tests.py::test_per_crystal_dump``
    * - Frame gate
      - ``bx_frame_gate.CoverFrameOpen``, ``bx_frame_gate.CoverFrameClose``, ``bx_frame_gate.CoverSingleBeforeStart``,
        ``bx_frame_gate.CoverSingleAfterStop``, ``bx_frame_gate.CoverSingleBetweenFrames``,
        ``bx_frame_gate.CoverOpenPastStop``
      - ``merge_tests.py::test_frame_sequence``, ``merge_tests.py::test_long_frame_near_wrap``,
-       ``merge_tests.py::test_frame_between_floors``, ``top_tests.py::test_r4_per_crystal_dump``
+       ``merge_tests.py::test_frame_between_floors``, ``top_stats_tests.py::test_per_crystal_dump``
    * - Frame items in the window engines
      - ``bx_coinc.CoverFrameFlush``, ``bx_delay.CoverDelayFrameFlush``, ``bx_delay.CoverOutsideFrame``
      - ``coinc_tests.py::test_frame_open_close``, ``delay_tests.py::test_frames``
@@ -283,36 +290,1000 @@ Features and error cases
        ``merge_tests.py::test_throughput``, ``merge_tests.py::test_random_lanes``,
        ``bench_stream.py::random_traffic``, ``test_common.py::test_fifo_ram``
 
-Features at the top level
-=========================
+Top-level tests
+===============
 
-The features of the specification are driven through the ports of bx_top at four links and checked against the model
-by the top-level tests in the table, and the features that have no top-level test follow it. A test named
-``feature_tests.py::<test>`` lies in ``dv/tests/top/feature_tests.py`` and is run by ``test_features.py``, and a test
-named ``top_tests.py::<test>`` is run by ``test_top.py``. A test named ``gate_tests.py::<test>`` is run by
-``test_gate.py``. Each feature and gate test runs in its own simulator invocation on the build ``features``.
-``test_features.py`` splits its 34 tests into four parts of about equal run time, one test class each, and
-``--dist loadscope`` keeps each class on one worker. You run the four parts side by side with::
+The top-level tests drive the features of the specification through the ports of bx_top at four links. They are
+grouped by area of the specification, with one file of cocotb tests per area in ``dv/tests/top`` and a pytest wrapper
+beside it that builds the bench and runs the tests. A test is named below by its bare name in the section of its area,
+and as ``<file>::<test>`` elsewhere.
 
-    BX_BUILD=build python3 -m pytest dv/tests/top/test_features.py -q -n 4 --dist loadscope
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 20 20
 
-A frame check compares list mode, both histograms, the per-crystal dump and the per-link and per-stage counters with
-the model, and it fails when the stimulus leaves a single whose outcome depends on timing. The model takes a single
-that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and also one that precedes it while every single the
-lane took since its last enable is later, because the lane floor then lies after it. A single that meets a full
-reorder buffer is an overflow. The model leaves other singles closer to the horizon, and overflows while a release may
-still be under way, as timing dependent, so a test that needs late singles or overflows places them well clear of
-those limits.
+   * - Area
+     - Tests
+     - Test file
+     - Run by
+     - Sections of the specification
+   * - Link receive and time extension
+     - 19
+     - ``top_link_tests.py``
+     - ``test_top_link.py``
+     - Link format, Receive checks, Time extension, Link watchdog
+   * - Calibration and bank swap
+     - 14
+     - ``top_calib_tests.py``
+     - ``test_top_calib.py``
+     - Calibration, Bank selection
+   * - Reorder
+     - 3
+     - ``top_reorder_tests.py``
+     - ``test_top_reorder.py``
+     - Reorder
+   * - Merge and frame gate
+     - 7
+     - ``top_merge_tests.py``
+     - ``test_top_merge.py``
+     - Merge and frame gate, Frames
+   * - Window engines
+     - 7
+     - ``top_window_tests.py``
+     - ``test_top_window.py``
+     - Coincidence engines
+   * - LOR and TOF binning
+     - 5
+     - ``top_lor_tests.py``
+     - ``test_top_lor.py``
+     - Binning
+   * - Histogram cache and its master
+     - 8
+     - ``top_hist_tests.py``
+     - ``test_top_hist.py``
+     - Histogram
+   * - List mode and the host ring
+     - 28
+     - ``top_lmode_tests.py``
+     - ``test_top_lmode.py``
+     - List mode
+   * - Statistics dump
+     - 3
+     - ``top_stats_tests.py``
+     - ``test_top_stats.py``
+     - Statistics
+   * - Registers, frames and interrupt
+     - 16
+     - ``top_control_tests.py``
+     - ``test_top_control.py``
+     - Registers, Frame arm, Interrupts, Meeting requests
+   * - Resets
+     - 7
+     - ``top_reset_tests.py``
+     - ``test_top_reset.py``
+     - Reset
 
-Six tests place a host write in a chosen cycle relative to an event of the block. They are
-``test_clear_meets_event``, ``test_arm_meets_frame_done``, ``test_arm_meets_stage_event`` and
-``test_arm_meets_list_mode_error`` in ``feature_tests.py``, and ``test_config_write_meets_frame_done`` and
-``test_link_enable_locked_in_frame`` in ``spec_tests.py``. Each test first measures the testbench latencies it needs.
-These are the cycles from a queued link packet to its trailer, from the trailer to ``irq_o`` and from issuing a write
-or a read to its handshake, and how many cycles ``irq_o`` follows ``INT_STATUS`` or a counter first shows its event.
-The last two are found with reads timed around an event (a read returns the value held in the cycle after its
-address was accepted). A write belongs to the cycle in which its address and data handshakes have both completed,
-and an event to the cycle before ``INT_STATUS`` or the counter first holds it.
+Every wrapper runs each of its tests in its own simulator invocation and folder of one 4-link build named ``top``,
+which the random seeds share, so the bench is built once for all areas (``top_parts.py``). A wrapper splits its tests
+into parts of about equal run time, one test class each, and ``--dist loadscope`` keeps each class on one worker. You
+run the parts of one area side by side with::
+
+    BX_BUILD=build python3 -m pytest dv/tests/top/test_top_link.py -q -n 3 --dist loadscope
+
+A wrapper fails at collection when its parts do not list every cocotb test of its file exactly once. A test that fails
+for a known reason is listed with that reason in the ``KNOWN_ISSUES`` of its wrapper.
+
+The 24-link targets, the configuration ranges and the random tests have sections of their own below.
+
+Frame checks
+------------
+
+Most tests end each frame with a frame check. It compares list mode, both histograms, the per-crystal dump and the
+per-link and per-stage counters with the model, and it fails when the stimulus leaves a single whose outcome depends
+on timing. The model takes a single that precedes ``T - HORIZON`` by more than 60,000 LSB as late, and also one that
+precedes it while every single the lane took since its last enable is later, because the lane floor then lies after
+it. A single that meets a full reorder buffer is an overflow. The model leaves other singles closer to the horizon,
+and overflows while a release may still be under way, as timing dependent, so a test that needs late singles or
+overflows places them well clear of those limits.
+
+The four re-enable tests, the three tests of dropped gate edge runs, ``test_gate_floor_ahead_of_timebase``,
+``test_swap_then_reenable`` and the five stress seeds also check event time order and stop on a cycle watchdog. In
+these tests a frame that lost records is checked as an ordered subset of the model's records, with its loss records
+equal to ``LOST_*`` and the close record's totals.
+Eight tests place their singles at calibrated times and energies and, next to the frame check, count what the rules
+of the specification give from those placements alone: ``test_group_depth_policies``,
+``test_sector_table_asymmetric``, ``test_drops_with_tof_ends``, ``test_saturation_while_merging``,
+``test_dump_with_disabled_link``, ``test_swap_racing_close``, ``test_lock_and_interrupt_rules`` and
+``test_full_ring_idle_timeout``. The areas below give the details.
+
+These checks run in every top-level test or every frame check, beside the tests named:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Feature
+     - Sections
+     - Checked by
+   * - AXI4 attributes of both masters (32-byte beats, INCR, cache and prot 0, IDs, single-beat histogram reads and
+       writes with full strobes, no burst across 4 KiB, no read of a line whose write waits for its response)
+     - Ports, Histogram
+     - every top-level test, through the checks of Port protocol checks; ``top_hist_tests.py::test_addresses_above_4gib``
+   * - No burst longer than 16 beats on either master
+     - Ports, List mode, Statistics
+     - every top-level test, through the checks of Port protocol checks and because the testbench memory stops the
+       test at such a burst; the memory model itself is checked by ``test_memory_model.py`` in ``dv/tests/model``
+   * - Record, status, producer and dump write bursts of at most 16 beats
+     - Descriptor ring, Statistics
+     - every top-level test, through the checks of Port protocol checks;
+       ``top_lmode_tests.py::test_list_mode_read_ids_and_stray_data``
+   * - Every output low while ``rst_ni`` is low
+     - Reset
+     - every test that brings the block up; ``top_reset_tests.py::test_reset_mid_traffic``
+   * - The sum rule of each class
+     - Histogram
+     - every frame check
+   * - Event, frame open and frame close records
+     - Records
+     - every frame check
+   * - Buffers completed when full and at frame close, status words and the producer index
+     - Descriptor ring
+     - every frame check
+   * - Every per-stage counter, and every per-link counter but ``PACKETS``, ``WATCHDOG``, ``TREADY_LOW`` and
+       ``OVERFLOWS``
+     - Counters
+     - every frame check
+   * - ``ENERGY_REJECTS``
+     - Calibration
+     - every frame check
+   * - The per-crystal dump and the per-link and per-stage copies
+     - Statistics
+     - every frame check; ``top_stats_tests.py::test_per_crystal_dump`` and the stress seeds of
+       ``top_control_tests.py``, ``top_lmode_tests.py`` and ``top_reset_tests.py``
+
+Independent checks
+------------------
+
+Some checks do not call the model but recompute part of it from the rules of the specification, so that a fault
+shared by the model and the RTL cannot pass both. They are kept together in ``dv/model/checks.py`` beside the model,
+each with a line giving the reason its test does not use the model. The timing-free rules of the random tests in
+``invariants.py`` are of the same kind and stay beside those tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Check
+     - What it recomputes
+     - Used by
+   * - ``accepted``
+     - The ``SECTOR_ACCEPT`` lookup of a sector pair (bit ``max(a, b)`` of row ``min(a, b)``)
+     - ``test_group_depth_policies``, ``test_sector_table_asymmetric``
+   * - ``decide``
+     - The window grouping of one opener: ``GROUPS``, ``OVERFLOWS`` at window depth M, ``MULTIPLES``, the discard and
+       highest policies, ``REJECTS`` by the sector table and ``PAIRS``
+     - ``test_group_depth_policies``, ``test_sector_table_asymmetric``
+   * - ``expected_engines``
+     - The prompt and delayed engine counters and pairs from the placed singles, in merge order (time, link), with
+       the ``DELAY`` copy for the delayed engine
+     - ``test_group_depth_policies``, ``test_sector_table_asymmetric``
+   * - ``spec_drop``
+     - The ring-difference and radial drop decision of a pair from the crystal positions and the geometry rules
+     - ``test_drops_with_tof_ends``, ``test_sector_table_asymmetric``
+   * - ``spec_bin``
+     - The TOF bin of a pair, ``min((2 TOF + B W) / 2W, B - 1)`` clamped at 0
+     - ``test_drops_with_tof_ends``
+   * - ``plane_sums``
+     - The signed plane sum of binned pairs, the ring-difference offset (sign-extended from 18 bits) plus both ring
+       indices, before the modulo
+     - ``test_plane_sum_below_zero``
+   * - ``stamped_for_swap``
+     - The inverse time calibration of each event, choosing the active or the shadow bank by whether the new-bank
+       time reaches the swap time ``S``
+     - ``test_swap_then_reenable``, the stress seeds
+   * - ``crossing_cycle``
+     - The cycle in which a lane enters the watchdog stall (time base more than ``WATCHDOG_LIMIT`` past its newest
+       time)
+     - ``test_watchdog_meets_accept``, ``test_watchdog_exit_and_reset_load``
+   * - ``format_cases``
+     - ``LINK_ERROR`` and the link counter moves of each hand-made packet, from the link format rules
+     - ``test_link_format_cases``
+   * - ``buffer_size``
+     - The bytes the block takes from a descriptor length field (bits 23:5, zero meaning 32 bytes)
+     - ``test_descriptor_ignored_bits``
+   * - ``with_losses``
+     - The list-mode records of a frame that lost events, with a loss record and a gate state record ahead of the
+       first record after each lost run, and the loss totals of the frame close record
+     - ``test_loss_counts_wrap``
+   * - ``lost_tail``
+     - The loss, gate state and frame close records of a frame whose ring runs full at a given capacity, with the
+       losses by class
+     - ``test_close_held_for_free_buffer``
+   * - ``delayed_by_crystal``
+     - The inverse time calibration of an event, with the bank chosen at the swap time as ``stamped_for_swap`` does
+     - random tests
+   * - ``watchdog_bounds``
+     - The fewest and most watchdog stalls of a link, from the items the receive model accepts and the stall rule
+       with its latency
+     - random tests
+   * - ``source_counters``
+     - The prompt histogram counters a point source can reach, tracing how the stimulus places its pairs before they
+       are binned with the model
+     - random tests (seed 223)
+   * - ``histogram_counters``
+     - The histogram size in counters (planes x N/2 x R x TOF bins)
+     - random tests
+   * - ``radial_bins``
+     - The histogram size of a range build (plane count from the ring count, N/2 x R x TOF bins x 2 bytes), so that
+       each histogram fits its span
+     - range builds
+   * - ``check_true_pairs``
+     - The list-mode event fields of a true pair (crystals in index order and TOF as the time difference in that
+       order)
+     - ``test_sustained_coincidences_24``, ``test_soak_coincidences_24``
+
+Link receive and time extension
+-------------------------------
+
+The 19 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
+and the link watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_link_format_cases``
+     - Packet formats, every framing rule, CRC errors on each packet type, ignored header and trailer bits, empty and
+       30-single packets, a single of another link, sequence numbers across their wrap and one repeated, and a
+       heartbeat too far from the time base, each with its counter and ``LINK_ERROR``. Then an epoch that leaves two
+       singles exactly 2^35 from ``R``, one LSB apart. The one at 2^35 extends downwards and is used, and the other
+       extends upwards and fails the time check.
+     - Link format, Receive checks, Time extension, Interrupts
+   * - ``test_link_errors_under_traffic``
+     - CRC, framing, sequence, range and time errors mixed into traffic, with their counters and every output equal
+       to the model.
+     - Receive checks
+   * - ``test_packet_count_cycle``
+     - The cycles in which ``PACKETS``, ``SINGLES``, ``TIME_ERRORS`` and ``CALIB_LATE`` count, and ``PACKETS``
+       exactly. Good heartbeat and singles packets on a quiet link are read from zero to four cycles after their
+       trailer handshake. A good packet counts in the second cycle after that handshake and a read returns the value
+       of the cycle after its address handshake, so the first read to see it samples three cycles after the trailer.
+       A single that fails the time check and one before a completed swap time count in ``TIME_ERRORS`` and
+       ``CALIB_LATE`` six and eight cycles after the trailer handshake.
+     - Receive checks, Time base sampling, Counters
+   * - ``test_late_tlast_and_heartbeat_extension``
+     - On link 2 inside a frame, packets whose ``tlast`` comes one and two words after the counted trailer. Then an
+       epoch far ahead of the time base, singles that extend from it and fail the time check, and a heartbeat near
+       the time base that is used without extension and brings the singles after it back. The link counters,
+       ``LINK_ERROR`` and the frame equal the model.
+     - Receive checks, Time extension
+   * - ``test_epoch_rollover_in_window``
+     - Time extension across epochs, in a frame across a 2^36 epoch boundary with pairs whose windows straddle it.
+     - Time extension
+   * - ``test_time_wrap_frame``
+     - The time wrap at 2^48, in a frame across the wrap of the time base with pairs whose windows straddle it.
+     - Time extension
+   * - ``test_time_check_boundaries``
+     - The time check and the watchdog exactly at ``WATCHDOG_LIMIT`` and one LSB past it. With the time base held,
+       singles and heartbeats exactly the limit ahead of and behind it pass the time check and those one LSB further
+       fail it. A lane whose newest time is exactly the limit behind stays out of the stall, and stalls once the time
+       base steps one LSB on.
+     - Time extension, Link watchdog
+   * - ``test_link_stalled_register``
+     - Watchdog stall and recovery on a silent link. Its ``LINK_STALLED`` bit is set, ``WATCHDOG`` counts exactly
+       one entry, and a heartbeat clears the bit.
+     - Link watchdog, Registers, Counters
+   * - ``test_link_silent_frame``
+     - Link 2 silent for a whole frame. Its lane stalls, with ``WATCHDOG`` and ``LINK_STALLED``, and the other links
+       are exact.
+     - Link watchdog
+   * - ``test_dead_link_rated_load``
+     - Link 1 dies at the arm while the others run 12 M singles/s. No healthy ``tready`` falls, and only link 1
+       stalls.
+     - Link watchdog
+   * - ``test_watchdog_meets_accept``
+     - A heartbeat on a silent link accepted from six cycles before to two cycles after the cycle in which the lane
+       would enter the stalled state. Accepted by that cycle it keeps the lane out of the stall, and accepted later
+       it finds the lane stalled, counted in ``WATCHDOG`` and raising ``LINK_WATCHDOG``.
+     - Link watchdog, Time base sampling, Interrupts
+   * - ``test_watchdog_exit_and_reset_load``
+     - A heartbeat on a stalled link that passes the time check and leaves ``N`` just past ``WATCHDOG_LIMIT``. It
+       ends the stall, and the lane stalls again two cycles later with one more ``WATCHDOG`` and ``LINK_WATCHDOG``. A
+       heartbeat at the time base then ends the stall for good. A reset with the link silent follows, whose stall
+       entry shows that ``N`` took the time base of the last cycle of reset.
+     - Link watchdog, Time base sampling, Reset
+   * - ``test_tready_low_on_full_buffer``
+     - A burst on link 0 while link 1 holds the merge back fills the lane, the reorder buffer and the receive
+       buffer. ``tready`` falls, ``TREADY_LOW`` counts exactly the low cycles seen at the port, and no single is lost.
+     - Receive checks, Counters
+   * - ``test_disable_with_full_receive_buffer``
+     - Link 0 disabled in cycle ``H`` while its receive buffer is full and ``tready`` low, because a silent link 1
+       holds the merge. ``tready`` is high from ``H + 3``, ``TREADY_LOW`` counts up to ``H + 1``, and the packets
+       whose trailer was taken by ``H`` count in ``PACKETS`` as the model gives. Enabled again on a quiet link, it
+       takes the next word as a header.
+     - Receive checks, Counters
+   * - ``test_link_disable_and_enable``
+     - A disabled link keeps ``tready`` high, counts nothing and never holds the merge, and once enabled again it is
+       exact from its first word.
+     - Receive checks
+   * - ``test_enable_resync_cases``
+     - The first word after an enable, between frames on a quiet link: a framing skip to ``tlast`` kept across a
+       disable with no word, a packet cut by a disable, a packet begun while disabled and ended after the enable, and
+       a whole packet sent while disabled, with any sequence number after the enable. The receive counters,
+       ``PACKETS`` included, equal the model after each case.
+     - Receive checks, Counters
+   * - ``test_reenable_counters``
+     - Enables and disables between 1 and 64 cycles before an arm, with singles in flight to the reorder buffer. It
+       runs the first four cases of ``top_merge_tests.py::test_reenable_before_arm`` and compares the counters of the
+       link enabled again with the model.
+     - Receive checks, Reorder
+   * - ``test_reenable_long_packets``
+     - Links disabled for a few cycles while they send long packets at a high rate, so the enable can come while
+       singles accepted before the disable are still on their way to the reorder buffer. The counters of the link
+       enabled again equal the model.
+     - Receive checks, Reorder
+   * - ``test_rated_load``
+     - 12 M singles/s per link with a memory latency of 120 cycles and backpressure, with no loss up to the window
+       engines.
+     - Receive checks, Reorder
+
+The receive counters of ``test_enable_resync_cases``, ``test_disable_with_full_receive_buffer`` and
+``test_time_check_boundaries`` are predicted by the link model of ``dv/model/link.py`` from the words the testbench
+sent. The boundary test holds the time base, so every time check and the watchdog compare with one known value.
+
+For a link disabled and enabled again, the model places each enable change at the cycle of its ``LINK_ENABLE`` write
+handshake and follows every payload word by its acceptance cycle. A write refused with SLVERR changes no enable in the
+model. The counters of the link must match the model with each disable applied exactly at its write handshake, but
+``RELEASED`` may fall short by the singles that the flush of the lane FIFO can catch, because that flush depends on
+timing the ports do not show.
+
+``test_watchdog_meets_accept`` takes every cycle from the Time base sampling table. It places each heartbeat's
+acceptance relative to the cycle in which the lane would enter the stalled state, two cycles after the first cycle
+whose time base is past the limit, and checks all nine outcomes of its sweep and the cycles in which the registers
+first show a stall.
+
+Calibration and bank swap
+-------------------------
+
+The 14 tests of ``top_calib_tests.py`` cover the calibration tables, the bank swap and the late check. Calibration
+fields at their ends and clamped energies are driven by ``top_window_tests.py::test_delayed_edges_and_class_order``,
+and ``ENERGY_REJECTS`` is compared in every frame check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_bank_swap_in_flight``
+     - A swap armed with a frame while singles stream on every lane around ``S``. Each single uses the bank its raw
+       time selects, and the singles after the lane completed the swap with a raw time before ``S`` count in
+       ``CALIB_LATE``.
+     - Bank selection
+   * - ``test_swap_at_exact_start``
+     - Singles at raw times ``S - 1``, ``S`` and ``S + 1`` of a swap frame. The one at exactly ``S`` and the one after
+       it use the new bank.
+     - Bank selection
+   * - ``test_swap_racing_close``
+     - Swap frames of one and three cycles of scanner time, each armed right after the previous frame done, with
+       singles at raw ``S - 1``, ``S`` and ``S + 1`` on every link. ``SWAP_DONE`` and the fall of ``SWAP_PENDING``
+       come no later than ``FRAME_DONE``, the next swap arm is accepted, and every frame equals the model.
+     - Bank selection, Frames, Meeting requests
+   * - ``test_late_check_expiry``
+     - Expiry of the late check at ``S + 2 * WATCHDOG_LIMIT``. Singles whose raw time precedes ``S`` are late checked
+       from two cycles before to two cycles after the time base reaches it. Before that cycle they count in
+       ``CALIB_LATE``, and from it on they reach the reorder buffer and are late behind the floor. A time base held one
+       LSB short keeps the check on, and a single whose time check already sees that time base fails it.
+     - Bank selection, Time base sampling
+   * - ``test_late_check_after_half_range``
+     - A frame more than 2^47 LSB (18.8 minutes) of time base after the last swap, so its singles precede the swap
+       time in serial order. No single counts in ``CALIB_LATE``, because the late check expired at twice
+       ``WATCHDOG_LIMIT`` after the swap. A frame in between keeps every gap between frames below 2^47 LSB.
+     - Bank selection, Time base sampling
+   * - ``test_frame_after_half_range_pause``
+     - A frame armed more than 2^47 LSB after the previous one closed, with the late check of that frame's swap long
+       expired. The frame equals the model and no single counts in ``CALIB_LATE``.
+     - Frames, Bank selection
+   * - ``test_swap_after_late_check_expiry``
+     - A swap that completes after its late check expired. ``HORIZON`` is 50,000 and ``WATCHDOG_LIMIT`` 20,000, so a
+       lane floor reaches ``S`` only once the time base is past ``S + 2 * WATCHDOG_LIMIT``. The time base is held there
+       while the swap is pending, and a heartbeat at ``S + HORIZON`` on each link completes it. Singles whose raw
+       time precedes ``S`` then pass calibration and ``CALIB_LATE`` stays 0. Each link sends one single whose new-bank
+       offset of 1023 puts it at the lane floor or after it, which is merged, and one with offset 0, which precedes
+       the floor and counts in ``LATE_SINGLES``.
+     - Bank selection, Time base sampling
+   * - ``test_swap_with_disabled_link``
+     - A swap armed while one link is disabled completes, and the disabled link takes the new bank as well.
+     - Bank selection
+   * - ``test_swap_then_reenable``
+     - A swap completes while a link is disabled, and the link, enabled again before the next arm, calibrates its
+       singles with the new bank. Both frames equal the model.
+     - Bank selection
+   * - ``test_calibration_staging``
+     - A high-word write takes the last staged low word, whatever link or entry that was for. A high-word write and a
+       refused low-word write leave the staged word as it was, and a read returns the shadow bank, never the staged
+       word.
+     - Registers, Bank selection
+   * - ``test_table_swap_refused_while_pending``
+     - Shadow writes refused while a swap is pending, a second swap arm refused with its ``ARM_ERROR`` bits, and
+       ``SWAP_DONE``. After the swap the shadow bank holds the previous active entries.
+     - Registers, Bank selection, Frame arm, Interrupts, Meeting requests
+   * - ``test_arm_while_swap_pending``
+     - Arms with and without ``CONTROL.SWAP`` while the swap of an armed frame is pending, refused with ``ARM_ERROR``
+       0x9 and 0x1. The frame then equals the model, with ``SWAP_DONE`` raised before ``FRAME_DONE``. With the time
+       base held, an arm with ``CONTROL.SWAP`` whose stop lies 2,000 LSB behind the time base is refused with bit 2
+       alone and changes nothing. A stop 2^24 LSB behind is refused and one 2^24 + 1 LSB behind is accepted.
+     - Frame arm, Interrupts, Meeting requests
+   * - ``test_swap_lead_limit``
+     - A swap at a lead of 2^47 - 2^24 refused with ``ARM_ERROR`` bit 2 and changing nothing, and one LSB less
+       accepted. The same lead, and one past 2^47, are accepted without the swap. The shadow bank reads the incoming
+       entries until the swap and the outgoing ones after it. Every frame is armed with no link enabled.
+     - Frame arm, Bank selection, Frames, Registers
+   * - ``test_calib_reserved_bits_and_arm_error``
+     - Every calibration entry written with bits 63:54 set. The writes are acknowledged, both words read back as
+       written, and a frame calibrated through those entries equals the model, which ignores the bits. An arm refused
+       for a zero frame length and the accepted arms after it each show their outcome to an ``ARM_ERROR`` read
+       presented right behind the response of the ``CONTROL`` write.
+     - Calibration, Frame arm
+
+``test_late_check_after_half_range`` and ``test_frame_after_half_range_pause`` jump the time base by 2^46 LSB at a
+time with every link quiet, as the time tag test does, instead of running 18.8 minutes. The window engines receive no
+item between frames, so a continuous time base would give them the same input.
+
+``test_late_check_expiry`` takes every cycle from the Time base sampling table. It holds the time base still, steps
+it forward, and predicts each single with the model from the time base of the cycles its time check and its late
+check sample. It arms its swap frames at the shortest lead and then steps the held time base to one LSB before ``S``.
+
+A single whose raw time precedes ``S`` fails the time check once the time base is more than ``WATCHDOG_LIMIT`` past
+it, so ``test_swap_after_late_check_expiry`` steps the held time base back to ``S`` after the swap has completed and
+the late check has expired, and sends the singles then.
+
+``test_swap_lead_limit`` holds the time base and disables every link, so each of its frames opens and closes at the
+arm and a start 2^47 LSB ahead costs no simulation time. ``test_swap_racing_close`` polls ``STATUS`` and then
+``INT_STATUS``, so the read that first shows ``ARMED`` clear must also show ``SWAP_PENDING`` clear and the read after
+it ``SWAP_DONE`` set.
+
+Reorder
+-------
+
+The 3 tests of ``top_reorder_tests.py`` cover late singles and reorder overflow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_late_singles_and_reorder_overflow``
+     - Singles far behind their lane floor dropped as late, and a burst of 40 singles on one link that overflows its
+       reorder buffer, counted exactly in the link's ``OVERFLOWS``, and a window group.
+     - Reorder, Coincidence engines, Counters
+   * - ``test_reorder_overflow_order``
+     - A full reorder buffer meeting a single older than every held one releases that single and raises the floor, so
+       the older singles behind it are late. At equal times it releases the held single, so the equal-time singles
+       keep their arrival order into the window engine.
+     - Reorder
+   * - ``test_late_behind_new_threshold``
+     - A single just behind a ``T - HORIZON`` that the item before it moved one cycle earlier. Nothing the lane holds
+       is earlier than that single, so it precedes the lane floor, counts in ``LATE_SINGLES`` and never reaches the
+       merge. On link 0 the single follows a heartbeat behind 30 singles that fill the receive buffer, and on link 1
+       it follows the first single of its packet. On link 3 the second single lies exactly at the new
+       ``T - HORIZON`` and is kept.
+     - Reorder
+
+Merge and frame gate
+--------------------
+
+The 7 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
+``BEFORE_START`` and ``AFTER_STOP``, are checked by ``top_stats_tests.py::test_per_crystal_dump``, and a frame armed
+with no link enabled is also run by ``top_control_tests.py::test_config_write_meets_frame_done`` and
+``top_calib_tests.py::test_swap_lead_limit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_identical_stamps``
+     - Merge order at equal calibrated times, on different links and within one link.
+     - Merge and frame gate
+   * - ``test_between_frames_and_silent_frame``
+     - Singles before the first arm count as ``BETWEEN_FRAMES``, and a frame of a few cycles that no single reaches
+       still opens, closes, dumps and raises ``FRAME_DONE``.
+     - Frames
+   * - ``test_frame_with_no_link``
+     - A frame armed with every link disabled opens and closes at once and raises ``FRAME_DONE``.
+     - Frames
+   * - ``test_arm_lead_after_enable``
+     - A frame armed right behind the enable of link 3, with the time base held and singles calibrated up to 1023 LSB
+       ahead of it passing the merge. An arm at a lead of 64 LSB is refused with ``ARM_ERROR`` bit 2 and changes
+       nothing. An arm at the shortest lead of 2^10 LSB is accepted, and its frame holds every single sent inside it
+       and counts none in ``AFTER_STOP``.
+     - Frames, Frame arm
+   * - ``test_reenable_before_arm``
+     - A link disabled and enabled again 1 to 64 cycles later while its source keeps sending, with singles in flight
+       to the reorder buffer, and a frame armed at once with its start close to the time base. Every single inside the
+       frame equals the model.
+     - Receive checks, Reorder, Frames
+   * - ``test_reenable_random``
+     - Random links, gaps, double toggles, packet cuts and leads of the enable before an arm.
+     - Receive checks, Reorder
+   * - ``test_gate_floor_ahead_of_timebase``
+     - A frame passed with no item while the merge floor leads the time base. Every lane sends heartbeats 40,000 LSB
+       ahead of the time base with ``HORIZON`` 1. A frame whose stop lies before the next floor opens and closes at
+       once with nothing inside, when the floor taken before the arm is inside the frame, when it is just before the
+       start, and when a link enabled just before the arm steps the floor back behind the start. A normal frame
+       follows.
+     - Frames
+
+The enable changes of the two re-enable tests are placed in the model as Link receive and time extension describes.
+
+``test_gate_floor_ahead_of_timebase`` sends its heartbeats beyond the rule that the time base leads every raw stamp,
+because within that rule the merge floor cannot lead the time base by more than the calibration offset. The model
+predicts its frames from the merge floor and the last item taken before each arm.
+
+``test_arm_lead_after_enable`` holds the time base still, because at the steady rate of 325.5 LSB per cycle every item
+that can pass the gate before the enabled lane's first floor lags the time base of the arm by more than 1023 LSB, so
+no lead would let the frame open early. With the time base held, a lead below 1024 LSB would let the frame open on a
+ramp single and close at that floor.
+
+Window engines
+--------------
+
+The 7 tests of ``top_window_tests.py`` cover the prompt and delayed window engines, their policies and the sector
+table. A window group overflow is also reached by ``top_reorder_tests.py::test_late_singles_and_reorder_overflow``
+and by ``test_top_ranges.py::test_range_build``, and a full delay line only by the range builds ``min5`` and
+``ends4`` (Configuration ranges).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_e2e_point_and_line``
+     - Take-all, in one frame of a point and a line source with randoms, checked exactly against the model.
+     - Coincidence engines
+   * - ``test_window_edge``
+     - The prompt window edge. Singles exactly on the edge are inside, and one LSB beyond are outside.
+     - Coincidence engines
+   * - ``test_delayed_edges_and_class_order``
+     - Delayed partners at ``u - t'`` of -1, 0, ``W`` and ``W + 1``, prompt and delayed pairs at one event time, and
+       calibration entries at the ends of their fields, with energies clamped and the energy window. A second frame
+       has ``RADIAL_BINS`` at or above ``TRANSAXIAL_COUNT`` and pairs of one crystal in both classes.
+     - Coincidence engines, Calibration, Geometry, Meeting requests
+   * - ``test_policies_sectors_and_delay``
+     - Discard and highest on both engines with directed multiples and a tie, a sparse sector table, two ``DELAY``
+       and ``PROMPT_WINDOW`` settings, and host table reads and shadow calibration writes while singles and pairs use
+       the tables.
+     - Coincidence engines, Meeting requests
+   * - ``test_group_depth_policies``
+     - Groups of ``M - 2`` to ``M + 1`` partners under discard, take-all and highest on both engines, with singles at
+       one time and on the window edge, ties in energy decided in link order, and delayed partners at ``u - t'`` of 0,
+       100, 250 and ``W``, at ``W`` of 500 and 1000 with ``DELAY`` of 12,500 and 2,500.
+     - Coincidence engines
+   * - ``test_sector_accept_lower_bits``
+     - ``SECTOR_ACCEPT`` bits below the diagonal, which accept nothing. Row 2 bit 0 is set while row 0 bit 2 is clear,
+       so the pairs of sectors 0 and 2 are refused, and row 1 bit 3 accepts sectors 1 and 3 while row 3 bit 1 is
+       clear. Both pair kinds are present and the frame equals the model.
+     - Coincidence engines, Registers
+   * - ``test_sector_table_asymmetric``
+     - A sector table accepting 0-0, 0-3, 1-2 and 2-2 only, with a bit below the diagonal set, against every ordered
+       link pair, highest multiples whose top-energy partner is refused or whose accepted partners tie, and delayed
+       take-all groups on every link.
+     - Coincidence engines, Registers
+
+``test_group_depth_policies`` and ``test_sector_table_asymmetric`` compare every engine counter, the drop counters and
+the pair, TOF and bin of each event with the count from their placed singles.
+
+LOR and TOF binning
+-------------------
+
+The 5 tests of ``top_lor_tests.py`` cover canonical order, the geometry, TOF bins and the sinogram index. The range
+builds run 1 and 41 TOF bins (``test_top_ranges.py::test_range_build``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_lor_binning_cases``
+     - Directed pairs for canonical order, the TOF sign, both outer TOF bins and the bin edges, the view wrap, and
+       ring and radial drops, at an even TOF bin count, and delayed pairs into a counter near saturation.
+     - Binning, Histogram
+   * - ``test_drops_with_tof_ends``
+     - Ring and radial drops, both on one pair and each rule at its edge, beside prompt and delayed pairs at TOF 0,
+       ``-W`` and ``W`` and either side of the clamped bin edges, at 41 bins of 1 LSB and of 25 LSB.
+     - Geometry, TOF bin
+   * - ``test_tof_bin_edges``
+     - Prompt pairs with TOF values on both sides of the bin edges at widths of 1023, 3, 997, 1 and 512 (41, 41, 2, 41
+       and 3 bins, a window of 1000), one frame each.
+     - TOF bin
+   * - ``test_module_base_beyond_n``
+     - ``MODULE_BASE`` of 120 and 4095 with N of 64 and R of 63, values that leave positions at N or more after the
+       one subtraction and take base plus transaxial index past 4095. The pairs, drops, histograms and list mode
+       follow the geometry rules as written and equal the model.
+     - Geometry
+   * - ``test_plane_sum_below_zero``
+     - Plane sums below zero. The plane offsets put the sums of the four rings on both sides of zero, down to -2^17
+       and up to 2^17, and a point source in each ring gives prompt and delayed pairs whose plane wraps modulo 2^18.
+     - Geometry, Sinogram index
+
+``test_drops_with_tof_ends`` compares every engine counter, the drop counters and the pair, TOF and bin of each event
+with the count from its placed singles.
+
+Histogram cache and its master
+------------------------------
+
+The 8 tests of ``top_hist_tests.py`` cover the histogram cache, saturation and the histogram master. Saturation is
+also reached by ``top_lor_tests.py::test_lor_binning_cases``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_back_to_back_bin``
+     - Two and more increments to one counter back to back, and increments into a counter near saturation, with
+       ``SATURATED_PROMPT`` and ``SATURATED_DELAYED``.
+     - Histogram
+   * - ``test_saturation_while_merging``
+     - Counters 0 to 6 counts short of 65,535 and at it, hit while their lines wait 400 cycles for the read under 30%
+       memory backpressure, so increments merge into MSHRs and saturate in the refill, and hit again once the line is
+       cached, for both classes.
+     - Histogram
+   * - ``test_two_frames_same_histogram_base``
+     - Two frames on one base, with the host editing the histogram between them.
+     - Histogram
+   * - ``test_memory_stall_no_deadlock``
+     - Long stalls of both memories while pairs are held. The frame completes and stays exact.
+     - Histogram
+   * - ``test_addresses_above_4gib``
+     - Every memory base above 4 GiB with its ignored low bits set, the delayed histogram wrapping at 2^40, and the
+       ring, the buffers and the dump crossing 4 KiB. Both histograms, list mode and the dump equal the model, bursts
+       split at each boundary, and status and producer writes strobe only their word.
+     - Ports, Histogram, Descriptor ring
+   * - ``test_axi_error_responses``
+     - Error responses on both masters, counted and raising ``HIST_ERROR`` and ``LMODE_ERROR``, with their data used.
+     - Histogram, Errors, Interrupts
+   * - ``test_stray_histogram_read_data``
+     - Three histogram read beats with no read outstanding for their IDs, in the middle of a frame's misses. Each is
+       dropped and counted in ``HIST_ERRORS``, ``HIST_ERROR`` is raised, and the histograms equal the model.
+     - Histogram, Errors
+   * - ``test_stray_write_responses``
+     - Write responses with no write outstanding, two on each master, dropped and counted in ``HIST_ERRORS`` and
+       ``LMODE_ERRORS`` and raising ``HIST_ERROR`` and ``LMODE_ERROR``, while the frame around them equals the model.
+       The first comes after the arm and before the frame opens, and the second in the cycle after the response of
+       the last write the memory has taken.
+     - Histogram, Descriptor ring, Errors, Interrupts
+
+``test_saturation_while_merging`` predicts the end value of every preloaded counter and both ``SATURATED_*`` counts
+from its placements. ``test_stray_histogram_read_data`` holds every ready of the bench memory low while its
+beat is presented, so no read address can take the beat's ID first.
+
+``test_stray_write_responses`` holds every ready of the bench memory low and holds back the memory's own write
+responses until every write taken has its address and data in and the master presents a further write address. The
+stray response then follows the last due response, so no write is outstanding in its cycle by the rule of either
+master.
+
+List mode and the host ring
+---------------------------
+
+The 28 tests of ``top_lmode_tests.py`` cover records and tags, gate edges, the descriptor ring and loss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_time_tags``
+     - A frame longer than 1 ms gets its time tag at ``S + 125,000,000``, with the time base jumping across the quiet
+       middle of the frame.
+     - Records
+   * - ``test_tags_frame_without_links``
+     - A frame two tag periods and one LSB long, armed with no link enabled. Its open and close items reach list mode
+       back to back, and both time tags are written between the frame open and frame close records.
+     - Records
+   * - ``test_time_tag_lost_on_full_ring``
+     - A frame of two tag periods with no link enabled meets a ring with room for two records. The second tag is lost
+       and counted as an other record ahead of the held frame close record. Once the host returns the buffers, a loss
+       record and a gate state record with the levels of an edge before the frame come ahead of the frame close
+       record, and ``FRAME_DONE`` follows.
+     - Records, Loss
+   * - ``test_gate_tags``
+     - Gate edges before, during and after a frame. The edges inside the frame are written as gate tags in time
+       order.
+     - Records
+   * - ``test_gate_edge_before_far_start``
+     - A frame armed without ``CONTROL.SWAP`` with its start 2^47 + 2^30 LSB ahead of the time base, and a gate edge
+       just after the arm. The edge is stamped before the start, so it only updates the gate levels, and the three
+       edges stamped inside the frame are written as gate tags.
+     - Records
+   * - ``test_gate_edge_after_early_open``
+     - The time base held 500 LSB before the start of an armed frame, which singles calibrated up to 1023 LSB ahead
+       of it open. A gate edge in that held time only updates the gate levels, and the three edges stamped inside the
+       frame once the time base runs again are written as gate tags.
+     - Records
+   * - ``test_gate_edge_fifo_full``
+     - A burst of 40 gate edges on consecutive cycles inside a frame. The 16-entry gate-edge FIFO keeps the first 16,
+       and the other 24 are dropped, counted in ``LOST_OTHER``, reported at the last of them by a loss record and a
+       gate state record, and raise ``LMODE_LOSS``. The edges after the burst are written again.
+     - Records, Loss, Interrupts
+   * - ``test_gate_edges_between_frames``
+     - Twenty-four gate edges before a frame hold no room in the gate-edge FIFO, so an edge 20 cycles after the start
+       is written as a gate tag and nothing is lost. The first record with gate levels carries the levels after the
+       dead time.
+     - Records
+   * - ``test_gate_edges_dropped_outside_frame``
+     - Bursts of 24 gate edges with no frame armed and between an arm and its start, neither counted in
+       ``LOST_OTHER`` nor raising ``LMODE_LOSS``. The gate state records behind later event losses carry the levels of
+       the last dropped edge.
+     - Records, Loss, Errors
+   * - ``test_gate_drops_across_arm``
+     - A run of dropped gate edges from before an arm into the frame. The frame's loss record counts what
+       ``LOST_OTHER`` counts, and its gate state record gives the levels after the last dropped edge.
+     - Records, Loss
+   * - ``test_gate_drops_across_close``
+     - A run of dropped gate edges from inside a frame to after its stop. The loss records add up to ``LOST_OTHER``
+       and the close record's totals, the levels the host reads are right at the close, and the next frame writes
+       every one of its edges.
+     - Records, Loss
+   * - ``test_gate_drops_between_frames``
+     - A run of dropped gate edges between two frames, the next with edges from its first cycles on. Every edge
+       stamped inside that frame is a gate tag or counted in ``LOST_OTHER``, the loss records add up to
+       ``LOST_OTHER``, and the levels the host reads are right.
+     - Records, Loss
+   * - ``test_idle_completion``
+     - Sparse events in long buffers, completed by ``IDLE_TIMEOUT`` with the idle bit and each raising
+       ``BUFFER_DONE``, and the last by the frame close with the frame end bit. Each status write follows its data
+       responses, and each producer write follows its status response.
+     - Descriptor ring, Meeting requests, Interrupts
+   * - ``test_idle_timeout_meets_record``
+     - Events that reach list mode alone or in twos and threes, ``IDLE_TIMEOUT - 2`` to ``IDLE_TIMEOUT + 2`` cycles
+       apart. A record that arrives in the cycle the idle count runs out goes into the buffer and starts the count
+       again, and one a cycle later starts a new buffer, as the model groups them.
+     - Descriptor ring, Meeting requests
+   * - ``test_zero_length_descriptor``
+     - Descriptors of zero length, filled as 32-byte buffers of two records.
+     - Descriptor ring
+   * - ``test_descriptor_ignored_bits``
+     - Descriptors with address bits 63:40 and 4:0 set, length bits 31:24 set, and lengths below 32 and off the
+       32-byte grid. Every buffer is filled to its rounded size or ends the frame, and no beat lands past that size.
+     - Descriptor ring
+   * - ``test_descriptor_ownership``
+     - Ownership, with ``RING_CONSUMER`` starting below zero and crossing 2^32. The host holds each buffer with a trap
+       descriptor in its slot and writes the real one just before it advances ``RING_CONSUMER``, which trails the
+       buffers taken by five, so the block owns three of eight descriptors. One buffer is held until the ring runs
+       full and events are lost. No descriptor is read before the first arm, and no record reaches the trap.
+     - Descriptor ring
+   * - ``test_descriptor_index_wrap``
+     - The block's descriptor index across 2^32. Buffers 2^32 - 2 to 3 land in their slots with their status words,
+       and the producer index and ``RING_PRODUCER`` wrap to zero and on. With ``RING_CONSUMER`` at 2^32 - 1 the block
+       fills the four buffers it owns, reads no fifth descriptor and writes no held buffer until ``RING_CONSUMER``
+       passes zero.
+     - Descriptor ring
+   * - ``test_ring_moved_between_frames``
+     - A new ring base, size and set of buffers written between two frames. The descriptors read ahead from the old
+       ring are dropped, and the second frame's records land in the new buffers only.
+     - Descriptor ring, Meeting requests
+   * - ``test_descriptor_read_errors``
+     - SLVERR on the first three descriptor reads after an arm. Their data are used, so the records land as the model
+       predicts, and each response counts in ``LMODE_ERRORS`` and raises ``LMODE_ERROR``.
+     - Descriptor ring, Errors
+   * - ``test_list_mode_read_ids_and_stray_data``
+     - Descriptor read data with ID 0x1B, which the block does not check, and between frames a read beat with no
+       read outstanding, dropped, counted in ``LMODE_ERRORS`` and raising ``LMODE_ERROR``. No list-mode write burst,
+       of records or of the dump, is longer than 16 beats.
+     - Descriptor ring, Errors, Interrupts, Statistics
+   * - ``test_small_buffers_write_stall``
+     - Write addresses held back by the memory from before an arm until the frame close record reaches list mode,
+       with three rings in turn: 64 buffers of 32 bytes, 32 buffers of 64 bytes that each start on the last beat of a
+       4 KiB page, and 8 buffers of 32 bytes. No record is lost while the ring owns a buffer with room and the
+       64-record queue has room. In the third frame the records after the first 16 are lost, and the frame close
+       record waits for a returned buffer behind a loss record and a gate state record.
+     - Descriptor ring, Loss
+   * - ``test_ring_fills_mid_frame``
+     - The host stops returning buffers in mid-frame, so records are lost and counted. The events written are an
+       ordered subset of the model's, written plus lost equals the model's count of each class, and the histograms
+       stay exact.
+     - Loss
+   * - ``test_close_held_for_free_buffer``
+     - No buffer is returned during a frame, so the ring is full at frame close. The records past the ring are lost
+       and counted in ``LOST_*`` with their loss and gate state records, the frame close record waits for the one
+       buffer then returned, and ``FRAME_DONE`` follows it.
+     - Loss
+   * - ``test_full_ring_idle_timeout``
+     - A ring of two 4-record buffers with a 60-cycle idle timeout, held twice in the frame, so buffers complete idle
+       next to a full ring and records are lost. The loss records, close totals and ``LOST_*`` agree.
+     - Descriptor ring, Loss
+   * - ``test_stress_small_ring_seed_19``
+     - Back-to-back frames with random host requests between them on a ring of four 256-byte buffers that the host
+       holds now and then, so records are lost and frame close records wait for a buffer, seed 19.
+     - Loss
+   * - ``test_loss_totals_saturate``
+     - Frame close loss totals saturating at 2^24 - 1 while ``LOST_PROMPT`` and ``LOST_DELAYED`` count on past it.
+     - Records, Loss
+   * - ``test_loss_counts_wrap``
+     - A loss run whose counts, ``LOST_PROMPT`` and ``LOST_DELAYED`` pass 2^32 and wrap, reading the same as
+       per-stage counters 22 and 23, with the frame close totals held at 2^24 - 1.
+     - Loss, Registers
+
+Gate edges dropped by a full gate-edge FIFO are reported by a loss record and a gate state record at the stamp of the
+last of them, and ``test_gate_edge_fifo_full`` compares the whole record stream, that pair included, with the model.
+In ``test_full_ring_idle_timeout`` the events are an ordered subset of the model's, and every buffer must end full, at
+frame close or idle, exactly one of them. The stray read beat of ``test_list_mode_read_ids_and_stray_data`` is
+presented with every ready of the bench memory held low, so no descriptor read can be issued in its cycle.
+
+``test_small_buffers_write_stall`` holds ``m_axi_lmode_awready`` low through ``lmode_aw_hold``, a variable of the
+testbench that it sets through the simulator, and no write address may be taken during the hold. A frame armed with no
+link enabled closes at once, so a frame two tag periods long costs ``test_tags_frame_without_links`` no simulation
+time, while running the time base through one tag period would take about 384,000 cycles.
+
+``test_idle_timeout_meets_record`` drives links 0 and 2 alone and places every heartbeat itself, so each pair reaches
+list mode a fixed number of cycles after the heartbeats that pass the floor over it. It compares the buffers with the
+grouping the model gives and checks that the data burst of every buffer completed idle follows its last trigger by the
+same number of cycles. The specification gives no cycle in which a record goes into its buffer, so that number is
+bounded below only. A record goes in no earlier than the cycle after its trigger is accepted. Each idle buffer's status
+write must therefore come after the cycle ``IDLE_TIMEOUT`` cycles later, and a padded last beat no earlier than that
+cycle.
+
+Three tests start from counts loaded into the simulator's copy of the list-mode flops, because reaching them by
+counting takes 2^24 lost events or 2^32 buffers. In each, the model starts from the loaded values.
+
+* ``test_loss_totals_saturate`` loads the frame loss totals of the frame close record (``frame_lost_prompt_q`` and
+  ``frame_lost_delayed_q`` in ``bx_lmode_place``) and the ``LOST_PROMPT`` and ``LOST_DELAYED`` counters
+  (``counters_q`` 2 and 3 in ``bx_lmode``) after the frame open record has been completed alone by the idle timeout
+  and before the first single of the frame is stamped.
+* ``test_descriptor_index_wrap`` loads every flop that holds the descriptor index (``fetch_index_q`` and
+  ``receive_index_q`` in ``bx_lmode_fetch``, ``buffer_index_q`` and ``next_index_q`` in ``bx_lmode_place``,
+  ``producer_q`` and ``producer_shown_q`` in ``bx_lmode_write``) after reset and before the first arm, when no
+  descriptor has been read.
+* ``test_loss_counts_wrap`` loads the run counts (``since_prompt_q`` and ``since_delayed_q``), the frame loss totals
+  and the ``LOST_PROMPT`` and ``LOST_DELAYED`` counters at the first record dropped in its frame, adding the same
+  amounts to the counts and counters, and the model adds them to the first loss record and the registers.
+
+In the first two, a register read checks the load before the test goes on.
+
+Statistics dump
+---------------
+
+The 3 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counters it copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_per_crystal_dump``
+     - Two frames with singles before the start and after the stop, counted in ``BEFORE_START`` and ``AFTER_STOP``.
+       Each dump holds exactly the singles inside its own frame, with the per-link and per-stage copies.
+     - Statistics, Frames
+   * - ``test_dump_with_disabled_link``
+     - A frame with link 2 disabled while its source keeps sending. The dump writes every beat once, link 2's
+       crystals stay at zero, and its per-link counters stand still.
+     - Statistics, Receive checks
+   * - ``test_counters_wrap``
+     - Per-link and per-crystal counters wrapping at 2^32, with the neighbours of a per-crystal counter in the same
+       RAM word unchanged.
+     - Counters, Statistics
+
+``test_counters_wrap`` loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal
+RAM word, because a wrap by counting would take 2^32 events. ``test_dump_with_disabled_link`` leaves link 2 out of the
+model's link counters, because the link counts heartbeats from reset until the testbench disables it, and requires
+them unchanged across the frame instead.
+
+Registers, frames and interrupt
+-------------------------------
+
+The 16 tests of ``top_control_tests.py`` cover the register map, the configuration lock, the frame arm, the interrupt
+and host requests that meet events of the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_register_access_rules``
+     - Reset values, SLVERR cases, masks, W1C, ``irq_o``, the configuration lock, ``TIMEBASE_LO`` and the latched
+       ``TIMEBASE_HI``, and ``FRAME_DONE``, ``ARM_REFUSED`` and ``INIT_DONE``.
+     - Registers, Interrupts
+   * - ``test_register_range_walk``
+     - Every writable register written with its field value, the field + 1, all ones and its range ends, and
+       ``RADIAL_BINS`` against the held ``TRANSAXIAL_COUNT``. The response and the read-back follow the register
+       model.
+     - Registers
+   * - ``test_table_access_rules``
+     - Crystal map writes drop bits 31:16, ring-difference entries keep all 32 bits, and a table write with partial
+       strobes is refused and changes nothing. A refused calibration low word is not staged, the last entry of each
+       table window is mapped and the offset past the crystal map is not, and address bits 31:24 are ignored on
+       writes.
+     - Registers
+   * - ``test_lock_and_interrupt_rules``
+     - Every locked register and table, entries at or above L included, written in an open frame under traffic and
+       refused with its value kept, and unlocked writes taken. An arm refused in the frame, ``irq_o`` against
+       ``INT_ENABLE``, W1C writes of zero and of bits above 9, and the locked writes taken after frame done.
+     - Registers, Interrupts, Frame arm
+   * - ``test_link_enable_locked_in_frame``
+     - A ``LINK_ENABLE`` write that would disable link 3 in an open frame with traffic gets SLVERR and changes
+       nothing, and the same write after frame done is taken. ``LINK_ENABLE`` writes right behind an arm's write
+       handshake and in the cycle before and the cycle of frame done are refused, and one in the cycle after frame
+       done is taken.
+     - Registers, Meeting requests
+   * - ``test_timebase_latch_and_tags``
+     - ``TIMEBASE_HI`` keeps the bits latched by the ``TIMEBASE_LO`` read across a jump of the time base. In a frame
+       of two tag periods, gate edges stamped exactly at the start and at the first tag time are written, the second
+       after its tag, and an edge stamped exactly at the stop is not.
+     - Registers, Records
+   * - ``test_host_port_and_reset_cases``
+     - A read and a write pending in one cycle, with the read served ahead of a write whose data are held back. Arms
+       refused for a start already passed and a stop before the start, ``STATUS.ARMED``, ``OPEN`` and ``CLOSING`` as
+       the host reads them, a lane that takes ``R`` from the time base while stalled, and a reset in a link packet
+       whose source carries on and in a host write, which gets no response.
+     - Meeting requests, Frame arm, Link watchdog, Reset
+   * - ``test_swap_without_arm``
+     - ``CONTROL.SWAP`` written without ``ARM`` is acknowledged with OKAY and arms nothing, with no frame, no pending
+       swap and no interrupt source, and the shadow bank still takes writes.
+     - Meeting requests
+   * - ``test_clear_meets_event``
+     - A W1C write to ``LINK_ERROR`` from two cycles before to two cycles after the cycle in which a CRC error raises
+       the bit. The bit stays set unless the write comes later.
+     - Meeting requests, Interrupts
+   * - ``test_arm_meets_frame_done``
+     - An arm from two cycles before to two cycles after the cycle that raises ``FRAME_DONE``, refused with
+       ``ARM_ERROR`` bit 0 up to and including that cycle and accepted after it.
+     - Meeting requests, Frame arm
+   * - ``test_config_write_meets_frame_done``
+     - ``HORIZON`` writes from two cycles before to two cycles after the cycle that raises ``FRAME_DONE``, refused as
+       locked up to and including that cycle and taken after it. Reads of ``STATUS`` and ``INT_STATUS`` timed around
+       that cycle see ``ARMED`` fall in the cycle ``FRAME_DONE`` is set. Each frame is armed with no link enabled and
+       writes only its open and close records.
+     - Meeting requests, Frame arm, Frames
+   * - ``test_arm_meets_stage_event``
+     - An accepted arm from six cycles before to two cycles after the cycle in which a stray histogram beat counts in
+       ``HIST_ERRORS``. The arm clears the counter in the third cycle after its handshake, so the beat is cleared when
+       it counts in that cycle or before and is counted when it counts later.
+     - Meeting requests, Counters
+   * - ``test_arm_meets_list_mode_error``
+     - The same sweep around an error response to a descriptor read, which counts in ``LMODE_ERRORS`` through a late
+       register.
+     - Meeting requests, Counters
+   * - ``test_stress_seed_5``
+     - Back-to-back frames with random host requests between them, memory backpressure and a reset in a frame, seed
+       5.
+     - Frame arm, Reset, Descriptor ring
+   * - ``test_stress_seed_12``
+     - The same as ``test_stress_seed_5``, seed 12.
+     - Frame arm, Reset, Descriptor ring
+   * - ``test_stress_seed_4``
+     - The same with 10% ready gaps and a 300-cycle read latency, seed 4.
+     - Frame arm, Reset, Descriptor ring
+
+Six tests place a host write in a chosen cycle relative to an event of the block: ``test_clear_meets_event``,
+``test_arm_meets_frame_done``, ``test_arm_meets_stage_event``, ``test_arm_meets_list_mode_error``,
+``test_config_write_meets_frame_done`` and ``test_link_enable_locked_in_frame``. Each test first measures the
+testbench latencies it needs. These are the cycles from a queued link packet to its trailer, from the trailer to
+``irq_o`` and from issuing a write or a read to its handshake, and how many cycles ``irq_o`` follows ``INT_STATUS`` or
+a counter first shows its event. The last two are found with reads timed around an event (a read returns the value
+held in the cycle after its address was accepted). A write belongs to the cycle in which its address and data
+handshakes have both completed, and an event to the cycle before ``INT_STATUS`` or the counter first holds it.
 
 Each test then sweeps the write from two cycles before the event (six for a counter) to two cycles after it, except
 ``test_link_enable_locked_in_frame``, which places its writes at exactly -1, 0 and +1. ``test_clear_meets_event``,
@@ -325,494 +1296,58 @@ write response of the last statistics dump burst, so frame done follows its rele
 Every sweep but that of ``test_clear_meets_event`` runs with every link disabled, so each frame opens and closes at
 its arm.
 
-The two tests past half the time range jump the time base by 2^46 LSB at a time with every link quiet, as the time
-tag test does, instead of running 18.8 minutes. The window engines receive no item between frames, so a continuous
-time base would give them the same input.
+Resets
+------
 
-Gate edges dropped by a full gate-edge FIFO are reported by a loss record and a gate state record at the stamp of the
-last of them, and ``feature_tests.py::test_gate_edge_fifo_full`` compares the whole record stream, that pair included,
-with the model.
+The 7 tests of ``top_reset_tests.py`` cover the reset, the initialization sweep and the values loaded from the time
+base of the reset. A reset in a link packet and in a host write is run by
+``top_control_tests.py::test_host_port_and_reset_cases``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 16 44
+   :widths: 28 52 20
 
-   * - Feature
-     - Section
-     - Top-level tests
-   * - AXI4 attributes of both masters (32-byte beats, INCR, cache and prot 0, IDs, single-beat histogram reads and
-       writes with full strobes, no burst across 4 KiB, no read of a line whose write waits for its response)
-     - Ports, Histogram
-     - every top-level test, through the checks of Port protocol checks; ``spec_tests.py::test_addresses_above_4gib``
-   * - No burst longer than 16 beats on either master
-     - Ports, List mode, Statistics
-     - every top-level test, through the checks of Port protocol checks and because the testbench memory stops the
-       test at such a burst; the memory model itself is checked by ``test_memory_model.py`` in ``dv/tests/model``
-   * - Every output low while ``rst_ni`` is low
+   * - Test
+     - What it checks
+     - Sections
+   * - ``test_reset_mid_traffic``
+     - A reset during a loaded frame, with every output low while ``rst_ni`` is low, link ``tready`` and a host
+       access on every port in the first cycle after reset, ``RING_PRODUCER`` back at zero, and a clean frame after
+       it.
      - Reset
-     - every test that brings the block up; ``top_tests.py::test_reset_mid_traffic``
-   * - Link ``tready`` and a host access in the first cycle after reset
-     - Reset
-     - ``feature_tests.py::test_reset_alone_first_access``, ``top_tests.py::test_reset_mid_traffic``,
-       ``top_tests.py::test_r4_arm_after_reset``
-   * - A reset in mid-traffic, in a link packet and in a host write, ``RING_PRODUCER`` back at zero
-     - Reset
-     - ``top_tests.py::test_reset_mid_traffic``, ``spec_tests.py::test_host_port_and_reset_cases``,
-       ``probe_tests.py::test_stress_reset_in_close_seed_23``
-   * - A reset during the statistics dump, and the sweep clearing every counter
+   * - ``test_arm_after_reset``
+     - The initialization sweep. An arm in the first cycle after reset is refused until ``INIT_DONE``, and then every
+       ``ARM_ERROR`` bit and ``FRAME_DONE``, ``ARM_REFUSED`` and ``INIT_DONE`` follow the arm rules.
+     - Reset, Frame arm, Interrupts
+   * - ``test_reset_alone_first_access``
+     - A reset with no traffic after a frame, with a write and a read of one register pending in the first cycle,
+       every register back at its reset value, and then a frame exact against the model.
+     - Reset, Registers, Meeting requests
+   * - ``test_reset_during_dump``
+     - A reset while the statistics dump runs. The sweep clears every counter, so the next dumps hold only their own
+       frames.
      - Reset, Statistics
-     - ``feature_tests.py::test_reset_during_dump``
-   * - The initialization sweep, ``INIT_DONE`` and an arm refused before it
-     - Reset, Frame arm
-     - ``top_tests.py::test_r4_arm_after_reset``
-   * - ``R`` and ``N`` loaded from the time base of the reset, after a jump of 2^40 LSB in reset
+   * - ``test_reset_loads_reference``
+     - ``R`` and ``N`` loaded from the time base of the reset, after a jump of 2^40 LSB in reset. The singles of
+       link 1 stamped near the new time base pass the time check, the lane does not stall, and the receive counters
+       equal the model.
      - Reset, Time extension
-     - ``audit_tests.py::test_reset_loads_reference``
-   * - ``R``, ``N`` and ``T`` loaded from the last cycle of reset, with the time base jumping just over 2^35 LSB into
+   * - ``test_reset_load_cycle``
+     - ``R``, ``N`` and ``T`` loaded from the last cycle of reset, with the time base jumping just over 2^35 LSB into
        that cycle and 20,000 LSB out of it, and two singles per link 2,000 LSB either side of ``T - HORIZON``, so
-       exactly one of them is late
+       exactly one of them is late. ``R`` or ``N`` from the cycle before would fail the time check or stall every
+       lane, ``T`` from it would take both singles, and ``T`` from the cycle after would drop both.
      - Reset, Time extension, Reorder
-     - ``spec_tests.py::test_reset_load_cycle``
-   * - Packet formats, CRC, ignored header and trailer bits, empty and 30-single packets
-     - Link format
-     - ``spec_tests.py::test_link_format_cases``
-   * - Framing, CRC, sequence, range and time errors with their counters
-     - Receive checks
-     - ``spec_tests.py::test_link_format_cases``, ``top_tests.py::test_link_errors_under_traffic``
-   * - ``tlast`` one and two words after the counted trailer
-     - Receive checks
-     - ``audit_tests.py::test_late_tlast_and_heartbeat_extension``
-   * - A full receive buffer, ``tready`` low and ``TREADY_LOW``
-     - Receive checks
-     - ``feature_tests.py::test_tready_low_on_full_buffer``
-   * - A disabled link keeps ``tready`` high, counts nothing and never holds the merge
-     - Receive checks
-     - ``feature_tests.py::test_link_disable_and_enable``
-   * - The first word after an enable: a framing skip kept across a disable, a packet cut by a disable, a packet
-       begun while disabled, a whole packet while disabled and any sequence number after the enable
-     - Receive checks
-     - ``audit_tests.py::test_enable_resync_cases``, ``feature_tests.py::test_link_disable_and_enable``
-   * - A disable that meets a full receive buffer: ``tready`` high from ``H + 3``, ``TREADY_LOW`` up to ``H + 1``,
-       and the packets whose trailer was taken by ``H``
-     - Receive checks
-     - ``audit_tests.py::test_disable_with_full_receive_buffer``
-   * - Enables and disables between 1 and 64 cycles before an arm, with singles in flight to the reorder buffer
-     - Receive checks, Reorder
-     - ``probe_tests.py::test_reenable_before_arm``, ``probe_tests.py::test_reenable_random``,
-       ``probe_tests.py::test_reenable_counters``, ``probe_tests.py::test_reenable_long_packets``
-   * - The cycles in which ``PACKETS``, ``SINGLES``, ``TIME_ERRORS`` and ``CALIB_LATE`` count
-     - Receive checks, Time base sampling
-     - ``spec_tests.py::test_packet_count_cycle``
-   * - Time extension across epochs, and a stamp exactly 2^35 from ``R``
-     - Time extension
-     - ``top_tests.py::test_epoch_rollover_in_window``, ``spec_tests.py::test_link_format_cases``
-   * - A heartbeat used without extension after an epoch far from the time base
-     - Time extension
-     - ``audit_tests.py::test_late_tlast_and_heartbeat_extension``
-   * - Time wrap at 2^48
-     - Time extension
-     - ``feature_tests.py::test_time_wrap_frame``
-   * - The time check and the watchdog exactly at ``WATCHDOG_LIMIT`` and one LSB past it
-     - Time extension, Link watchdog
-     - ``audit_tests.py::test_time_check_boundaries``
-   * - Watchdog stall, ``WATCHDOG``, ``LINK_STALLED``, ``R`` from the time base and recovery
-     - Link watchdog
-     - ``feature_tests.py::test_link_stalled_register``, ``top_tests.py::test_link_silent_frame``,
-       ``top_tests.py::test_r8_dead_link_rated_load``, ``spec_tests.py::test_host_port_and_reset_cases``
-   * - A heartbeat accepted around the cycle of stall entry
-     - Link watchdog, Time base sampling
-     - ``feature_tests.py::test_watchdog_meets_accept``
-   * - Calibration fields at their ends, energies clamped, the energy window
-     - Calibration
-     - ``spec_tests.py::test_delayed_edges_and_class_order``, and ``ENERGY_REJECTS`` in every frame check
-   * - Bank swap with singles in flight, a single at ``S - 1``, ``S`` and ``S + 1``, ``CALIB_LATE``
-     - Bank selection
-     - ``top_tests.py::test_r7_bank_swap_in_flight``, ``feature_tests.py::test_swap_at_exact_start``
-   * - Expiry of the late check at ``S + 2 * WATCHDOG_LIMIT``, past 2^47 and before the swap completes
-     - Bank selection, Time base sampling
-     - ``feature_tests.py::test_late_check_expiry``, ``feature_tests.py::test_late_check_after_half_range``,
-       ``corner_tests.py::test_swap_after_late_check_expiry``
-   * - A swap with a link disabled, and that link enabled again
-     - Bank selection
-     - ``gate_tests.py::test_swap_with_disabled_link``, ``probe_tests.py::test_swap_then_reenable``
-   * - Late singles, reorder overflow and ``OVERFLOWS``
-     - Reorder
-     - ``feature_tests.py::test_late_singles_and_reorder_overflow``, ``spec_tests.py::test_reorder_overflow_order``
-   * - A single just behind a ``T - HORIZON`` that the item before it moved
-     - Reorder
-     - ``corner_tests.py::test_late_behind_new_threshold``
-   * - Merge order at equal times
-     - Merge and frame gate
-     - ``top_tests.py::test_identical_stamps``
-   * - Frame start and stop, ``BEFORE_START`` and ``AFTER_STOP``
-     - Frames
-     - ``top_tests.py::test_r4_per_crystal_dump``
-   * - ``BETWEEN_FRAMES``, and a frame that no single reaches
-     - Frames
-     - ``feature_tests.py::test_between_frames_and_silent_frame``
-   * - A frame armed with no link enabled
-     - Frames
-     - ``gate_tests.py::test_frame_with_no_link``, ``spec_tests.py::test_config_write_meets_frame_done``,
-       ``audit_tests.py::test_swap_lead_limit``
-   * - A frame passed with no item while the merge floor leads the time base
-     - Frames
-     - ``probe_tests.py::test_gate_floor_ahead_of_timebase``
-   * - A frame armed more than 2^47 LSB after the previous one
-     - Frames
-     - ``feature_tests.py::test_frame_after_half_range_pause``
-   * - A frame armed right behind the enable of a link, at a lead of 64 LSB and of 2^10 LSB
-     - Frames, Frame arm
-     - ``feature_tests.py::test_arm_lead_after_enable``
-   * - Take-all
-     - Coincidence engines
-     - ``top_tests.py::test_e2e_point_and_line``
-   * - Discard and highest on both engines, a tie, the sector table, ``DELAY`` and ``PROMPT_WINDOW`` settings
-     - Coincidence engines
-     - ``feature_tests.py::test_policies_sectors_and_delay``
-   * - ``SECTOR_ACCEPT`` bits below the diagonal, which accept nothing
-     - Coincidence engines, Registers
-     - ``audit_tests.py::test_sector_accept_lower_bits``
-   * - The prompt window edge, and delayed partners at ``u - t'`` of -1, 0, ``W`` and ``W + 1``
-     - Coincidence engines
-     - ``top_tests.py::test_window_edge``, ``spec_tests.py::test_delayed_edges_and_class_order``
-   * - Window group overflow
-     - Coincidence engines
-     - ``feature_tests.py::test_late_singles_and_reorder_overflow``, ``test_ranges.py::test_range_build``
-   * - Delay line full
-     - Coincidence engines
-     - ``test_ranges.py::test_range_build`` (``min5`` and ``ends4``)
-   * - Canonical order, TOF sign, view wrap, ring and radial drops, both outer TOF bins and the bin edges
-     - Binning
-     - ``feature_tests.py::test_lor_binning_cases``
-   * - Plane sums below zero
-     - Geometry, Sinogram index
-     - ``release_tests.py::test_plane_sum_below_zero``
-   * - ``MODULE_BASE`` values that leave positions at N or more after the one subtraction and take base plus
-       transaxial index past 4095
-     - Geometry
-     - ``audit_tests.py::test_module_base_beyond_n``
-   * - ``RADIAL_BINS`` at or above ``TRANSAXIAL_COUNT``
-     - Geometry
-     - ``spec_tests.py::test_delayed_edges_and_class_order``
-   * - 1 and 41 TOF bins
-     - TOF bin
-     - ``test_ranges.py::test_range_build``
-   * - TOF values on both sides of the bin edges at widths of 1023, 3, 997, 1 and 512
-     - TOF bin
-     - ``audit_tests.py::test_tof_bin_edges``
-   * - Saturation, ``SATURATED_PROMPT`` and ``SATURATED_DELAYED``, two increments to one counter
-     - Histogram
-     - ``top_tests.py::test_back_to_back_bin``, ``feature_tests.py::test_lor_binning_cases``
-   * - Two frames on one base, with the host editing the histogram between them
-     - Histogram
-     - ``top_tests.py::test_r2_two_frames_same_base``
-   * - Error responses, stray read data and stray write responses on the histogram master
-     - Histogram, Errors
-     - ``top_tests.py::test_axi_error_responses``, ``feature_tests.py::test_stray_histogram_read_data``,
-       ``release_tests.py::test_stray_write_responses``
-   * - Bases above 4 GiB, and the delayed histogram wrapping at 2^40
-     - Histogram
-     - ``spec_tests.py::test_addresses_above_4gib``
-   * - The sum rule of each class
-     - Histogram
-     - every frame check
-   * - Event, frame open and frame close records
-     - Records
-     - every frame check
-   * - Time tags
-     - Records
-     - ``feature_tests.py::test_time_tags``, ``spec_tests.py::test_timebase_latch_and_tags``,
-       ``corner_tests.py::test_tags_frame_without_links``
-   * - Gate tags, and edges before the start or at the stop
-     - Records
-     - ``top_tests.py::test_gate_tags``, ``spec_tests.py::test_timebase_latch_and_tags``,
-       ``release_tests.py::test_gate_edge_before_far_start``, ``release_tests.py::test_gate_edge_after_early_open``
-   * - A full gate-edge FIFO, and runs of dropped edges across an arm, a stop and between frames
-     - Records, Loss
-     - ``feature_tests.py::test_gate_edge_fifo_full``, ``probe_tests.py::test_gate_drops_across_arm``,
-       ``probe_tests.py::test_gate_drops_across_close``, ``probe_tests.py::test_gate_drops_between_frames``
-   * - Gate edges between frames hold no room in the gate-edge FIFO, so an edge just after the next start is written
-     - Records
-     - ``feature_tests.py::test_gate_edges_between_frames``, ``lmode_tests.py::test_gate_edges_between_frames_free``
-   * - Buffers completed when full and at frame close, status words and the producer index
-     - Descriptor ring
-     - every frame check
-   * - ``IDLE_TIMEOUT``, and the order of data, status and producer writes
-     - Descriptor ring, Meeting requests
-     - ``feature_tests.py::test_idle_completion``, ``feature_tests.py::test_idle_timeout_meets_record``
-   * - Lengths of zero, below 32 and off the 32-byte grid, and the ignored address and length bits
-     - Descriptor ring
-     - ``feature_tests.py::test_zero_length_descriptor``, ``audit_tests.py::test_descriptor_ignored_bits``
-   * - Ownership, ``RING_CONSUMER`` across 2^32, no descriptor read before the first arm
-     - Descriptor ring
-     - ``spec_tests.py::test_descriptor_ownership``
-   * - The block's descriptor index across 2^32
-     - Descriptor ring
-     - ``release_tests.py::test_descriptor_index_wrap``
-   * - Ring settings changed between frames
-     - Descriptor ring, Meeting requests
-     - ``feature_tests.py::test_ring_moved_between_frames``
-   * - Descriptor reads with an error response, and read data with any ID
-     - Descriptor ring, Errors
-     - ``feature_tests.py::test_descriptor_read_errors``, ``audit_tests.py::test_list_mode_read_ids_and_stray_data``
-   * - List-mode read data and write responses with nothing outstanding
-     - Descriptor ring, Errors
-     - ``audit_tests.py::test_list_mode_read_ids_and_stray_data``, ``release_tests.py::test_stray_write_responses``
-   * - Status and producer strobes, and bursts split at 4 KiB
-     - Descriptor ring
-     - ``spec_tests.py::test_addresses_above_4gib``
-   * - Record, status, producer and dump write bursts of at most 16 beats
-     - Descriptor ring, Statistics
-     - every top-level test, through the checks of Port protocol checks;
-       ``audit_tests.py::test_list_mode_read_ids_and_stray_data``
-   * - Write addresses held back by the memory while buffers fill
-     - Descriptor ring, Loss
-     - ``corner_tests.py::test_small_buffers_write_stall``
-   * - Records lost on a full ring, loss and gate state records, ``LOST_*``
-     - Loss
-     - ``feature_tests.py::test_close_held_for_free_buffer``, ``top_tests.py::test_ring_fills_mid_frame`` (an
-       ordered subset of the model's records), ``probe_tests.py::test_stress_small_ring_seed_19``
-   * - A frame close record held for a free buffer, and ``FRAME_DONE`` after it
-     - Loss
-     - ``feature_tests.py::test_close_held_for_free_buffer``
-   * - Frame close loss totals saturating at 2^24 - 1
-     - Records, Loss
-     - ``release_tests.py::test_loss_totals_saturate``
-   * - A time tag lost on a full ring, counted as an other record ahead of the held frame close record
-     - Records, Loss
-     - ``audit_tests.py::test_time_tag_lost_on_full_ring``
-   * - The per-crystal dump and the per-link and per-stage copies
-     - Statistics
-     - ``top_tests.py::test_r4_per_crystal_dump``, every frame check, and the stress seeds of ``probe_tests.py``
-   * - Per-link and per-crystal counters wrapping at 2^32
-     - Counters, Statistics
-     - ``feature_tests.py::test_counters_wrap``
-   * - Reset values, SLVERR cases, W1C, ``irq_o`` and the configuration lock
-     - Registers, Interrupts
-     - ``top_tests.py::test_register_access_rules``, ``feature_tests.py::test_reset_alone_first_access``
-   * - The range of every writable register, and ``RADIAL_BINS`` against the held ``TRANSAXIAL_COUNT``
-     - Registers
-     - ``feature_tests.py::test_register_range_walk``
-   * - Crystal map bits 31:16, all 32 ring-difference bits, table writes with partial strobes, the ends of the table
-       windows and address bits 31:24 on writes
-     - Registers
-     - ``audit_tests.py::test_table_access_rules``
-   * - ``TIMEBASE_LO`` and the latched ``TIMEBASE_HI``
-     - Registers
-     - ``top_tests.py::test_register_access_rules``, ``spec_tests.py::test_timebase_latch_and_tags``
-   * - Calibration staging, reads of the incoming and outgoing shadow bank, writes refused while a swap is pending
-     - Registers, Bank selection
-     - ``feature_tests.py::test_calibration_staging``, ``top_tests.py::test_table_swap_refused_while_pending``,
-       ``audit_tests.py::test_swap_lead_limit``
-   * - ``LINK_STALLED``
-     - Registers
-     - ``feature_tests.py::test_link_stalled_register``
-   * - Every per-stage counter, and every per-link counter but ``PACKETS``, ``WATCHDOG``, ``TREADY_LOW`` and
-       ``OVERFLOWS``
-     - Counters
-     - every frame check
-   * - ``PACKETS`` exactly
-     - Counters
-     - ``spec_tests.py::test_packet_count_cycle``, ``audit_tests.py::test_enable_resync_cases``,
-       ``audit_tests.py::test_disable_with_full_receive_buffer``
-   * - ``WATCHDOG``, ``TREADY_LOW`` and the per-link ``OVERFLOWS`` exactly
-     - Counters
-     - ``feature_tests.py::test_link_stalled_register``, ``feature_tests.py::test_tready_low_on_full_buffer``,
-       ``audit_tests.py::test_disable_with_full_receive_buffer``,
-       ``feature_tests.py::test_late_singles_and_reorder_overflow``
-   * - Back-to-back frames with random host requests between them, memory backpressure and a reset in a frame
-     - Frame arm, Reset, Descriptor ring
-     - ``probe_tests.py::test_stress_seed_5``, ``probe_tests.py::test_stress_seed_12``,
-       ``probe_tests.py::test_stress_seed_4``
-   * - ``FRAME_DONE``, ``ARM_REFUSED`` and ``INIT_DONE``
-     - Interrupts
-     - ``top_tests.py::test_r4_arm_after_reset``, ``top_tests.py::test_register_access_rules``
-   * - ``SWAP_DONE``
-     - Interrupts
-     - ``top_tests.py::test_table_swap_refused_while_pending``, ``feature_tests.py::test_arm_while_swap_pending``
-   * - ``LINK_WATCHDOG`` and ``LINK_ERROR``
-     - Interrupts
-     - ``feature_tests.py::test_watchdog_meets_accept``, ``spec_tests.py::test_link_format_cases``
-   * - ``HIST_ERROR`` and ``LMODE_ERROR``
-     - Interrupts
-     - ``top_tests.py::test_axi_error_responses``, ``release_tests.py::test_stray_write_responses``,
-       ``audit_tests.py::test_list_mode_read_ids_and_stray_data``
-   * - ``LMODE_LOSS`` and ``BUFFER_DONE``
-     - Interrupts
-     - ``feature_tests.py::test_gate_edge_fifo_full``, ``feature_tests.py::test_idle_completion``
-   * - Every ``ARM_ERROR`` bit, a start already passed and a stop before the start
-     - Frame arm
-     - ``top_tests.py::test_r4_arm_after_reset``, ``top_tests.py::test_table_swap_refused_while_pending``,
-       ``spec_tests.py::test_host_port_and_reset_cases``
-   * - A stop 2^24 and 2^24 + 1 LSB behind the time base
-     - Frame arm
-     - ``feature_tests.py::test_arm_while_swap_pending``
-   * - A swap at a lead of 2^47 - 2^24 refused and one LSB less accepted, and the same lead and one past 2^47
-       accepted without the swap
-     - Frame arm, Bank selection
-     - ``audit_tests.py::test_swap_lead_limit``
-   * - ``STATUS.ARMED``, ``OPEN`` and ``CLOSING`` as the host reads them
-     - Frame arm
-     - ``spec_tests.py::test_host_port_and_reset_cases``, ``spec_tests.py::test_config_write_meets_frame_done``
-   * - A read and a write pending in one cycle, and a read served ahead of a write whose data are held back
-     - Meeting requests
-     - ``feature_tests.py::test_reset_alone_first_access``, ``spec_tests.py::test_host_port_and_reset_cases``
-   * - A W1C write around the event that sets its bit
-     - Meeting requests
-     - ``feature_tests.py::test_clear_meets_event``
-   * - Configuration writes and arms around frame done, and writes right behind an arm
-     - Meeting requests
-     - ``spec_tests.py::test_config_write_meets_frame_done``, ``feature_tests.py::test_arm_meets_frame_done``,
-       ``spec_tests.py::test_link_enable_locked_in_frame``
-   * - An accepted arm around a stage counter event
-     - Meeting requests
-     - ``feature_tests.py::test_arm_meets_stage_event``, ``feature_tests.py::test_arm_meets_list_mode_error``
-   * - ``CONTROL.SWAP`` without ``ARM``
-     - Meeting requests
-     - ``feature_tests.py::test_swap_without_arm``
-   * - Arms while a swap is pending
-     - Meeting requests
-     - ``feature_tests.py::test_arm_while_swap_pending``, ``top_tests.py::test_table_swap_refused_while_pending``
-   * - Host table reads and shadow calibration writes while singles and pairs use the tables
-     - Meeting requests
-     - ``feature_tests.py::test_policies_sectors_and_delay``
-   * - Prompt and delayed pairs at one event time
-     - Meeting requests
-     - ``spec_tests.py::test_delayed_edges_and_class_order``
-   * - A heartbeat on a stalled link that passes the time check and leaves ``N`` just past ``WATCHDOG_LIMIT``,
-       which ends the stall and stalls the lane again two cycles later with one more ``WATCHDOG``, a heartbeat at the
-       time base that ends the stall for good, and a reset with the link silent, whose stall entry shows that ``N``
-       took the time base of the last cycle of reset
-     - Link watchdog, Time base sampling, Reset
-     - ``spec_tests.py::test_watchdog_exit_and_reset_load``
-   * - Calibration entries written with bits 63:54 set, read back as written and ignored by a frame that equals the
-       model, and ``ARM_ERROR`` read right behind the response of a refused arm and of the accepted arms after it
-     - Calibration, Frame arm
-     - ``spec_tests.py::test_calib_reserved_bits_and_arm_error``
-   * - Bursts of 24 gate edges with no frame armed and between an arm and its start, neither counted nor raising
-       ``LMODE_LOSS``, and the gate state records behind later event losses carrying the levels of the last dropped
-       edge
-     - Records, Loss, Errors
-     - ``spec_tests.py::test_gate_edges_dropped_outside_frame``
-   * - A loss run whose counts, ``LOST_PROMPT`` and ``LOST_DELAYED`` pass 2^32 and wrap, read the same as per-stage
-       counters 22 and 23, with the frame close totals held at 2^24 - 1
-     - Loss, Registers
-     - ``spec_tests.py::test_loss_counts_wrap``
-   * - Groups of ``M - 2`` to ``M + 1`` partners under discard, take-all and highest on both engines, with
-       singles at one time and on the window edge, ties in energy decided in link order, and delayed partners at
-       ``u - t'`` of 0, 100, 250 and ``W``, at ``W`` of 500 and 1000 with ``DELAY`` of 12,500 and 2,500
-     - Coincidence engines
-     - ``hunt_tests.py::test_group_depth_policies``
-   * - A sector table accepting 0-0, 0-3, 1-2 and 2-2 only, with a bit below the diagonal set, against every
-       ordered link pair, highest multiples whose top-energy partner is refused or whose accepted partners tie, and
-       delayed take-all groups
-     - Coincidence engines, Registers
-     - ``hunt_tests.py::test_sector_table_asymmetric``
-   * - Ring and radial drops on one pair, each rule at its edge, beside prompt and delayed pairs at TOF 0, -W, W
-       and either side of the clamped bin edges at 41 bins of 1 LSB and 25 LSB
-     - Geometry, TOF bin
-     - ``hunt_tests.py::test_drops_with_tof_ends``
-   * - Counters 0 to 6 counts short of 65,535 and at it, hit while their lines wait 400 cycles for the read under
-       30% memory backpressure, for both classes
-     - Histogram
-     - ``hunt_tests.py::test_saturation_while_merging``
-   * - The statistics dump of a frame with a link disabled while its source sends, every beat written once
-     - Statistics, Receive checks
-     - ``hunt_tests.py::test_dump_with_disabled_link``
-   * - Swap frames of one and three cycles of scanner time armed right after frame done, with singles at raw
-       ``S - 1``, ``S`` and ``S + 1`` on every link
-     - Bank selection, Frames, Meeting requests
-     - ``hunt_tests.py::test_swap_racing_close``
-   * - Every locked register and table, entries at or above L included, written in an open frame under traffic,
-       an arm refused in the frame, ``irq_o`` against ``INT_ENABLE`` and W1C writes of zero and of bits above 9
-     - Registers, Interrupts, Frame arm
-     - ``hunt_tests.py::test_lock_and_interrupt_rules``
-   * - A ring of two 4-record buffers with a 60-cycle idle timeout, held twice in the frame
-     - Descriptor ring, Loss
-     - ``hunt_tests.py::test_full_ring_idle_timeout``
+   * - ``test_stress_reset_in_close_seed_23``
+     - Back-to-back frames on a small ring held now and then, with the reset after one frame's stop, during its close
+       or its dump, seed 23.
+     - Reset
 
-A test named ``spec_tests.py::<test>`` lies in ``dv/tests/top/spec_tests.py`` and is run by ``test_spec.py`` on the
-build ``spec``. ``test_spec.py`` splits them into two parts in the same way as the feature tests. ``test_loss_counts_wrap``
-loads the run counts (``since_prompt_q`` and ``since_delayed_q``), the frame loss totals and the ``LOST_PROMPT`` and
-``LOST_DELAYED`` counters of the list-mode flops at the first record dropped in its frame, adding the same amounts to
-the counts and counters, and the model adds them to the first loss record and the registers.
+``test_reset_loads_reference`` jumps the time base three cycles after ``rst_n`` falls, and its receive counters are
+predicted by the link model of ``dv/model/link.py`` from the words the testbench sent.
 
-A test named ``release_tests.py::<test>`` lies in ``dv/tests/top/release_tests.py`` and is run by ``test_release.py``
-on the build ``release``. Two of them start from a state loaded into the simulator's copy of the list-mode flops,
-because reaching it by counting takes 2^24 lost events or 2^32 buffers. ``test_loss_totals_saturate`` loads the frame
-loss totals of the frame close record (``frame_lost_prompt_q`` and ``frame_lost_delayed_q`` in ``bx_lmode_place``) and
-the ``LOST_PROMPT`` and ``LOST_DELAYED`` counters (``counters_q`` 2 and 3 in ``bx_lmode``) after the frame open record
-has been completed alone by the idle timeout and before the first single of the frame is stamped.
-``test_descriptor_index_wrap`` loads every flop that holds the descriptor index (``fetch_index_q`` and
-``receive_index_q`` in ``bx_lmode_fetch``, ``buffer_index_q`` and ``next_index_q`` in ``bx_lmode_place``,
-``producer_q`` and ``producer_shown_q`` in ``bx_lmode_write``) after reset and before the first arm, when no
-descriptor has been read. In both, the model starts from the loaded values, and a register read checks the load
-before the test goes on. ``test_stray_write_responses`` holds every ready of the bench memory low and holds back the
-memory's own write responses until every write taken has its address and data in and the master presents a further
-write address. The stray response then follows the last due response, so no write is outstanding in its cycle by the
-rule of either master.
-
-A test named ``corner_tests.py::<test>`` lies in ``dv/tests/top/corner_tests.py`` and is run by ``test_corner.py`` on
-the build ``corner``. The write stall test holds ``m_axi_lmode_awready`` low through ``lmode_aw_hold``, a variable of
-the testbench that it sets through the simulator, and no write address may be taken during the hold. A frame armed
-with no link enabled closes at once, so a frame two tag periods long costs no simulation time, while running the
-time base through one tag period would take about 384,000 cycles. A single whose raw time precedes ``S`` fails the
-time check once the time base is more than ``WATCHDOG_LIMIT`` past it, so the swap test steps the held time base back
-to ``S`` after the swap has completed and the late check has expired, and sends the singles then.
-
-A test named ``probe_tests.py::<test>`` lies in ``dv/tests/top/probe_tests.py`` and is run by ``test_probe.py`` on the
-build ``probe``. The probes compare every frame with the model, check event time order, and stop on a cycle watchdog. A
-frame that lost records is checked as an ordered subset of the model's, with its loss records equal to ``LOST_*`` and
-the close record's totals. The model places each link enable change at the cycle of its ``LINK_ENABLE`` write handshake
-and follows every payload word by its acceptance cycle. A write refused with SLVERR changes no enable in the model. The
-counters of a link enabled again must match the model with each disable applied exactly at its write handshake.
-``RELEASED`` may fall short by the singles that the flush of the lane FIFO can catch, because that flush depends on
-timing the ports do not show. The floor probe sends heartbeats 40,000 LSB ahead of the time base, beyond the rule that
-the time base leads every raw stamp, because within that rule the merge floor cannot lead the time base by more than the
-calibration offset. The model predicts its frames from the merge floor and the last item taken before each arm.
-
-The wrap test loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal RAM
-word, because a wrap by counting would take 2^32 events. The stray read test holds every ready of the bench memory low
-while its beat is presented, so no read address can take the beat's ID first.
-
-Three more tests time two events against each other. ``test_idle_timeout_meets_record`` drives links 0 and 2 alone and
-places every heartbeat itself, so each pair reaches list mode a fixed number of cycles after the heartbeats that pass
-the floor over it. It compares the buffers with the grouping the model gives and checks that the data burst of every
-buffer completed idle follows its last trigger by the same number of cycles. The specification gives no cycle in which a
-record goes into its buffer, so that number is bounded below only. A record goes in no earlier than the cycle after its
-trigger is accepted. Each idle buffer's status write must therefore come after the cycle ``IDLE_TIMEOUT`` cycles later,
-and a padded last beat no earlier than that cycle. ``test_watchdog_meets_accept`` and ``test_late_check_expiry`` take
-every cycle from the Time base sampling table. The watchdog test places each heartbeat's acceptance relative to the
-cycle in which the lane would enter the stalled state, two cycles after the first cycle whose time base is past the
-limit, and checks all nine outcomes of its sweep and the cycles in which the registers first show a stall. The late
-check test holds the time base still, steps it forward, and predicts each single with the model from the time base of
-the cycles its time check and its late check sample. It arms its swap frames at the shortest lead and then steps
-the held time base to one LSB before ``S``.
-
-``test_arm_lead_after_enable`` holds the time base still, because at the steady rate of 325.5 LSB per cycle every
-item that can pass the gate before the enabled lane's first floor lags the time base of the arm by more than 1023
-LSB, so no lead would let the frame open early. With the time base held, a lead below 1024 LSB would let the frame
-open on a ramp single and close at that floor.
-
-A test named ``audit_tests.py::<test>`` lies in ``dv/tests/top/audit_tests.py`` and is run by ``test_audit.py`` on
-the build ``audit``, one simulator invocation per test. The swap lead test holds the time base and disables every link,
-so each of its frames opens and closes at the arm and a start 2^47 LSB ahead costs no simulation time. The boundary
-test holds the time base too, so every time check and the watchdog compare with one known value. The list-mode
-stray beat is presented with every ready of the bench memory held low, so no descriptor read can be issued in its
-cycle. The reset test jumps the time base three cycles after ``rst_n`` falls. The receive counters of the reset,
-resync, disable and boundary tests are predicted by the link model of ``dv/model/link.py`` from the words the
-testbench sent.
-
-A test named ``hunt_tests.py::<test>`` lies in ``dv/tests/top/hunt_tests.py`` and is run by ``test_hunt.py`` on the
-build ``hunt``, one simulator invocation per test. Each test places its singles at calibrated times and energies
-and counts what the rules give from those placements alone, next to the frame check against the model. The
-group, sector and drop tests compare every engine counter, the drop counters and the pair, TOF and bin of each event
-with that count. The saturation test predicts the end value of every preloaded counter and both ``SATURATED_*``
-counts. In the full ring test the events are an ordered subset of the model's, and every buffer must end full, at
-frame close or idle, exactly one of them. The swap test polls ``STATUS`` and then ``INT_STATUS``, so the read that
-first shows ``ARMED`` clear must also show ``SWAP_PENDING`` clear and the read after it ``SWAP_DONE`` set. The dump
-test leaves link 2 out of the model's link counters, because the link counts heartbeats from reset until the
-testbench disables it, and requires them unchanged across the frame instead.
+Rules without an exact top-level check
+--------------------------------------
 
 Three rules have no exact top-level check:
 
@@ -968,7 +1503,7 @@ chance, and the mean z of each sector difference times the root of its pairs wit
 Configuration ranges
 ====================
 
-``dv/tests/top/test_ranges.py`` builds bx_top at the ends and the middle of every range of the build configuration
+``dv/tests/top/test_top_ranges.py`` builds bx_top at the ends and the middle of every range of the build configuration
 (``dv/model/build.py`` holds the table) and runs a register check and a short phantom frame on each against the
 model. The phantom holds a group larger than the window depth, TOF differences beyond both outer bins, a burst that
 fills the smallest delay line and singles on the last crystal of every link.
@@ -985,7 +1520,7 @@ Build        Links   Crystals per link   Window depth  TOF bins   Delay depth
 Random tests
 ============
 
-``dv/tests/top/test_random.py`` runs fifteen fixed seeds at four links, and six of the seeds that change the block
+``dv/tests/top/test_top_random.py`` runs fifteen fixed seeds at four links, and six of the seeds that change the block
 between frames (see Changes between frames). Each seed draws every run-time setting (window, delay, both policies,
 the sector table, TOF binning, calibration, geometry, ring and buffer sizes) and the memory's latency and
 backpressure. Seeds 3, 17, 29, 41, 58 and 76 draw ``HORIZON`` and ``WATCHDOG_LIMIT`` from narrower ranges
@@ -1112,9 +1647,9 @@ Long       601, 613, 627, 638         none                dense frames of 8,000 
 ========== ========================== =================== ===========================================================
 
 The 66 seeds of the first five groups take about 24 minutes of worker time, which ``make test`` cannot afford, so it
-runs the six seeds listed above (``CHANGE_SEEDS`` in ``test_random.py``) in about 2.5 minutes. You run the other 60
+runs the six seeds listed above (``CHANGE_SEEDS`` in ``test_top_random.py``) in about 2.5 minutes. You run the other 60
 and the long seeds with ``make random-long``, which spreads them over ``TEST_JOBS`` workers and lists its failures
-against the ``KNOWN_ISSUES`` of ``test_random.py``. The six were picked so that ``make test`` still wraps a histogram
+against the ``KNOWN_ISSUES`` of ``test_top_random.py``. The six were picked so that ``make test`` still wraps a histogram
 at 2^40 (311), bins with R above N (322), loses list-mode records (934) and arms a frame with no link enabled (1342).
 
 A frame whose ``SECTOR_ACCEPT`` rejects every pair of different enabled sectors accepts its first two, because the
