@@ -30,7 +30,7 @@ First review
        writes frame 1's counts into the zeroed memory.
      - critical
      - At frame close every dirty line is written back and every line invalidated before done is reported.
-     - ``dv/tests/top`` test_r2_two_frames_same_base, ``dv/tests/hist`` test_random_two_frames
+     - ``dv/tests/top`` test_two_frames_same_histogram_base, ``dv/tests/hist`` test_random_two_frames
    * - R3
      - After an outage, a watchdog event or a reset with the time base above 2^47, stamps are extended against a stale
        reference and land an epoch off, or every single compares as late.
@@ -46,7 +46,7 @@ First review
      - major
      - A lane counts a single only when its calibrated time is inside the armed frame. The dump starts after the
        increment queues drain, and an arm is refused until the initialization sweep has finished.
-     - ``dv/tests/top`` test_r4_arm_after_reset, test_r4_per_crystal_dump, ``dv/tests/stats``
+     - ``dv/tests/top`` test_arm_after_reset, test_per_crystal_dump, ``dv/tests/stats``
    * - R5
      - A 20-minute frame. A single 19 minutes after start compares as before start with modular compares, so the gate
        drops minutes of data.
@@ -60,19 +60,19 @@ First review
      - A full original buffer stalls the fork. Only a buffer whose entries all lie inside the oldest copy's window is
        closed as an overflowed multiple.
      - ``dv/tests/delay`` test_backpressure_stall, ``dv/tests/top`` test_rated_load and
-       test_r10_memory_stall_no_deadlock (delayed-engine counters equal the model's under memory backpressure)
+       test_memory_stall_no_deadlock (delayed-engine counters equal the model's under memory backpressure)
    * - R7
      - A bank swap checked against the merged floor, which lags bx_calib, calibrates singles after the swap time with
        the old bank.
      - major
      - An arm is accepted only with the start ahead of the time base, and each single's bank is chosen by its raw time
        against the swap time.
-     - ``dv/tests/calib`` test_bank_swap_in_flight, ``dv/tests/top`` test_r7_bank_swap_in_flight
+     - ``dv/tests/calib`` test_bank_swap_in_flight, ``dv/tests/top`` test_bank_swap_in_flight
    * - R8
      - A 10 us watchdog limit with one dead link needs more than the lane buffers hold, so every link's tready falls.
      - major
      - The limit defaults to 2 us and is at most 4 us.
-     - ``dv/tests/top`` test_register_access_rules (``WATCHDOG_LIMIT`` range), test_r8_dead_link_rated_load
+     - ``dv/tests/top`` test_register_access_rules (``WATCHDOG_LIMIT`` range), test_dead_link_rated_load
    * - R9
      - Under the discard policy the delayed rate at rated load is far below 2W S_a S_b.
      - major
@@ -86,7 +86,7 @@ First review
      - major
      - Each engine forwards its output floor, computed from what it holds and its input floor, also while its input
        is stalled.
-     - ``dv/tests/top`` test_r10_memory_stall_no_deadlock, ``dv/tests/delay`` test_backpressure_stall
+     - ``dv/tests/top`` test_memory_stall_no_deadlock, ``dv/tests/delay`` test_backpressure_stall
    * - D1
      - Recorded decision: the delayed engine opens a window for every delayed copy, so the delayed rate is exactly
        2W S_a S_b per sector pair at any singles rate.
@@ -134,7 +134,7 @@ Second review
        watchdog on the lane floor reports every healthy link as stalled.
      - major
      - The watchdog tests the newest time received on the link from singles and real heartbeats, never the floor.
-     - ``dv/tests/link_rx`` test_silent_link_watchdog_resume, ``dv/tests/top`` test_r8_dead_link_rated_load
+     - ``dv/tests/link_rx`` test_silent_link_watchdog_resume, ``dv/tests/top`` test_dead_link_rated_load
 
 Review of the RTL
 =================
@@ -350,7 +350,7 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        before it nor a single in the output register holds the floor below it. The newest time is selected without
        the late check, because a late single never leads ``T``. The lane floors now move a cycle earlier, which
        showed the merge node checks of row T41 to be too strict.
-     - ``dv/tests/reorder`` test_late_behind_newest, ``corner_tests.py::test_late_behind_new_threshold``,
+     - ``dv/tests/reorder`` test_late_behind_newest, ``top_reorder_tests.py::test_late_behind_new_threshold``,
        ``test_arm_lead_after_enable``, mutant M55
    * - T24
      - The watchdog limit is 1,000 LSB and the lane floor reaches the swap time only when the time base is 15,450
@@ -404,7 +404,7 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        whose elapsed time is at or above that value is before the start as well. A time base past the stop by that
        much while the frame is still open would take an edge past the stop as before the start, and the arm margin
        keeps it far out of reach.
-     - ``dv/tests/lmode`` test_gate_edge_before_far_start, ``release_tests.py::test_gate_edge_before_far_start``
+     - ``dv/tests/lmode`` test_gate_edge_before_far_start, ``top_lmode_tests.py::test_gate_edge_before_far_start``
    * - T29
      - The time base is held 500 LSB before the start of a frame armed at the shortest lead, and singles calibrated
        ahead of it open the frame. A gate edge in the held time is stamped before the start. The formatter discarded
@@ -413,7 +413,7 @@ below was shown by a case run on the RTL as it was, and the tests written for it
      - major
      - The formatter discards an edge stamped before the start in the open frame as well, and the gate levels take
        its levels there.
-     - ``dv/tests/lmode`` test_gate_edge_after_early_open, ``release_tests.py::test_gate_edge_after_early_open``
+     - ``dv/tests/lmode`` test_gate_edge_after_early_open, ``top_lmode_tests.py::test_gate_edge_after_early_open``
    * - T40
      - Lane 0 is disabled and enabled again, a new single of lane 0 has the time of a lane 2 single already in the
        root, and another lane is disabled two cycles later. The two singles leave in link order 2 then 0, which Merge
