@@ -13,18 +13,24 @@ KNOWN_ISSUES = {}
 PARTS = parts_of(MODULE, [
     [
         "test_bank_swap_in_flight",
-        "test_late_check_after_half_range",
-        "test_calib_reserved_bits_and_arm_error",
-        "test_frame_after_half_range_pause",
-        "test_swap_at_exact_start",
+        "test_arm_while_swap_pending",
+        "test_swap_lead_limit",
         "test_table_swap_refused_while_pending",
         "test_swap_after_late_check_expiry",
+        "test_energy_window_edges",
     ],
     [
         "test_swap_racing_close",
+        "test_calib_reserved_bits_and_arm_error",
+        "test_swap_at_exact_start",
+        "test_swap_arm_ends_late_check",
+        "test_swap_completes_per_lane",
+        "test_heartbeat_passes_calibration",
+    ],
+    [
         "test_swap_then_reenable",
-        "test_arm_while_swap_pending",
-        "test_swap_lead_limit",
+        "test_late_check_after_half_range",
+        "test_frame_after_half_range_pause",
         "test_late_check_expiry",
         "test_swap_with_disabled_link",
         "test_calibration_staging",
@@ -41,5 +47,11 @@ class TestTopCalibPart1:
 
 class TestTopCalibPart2:
     @pytest.mark.parametrize("name", PARTS[1])
+    def test_top_calib(self, name):
+        check(name, *run_one(name, MODULE, "calib"))
+
+
+class TestTopCalibPart3:
+    @pytest.mark.parametrize("name", PARTS[2])
     def test_top_calib(self, name):
         check(name, *run_one(name, MODULE, "calib"))

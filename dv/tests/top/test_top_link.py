@@ -18,6 +18,7 @@ PARTS = parts_of(MODULE, [
         "test_late_tlast_and_heartbeat_extension",
         "test_enable_resync_cases",
         "test_watchdog_exit_and_reset_load",
+        "test_bad_header_with_tlast",
     ],
     [
         "test_epoch_rollover_in_window",
@@ -27,6 +28,7 @@ PARTS = parts_of(MODULE, [
         "test_time_check_boundaries",
         "test_watchdog_meets_accept",
         "test_link_stalled_register",
+        "test_enable_reloads_lane_times",
     ],
     [
         "test_reenable_counters",
@@ -35,6 +37,8 @@ PARTS = parts_of(MODULE, [
         "test_link_errors_under_traffic",
         "test_tready_low_on_full_buffer",
         "test_disable_with_full_receive_buffer",
+        "test_rejected_items_keep_reference",
+        "test_stall_kept_by_rejected_items",
     ],
 ], KNOWN_ISSUES)
 

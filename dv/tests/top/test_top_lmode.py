@@ -28,6 +28,7 @@ PARTS = parts_of(MODULE, [
         "test_descriptor_read_errors",
         "test_tags_frame_without_links",
         "test_gate_drops_across_arm",
+        "test_descriptor_wait_after_arm",
     ],
     [
         "test_time_tags",
@@ -37,6 +38,7 @@ PARTS = parts_of(MODULE, [
         "test_close_held_for_free_buffer",
         "test_idle_completion",
         "test_gate_edge_after_early_open",
+        "test_loss_record_waits_for_room",
     ],
     [
         "test_ring_moved_between_frames",
@@ -46,6 +48,7 @@ PARTS = parts_of(MODULE, [
         "test_loss_counts_wrap",
         "test_gate_edge_fifo_full",
         "test_gate_edge_before_far_start",
+        "test_descriptor_wait_after_return",
     ],
 ], KNOWN_ISSUES)
 

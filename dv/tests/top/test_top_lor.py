@@ -16,6 +16,7 @@ PARTS = parts_of(MODULE, [
         "test_plane_sum_below_zero",
         "test_module_base_beyond_n",
         "test_lor_binning_cases",
+        "test_wide_sinogram_address",
     ],
 ], KNOWN_ISSUES)
 

@@ -21,6 +21,7 @@ PARTS = parts_of(MODULE, [
         "test_reenable_random",
         "test_arm_lead_after_enable",
         "test_identical_stamps",
+        "test_merge_waits_on_floor_at_equal_time",
     ],
 ], KNOWN_ISSUES)
 

@@ -14,6 +14,7 @@ PARTS = parts_of(MODULE, [
         "test_per_crystal_dump",
         "test_counters_wrap",
         "test_dump_with_disabled_link",
+        "test_dump_copies_and_timing",
     ],
 ], KNOWN_ISSUES)
 

@@ -14,11 +14,13 @@ from model import calib, lmode, regs, stats, stimulus
 from model import link as lk
 from model.calib import CalibEntry
 from model.timebase import TIME_MASK, TIME_MOD, distance
+from model.timebase import precedes
 from top_support import (ALL_LINKS, COUNTER_MASK, EnableWatch, IDX, LINKS, PRIME, PRIME_ENTRY, PROBE, PROBE_ENTRY,
                          PacketEvents, PortWatch, SteppedTimeBase, TIME_CHECK_SAMPLE, bench_up, check_frame,
                          frame_records, full_check, held_time_base, jump_quiet, point_and_line, probe_single,
                          quiet_links, read_entry, settle, stamped_for_swap, stepped_bench_up, stress_tables,
                          wait_for_cycle)
+from top_support import check_moves, link_idle, moves, own_single, resume_links, send
 
 
 async def frame_past_half_range(env, bench, rng, check, swap_time):
@@ -1075,3 +1077,335 @@ async def test_swap_with_disabled_link(dut):
         check.finish()
 
     await watchdog(body(), 60000, "test_swap_with_disabled_link")
+
+
+async def hold_time_base(env, check, cycles=100):
+    """Put in a time base that the test can step, hold it, and return the held value."""
+    env.timebase = SteppedTimeBase(env)
+    return await held_time_base(env, check, cycles)
+
+
+def step_time_base(env, value):
+    """Move a held time base forward to value."""
+    assert env.timebase.held and value >= env.timebase.now
+    env.timebase.doubled = 2 * value
+    env.log.info("held time base stepped to 0x%012x at cycle %d", value & TIME_MASK, env.cycle)
+
+
+# Local crystal of the swap probes, and the entry of the incoming bank that rejects its raw energy of 420
+SWAP_PROBE = 5
+
+
+@cocotb.test()
+async def test_swap_completes_per_lane(dut):
+    """Bank selection: each lane completes a pending swap on its own. The time base is held, the swap armed, and the
+    time base stepped past S + HORIZON. Lanes 0 and 1 get a heartbeat at S + HORIZON, so their floors reach S, while
+    lanes 2 and 3 stay behind. SWAP_PENDING stays set and
+    SWAP_DONE stays clear, shadow writes are refused on every link, and a host read returns the outgoing entry on
+    links 0 and 1 and the incoming entry on links 2 and 3. A single at raw S - 200 is counted in CALIB_LATE on lanes 0
+    and 1 and calibrated with the outgoing bank on lanes 2 and 3, and a single at raw S + 200 uses the incoming bank
+    on every lane, which rejects its energy. Heartbeats at S + HORIZON on lanes 2 and 3 then complete the swap."""
+    env = Env(dut, seed=405)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 405)
+        cpl = bench.scanner.crystals_per_link
+        horizon = bench.cfg.horizon
+        outgoing = [entries[SWAP_PROBE] for entries in bench.calib]
+
+        # Load the incoming bank, whose probe entry keeps only energies from 800 up
+        incoming = []
+        for entries in bench.calib:
+            table = dict(entries)
+            table[SWAP_PROBE] = dataclasses.replace(entries[SWAP_PROBE], energy_gain=1024, energy_offset=0,
+                                                    window_low=800, window_high=1023)
+            incoming.append(table)
+        await bench.load_shadow(incoming)
+        for link in range(env.links):
+            check.true(f"link {link}: raw energy 420 kept by the outgoing entry and rejected by the incoming one",
+                       outgoing[link].apply(0, 420)[2] and not incoming[link][SWAP_PROBE].apply(0, 420)[2])
+
+        # Hold the time base with every link quiet, and arm the swap just ahead of it
+        await quiet_links(env)
+        held = await hold_time_base(env, check)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        start = held + 3000
+        await bench.arm(start, start + 20000, 0x50, swap=True)
+        check.true("SWAP_PENDING after the swap arm", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+        before = [await env.link_counters(link) for link in range(env.links)]
+
+        # Step the held time base past S + HORIZON, so that it leads every time the test sends
+        step_time_base(env, start + horizon + 1000)
+        await env.wait_cycles(4)
+
+        # Complete the swap on lanes 0 and 1 only
+        for link in (0, 1):
+            await send(env, link, lk.heartbeat_packet(env.next_sequence(link), start + horizon))
+        await env.wait_cycles(40)
+        check.true("SWAP_PENDING with lanes 2 and 3 behind S", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+        status = await env.read(regs.INT_STATUS)
+        check.eq(f"SWAP_DONE with lanes 2 and 3 behind S (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE, 0)
+        for link in range(env.links):
+            expected = outgoing[link] if link < 2 else incoming[link][SWAP_PROBE]
+            check.eq(f"link {link} shadow entry with lanes 0 and 1 complete", await read_entry(env, link, SWAP_PROBE),
+                     expected.pack())
+        for link in (0, 3):
+            value = dataclasses.replace(outgoing[link], energy_gain=1111).pack()
+            check.eq(f"link {link} shadow low word write while pending",
+                     await env.write_resp(regs.calib(link, 9), value & 0xFFFFFFFF), regs.SLVERR)
+            check.eq(f"link {link} shadow high word write while pending",
+                     await env.write_resp(regs.calib(link, 9, True), value >> 32), regs.SLVERR)
+        env.log.info("lanes 0 and 1 completed the swap by cycle %d, lanes 2 and 3 pending", env.cycle)
+
+        # Send a single on each side of S on every lane
+        for link in range(env.links):
+            probe = link * cpl + SWAP_PROBE
+            await send(env, link, lk.singles_packet(env.next_sequence(link), [(probe, 420, start - 200),
+                                                                              (probe, 420, start + 200)]))
+        middle = [await env.link_counters(link) for link in range(env.links)]
+        for link in range(env.links):
+            env.log.info("link %d moves after the probe singles %s", link,
+                         {n: m for n, m in zip(lk.LINK_COUNTER_NAMES, moves(middle[link], before[link])) if m})
+            done = link < 2
+            check_moves(check, f"singles at S - 200 and S + 200 with lane {link} {'complete' if done else 'pending'}",
+                        link, middle[link], before[link],
+                        {"PACKETS": 1 + done, "SINGLES": 2, "CALIB_LATE": int(done), "ENERGY_REJECTS": 1})
+        check.true("SWAP_PENDING after the singles", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+
+        # Complete the swap on lanes 2 and 3
+        for link in (2, 3):
+            await send(env, link, lk.heartbeat_packet(env.next_sequence(link), start + horizon))
+        await env.wait_cycles(40)
+        check.eq("SWAP_PENDING with every lane complete", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"SWAP_DONE with every lane complete (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
+        for link in range(env.links):
+            check.eq(f"link {link} shadow entry after the swap", await read_entry(env, link, SWAP_PROBE),
+                     outgoing[link].pack())
+
+        # Let the time base run and the frame finish
+        env.timebase.held = False
+        await resume_links(env, 100)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000 + 2 * sc.stats.dump_beats(env.links, cpl))
+        after = [await env.link_counters(link) for link in range(env.links)]
+        for link in range(env.links):
+            moved = dict(zip(lk.LINK_COUNTER_NAMES, moves(after[link], before[link])))
+            check.eq(f"link {link} RELEASED, the single of the outgoing bank on a pending lane", moved["RELEASED"],
+                     int(link >= 2))
+            check.eq(f"link {link} LATE_SINGLES", moved["LATE_SINGLES"], 0)
+            check.eq(f"link {link} CALIB_LATE at the end", moved["CALIB_LATE"], int(link < 2))
+        check.finish()
+
+    await watchdog(body(), 40000, "test_swap_completes_per_lane")
+
+
+# Time offsets of local crystal 0 on each link, which a heartbeat word would select if taken as a single
+HEARTBEAT_OFFSETS = (-1024, -1024, 1023, 1023)
+
+
+SPREAD = 500
+
+
+@cocotb.test()
+async def test_heartbeat_passes_calibration(dut):
+    """Calibration and Reorder: heartbeats pass calibration unchanged, and a heartbeat at h sets T to h. Local
+    crystal 0, which a heartbeat word would address if read as a single, has a time offset of -1024 on links 0 and 1
+    and +1023 on links 2 and 3, and an energy window that rejects every single. Each link gets a heartbeat at h, then
+    singles calibrated 500 LSB before and after h - HORIZON: exactly the earlier is late, the later is released, and
+    ENERGY_REJECTS stays still."""
+    env = Env(dut, seed=406)
+
+    async def body():
+        bench = sc.Bench(env)
+        for link, offset in enumerate(HEARTBEAT_OFFSETS):
+            bench.calib[link][0] = CalibEntry(time_offset=offset, energy_gain=0, energy_offset=0, window_low=1023,
+                                              window_high=1023)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        horizon = bench.cfg.horizon
+        for link, entries in enumerate(bench.calib):
+            check.true(f"link {link} local 0 rejects every energy",
+                       not any(entries[0].apply(0, energy)[2] for energy in range(1024)))
+
+        # Send a heartbeat at h on every quiet link, then the singles either side of h - HORIZON
+        await quiet_links(env)
+        before = [await env.link_counters(link) for link in range(env.links)]
+        anchor = env.timebase.now - 500
+        for link in range(env.links):
+            env.queue_packet(link, lk.heartbeat_packet(env.next_sequence(link), anchor), env.cycle)
+        await env.wait_cycles(40)
+        for link in range(env.links):
+            singles = [own_single(bench, link, 3, anchor - horizon - SPREAD),
+                       own_single(bench, link, 4, anchor - horizon + SPREAD)]
+            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), singles), env.cycle)
+        await env.wait_until(lambda: all(link_idle(env, link) for link in range(env.links)), 400, "singles sent",
+                             step=1)
+        await env.wait_cycles(20)
+        env.log.info("heartbeats at 0x%012x and singles sent by cycle %d", anchor & TIME_MASK, env.cycle)
+
+        # Require a heartbeat shifted by the offset of local 0 to change the late count
+        for offset in set(HEARTBEAT_OFFSETS):
+            shifted = (anchor + offset - horizon) & TIME_MASK
+            late = sum(precedes((anchor - horizon + side) & TIME_MASK, shifted) for side in (-SPREAD, SPREAD))
+            check.true(f"a heartbeat shifted by {offset} gives the same late count", late != 1)
+
+        # Let heartbeats release the kept singles, then compare
+        await resume_links(env)
+        for link in range(env.links):
+            after = await env.link_counters(link)
+            moved = dict(zip(lk.LINK_COUNTER_NAMES, moves(after, before[link])))
+            check.eq(f"link {link} SINGLES", moved["SINGLES"], 2)
+            check.eq(f"link {link} LATE_SINGLES with a local 0 offset of {HEARTBEAT_OFFSETS[link]}",
+                     moved["LATE_SINGLES"], 1)
+            check.eq(f"link {link} RELEASED", moved["RELEASED"], 1)
+            check.eq(f"link {link} ENERGY_REJECTS", moved["ENERGY_REJECTS"], 0)
+            check.eq(f"link {link} TIME_ERRORS", moved["TIME_ERRORS"], 0)
+            env.log.info("link %d moves %s", link, {n: m for n, m in moved.items() if m})
+        check.finish()
+
+    await watchdog(body(), 40000, "test_heartbeat_passes_calibration")
+
+
+# Calibration entries at the window edges and clamps, by local crystal, and the raw energies sent through each
+WINDOW_ENTRIES = {
+    40: (dict(energy_gain=1024, energy_offset=0, window_low=100, window_high=200), (99, 100, 101, 199, 200, 201)),
+    41: (dict(energy_gain=2048, energy_offset=-1, window_low=1, window_high=1022), (0, 1, 511, 512)),
+    42: (dict(energy_gain=4095, energy_offset=1023, window_low=1023, window_high=1023), (0, 1023)),
+    43: (dict(energy_gain=0, energy_offset=-1024, window_low=0, window_high=0), (0, 1023)),
+    44: (dict(energy_gain=1023, energy_offset=0, window_low=1, window_high=1022), (1, 2, 1023)),
+    45: (dict(energy_gain=1025, energy_offset=0, window_low=1023, window_high=1023), (1022, 1023)),
+    46: (dict(energy_gain=1024, energy_offset=-5, window_low=0, window_high=0), (0, 4, 5, 6)),
+}
+
+
+def calibrated_energy(fields, raw):
+    """Calibrated energy as Calibration defines it, and whether the window keeps it."""
+    total = (raw * fields["energy_gain"] >> 10) + fields["energy_offset"]
+    energy = min(max(total, 0), 1023)
+    return energy, fields["window_low"] <= energy <= fields["window_high"]
+
+
+@cocotb.test()
+async def test_energy_window_edges(dut):
+    """Calibration: the energy window keeps window_low <= e_cal <= window_high, with e_cal clamped to 0 and 1023.
+    Entries loaded through the host port put raw energies one below, on and one above both window edges, gains of
+    0, 1023, 1025, 2048 and 4095 and offsets of -1024, -5, -1 and 1023 drive the sum below 0 and above 1023, and
+    windows of one value take the clamped ends. Every link sends every case, and ENERGY_REJECTS and RELEASED equal
+    the count made from the formula."""
+    env = Env(dut, seed=407)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(identity_time=True))
+        for entries in bench.calib:
+            for local, (fields, _) in WINDOW_ENTRIES.items():
+                entries[local] = CalibEntry(time_offset=0, **fields)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        cpl = bench.scanner.crystals_per_link
+        cases = [(local, raw) for local, (_, raws) in WINDOW_ENTRIES.items() for raw in raws]
+        outcomes = [calibrated_energy(WINDOW_ENTRIES[local][0], raw) for local, raw in cases]
+        rejected = sum(1 for _, kept in outcomes if not kept)
+        energies = sorted({energy for energy, _ in outcomes})
+        check.true(f"cases miss a clamp or a window edge: energies {energies}",
+                   {0, 1, 99, 100, 200, 201, 1022, 1023} <= set(energies))
+        env.log.info("%d cases per link, %d rejected by the formula", len(cases), rejected)
+
+        # Send every case on every quiet link
+        await quiet_links(env)
+        before = [await env.link_counters(link) for link in range(env.links)]
+        now = env.timebase.now
+        for link in range(env.links):
+            singles = [(link * cpl + local, raw, now - 6000 + 40 * n) for n, (local, raw) in enumerate(cases)]
+            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), singles), env.cycle)
+        await env.wait_until(lambda: all(link_idle(env, link) for link in range(env.links)), 400, "singles sent",
+                             step=1)
+
+        # Let heartbeats release the kept singles, then compare
+        await resume_links(env)
+        for link in range(env.links):
+            moved = dict(zip(lk.LINK_COUNTER_NAMES, moves(await env.link_counters(link), before[link])))
+            check.eq(f"link {link} SINGLES", moved["SINGLES"], len(cases))
+            check.eq(f"link {link} ENERGY_REJECTS", moved["ENERGY_REJECTS"], rejected)
+            check.eq(f"link {link} RELEASED", moved["RELEASED"], len(cases) - rejected)
+            check.eq(f"link {link} LATE_SINGLES", moved["LATE_SINGLES"], 0)
+            env.log.info("link %d moves %s", link, {n: m for n, m in moved.items() if m})
+        check.finish()
+
+    await watchdog(body(), 40000, "test_energy_window_edges")
+
+
+@cocotb.test()
+async def test_swap_arm_ends_late_check(dut):
+    """Bank selection: arming a swap ends the late check of the previous swap. With the time base held 50,000 LSB
+    past the first swap time S1, well short of its expiry at S1 + 2 * WATCHDOG_LIMIT, a single at raw S1 - 10,000 is
+    counted in CALIB_LATE. A second swap is then armed at S2 ahead of the time base, and while it is pending a single
+    at raw S1 - 20,000 on every link uses the active bank and is late behind the lane floor, so it counts in
+    LATE_SINGLES and not in CALIB_LATE. Once the second swap completes, a single at raw S2 - 500 counts in CALIB_LATE
+    again."""
+    env = Env(dut, seed=408)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 408)
+        cpl = bench.scanner.crystals_per_link
+        horizon = bench.cfg.horizon
+        dump_cycles = 20000 + 2 * sc.stats.dump_beats(env.links, cpl)
+
+        # Load the active tables into the shadow bank too, so both banks hold them
+        await bench.load_shadow(bench.calib)
+        await quiet_links(env)
+        held = await hold_time_base(env, check)
+
+        async def swap_frame(number, start):
+            await env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE)
+            await bench.arm(start, start + 20000, number, swap=True)
+            check.true(f"SWAP_PENDING after the arm of frame 0x{number:x}",
+                       await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+
+        async def complete(floor):
+            """Step the time base and send heartbeats that take every lane floor to floor, which completes the swap
+            and closes the frame."""
+            step_time_base(env, floor + horizon + 10000)
+            for link in range(env.links):
+                env.queue_packet(link, lk.heartbeat_packet(env.next_sequence(link), floor + horizon), env.cycle)
+            await env.wait_irq(regs.IRQ_FRAME_DONE, dump_cycles)
+            check.eq("SWAP_PENDING after frame done", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+            status = await env.read(regs.INT_STATUS)
+            check.true(f"SWAP_DONE not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
+
+        async def probe(what, raw, expected):
+            before = [await env.link_counters(link) for link in range(env.links)]
+            for link in range(env.links):
+                env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [(link * cpl + 7, 420, raw)]),
+                                 env.cycle)
+            await env.wait_until(lambda: all(link_idle(env, link) for link in range(env.links)), 400,
+                                 f"{what} sent", step=1)
+            await env.wait_cycles(30)
+            for link in range(env.links):
+                check_moves(check, what, link, await env.link_counters(link), before[link],
+                            {"PACKETS": 1, "SINGLES": 1, **expected})
+            env.log.info("%s: raw 0x%012x, every link moved %s", what, raw & TIME_MASK, expected)
+
+        # Complete a first swap at S1 and keep its late check on
+        first = held + 100000
+        await swap_frame(0x60, first)
+        await complete(first + 40000)
+        timebase = env.timebase.now
+        check.true("time base past the expiry of the first late check", timebase - first < 2 * bench.cfg.watchdog_limit)
+        await probe("single before S1 with its late check on", first - 10000, {"CALIB_LATE": 1})
+
+        # Arm a second swap ahead of the time base, and probe while it is pending
+        second = timebase + 2000
+        await swap_frame(0x61, second)
+        await probe("single before S1 with the second swap pending", first - 20000, {"LATE_SINGLES": 1})
+        check.true("SWAP_PENDING after the probe", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+
+        # Complete the second swap, whose own late check then drops a single before S2
+        await complete(second + 40000)
+        await probe("single before S2 with its late check on", second - 500, {"CALIB_LATE": 1})
+
+        # Let the time base run again
+        env.timebase.held = False
+        await resume_links(env, 100)
+        check.finish()
+
+    await watchdog(body(), 60000, "test_swap_arm_ends_late_check")

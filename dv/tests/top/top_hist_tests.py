@@ -13,6 +13,7 @@ from env import Env, watchdog
 from model import coinc, lmode, lor, regs, stimulus
 from top_support import (Clusters, IDX, PlacedHistograms, ReadWatch, bench_up, frame_check, full_check, in_region,
                          point_and_line, settle)
+from top_support import DIRECTED_ENERGY, Directed, HIST_MSHRS, give_plain_calibration
 
 
 async def stray_read_beat(env, pick):
@@ -649,3 +650,554 @@ async def test_stray_write_responses(dut):
         check.finish()
 
     await watchdog(body(), 45000, "test_stray_write_responses")
+
+
+class HistPort:
+    """Handshakes of the histogram master, logged from the bench memory's own view of each cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        slave = env.hist
+        self.slave = slave
+        self.reads = []       # (cycle, id, line)
+        self.data = []        # (cycle, id)
+        self.addresses = []   # (cycle, line)
+        self.responses = []   # (cycle, line or None)
+        self.open_reads = {}  # id -> line of each read between its AR and R handshakes
+        # beats the bench injected, which answer no read
+        self.injected = []
+        self.problems = []
+        self.peak = 0
+        original = slave.step
+
+        def step(cycle, fire):
+            if fire & 4:
+                ident, line = int(slave.ar[0].value), int(slave.ar[1].value) >> 5
+                if ident in self.open_reads:
+                    self.problems.append(f"cycle {cycle}: read ID {ident} issued while its read of line "
+                                         f"0x{self.open_reads[ident] << 5:x} is outstanding")
+                if line in self.open_reads.values():
+                    self.problems.append(f"cycle {cycle}: second read of line 0x{line << 5:x} while one is "
+                                         "outstanding")
+                if ident >= HIST_MSHRS:
+                    self.problems.append(f"cycle {cycle}: read ID {ident} at or above {HIST_MSHRS}")
+                self.open_reads[ident] = line
+                self.peak = max(self.peak, len(self.open_reads))
+                self.reads.append((cycle, ident, line))
+            if fire & 1:
+                self.addresses.append((cycle, int(slave.aw[1].value) >> 5))
+            if fire & 8 and slave.b_on:
+                self.responses.append((cycle, slave.b_current[2]))
+            if fire & 16 and slave.r_on:
+                ident = slave.read_current[1]
+                self.data.append((cycle, ident))
+                if not any(slave.read_current is entry for entry in self.injected):
+                    self.open_reads.pop(ident, None)
+            original(cycle, fire)
+
+        slave.step = step
+
+
+# Directed lines of rays on the default geometry
+def ray_pairs(bench, count):
+    """Crystal pairs of link 0 and link 2 that fall on count distinct sinogram lines."""
+    columns = bench.scanner.columns
+    rings = bench.scanner.rings
+    out = []
+    for ring in range(rings):
+        for column in range(columns):
+            for offset in range(columns):
+                out.append(((0, ring * columns + column), (2, ring * columns + offset)))
+    seen, picked = set(), []
+    geometry = bench.settings.geometry
+    cpl = bench.scanner.crystals_per_link
+    for (la, ka), (lb, kb) in out:
+        first = sc.stream.Single(0, la, la * cpl + ka, DIRECTED_ENERGY, 0)
+        second = sc.stream.Single(0, lb, lb * cpl + kb, DIRECTED_ENERGY, 0)
+        item = lor.bin_pair(geometry, coinc.Pair(coinc.PROMPT, 0, first, second), [0, 0])
+        if item is None:
+            continue
+        line = lor.address(sc.HIST_BASE_PROMPT, item.index) >> 5
+        if line in seen:
+            continue
+        seen.add(line)
+        picked.append(((la, ka), (lb, kb), line))
+        if len(picked) == count:
+            return picked
+    raise AssertionError(f"only {len(picked)} distinct lines of rays, {count} wanted")
+
+
+def prompt_address(bench, low, high, tof=0):
+    cpl = bench.scanner.crystals_per_link
+    first = sc.stream.Single(0, low[0], low[0] * cpl + low[1], DIRECTED_ENERGY, 0)
+    second = sc.stream.Single(tof, high[0], high[0] * cpl + high[1], DIRECTED_ENERGY, 0)
+    item = lor.bin_pair(bench.settings.geometry, coinc.Pair(coinc.PROMPT, 0, first, second), [0, 0])
+    return lor.address(sc.HIST_BASE_PROMPT, item.index)
+
+
+async def plain_bench(env, seed, cfg=None):
+    bench = sc.Bench(env, cfg or sc.Config(watchdog_limit=500000))
+    give_plain_calibration(bench, bench.scanner.locals())
+    await bench.bring_up()
+    return bench, sc.Checker(env.log), np.random.default_rng(seed)
+
+
+@cocotb.test()
+async def test_mshr_limit_and_merges(dut):
+    """MSHRs (Histogram cache protocol, Pipeline and Stalls): 48 pairs on 48 distinct lines arrive within about
+    150 cycles while every read takes 500 cycles. The first 32 reads of the frame carry IDs 0 to 31 (the lowest
+    free MSHR each), the reads in flight peak at exactly 32, no ID or line is read twice while outstanding, and
+    the input waits instead of losing increments. Two more waves hit the same counters while their lines are
+    still being read, so increments merge into MSHRs, and a run of 24 pairs on one counter queues behind the
+    full MSHRs and then enters back to back. Every counter equals the pairs sent to it and the model."""
+    env = Env(dut, seed=502)
+
+    async def body():
+        bench, check, rng = await plain_bench(env, 502)
+        window = bench.settings.window
+
+        # Put every delayed copy past the last single, so only prompt lines are read
+        await env.write(regs.DELAY, 125000)
+        bench.settings.delay = 125000
+        port = HistPort(env)
+        env.hist.latency = 500
+        env.hist.reorder = True
+        rays = ray_pairs(bench, 48)
+        hot = rays[0]
+        expected = {}
+
+        def make(start, stop, first_time):
+            placed = Directed(bench)
+            t = start + 20000
+            for wave in range(3):
+                for low, high, _ in rays:
+                    placed.add(low[0], low[1], t)
+                    placed.add(high[0], high[1], t + 40)
+                    where = prompt_address(bench, low, high, 40)
+                    expected[where] = expected.get(where, 0) + 1
+                    t += window + 101
+                if wave == 0:
+                    for _ in range(24):
+                        placed.add(hot[0][0], hot[0][1], t)
+                        placed.add(hot[1][0], hot[1][1], t + 40)
+                        where = prompt_address(bench, hot[0], hot[1], 40)
+                        expected[where] += 1
+                        t += window + 101
+            return placed.events
+
+        reads_before = len(port.reads)
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=3000)
+        sub, prediction, stage, _ = await frame_check(bench, frame)
+        check.errors += sub.errors
+
+        # Check the reads against the MSHR rules
+        for problem in port.problems[:10]:
+            check.true(problem, False)
+        first = [ident for _, ident, _ in port.reads[reads_before:reads_before + HIST_MSHRS]]
+        check.eq("IDs of the first 32 reads of the frame", sorted(first), list(range(HIST_MSHRS)))
+        check.eq("peak histogram reads in flight", port.peak, HIST_MSHRS)
+        lines = {line for _, _, line in port.reads[reads_before:]}
+        check.eq("lines read in the frame", len(lines), len(rays))
+
+        # Check every counter against the pairs sent to it
+        for where, count in sorted(expected.items()):
+            check.eq(f"counter 0x{where:x}", int.from_bytes(env.memory.read(where, 2), "little"), count)
+        check.eq("prompt increments", stage[IDX["RECORDS_PROMPT"]], sum(expected.values()))
+        env.log.info("%d histogram reads in the frame, peak %d in flight, first IDs %s", len(port.reads) - reads_before,
+                     port.peak, first[:8])
+        check.finish()
+
+    await watchdog(body(), 40000, "test_mshr_limit_and_merges")
+
+
+async def read_beat_before_arready(env, port, limit=4000):
+    """Hold every memory ready until the master presents a read address, answer its ID with one R beat while the
+    address still waits, and return the ID and line. The pattern in the beat would spoil any counter it reached."""
+    slave = env.hist
+    dut = env.dut
+    dut.mem_busy_percent.value = 100
+    await env.wait_cycles(3)
+    start = env.cycle
+    while True:
+        await settle(env)
+        if int(dut.m_axi_hist_arvalid.value) and slave.read_current is None and not slave.r_on:
+            break
+        if env.cycle - start > limit:
+            raise AssertionError(f"no histogram read address waited within {limit} cycles")
+    ident = int(dut.m_axi_hist_arid.value)
+    line = int(dut.m_axi_hist_araddr.value) >> 5
+    data = int.from_bytes(bytes((29 * i + 7) & 0xFF for i in range(32)), "little")
+    entry = [env.cycle, ident, [data], 0, 0]
+    port.injected.append(entry)
+    slave.reads_pending.append(entry)
+    slave.read_current = entry
+
+    # Keep the address waiting until the beat has gone
+    while entry in slave.reads_pending:
+        if env.cycle - start > limit:
+            raise AssertionError(f"R beat with ID {ident} not taken within {limit} cycles")
+        await settle(env)
+        if not int(dut.m_axi_hist_arvalid.value) or int(dut.m_axi_hist_arid.value) != ident:
+            raise AssertionError(f"read address with ID {ident} withdrawn while arready was low")
+    await RisingEdge(dut.clk)
+    dut.mem_busy_percent.value = slave.busy
+    env.log.info("R beat with ID %d for line 0x%x taken at cycle %d before its address", ident, line << 5, env.cycle)
+    return ident, line
+
+
+@cocotb.test()
+async def test_read_beat_before_arready(dut):
+    """Stray read data (Histogram, and Saturation and errors of the histogram cache protocol): a read is
+    outstanding only from its address handshake. Three times in a frame, an R beat with the ID of a read address
+    that is still waiting for arready is dropped and counted in HIST_ERRORS, and the read it seems to answer is
+    then issued and served as usual. HIST_ERROR is raised and both histograms equal the model."""
+    env = Env(dut, seed=503)
+
+    async def body():
+        bench, check, rng = await plain_bench(env, 503)
+        port = HistPort(env)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        injected = []
+
+        async def inject():
+            await env.wait_until(lambda: len(port.reads) >= 8, 20000, "histogram reads of the frame", step=4)
+            for _ in range(3):
+                injected.append((*await read_beat_before_arready(env, port), env.cycle))
+                await env.wait_cycles(400)
+
+        def make(start, stop, first_time):
+            return bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000, 12e6, 2e6)[0]
+
+        task = cocotb.start_soon(inject())
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=5000)
+        await task
+        sub, prediction, stage, _ = await frame_check(bench, frame, skip_stage=("HIST_ERRORS",))
+        check.errors += sub.errors
+        check.eq("R beats given before their read address", len(injected), 3)
+        check.eq("HIST_ERRORS with no error response", stage[IDX["HIST_ERRORS"]],
+                 prediction.stage[IDX["HIST_ERRORS"]] + len(injected))
+        check.eq("error responses given", prediction.stage[IDX["HIST_ERRORS"]], 0)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"HIST_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_HIST_ERROR)
+
+        # Check each waiting address was issued afterwards with its own ID and line
+        for ident, line, cycle in injected:
+            check.true(f"read of line 0x{line << 5:x} with ID {ident} not issued after the early beat",
+                       any(c >= cycle - 2 and i == ident and l == line for c, i, l in port.reads))
+        for problem in port.problems[:10]:
+            check.true(problem, False)
+        check.finish()
+
+    await watchdog(body(), 50000, "test_read_beat_before_arready")
+
+
+def touched_lines(prediction):
+    return {a >> 5 for a in prediction.hist_prompt.counts} | {a >> 5 for a in prediction.hist_delayed.counts}
+
+
+@cocotb.test()
+async def test_error_responses_use_data(dut):
+    """Error responses (Histogram, and Saturation and errors of the histogram cache protocol): the data of a read
+    answered with SLVERR or DECERR is used. A first frame finds the lines its singles reach, the host then fills
+    every counter of those lines with counts up to 65,535, and in a second frame with the same singles half of the
+    histogram reads and writes are answered with SLVERR or DECERR. Each error response counts once in
+    HIST_ERRORS, HIST_ERROR is raised, and both histograms equal the preloaded counts plus the frame's pairs,
+    saturated, as the model gives them."""
+    env = Env(dut, seed=504)
+
+    async def body():
+        bench, check, rng = await plain_bench(env, 504)
+        preload = random.Random(504)
+
+        def make(start, stop, first_time):
+            return bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000, 12e6, 2e6)[0]
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000)
+        sub, prediction, _, _ = await frame_check(bench, frame)
+        check.errors += sub.errors
+        first_events, first_start = bench.last_events, frame.start
+
+        # Fill every counter of the lines the first frame reached
+        initial = {0: {}, 1: {}}
+        for line in touched_lines(prediction):
+            counts = [preload.choice((65535, 65534, 65520)) if preload.random() < 0.1 else preload.randrange(1, 60000)
+                      for _ in range(16)]
+            env.memory.write_line(line, sum(c << (16 * i) for i, c in enumerate(counts)))
+            pair_class = 0 if line << 5 < sc.HIST_BASE_DELAYED else 1
+            for i, count in enumerate(counts):
+                initial[pair_class][(line << 5) + 2 * i] = count
+        bench.hist_initial = initial
+        env.log.info("%d lines preloaded", len(touched_lines(prediction)))
+
+        # Answer half of the reads and writes with an error
+        codes = random.Random(5040)
+        given = {("R", 2): 0, ("R", 3): 0, ("B", 2): 0, ("B", 3): 0}
+        filled = {"reads": 0}
+
+        def error(kind, address):
+            code = codes.choice((0, 0, 2, 3))
+            if code:
+                given[(kind, code)] += 1
+                if kind == "R" and env.memory.read_line(address >> 5):
+                    filled["reads"] += 1
+            return code
+
+        # Send the first frame's singles again, so the second frame reads the lines just filled
+        def again(start, stop, first_time):
+            shift = start - first_start
+            return [stimulus.Event(e.time + shift, e.crystal, e.energy) for e in first_events]
+
+        env.hist._error = error
+        frame = await bench.run_frame(again, rng, lead_cycles=900, frame_cycles=4000)
+        env.hist._error = lambda kind, address: 0
+        sub, prediction, stage, _ = await frame_check(bench, frame)
+        check.errors += sub.errors
+        check.eq("HIST_ERRORS vs error responses given", stage[IDX["HIST_ERRORS"]], sum(given.values()))
+        for (kind, code), count in given.items():
+            check.true(f"no {kind} response with code {code} given", count > 0)
+        check.true(f"only {filled['reads']} error reads returned counts", filled["reads"] >= 20)
+        check.true("no prompt increment saturated", stage[IDX["SATURATED_PROMPT"]] > 0)
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"HIST_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_HIST_ERROR)
+        env.log.info("error responses given %s, %d error reads of filled lines", given, filled["reads"])
+        check.finish()
+
+    await watchdog(body(), 60000, "test_error_responses_use_data")
+
+
+@cocotb.test()
+async def test_done_waits_for_write_responses(dut):
+    """Frame close (Histogram, and Frame close of the histogram cache protocol): the histogram reports done only
+    once every write-back has its response. The memory holds every histogram write response from the moment the
+    frame close leaves the frame gate for 6,000 cycles, longer than the statistics dump takes. FRAME_DONE stays
+    low and no dump beat is written while they are held, the dump starts only after the last response of the
+    write-back, the master issues nothing more until the next arm, and the frame equals the model."""
+    env = Env(dut, seed=505)
+
+    async def body():
+        bench, check, rng = await plain_bench(env, 505)
+        port = HistPort(env)
+        hold_cycles = 6000
+        marks = {}
+
+        async def hold_at_close():
+            await env.wait_until(lambda: bench.marks is not None, 20000, "frame arm", step=4)
+            await env.wait_until(lambda: int(env.dut.irq.value) == 0, 200, "irq low after the arm", step=1)
+            seen_open = False
+            while True:
+                status = await env.read(regs.STATUS)
+                seen_open |= bool(status & regs.ST_OPEN)
+                if seen_open and not status & regs.ST_OPEN:
+                    break
+            env.hist.hold_responses = True
+            marks["hold"] = env.cycle
+            marks["writes"] = len(port.addresses)
+            marks["lmode"] = len(env.lmode.write_log)
+            env.log.info("histogram write responses held from cycle %d", env.cycle)
+            for _ in range(hold_cycles // 100):
+                await env.wait_cycles(100)
+                check.eq(f"irq at cycle {env.cycle} while write responses are held", int(env.dut.irq.value), 0)
+            status = await env.read(regs.STATUS)
+            check.true(f"STATUS.ARMED clear while write responses are held (0x{status:x})", status & regs.ST_ARMED)
+            marks["held"] = len(env.hist.b_pending) + (env.hist.b_current is not None)
+            marks["release"] = env.cycle
+            env.hist.hold_responses = False
+
+        def make(start, stop, first_time):
+            return bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000, 12e6, 2e6)[0]
+
+        bench.marks = None
+        task = cocotb.start_soon(hold_at_close())
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000, done_limit=60000)
+        await task
+        done_cycle = env.cycle
+
+        # Check the dump came after the last write response
+        beats = sc.stats.dump_beats(bench.scanner.links, bench.scanner.crystals_per_link)
+        stats_lines = range(sc.STATS_BASE >> 5, (sc.STATS_BASE >> 5) + beats)
+        dump = [cycle for cycle, _, line, _ in env.lmode.write_log[marks["lmode"]:] if line in stats_lines]
+        last_response = max(cycle for cycle, _ in port.responses)
+        check.true("write-back of the frame close issued no write while responses were held",
+                   len(port.addresses) > marks["writes"])
+        check.true(f"no write response was held at the release ({marks['held']})", marks["held"] > 0)
+        check.true("no dump beat written", len(dump) > 0)
+        if dump:
+            check.true(f"first dump beat at cycle {dump[0]}, not after the last histogram write response at cycle "
+                       f"{last_response}", dump[0] > last_response)
+        check.true(f"last histogram write response at cycle {last_response} before the release at cycle "
+                   f"{marks['release']}", last_response >= marks["release"])
+
+        # Check the master stays quiet between frames
+        reads, writes = len(port.reads), len(port.addresses)
+        await env.wait_cycles(1500)
+        check.eq("histogram reads and writes after frame done", (len(port.reads), len(port.addresses)),
+                 (reads, writes))
+        sub, _, _, _ = await frame_check(bench, frame)
+        check.errors += sub.errors
+        env.log.info("responses held from cycle %d to %d with %d due, last response at %d, dump from %s, done seen at "
+                     "%d", marks["hold"], marks["release"], marks["held"], last_response, dump[:1], done_cycle)
+        check.finish()
+
+    await watchdog(body(), 60000, "test_done_waits_for_write_responses")
+
+
+@cocotb.test()
+async def test_read_waits_for_write_back(dut):
+    """Read behind a write-back (Histogram, and Pipeline of the histogram cache protocol): a line is never read
+    while a write of it waits for its response. 80 distinct lines, more than the 64 the cache holds, are hit in
+    turn three times while every write response takes 150 cycles, so lines miss again soon after their eviction.
+    No read of a line is issued between the handshake of its write and that write's response (the bench memory
+    fails the test at once), reads of a line whose write-back was pending follow its response within a few
+    cycles, and the frame equals the model."""
+    env = Env(dut, seed=506)
+
+    async def body():
+        bench, check, rng = await plain_bench(env, 506)
+        window = bench.settings.window
+        port = HistPort(env)
+        env.hist.latency = 40
+        env.hist.write_latency = 150
+        rays = ray_pairs(bench, 80)
+
+        def make(start, stop, first_time):
+            placed = Directed(bench)
+            t = start + 20000
+            for _ in range(3):
+                for low, high, _ in rays:
+                    placed.add(low[0], low[1], t)
+                    placed.add(high[0], high[1], t + 40)
+                    t += window + 101
+            return placed.events
+
+        reads_before, writes_before = len(port.reads), len(port.addresses)
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2500, done_limit=60000)
+        sub, prediction, _, _ = await frame_check(bench, frame)
+        check.errors += sub.errors
+        for problem in port.problems[:10]:
+            check.true(problem, False)
+
+        # Pair each write response with its write, in order, and find the reads right behind them
+        writes = port.addresses[writes_before:]
+        responses = [(cycle, line) for cycle, line in port.responses if line is not None][-len(writes):]
+        answered = {}
+        for (_, line), (cycle, _) in zip(writes, responses):
+            answered.setdefault(line, []).append(cycle)
+        rereads = behind = 0
+        seen = set()
+        for cycle, _, line in port.reads[reads_before:]:
+            if line in seen:
+                rereads += 1
+            seen.add(line)
+            if any(1 <= cycle - response <= 4 for response in answered.get(line, ())):
+                behind += 1
+        check.true(f"only {rereads} lines read again in the frame", rereads >= 40)
+        check.true("no read issued right behind the write response of its line", behind > 0)
+        env.log.info("%d reads, %d of lines read before, %d right behind their line's write response, %d writes",
+                     len(port.reads) - reads_before, rereads, behind, len(writes))
+        check.finish()
+
+    await watchdog(body(), 60000, "test_read_waits_for_write_back")
+
+
+def half_taken(slave):
+    """True when the memory holds a write address without its data, or data without an address."""
+    if slave.aw_queue:
+        return len(slave.w_beats) < slave.aw_queue[0][2] + 1
+    return bool(slave.w_beats)
+
+
+def answered(slave):
+    """True when every write the memory has taken whole has had its response."""
+    return not slave.b_pending and slave.b_current is None and not slave.b_on
+
+
+async def split_write(env, limit=400):
+    """Hold the memory readies and let them go one cycle at a time until exactly one of a write's address and data
+    handshakes has happened and every earlier write has its response. The readies stay held on return."""
+    dut, slave = env.dut, env.hist
+    dut.mem_busy_percent.value = 50
+    dut.mem_stall.value = 1
+    for _ in range(limit):
+        for _ in range(64):
+            await settle(env)
+            if answered(slave) and not slave.aw_queue and not slave.w_beats:
+                break
+        await RisingEdge(dut.clk)
+        dut.mem_stall.value = 0
+        await RisingEdge(dut.clk)
+        dut.mem_stall.value = 1
+        await settle(env)
+        await settle(env)
+        if half_taken(slave):
+            for _ in range(64):
+                if answered(slave):
+                    return
+                await settle(env)
+    raise AssertionError(f"no write split between its address and data handshakes in {limit} tries")
+
+
+@cocotb.test()
+async def test_write_response_before_write_data(dut):
+    """Stray write response (Histogram): a write is outstanding only from the cycle after the later of its address
+    and data handshakes. During the write-back at frame close, the memory takes the address of a write-back but
+    not its data, or the data but not the address, with every earlier write answered, and then sends a write
+    response. It is dropped and counted in HIST_ERRORS at once, HIST_ERROR is raised, and once the write is taken
+    whole and answered, the frame completes and equals the model with no further error."""
+    env = Env(dut, seed=507)
+
+    async def body():
+        bench, check, rng = await plain_bench(env, 507)
+        port = HistPort(env)
+        slave = env.hist
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        outcome = {}
+
+        async def inject():
+            await env.wait_until(lambda: bench.marks is not None, 20000, "frame arm", step=4)
+            seen_open = False
+            while True:
+                status = await env.read(regs.STATUS)
+                seen_open |= bool(status & regs.ST_OPEN)
+                if seen_open and not status & regs.ST_OPEN:
+                    break
+            writes = len(port.addresses)
+            await env.wait_until(lambda: len(port.addresses) > writes + 2, 20000, "write-back at frame close", step=1)
+            await split_write(env)
+            outcome["split"] = (list(slave.aw_queue), len(slave.w_beats))
+            outcome["before"] = await env.read(regs.stage_counter(IDX["HIST_ERRORS"]))
+            given = slave.strays_given
+            slave.stray_response()
+            start = env.cycle
+            while slave.strays_given == given:
+                if env.cycle - start > 400:
+                    raise AssertionError("write response not taken within 400 cycles")
+                await settle(env)
+            outcome["still_split"] = half_taken(slave)
+            outcome["after"] = await env.read(regs.stage_counter(IDX["HIST_ERRORS"]))
+            outcome["status"] = await env.read(regs.INT_STATUS)
+            env.log.info("write response at cycle %d with the memory holding AW %s and %d W beats", env.cycle,
+                         outcome["split"][0], outcome["split"][1])
+            await RisingEdge(env.dut.clk)
+            env.dut.mem_busy_percent.value = slave.busy
+            env.dut.mem_stall.value = 0
+
+        def make(start, stop, first_time):
+            return bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000, 12e6, 2e6)[0]
+
+        bench.marks = None
+        task = cocotb.start_soon(inject())
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000, done_limit=60000)
+        await task
+        sub, prediction, stage, _ = await frame_check(bench, frame, skip_stage=("HIST_ERRORS",))
+        check.errors += sub.errors
+        check.eq("HIST_ERRORS before the response", outcome["before"], 0)
+        check.true("the write was taken whole before the response was", outcome["still_split"])
+        check.eq("HIST_ERRORS right after the response", outcome["after"], 1)
+        check.true(f"HIST_ERROR not raised by the response (INT_STATUS 0x{outcome['status']:x})",
+                   outcome["status"] & regs.IRQ_HIST_ERROR)
+        check.eq("HIST_ERRORS after frame done", stage[IDX["HIST_ERRORS"]], prediction.stage[IDX["HIST_ERRORS"]] + 1)
+        check.eq("error responses given", prediction.stage[IDX["HIST_ERRORS"]], 0)
+        check.true("a write still waits for its response after frame done", answered(slave) and not half_taken(slave))
+        check.finish()
+
+    await watchdog(body(), 60000, "test_write_response_before_write_data")

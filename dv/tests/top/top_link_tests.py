@@ -12,10 +12,12 @@ from env import Env, watchdog
 from model import pipeline, regs, stimulus
 from model import link as lk
 from model.timebase import TIME_MASK
+from model.timebase import STAMP_MASK, distance, extend, precedes
 from top_support import (ACCEPT, COUNTER_MASK, Clusters, DUMP_CYCLES, ENABLE_GAPS, IDX, LINKS, PacketEvents, PortWatch,
                          ResetWatch, STALL_SAMPLE, SteppedTimeBase, TIME_CHECK_SAMPLE, bench_up, corruptor, first_held,
                          full_check, held_time_base, issue_delays, point_and_line, quiet_link, reenable_rounds, settle,
                          timed_read, wait_for_cycle)
+from top_support import check_moves, moves, own_single, quiet_links, resume_links, send
 
 
 def framing_garbage(link):
@@ -1308,3 +1310,337 @@ async def test_reenable_long_packets(dut):
     env.log.info("rounds (link, gap, toggles, cut of the other links, extra lead): %s", rounds)
     await watchdog(reenable_rounds(env, 88, rounds, counters=True, rate=150e6, cut=40),
                    12000 + len(rounds) * (8000 + DUMP_CYCLES), "test_reenable_long_packets")
+
+
+HALF_STAMP = 1 << 35
+
+
+RECEIVE_COUNTERS = range(lk.WATCHDOG)
+
+
+async def resume_then_quiet(env, link):
+    """Let heartbeats release what the lanes hold, then quiet one link so that its PACKETS can be compared."""
+    await resume_links(env)
+    await quiet_link(env, link)
+    await env.wait_cycles(12)
+
+
+def receive_model(env, link, limit):
+    """Receive model of one link fed every word sent on it since reset."""
+    model = lk.LinkRx(link, sc.stimulus.Scanner().crystals_per_link, limit, env.reset_timebase)
+    for word, last, timebase in env.sent[link]:
+        model.feed(word, last, timebase & TIME_MASK)
+    return model
+
+
+def compare_receive(check, what, link, seen, model):
+    for index in RECEIVE_COUNTERS:
+        check.eq(f"{what}: link {link} {lk.LINK_COUNTER_NAMES[index]} vs the receive model", seen[index],
+                 model.counters[index])
+
+
+@cocotb.test()
+async def test_rejected_items_keep_reference(dut):
+    """Time extension and Receive checks: a single of another link is not allowed to move R, and a single or heartbeat
+    that fails the time check does not move R. Each rejected item sits almost half the stamp range from R, on either
+    side, and is followed by a single of the link stamped a few thousand LSB on the other side of R. Extended from R
+    that single passes the time check, while extended from the rejected item it would land 2^36 LSB away and fail it.
+    The counter moves equal the rules applied by hand and the receive model."""
+    env = Env(dut, seed=401)
+    link = 1
+
+    async def body():
+        bench, check, _ = await bench_up(env, 401)
+        cpl = bench.scanner.crystals_per_link
+        limit = bench.cfg.watchdog_limit
+        other = (link + 1) * cpl + 7
+        await quiet_link(env, link)
+        before = await env.link_counters(link)
+
+        # Anchor R with a heartbeat, then send the rejected item and a single across R from it
+        async def case(what, kind, offset, then, expected):
+            anchor = env.timebase.now - 6000
+            await send(env, link, lk.heartbeat_packet(env.next_sequence(link), anchor))
+            start = await env.link_counters(link)
+            own = own_single(bench, link, 8 + len(cases), anchor + then)
+            if kind == "heartbeat":
+                rejected = (anchor + offset) & TIME_MASK
+                packets = [lk.heartbeat_packet(env.next_sequence(link), rejected),
+                           lk.singles_packet(env.next_sequence(link), [own])]
+            else:
+                crystal = other if kind == "foreign" else link * cpl + 20 + len(cases)
+                rejected = extend((anchor + offset) & STAMP_MASK, anchor)
+                packets = [lk.singles_packet(env.next_sequence(link), [(crystal, 420, rejected & STAMP_MASK), own])]
+
+            # Require the single to pass from R and to fail from the rejected item
+            now = env.timebase.now
+            check.true(f"{what}: single fails the time check from R",
+                       distance(extend(own[2], anchor), now) < limit // 2)
+            check.true(f"{what}: single passes the time check from the rejected item",
+                       distance(extend(own[2], rejected), now) > limit)
+            cases.append(what)
+            await send(env, link, *packets)
+            end = await env.link_counters(link)
+            check_moves(check, what, link, end, start, expected)
+            env.log.info("%s: R anchored at 0x%012x, moves %s", what, anchor & TIME_MASK,
+                         {n: m for n, m in zip(lk.LINK_COUNTER_NAMES, moves(end, start)) if m})
+
+        cases = []
+        ahead, behind = HALF_STAMP - 100, -(HALF_STAMP - 100)
+        singles = {"PACKETS": 1, "SINGLES": 2}
+        heartbeat = {"PACKETS": 2, "SINGLES": 1, "TIME_ERRORS": 1}
+        await case("single of another link ahead", "foreign", ahead, -3000, {**singles, "RANGE_ERRORS": 1})
+        await case("single of another link behind", "foreign", behind, 3000, {**singles, "RANGE_ERRORS": 1})
+        await case("single failing the time check ahead", "single", ahead, -3000, {**singles, "TIME_ERRORS": 1})
+        await case("single failing the time check behind", "single", behind, 3000, {**singles, "TIME_ERRORS": 1})
+        await case("heartbeat failing the time check ahead", "heartbeat", ahead, -3000, heartbeat)
+        await case("heartbeat failing the time check behind", "heartbeat", behind, 3000, heartbeat)
+
+        # Let the kept singles leave the reorder buffer, then compare the whole run
+        await resume_then_quiet(env, link)
+        after = await env.link_counters(link)
+        compare_receive(check, "after the cases", link, after, receive_model(env, link, bench.cfg.watchdog_limit))
+        moved = dict(zip(lk.LINK_COUNTER_NAMES, moves(after, before)))
+        check.eq("TIME_ERRORS over the run", moved["TIME_ERRORS"], 4)
+        check.eq("LATE_SINGLES over the run", moved["LATE_SINGLES"], 0)
+        check.eq("ENERGY_REJECTS over the run", moved["ENERGY_REJECTS"], 0)
+        check.eq("RELEASED over the run, the six singles of the link", moved["RELEASED"], 6)
+        check.eq("WATCHDOG over the run", moved["WATCHDOG"], 0)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_rejected_items_keep_reference")
+
+
+@cocotb.test()
+async def test_stall_kept_by_rejected_items(dut):
+    """Link watchdog: a stalled lane stays stalled until an accepted single or heartbeat. Heartbeats that fail the
+    time check ahead of and behind the time base, a heartbeat with a bad CRC, a single of another link, a single that
+    fails the time check, an epoch packet, a heartbeat with a framing error and an empty singles packet each leave
+    LINK_STALLED set and WATCHDOG and LINK_WATCHDOG alone, where ending the stall would enter it again and count. A
+    heartbeat at the time base then ends it. The receive counters equal the receive model."""
+    env = Env(dut, seed=402)
+    link = 2
+    limit = 40000
+
+    async def body():
+        bench, check, _ = await bench_up(env, 402, sc.Config(watchdog_limit=limit))
+        cpl = bench.scanner.crystals_per_link
+        base = link * cpl
+        await quiet_link(env, link)
+
+        # Wait for the stall, then clear the interrupt sources
+        for _ in range(40):
+            if await env.read(regs.LINK_STALLED) >> link & 1:
+                break
+            await env.wait_cycles(20)
+        check.eq("LINK_STALLED of the quiet link", await env.read(regs.LINK_STALLED) >> link & 1, 1)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        before = await env.link_counters(link)
+        env.log.info("link %d stalled by cycle %d, WATCHDOG %d", link, env.cycle, before[lk.WATCHDOG])
+
+        def now():
+            return env.timebase.now
+
+        def peek():
+            return env.sequence[link]
+
+        def used():
+            return env.next_sequence(link)
+
+        cases = [
+            ("heartbeat ahead of the time check", lambda: lk.heartbeat_packet(used(), now() + 4 * limit)),
+            ("heartbeat behind the time check", lambda: lk.heartbeat_packet(used(), now() - 4 * limit)),
+            ("heartbeat with a bad CRC", lambda: lk.heartbeat_packet(peek(), now(), crc_xor=0x4)),
+            ("single of another link", lambda: lk.singles_packet(used(), [((link + 1) % 4 * cpl + 3, 420, now())])),
+            ("single ahead of the time check", lambda: lk.singles_packet(used(), [(base + 3, 420, now() + 4 * limit)])),
+            ("epoch packet", lambda: lk.epoch_packet(used(), now() >> 36)),
+            ("heartbeat of two words", lambda: lk.packet(lk.TYPE_HEARTBEAT, peek(), [now(), now()])),
+            ("empty singles packet", lambda: lk.singles_packet(used(), [])),
+        ]
+        for what, make in cases:
+            await send(env, link, make(), settle=40)
+            stalled = await env.read(regs.LINK_STALLED) >> link & 1
+            count = await env.read(regs.link_counter(link, lk.WATCHDOG))
+            check.eq(f"LINK_STALLED after the {what}", stalled, 1)
+            check.eq(f"WATCHDOG after the {what}", count, before[lk.WATCHDOG])
+            env.log.info("%s: LINK_STALLED %d, WATCHDOG %d", what, stalled, count)
+        status = await env.read(regs.INT_STATUS)
+        check.eq(f"LINK_WATCHDOG after the rejected items (INT_STATUS 0x{status:x})",
+                 status & regs.IRQ_LINK_WATCHDOG, 0)
+        rejected = await env.link_counters(link)
+        check_moves(check, "rejected items", link, rejected, before,
+                    {"PACKETS": 6, "SINGLES": 2, "TIME_ERRORS": 3, "RANGE_ERRORS": 1, "CRC_ERRORS": 1,
+                     "LOST_SINGLES": 1, "FRAMING_ERRORS": 1})
+
+        # End the stall with a heartbeat at the time base, and keep the link sending
+        env.queue_packet(link, lk.heartbeat_packet(used(), now()), env.cycle)
+        env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_cycles(60)
+        check.eq("LINK_STALLED after a heartbeat at the time base", await env.read(regs.LINK_STALLED) >> link & 1, 0)
+        await env.wait_cycles(3 * limit // 325)
+        check.eq("WATCHDOG after the stall ended", await env.read(regs.link_counter(link, lk.WATCHDOG)),
+                 before[lk.WATCHDOG])
+        check.eq("LINK_STALLED with the link sending", await env.read(regs.LINK_STALLED), 0)
+
+        # Quiet the link for the receive model, which has no stall
+        await quiet_link(env, link)
+        await env.wait_cycles(12)
+        after = await env.link_counters(link)
+        compare_receive(check, "after the stall", link, after, receive_model(env, link, limit))
+        check.finish()
+
+    await watchdog(body(), 40000, "test_stall_kept_by_rejected_items")
+
+
+@cocotb.test()
+async def test_enable_reloads_lane_times(dut):
+    """Time extension, Link watchdog and Reorder: a link enable loads R and N from the time base of the write
+    handshake and T from two cycles later. Link 3 is disabled, the time base jumps by 2^40 + 2^20 LSB, and the link is
+    enabled again. The lane does not stall, its first packet extends near the new time base with no time error, and
+    of two singles 8,000 LSB either side of the reloaded T - HORIZON the earlier is late and the later is released.
+    A lane that kept R, N or T from before the disable would fail the time check, stall at once or take both."""
+    env = Env(dut, seed=403)
+    link = 3
+    horizon = 10240
+
+    async def body():
+        bench, check, _ = await bench_up(env, 403)
+        limit = bench.cfg.watchdog_limit
+
+        # Disable the quiet link, then jump the time base with every link quiet
+        await quiet_link(env, link)
+        stale = env.timebase.now
+        await env.write(regs.LINK_ENABLE, 0xF & ~(1 << link))
+        await env.wait_cycles(20)
+        await quiet_links(env)
+        await env.wait_cycles(40)
+        env.jump_timebase((1 << 40) + (1 << 20))
+        env.log.info("time base jumped by 2^40 + 2^20 LSB at cycle %d with link %d disabled", env.cycle, link)
+        for other in range(env.links):
+            env.auto_heartbeat[other] = other != link
+        env.wake_lanes()
+        await env.wait_cycles(300)
+        before = await env.link_counters(link)
+
+        # Enable the link and check that it does not stall
+        enabled_at = len(env.sent[link])
+        await env.write(regs.LINK_ENABLE, 0xF)
+        reloaded = env.timebase.now
+        env.log.info("link %d enabled, time base 0x%012x after the write", link, reloaded & TIME_MASK)
+        await env.wait_cycles(30)
+        check.eq("LINK_STALLED of the enabled link", await env.read(regs.LINK_STALLED) >> link & 1, 0)
+
+        # Send singles either side of the reloaded floor and one near the time base
+        floor = reloaded - horizon
+        singles = [own_single(bench, link, 12, floor - 8000), own_single(bench, link, 13, floor + 8000),
+                   own_single(bench, link, 14, env.timebase.now - 2000)]
+        for entry in singles:
+            check.true("a single passes the time check from a stale R",
+                       distance(extend(entry[2], stale), env.timebase.now) > limit)
+        check.true("the late single is not late behind a stale T",
+                   not precedes((floor - 8000) & TIME_MASK, (stale - horizon) & TIME_MASK))
+        await send(env, link, lk.singles_packet(env.next_sequence(link), singles))
+        check.eq("LINK_STALLED after the first packet", await env.read(regs.LINK_STALLED) >> link & 1, 0)
+        await resume_then_quiet(env, link)
+        after = await env.link_counters(link)
+        env.log.info("link %d moves after the enable %s", link,
+                     {n: m for n, m in zip(lk.LINK_COUNTER_NAMES, moves(after, before)) if m})
+        heartbeats = sum(1 for _, last, _ in env.sent[link][enabled_at:] if last) - 1
+        check_moves(check, "first packet after the enable", link, after, before,
+                    {"PACKETS": 1 + heartbeats, "SINGLES": 3, "LATE_SINGLES": 1, "RELEASED": 2})
+
+        # Compare the receive counters with a model that reloads R and N at the enable
+        model = lk.LinkRx(link, bench.scanner.crystals_per_link, limit, env.reset_timebase)
+        for index, (word, last, timebase) in enumerate(env.sent[link]):
+            if index == enabled_at:
+                model.disable()
+                model.enable(reloaded)
+            model.feed(word, last, timebase & TIME_MASK)
+        compare_receive(check, "after the enable", link, after, model)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_enable_reloads_lane_times")
+
+
+@cocotb.test()
+async def test_bad_header_with_tlast(dut):
+    """Receive checks: a framing error that ends on a word with tlast discards through that word, so the packet
+    behind it is taken. One-word packets with a wrong sync, type 0, a count of 31, an epoch count of 0 and a heartbeat
+    count of 2 on their header with tlast set, and a packet whose tlast comes on its first payload word, are each
+    followed at once by a good packet, which must be counted in full with no sequence gap. Then a gap across the
+    sequence wrap from an expected 0xFFFE to 0x0002 counts 4 lost packets. The counter moves equal the rules applied
+    by hand and the receive model."""
+    env = Env(dut, seed=404)
+    link = 0
+
+    async def body():
+        bench, check, _ = await bench_up(env, 404)
+        await quiet_link(env, link)
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        start = await env.link_counters(link)
+        local = iter(range(20, 60))
+
+        def peek():
+            return env.sequence[link]
+
+        def good_singles(count):
+            now = env.timebase.now
+            return lk.singles_packet(env.next_sequence(link), [own_single(bench, link, next(local), now - 4000 + 60 * n)
+                                                               for n in range(count)])
+
+        def lone_header(**fields):
+            values = dict(ptype=lk.TYPE_SINGLES, sequence=peek(), count=2)
+            values.update(fields)
+            return [(lk.header(**values), 1)]
+
+        def good_heartbeat():
+            return lk.heartbeat_packet(env.next_sequence(link), env.timebase.now - 500)
+
+        def early_tlast():
+            now = env.timebase.now
+            words = lk.singles_packet(peek(), [own_single(bench, link, 60 + n, now - 3000) for n in range(3)])
+            words[1] = (words[1][0], 1)
+            return words[:2]
+
+        cases = [
+            ("wrong sync", lambda: lone_header(sync=0xB0C4), lambda: good_singles(2), 2),
+            ("type 0", lambda: lone_header(ptype=0), good_heartbeat, 0),
+            ("count 31", lambda: lone_header(count=31), lambda: good_singles(3), 3),
+            ("epoch count 0", lambda: lone_header(ptype=lk.TYPE_EPOCH, count=0), lambda: good_singles(1), 1),
+            ("heartbeat count 2", lambda: lone_header(ptype=lk.TYPE_HEARTBEAT, count=2), good_heartbeat, 0),
+            ("tlast on the first payload word", early_tlast, lambda: good_singles(2), 2),
+        ]
+        released = 0
+        for what, bad, good, count in cases:
+            before = await env.link_counters(link)
+            await send(env, link, bad(), good())
+            after = await env.link_counters(link)
+            check_moves(check, what, link, after, before, {"PACKETS": 1, "SINGLES": count, "FRAMING_ERRORS": 1})
+            released += count
+            env.log.info("%s: moves %s", what, {n: m for n, m in zip(lk.LINK_COUNTER_NAMES, moves(after, before)) if m})
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LINK_ERROR not raised by the framing errors (INT_STATUS 0x{status:x})",
+                   status & regs.IRQ_LINK_ERROR)
+
+        # Jump the sequence to 0xFFFD, then skip from an expected 0xFFFE to 0x0002
+        expected = peek()
+        gaps = 1 + (expected != 0xFFFD)
+        env.sequence[link] = 0xFFFD
+        before = await env.link_counters(link)
+        await send(env, link, good_heartbeat())
+        env.sequence[link] = 0x0002
+        await send(env, link, good_heartbeat())
+        after = await env.link_counters(link)
+        check_moves(check, f"sequence 0x{expected:04x} to 0xfffd, then 0xfffe to 0x0002", link, after, before,
+                    {"PACKETS": 2, "SEQUENCE_GAPS": gaps, "LOST_PACKETS": ((0xFFFD - expected) & 0xFFFF) + 4})
+
+        # Compare the whole run with the receive model
+        await resume_then_quiet(env, link)
+        final = await env.link_counters(link)
+        compare_receive(check, "after the cases", link, final, receive_model(env, link, bench.cfg.watchdog_limit))
+        check.eq("RELEASED over the run", moves(final, start)[lk.RELEASED], released)
+        check.eq("LATE_SINGLES over the run", moves(final, start)[lk.LATE_SINGLES], 0)
+        check.finish()
+
+    await watchdog(body(), 40000, "test_bad_header_with_tlast")

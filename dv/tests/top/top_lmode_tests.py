@@ -17,6 +17,7 @@ from top_support import (ACCEPT, DUMP_CYCLES, FRAME_LENGTH, IDX, LSB_PER_CYCLE, 
                          arm_frame, arm_next, bench_up, check_frame, finish_frame, frame_records, full_check, in_region,
                          jump_quiet, loss_totals, point_and_line, quiet_links, ramp_packets, settle, stepped_bench_up,
                          stress, wait_for_cycle, write_cycles)
+from top_support import PortLog, arm_and_plan
 
 
 class WriteOrder:
@@ -2550,3 +2551,314 @@ async def test_small_buffers_write_stall(dut):
         check.finish()
 
     await watchdog(body(), 90000, "test_small_buffers_write_stall")
+
+
+FILL = 0xA5
+
+
+class FilledRing(sc.RingHost):
+    """Host that fills every buffer it hands to the block with a byte pattern, and checks the zero record that
+    pads a buffer ending on half a beat."""
+
+    def __init__(self, env, size, length):
+        super().__init__(env, size, length)
+        self.problems = []
+        self.padded = 0
+
+    def fill(self, index):
+        self.env.memory.write(self.buffer_address(index), bytes([FILL]) * self.length)
+
+    def install(self):
+        super().install()
+        for index in range(self.size):
+            self.fill(index)
+
+    async def poll(self):
+        memory = self.env.memory
+        produced = self.produced()
+        if produced == self.consumed:
+            return
+        while self.consumed != produced:
+            buffer = lmode.read_buffer(memory.read, self.ring_base, self.size, self.consumed)
+            count = buffer.bytes_written // lmode.RECORD_BYTES
+            if count % 2 and count * lmode.RECORD_BYTES < self.length:
+                self.padded += 1
+                pad = memory.read(buffer.address + count * lmode.RECORD_BYTES, lmode.RECORD_BYTES)
+                if pad != bytes(lmode.RECORD_BYTES):
+                    self.problems.append(f"buffer {buffer.index}: pad record after {count} records is {pad.hex()}")
+            self.buffers.append(buffer)
+            self.fill(self.consumed)
+            memory.write(self.ring_base + 16 * (self.consumed % self.size), self.descriptor(self.consumed))
+            self.consumed = (self.consumed + 1) & 0xFFFFFFFF
+        if self.returning:
+            await self.give_back()
+
+
+@cocotb.test()
+async def test_descriptor_wait_after_arm(dut):
+    """Descriptor ring: at every arm the descriptors read ahead are read again, and while an owned descriptor is
+    being read the input waits for that read. The list-mode read latency is raised to 1,200 cycles before an arm
+    whose frame opens about 100 cycles later, so the frame open record and the first events reach list mode
+    before the block knows a buffer. Nothing is lost, and the frame equals the model. Each descriptor read is a
+    single beat of a slot of the ring. Buffers are filled with a pattern, and every buffer that ends on half a beat
+    has its zero pad record in memory (Descriptor ring)."""
+    env = Env(dut, seed=811)
+    latency = 1200
+
+    async def body():
+        cfg = sc.Config(ring_size=64, buffer_length=256, idle_timeout=40)
+        bench = sc.Bench(env, cfg)
+        bench.ring = FilledRing(env, cfg.ring_size, cfg.buffer_length)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(811)
+        await env.wait_cycles(400)
+        await bench.ring.poll()
+        log = PortLog(env)
+
+        # Slow the descriptor reads and arm a frame that opens at once
+        env.lmode.latency = latency
+        frame, before = await arm_and_plan(bench, rng, point_and_line(bench, rng, pair_rate=6e6), 100, 5000)
+        await env.wait_until(lambda: any(cycle > before for cycle, _, _ in log.lmode_ar), 400,
+                             "descriptor read after the arm", step=1)
+        first_read = next(cycle for cycle, _, _ in log.lmode_ar if cycle > before)
+        await env.wait_until(lambda: any(cycle >= first_read for cycle in log.lmode_r), latency + 400,
+                             "descriptor data after the arm", step=1)
+        returned_at = env.cycle
+        returned_time = env.timebase.now
+        env.log.info("first descriptor read after the arm at cycle %d, data back by cycle %d", first_read,
+                     returned_at)
+        await finish_frame(bench, frame, latency + 60000)
+        log.stop()
+
+        # Check the reads after the arm
+        buffer_lines = range(sc.BUFFER_BASE >> 5, (sc.BUFFER_BASE + cfg.ring_size * cfg.buffer_length) >> 5)
+        first_data = next((cycle for cycle, line in log.write_beats() if cycle > before and line in buffer_lines),
+                          None)
+        check.true("no buffer written after the arm", first_data is not None)
+        check.true(f"buffer data written at cycle {first_data}, before the descriptor read of cycle {first_read}",
+                   first_data is None or first_data > first_read)
+        ring_end = sc.RING_BASE + 16 * cfg.ring_size
+        for cycle, address, length in log.lmode_ar:
+            check.true(f"descriptor read at cycle {cycle}: address 0x{address:x} length {length + 1} is not one beat "
+                       f"of the ring", length == 0 and address % 32 == 0 and sc.RING_BASE <= address < ring_end)
+
+        # Check that records were waiting for the read
+        prediction = bench.predict(frame)
+        events = [r for r in prediction.records if lmode.record_type(r) == lmode.EVENT]
+        ready = returned_time - bench.cfg.horizon - 100_000
+        waiting = sum(1 for r in events if sc.unbounded(env, r & TIME_MASK) < ready)
+        env.log.info("%d of %d events were due at list mode before the descriptor came back", waiting, len(events))
+        check.true(f"only {waiting} events reached list mode while the descriptor was read", waiting >= 5)
+
+        # Compare the frame and the pad records
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        check.eq("LOST_PROMPT, LOST_DELAYED and LOST_OTHER",
+                 [stage[IDX[name]] for name in ("LOST_PROMPT", "LOST_DELAYED", "LOST_OTHER")], [0, 0, 0])
+        for problem in bench.ring.problems:
+            check.true(problem, False)
+        check.true("no buffer ended on half a beat", bench.ring.padded > 0)
+        env.log.info("%d buffers, %d of them padded", len(bench.ring.buffers), bench.ring.padded)
+        check.finish()
+
+    await watchdog(body(), 80000, "test_descriptor_wait_after_arm")
+
+
+@cocotb.test()
+async def test_descriptor_wait_after_return(dut):
+    """Descriptor ring: while an owned descriptor is being read after a buffer is returned to a full ring, the
+    input waits for that read. A ring of eight 256-byte buffers runs full in a frame and events are lost. The
+    list-mode read latency is raised to 1,500 cycles and six buffers are returned, room for every record that
+    waits. Once the block has seen the
+    RING_CONSUMER write, which is no later than the cycle after its response, no further event is lost, so LOST_*
+    read after that response stay at their value to the end of the frame, and the loss record holds that count.
+    The events written are an ordered subset of the model's, and written and lost events add up to it."""
+    env = Env(dut, seed=815)
+    latency = 1500
+
+    async def body():
+        bench, check, rng = await bench_up(env, 815, sc.Config(ring_size=8, buffer_length=256))
+        ring = bench.ring
+        await env.wait_cycles(400)
+        await ring.poll()
+        first = await env.read(regs.RING_PRODUCER)
+        ring.returning = False
+        log = PortLog(env)
+
+        # Run the ring full and lose events
+        frame, _ = await arm_and_plan(bench, rng, point_and_line(bench, rng), 400, 12000)
+        await env.wait_until(lambda: ring.produced() == first + 8, 8000, "ring full", step=8)
+        await env.wait_cycles(600)
+        await ring.poll()
+        lost_full = [await env.read(address) for address in (regs.LOST_PROMPT, regs.LOST_DELAYED)]
+        check.true(f"no event lost with the ring full (LOST_* {lost_full})", sum(lost_full) > 0)
+
+        # Return six buffers while descriptor reads take 1,500 cycles
+        env.lmode.latency = latency
+        await env.write(regs.RING_CONSUMER, first + 6)
+        returned_at = env.cycle
+        returned_time = env.timebase.now
+        lost_seen = [await env.read(address) for address in (regs.LOST_PROMPT, regs.LOST_DELAYED)]
+        await env.wait_until(lambda: any(cycle >= returned_at for cycle, _, _ in log.lmode_ar), 400,
+                             "descriptor read after the return", step=1)
+        env.lmode.latency = 120
+        read_at = next(cycle for cycle, _, _ in log.lmode_ar if cycle >= returned_at)
+        await env.wait_until(lambda: any(cycle >= read_at for cycle in log.lmode_r), latency + 400,
+                             "descriptor data after the return", step=1)
+        data_time = env.timebase.now
+        env.log.info("six buffers returned at cycle %d, descriptor read at %d, data back by %d, LOST_* %s", returned_at,
+                     read_at, env.cycle, lost_seen)
+
+        # Return every buffer from now on, and finish the frame
+        await env.wait_cycles(200)
+        await ring.poll()
+        ring.returning = True
+        await ring.give_back()
+        await finish_frame(bench, frame, 60000)
+        log.stop()
+
+        # Check that events reached list mode during the read and none was lost
+        stage, links = await bench.read_counters()
+        prediction = bench.predict(frame)
+        events = [r for r in prediction.records if lmode.record_type(r) == lmode.EVENT]
+        waiting = sum(1 for r in events
+                      if returned_time < sc.unbounded(env, r & TIME_MASK) < data_time - bench.cfg.horizon - 100_000)
+        env.log.info("%d events reached list mode while the descriptor was read", waiting)
+        check.true(f"only {waiting} events reached list mode while the descriptor was read", waiting >= 5)
+        lost = [stage[IDX[name]] for name in ("LOST_PROMPT", "LOST_DELAYED", "LOST_OTHER")]
+        check.eq("LOST_PROMPT and LOST_DELAYED at frame end vs after the return", lost[:2], lost_seen)
+        records = frame_records(bench, frame)
+        losses = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.LOSS]
+        check.eq("loss records of the frame", [(r["prompt"], r["delayed"]) for r in losses], [tuple(lost_seen)])
+        sc.check_invariants(check, bench, stage, links, records, bench.settings)
+        check_loss_accounts(check, frame, records, prediction.records, lost)
+        sc.memory_violations(check, env)
+        for problem in ring.check_buffers():
+            check.true(problem, False)
+        check.finish()
+
+    await watchdog(body(), 80000, "test_descriptor_wait_after_return")
+
+
+@cocotb.test()
+async def test_loss_record_waits_for_room(dut):
+    """Loss: a loss record is written only when it, the gate state record and the next record all have room. On a
+    ring of 32-byte buffers (two records) that has run full in a frame, one returned buffer gives room for two
+    records only, so for 1,500 cycles of events nothing is written and RING_PRODUCER stands while LOST_* grow. A
+    second returned buffer lets the loss record and the gate state record fill the first, with the gate state
+    taking the time of the next record, which opens the second. The list-mode master never waits on the host, so
+    tready never falls, and the loss counts add up to LOST_* and the frame close totals."""
+    env = Env(dut, seed=812)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 812, sc.Config(ring_size=4, buffer_length=32))
+        ring = bench.ring
+        await env.wait_cycles(400)
+        await ring.poll()
+        first = await env.read(regs.RING_PRODUCER)
+        check.eq("buffers held by the host before the frame", ring.consumed, first)
+        ring.returning = False
+        tready_low = [await env.read(regs.link_counter(l, lk.TREADY_LOW)) for l in range(4)]
+        log = PortLog(env)
+
+        # Run the ring full
+        frame, _ = await arm_and_plan(bench, rng, point_and_line(bench, rng), 400, 10000)
+        await env.wait_until(lambda: ring.produced() == first + 4, 6000, "ring full", step=8)
+        await env.wait_until(lambda: env.lmode.idle(), 2000, "list-mode writes", step=4)
+        await env.wait_cycles(200)
+        lost_full = [await env.read(address) for address in (regs.LOST_PROMPT, regs.LOST_DELAYED)]
+        check.true(f"no event lost with the ring full (LOST_* {lost_full})", sum(lost_full) > 0)
+
+        # Return one buffer, which has no room for the loss record, the gate state and the next record
+        await env.write(regs.RING_CONSUMER, first + 1)
+        returned_at = env.cycle
+        env.log.info("one buffer returned at cycle %d", returned_at)
+        await env.wait_cycles(1500)
+        producer = await env.read(regs.RING_PRODUCER)
+        lost_one = [await env.read(address) for address in (regs.LOST_PROMPT, regs.LOST_DELAYED)]
+        buffer_lines = range(sc.BUFFER_BASE >> 5, (sc.BUFFER_BASE + 4 * 32) >> 5)
+        written = [line for cycle, line in log.write_beats() if cycle > returned_at and line in buffer_lines]
+        check.eq("RING_PRODUCER with one buffer returned", producer, first + 4)
+        check.eq("buffer beats written with one buffer returned", written, [])
+        check.true(f"no event lost with one buffer returned (LOST_* {lost_full} then {lost_one})",
+                   sum(lost_one) > sum(lost_full))
+        check.eq("status open while the frame runs", await env.read(regs.STATUS) & regs.ST_OPEN, regs.ST_OPEN)
+
+        # Return a second buffer, and then every buffer as they come
+        await env.write(regs.RING_CONSUMER, first + 2)
+        await env.wait_until(lambda: ring.produced() != first + 4, 2000, "loss buffer", step=8)
+        await ring.poll()
+        ring.returning = True
+        await ring.give_back()
+        await finish_frame(bench, frame, 60000)
+        log.stop()
+
+        # Check the buffer that ends the loss
+        by_index = {buffer.index: buffer for buffer in ring.buffers}
+        loss_buffer, next_buffer = by_index.get(first + 4), by_index.get(first + 5)
+        check.true("loss buffer or the one after it not completed", loss_buffer and next_buffer)
+        if loss_buffer and next_buffer:
+            kinds = [lmode.decode(r)["type"] for r in loss_buffer.records]
+            env.log.info("buffer %d: %s, then buffer %d: %s", loss_buffer.index,
+                         [lmode.decode(r) for r in loss_buffer.records], next_buffer.index,
+                         [lmode.decode(r)["type"] for r in next_buffer.records])
+            check.eq("records of the buffer that ends the loss", kinds, ["loss", "gate_state"])
+            check.true(f"loss bit clear in status 0x{loss_buffer.status:08x}", loss_buffer.status & lmode.STATUS_LOSS)
+            if kinds == ["loss", "gate_state"] and next_buffer.records:
+                state = lmode.decode(loss_buffer.records[1])
+                check.eq("gate state levels", state["levels"], 0)
+                check.eq("gate state time vs the next record", state["time"],
+                         lmode.record_time(next_buffer.records[0]))
+                loss = lmode.decode(loss_buffer.records[0])
+                check.true(f"loss record {loss} counts fewer events than lost with one buffer returned {lost_one}",
+                           loss["prompt"] + loss["delayed"] >= sum(lost_one))
+
+        # Check the frame against the model, cut by its losses
+        stage, links = await bench.read_counters()
+        prediction = bench.predict(frame)
+        records = frame_records(bench, frame)
+        lost = [stage[IDX[name]] for name in ("LOST_PROMPT", "LOST_DELAYED", "LOST_OTHER")]
+        sc.check_invariants(check, bench, stage, links, records, bench.settings)
+        check_loss_accounts(check, frame, records, prediction.records, lost)
+        sc.memory_violations(check, env)
+        for problem in ring.check_buffers():
+            check.true(problem, False)
+        now_low = [await env.read(regs.link_counter(l, lk.TREADY_LOW)) for l in range(4)]
+        check.eq("TREADY_LOW across the frame", now_low, tready_low)
+        check.finish()
+
+    await watchdog(body(), 80000, "test_loss_record_waits_for_room")
+
+
+def check_loss_accounts(check, frame, records, expected, lost):
+    """Events written are an ordered subset of the model's, and the loss records, the frame close totals and
+    LOST_* account for the rest."""
+    written = [r for r in records if lmode.record_type(r) == lmode.EVENT]
+    model = [r for r in expected if lmode.record_type(r) == lmode.EVENT]
+    position = 0
+    for record in written:
+        while position < len(model) and model[position] != record:
+            position += 1
+        if position == len(model):
+            check.true(f"written event {lmode.decode(record)} not in the model's order", False)
+            break
+        position += 1
+    for cls in (0, 1):
+        seen = sum(1 for r in written if lmode.decode(r)["pair_class"] == cls)
+        total = sum(1 for r in model if lmode.decode(r)["pair_class"] == cls)
+        check.eq(f"class {cls} events written + lost vs the model", seen + lost[cls], total)
+    sums = [0, 0, 0]
+    for r in records:
+        if lmode.record_type(r) == lmode.LOSS:
+            fields = lmode.decode(r)
+            check.eq("loss record frame number", fields["frame"], frame.number)
+            for i, name in enumerate(("prompt", "delayed", "other")):
+                sums[i] = (sums[i] + fields[name]) & 0xFFFFFFFF
+    check.eq("loss records summed vs LOST_*", sums, lost)
+    close = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.FRAME_CLOSE]
+    check.eq("frame close records", len(close), 1)
+    if close:
+        check.eq("frame close totals vs LOST_*", [close[0]["lost_prompt"], close[0]["lost_delayed"]],
+                 [min(value, lmode.SAT24) for value in lost[:2]])
+    check.true("no event lost", sum(lost[:2]) > 0)

@@ -1,6 +1,7 @@
 """LOR and TOF binning tests of bx_top at 4 links"""
 
 import numpy as np
+import random
 
 import cocotb
 
@@ -10,6 +11,7 @@ from model import lor, regs
 from model.timebase import sext
 from top_support import (Clusters, IDX, PlacedHistograms, bench_up, frame_records, full_check, in_region,
                          point_and_line, spec_drop)
+from top_support import Directed, frame_check, give_plain_calibration
 
 # Module bases past N: link 2 lands on N to N + 7 after one subtraction, link 3 takes base + transaxial past 4095
 WIDE_BASES = {2: 120, 3: 4095}
@@ -364,3 +366,169 @@ async def test_plane_sum_below_zero(dut):
         check.finish()
 
     await watchdog(body(), 45000, "test_plane_sum_below_zero")
+
+
+CACHE_LINES = 64
+
+# Everything the list-mode master writes in the wide test lies below this address
+LIST_MODE_TOP = 0x0400_0000
+
+# Wide geometry: N of 4096, R of 4095, 41 TOF bins, every crystal map field at its ends
+WIDE_N = 4096
+WIDE_R = 4095
+WIDE_T = 41
+WIDE_W = 25
+WIDE_MODULE_BASES = (0, 2047, 2046, 4095)
+WIDE_MAP = {100: (0, 0), 101: (127, 511), 102: (64, 256), 103: (63, 255), 4096: (1, 300), 8190: (126, 1),
+            8191: (100, 510)}
+WIDE_INVALID = (126, -126, 36)
+WIDE_OFFSET_MOD = 145
+
+# Each histogram spans at most 2^38 bytes, the prompt one wrapping at 2^40, and the two stay apart
+WIDE_PROMPT = 0xF8_0000_0000
+WIDE_DELAYED = 0x40_0000_0000
+WIDE_EXTENT = 1 << 38
+
+
+def wide_offset(delta):
+    return (delta * 53) % WIDE_OFFSET_MOD
+
+
+class WideBench(PlacedHistograms, sc.Bench):
+    """Bench with the wide geometry and its histograms placed high, the prompt one across 2^40."""
+
+    hist_bases = {sc.HIST_BASE_PROMPT: WIDE_PROMPT, sc.HIST_BASE_DELAYED: WIDE_DELAYED}
+    hist_extent = WIDE_EXTENT
+
+    def __init__(self, env, cfg):
+        super().__init__(env, cfg)
+        g = self.settings.geometry
+        g.transaxial_count = WIDE_N
+        g.module_base = list(WIDE_MODULE_BASES) + [0] * 20
+        g.crystal_map.update(WIDE_MAP)
+        g.ring_diff = {delta + 256: lor.ring_entry(delta not in WIDE_INVALID, wide_offset(delta))
+                       for delta in range(-127, 128)}
+        give_plain_calibration(self, WIDE_MAP)
+        self.settings.hist_base_prompt = WIDE_PROMPT
+        self.settings.hist_base_delayed = WIDE_DELAYED
+
+    async def program(self):
+        await super().program()
+        for low, high, value in ((regs.HIST_BASE_P_LO, regs.HIST_BASE_P_HI, WIDE_PROMPT),
+                                 (regs.HIST_BASE_D_LO, regs.HIST_BASE_D_HI, WIDE_DELAYED)):
+            await self.env.write(low, value & 0xFFFFFFFF)
+            await self.env.write(high, value >> 32)
+
+    def histogram(self, base):
+        # Leave out the list-mode lines, which the prompt histogram covers past its wrap at 2^40
+        return {address: count for address, count in super().histogram(base).items() if address >= LIST_MODE_TOP}
+
+
+def spec_index(settings, crystal_a, crystal_b, tof):
+    """Sinogram index of a canonical pair, worked out afresh from the Geometry, TOF bin and Sinogram index rules."""
+    g = settings.geometry
+    bits = g.local_bits
+
+    def place(crystal):
+        ring, transaxial = g.crystal_map[crystal & ((1 << bits) - 1)]
+        ta = g.module_base[crystal >> bits] + transaxial
+        return ring, ta - g.transaxial_count if ta >= g.transaxial_count else ta
+
+    (ring_a, ta), (ring_b, tb) = place(crystal_a), place(crystal_b)
+    entry = g.ring_diff[ring_b - ring_a + 256]
+    if not entry >> 31:
+        return "ring"
+    plane = (sext(entry & 0x3FFFF, 18) + ring_a + ring_b) % (1 << 18)
+    views = g.transaxial_count // 2
+    s, q = ta + tb, views - abs(ta - tb)
+    if s >= g.transaxial_count:
+        s, q = s - g.transaxial_count, -q
+    half = (g.radial_bins - 1) // 2
+    if abs(q) > half:
+        return "radial"
+    n = 2 * tof + g.tof_bins * g.tof_width
+    tof_bin = 0 if n < 0 else min(n // (2 * g.tof_width), g.tof_bins - 1)
+    return ((plane * views + (s >> 1)) * g.radial_bins + q + half) * g.tof_bins + tof_bin
+
+
+@cocotb.test()
+async def test_wide_sinogram_address(dut):
+    """Geometry and Sinogram index at the widest settings: N of 4096, R of 4095 and 41 TOF bins, crystal map
+    entries with ring 0, 63, 64, 126, 127 and transaxial 0, 255, 256, 511, MODULE_BASE up to 4095, ring
+    differences of -127 to 127 with the table ends valid and three entries invalid, and pairs with |q| of h and
+    h + 1 on both sides of the view wrap. Sinogram indices pass 2^36, and the prompt histogram wraps at 2^40
+    (Histogram). Every pair is sent twice, so second increments meet lines written back or still cached. Both
+    histograms, the drops and list mode equal the model, and the model's bins equal the rules worked out afresh."""
+    env = Env(dut, seed=501)
+
+    async def body():
+        bench = WideBench(env, sc.Config(radial_bins=WIDE_R, tof_bins=WIDE_T, tof_width=WIDE_W))
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        picks = random.Random(501)
+        delay = bench.settings.delay
+        window = bench.settings.window
+
+        # Pick pairs of crystals on different links, with the edge pairs first
+        crystals = [(link, local) for link in range(4) for local in WIDE_MAP]
+        edges = [((1, 100), (2, 100)), ((1, 101), (2, 101)), ((1, 100), (2, 8190)), ((0, 8190), (3, 8190)),
+                 ((0, 100), (3, 101)), ((3, 101), (0, 100)), ((0, 100), (3, 8190))]
+        others = [(a, b) for a in crystals for b in crystals if a[0] != b[0]]
+        picks.shuffle(others)
+        pairs = edges + others[:110]
+        delayed = others[110:130]
+
+        def make(start, stop, first_time):
+            placed = Directed(bench)
+            t = start + 20000
+            for _ in range(2):
+                for (la, ka), (lb, kb) in pairs:
+                    placed.add(la, ka, t)
+                    placed.add(lb, kb, t + picks.randrange(window + 1))
+                    t += 10000
+            for (la, ka), (lb, kb) in delayed:
+                placed.add(la, ka, t)
+                placed.add(lb, kb, t + delay + picks.randrange(window + 1))
+                t += 40000
+            return placed.events
+
+        frame = await bench.run_frame(make, np.random.default_rng(501), lead_cycles=900, frame_cycles=12000,
+                                      done_limit=60000)
+        sub, prediction, stage, _ = await frame_check(bench, frame)
+        check.errors += sub.errors
+
+        # Check the model's bins against the rules worked out afresh
+        for item in prediction.binned:
+            check.eq(f"model index of pair {item.crystal_a}-{item.crystal_b} tof {item.tof}", item.index,
+                     spec_index(bench.settings, item.crystal_a, item.crystal_b, item.tof))
+            check.true(f"pair {item.crystal_a}-{item.crystal_b} not in canonical order",
+                       item.crystal_a <= item.crystal_b)
+
+        # Check the test reached the ends it was written for
+        indices = [item.index for item in prediction.binned]
+        radials = {item.radial for item in prediction.binned}
+        check.true(f"largest index {max(indices):#x} below 2^36", max(indices) >= 1 << 36)
+        check.true(f"radial bins 0 and {WIDE_R - 1} not both reached", {0, WIDE_R - 1} <= radials)
+        check.true("no prompt counter past the 2^40 wrap",
+                   any(a < WIDE_PROMPT for a in prediction.hist_prompt.counts))
+        check.true("no delayed pair binned", len(prediction.hist_delayed.counts) > 0)
+        check.true("no ring drop", stage[IDX["RING_DROPS"]] > 0)
+        check.true("no radial drop", stage[IDX["RADIAL_DROPS"]] > 0)
+        check.true("fewer distinct lines than the cache holds",
+                   len({a >> 5 for a in prediction.hist_prompt.counts}) > CACHE_LINES)
+        for address in list(prediction.hist_prompt.counts) + list(prediction.hist_delayed.counts):
+            check.true(f"model counter 0x{address:x} falls among the list-mode addresses", address >= LIST_MODE_TOP)
+
+        # Check every histogram write lands in its class's histogram
+        for cycle, _, line, _ in env.hist.write_log:
+            check.true(f"histogram write of 0x{line << 5:x} at cycle {cycle} outside both histograms",
+                       in_region(line << 5, WIDE_PROMPT, WIDE_EXTENT) or in_region(line << 5, WIDE_DELAYED,
+                                                                                    WIDE_EXTENT))
+            check.true(f"histogram write of 0x{line << 5:x} at cycle {cycle} among the list-mode addresses",
+                       line << 5 >= LIST_MODE_TOP)
+        env.log.info("%d pairs binned, largest index %#x, %d ring and %d radial drops, %d histogram writes",
+                     len(indices), max(indices), stage[IDX["RING_DROPS"]], stage[IDX["RADIAL_DROPS"]],
+                     len(env.hist.write_log))
+        check.finish()
+
+    await watchdog(body(), 90000, "test_wide_sinogram_address")

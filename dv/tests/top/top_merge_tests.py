@@ -17,6 +17,7 @@ from top_support import (ALL_LINKS, DUMP_CYCLES, ENABLE_GAPS, EnableWatch, FRAME
                          PRIME_ENTRY, PROBE, PROBE_ENTRY, PortWatch, RAMP_SINGLES, RAMP_STEP, frame_records, full_check,
                          point_and_line, probe_single, quiet_links, ramp_packets, reenable_rounds, settle,
                          stepped_bench_up, with_cycles)
+from top_support import arm_next, finish_frame
 
 # Arm lead after a link enable
 SHORT_LEAD = 64
@@ -408,3 +409,81 @@ async def test_frame_with_no_link(dut):
         check.finish()
 
     await watchdog(body(), 60000, "test_frame_with_no_link")
+
+
+@cocotb.test()
+async def test_merge_waits_on_floor_at_equal_time(dut):
+    """Merge and frame gate: the merge emits singles in key order (time, link, arrival), and a lane's single leaves
+    only when no other enabled lane can still deliver an earlier key, which the lane floors decide. Reorder: a
+    single at exactly the lane floor is not late.
+
+    In each case singles at one time t arrive early on some links, while a holding link has sent only a heartbeat
+    at t + HORIZON, so its floor is exactly t and it can still deliver a single at t. Singles at t on higher links
+    must wait for the holder's own single at t, which comes 110 to 190 cycles later, and singles on lower links
+    need not. Every pair of one case has the event time t, so the order of the event records is the order in which
+    the singles left the merge. The records are compared with the model and with the pairs taken in link order."""
+    env = Env(dut, seed=501)
+    horizon = 8000
+    cases = (
+        ({0: 130}, (1, 2, 3)),
+        ({1: 130}, (0, 2, 3)),
+        ({2: 130}, (0, 1, 3)),
+        ({3: 130}, (0, 1, 2)),
+        ({1: 190, 2: 110}, (0, 3)),
+        ({0: 110, 3: 190}, (1, 2)),
+    )
+    spacing = 320
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(horizon=horizon, identity_time=True, radial_bins=63))
+        await bench.bring_up()
+        cpl = bench.scanner.crystals_per_link
+        start = env.timebase.now + 60000
+        stop = start + int((len(cases) * spacing + 500) * 325.5)
+        frame = sc.stream.Frame(start, stop, await arm_next(bench, start, stop))
+        for link in range(env.links):
+            env.auto_heartbeat[link] = False
+
+        # Send each case with heartbeats chosen per lane
+        expected = []
+        first = env.cycle + 20
+        for number, (holders, early) in enumerate(cases):
+            base = first + number * spacing
+            time = env.timebase_of_cycle(base) + 60000
+            crystals = {}
+            for link in range(env.links):
+                column = (3 * number + 5 * link) % 16
+                crystals[link] = link * cpl + column
+            for link in early:
+                env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [(crystals[link], 420, time)]), base)
+                env.queue_packet(link, lk.heartbeat_packet(env.next_sequence(link), time + 3 * horizon), base + 20)
+            for link, delay in holders.items():
+                env.queue_packet(link, lk.heartbeat_packet(env.next_sequence(link), time + horizon), base + 20)
+                env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [(crystals[link], 420, time)]),
+                                 base + delay)
+                env.queue_packet(link, lk.heartbeat_packet(env.next_sequence(link), time + 3 * horizon),
+                                 base + delay + 10)
+
+            # Take the pairs in link order, the lower crystal first in each record
+            order = [crystals[link] for link in range(env.links)]
+            expected += [(time & TIME_MASK, min(a, b), max(a, b)) for i, a in enumerate(order) for b in order[i + 1:]]
+            env.log.info("case %d at 0x%012x: links %s hold their floor at t, links %s send early", number,
+                         time & TIME_MASK, sorted(holders), list(early))
+
+        # Let the heartbeats run again after the last case
+        await env.wait_until(lambda: env.cycle > first + len(cases) * spacing, 4000, "end of the cases", step=16)
+        for link in range(env.links):
+            env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await finish_frame(bench, frame, 40000)
+
+        check, prediction, stage, links = await full_check(bench, frame)
+        seen = [(r["time"], r["crystal_a"], r["crystal_b"]) for r in map(lmode.decode, frame_records(bench, frame))
+                if r["type"] == "event"]
+        check.eq("event records in key order of their singles", seen, expected)
+        check.eq("PROMPT_PAIRS", stage[IDX["PROMPT_PAIRS"]], len(expected))
+        check.eq("LATE_SINGLES per link", [c[lk.LATE_SINGLES] for c in links], [0] * env.links)
+        env.log.info("%d pairs in %d cases, records in key order", len(expected), len(cases))
+        check.finish()
+
+    await watchdog(body(), 40000, "test_merge_waits_on_floor_at_equal_time")

@@ -4,14 +4,17 @@ import numpy as np
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, Timer
 
 import env as tb_env
 import scenario as sc
 from env import Env, watchdog
+from env import CLOCK_PS
 from model import regs
 from model import link as lk
 from model.timebase import TIME_MASK, precedes
 from top_support import ResetWatch, bench_up, full_check, point_and_line, settle, stress
+from top_support import PortLog, arm_and_plan, finish_frame
 
 
 def first_cycle_access(env, write_address, write_value, read_address, seen):
@@ -463,3 +466,156 @@ async def test_stress_reset_in_close_seed_23(dut):
     """Back-to-back frames on the small ring held now and then, with the reset after one frame's stop, during its
     close-out or dump, seed 23."""
     await stress(dut, 23, ring_size=4, buffer_length=256, holds=True, reset_late=True)
+
+
+# Outputs held low in reset
+QUIET_OUTPUTS = ("s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid", "irq",
+                 "m_axi_hist_awvalid", "m_axi_hist_wvalid", "m_axi_hist_arvalid", "m_axi_hist_bready",
+                 "m_axi_hist_rready", "m_axi_lmode_awvalid", "m_axi_lmode_wvalid", "m_axi_lmode_arvalid",
+                 "m_axi_lmode_bready", "m_axi_lmode_rready")
+
+
+def active_outputs(dut):
+    names = [name for name in QUIET_OUTPUTS if int(getattr(dut, name).value)]
+    if int(dut.s_link_tready.value):
+        names.append(f"s_link_tready 0x{int(dut.s_link_tready.value):x}")
+    return names
+
+
+def lite_channels(dut):
+    return {channel: (int(getattr(dut, f"s_axil_{channel}valid").value),
+                      int(getattr(dut, f"s_axil_{channel}ready").value)) for channel in ("aw", "w", "ar")}
+
+
+async def reset_with_window(env, check, what, low_ps, enable_value):
+    """Pull rst_n low low_ps after the middle of a cycle, and present a host write and read and a packet on every
+    link from the first edge after it rises. Check every output low in reset, including the two cycles up to the
+    second edge after the rise, and the write taken in the cycle after that. Return the read."""
+    dut = env.dut
+    await RisingEdge(dut.clk)
+    await Timer(CLOCK_PS // 3, unit="ps")
+
+    # Drop the traffic of the sources and memory, which reset with the block
+    env.in_reset = True
+    env._drop_traffic()
+    dut.rst_n.value = 0
+    await Timer(low_ps, unit="ps")
+    check.eq(f"{what}: outputs active before rst_n rises", active_outputs(dut), [])
+    env.sent = [[] for _ in range(env.links)]
+    dut.rst_n.value = 1
+    await Timer(1, unit="ps")
+
+    # Present a packet on every link and a host access from the first edge on
+    for link in range(env.links):
+        env.queue_packet(link, lk.heartbeat_packet(env.next_sequence(link), env.timebase.now), env.cycle)
+    env.host.init_write(regs.INT_ENABLE, enable_value.to_bytes(4, "little"))
+    read = env.host.init_read(regs.HORIZON, 4)
+
+    # Check the last cycle of reset, between the first and the second edge after the rise
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    last = dict(lite_channels(dut), tvalid=int(dut.s_link_tvalid.value), active=active_outputs(dut))
+    env.reset_timebase = env.timebase.now
+    check.eq(f"{what}: time base of the last reset cycle", int(dut.timebase.value), env.reset_timebase & TIME_MASK)
+    await RisingEdge(dut.clk)
+    env.in_reset = False
+    for lane in env.lanes:
+        lane.next_heartbeat = env.cycle + 1
+    env.wake_lanes()
+    await ReadOnly()
+    first = dict(lite_channels(dut), tready=int(dut.s_link_tready.value))
+    env.reset_cycle = env.cycle
+    env.log.info("%s: last reset cycle %s, first cycle %s", what, last, first)
+    check.eq(f"{what}: outputs active in the last cycle of reset", last["active"], [])
+    check.eq(f"{what}: write and read presented in the last cycle of reset",
+             (last["aw"][0], last["w"][0], last["ar"][0]), (1, 1, 1))
+    check.eq(f"{what}: links presenting in the last cycle of reset", last["tvalid"], 0xF)
+    check.eq(f"{what}: write address and data taken in the first cycle after reset", (first["aw"], first["w"]),
+             ((1, 1), (1, 1)))
+    check.eq(f"{what}: link tready in the first cycle after reset", first["tready"], 0xF)
+    await RisingEdge(dut.clk)
+    return read
+
+
+async def check_after_reset(env, check, what, enable_value, read):
+    await read.wait()
+    check.eq(f"{what}: HORIZON read beside the first write", int.from_bytes(read.data.data, "little"), 10240)
+    status = await env.read(regs.STATUS)
+    check.eq(f"{what}: STATUS read {env.cycle - env.reset_cycle} cycles after reset", status, 0)
+    check.eq(f"{what}: INT_ENABLE written in the first cycle", await env.read(regs.INT_ENABLE), enable_value)
+    for address, name in ((regs.RING_PRODUCER, "RING_PRODUCER"), (regs.RING_CONSUMER, "RING_CONSUMER"),
+                          (regs.FRAME_NUMBER, "FRAME_NUMBER"), (regs.FRAME_START_LO, "FRAME_START_LO"),
+                          (regs.LOST_PROMPT, "LOST_PROMPT"), (regs.LOST_OTHER, "LOST_OTHER")):
+        check.eq(f"{what}: {name} after reset", await env.read(address), 0)
+    check.eq(f"{what}: LINK_ENABLE after reset", await env.read(regs.LINK_ENABLE), 0xF)
+    check.eq(f"{what}: stage counters after reset", await env.stage_counters(), [0] * 32)
+    for link in range(env.links):
+        counts = await env.link_counters(link)
+        check.eq(f"{what}: link {link} SINGLES and RELEASED after reset",
+                 (counts[lk.SINGLES], counts[lk.RELEASED]), (0, 0))
+
+    # Arm before the sweep has finished, with nothing armed
+    start = env.timebase.now + 500_000
+    for address, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                           (regs.FRAME_STOP_LO, (start + 100_000) & 0xFFFFFFFF),
+                           (regs.FRAME_STOP_HI, (start + 100_000) >> 32 & 0xFFFF)):
+        await env.write(address, value)
+    await env.write(regs.CONTROL, regs.CTRL_ARM)
+    check.eq(f"{what}: ARM_ERROR of an arm {env.cycle - env.reset_cycle} cycles after reset",
+             await env.read(regs.ARM_ERROR), regs.ARM_ERR_INIT)
+    status = await env.read(regs.INT_STATUS)
+    check.eq(f"{what}: INT_STATUS after the refused arm", status & ~regs.IRQ_INIT_DONE, regs.IRQ_ARM_REFUSED)
+    await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+    await env.wait_init_done()
+
+
+@cocotb.test()
+async def test_reset_pulse_and_release(dut):
+    """Reset: rst_ni is asserted asynchronously, and no port accepts a transfer while the block is in reset, which
+    lasts to the second clock edge after rst_ni rises. A reset pulse of a third of a cycle with no clock edge
+    inside it, in the middle of a loaded frame, resets the block. Then a reset of four cycles on the idle block.
+    Each time a host write and read and a packet on every link are presented from the first edge after the rise:
+    every output stays low through the last cycle of reset, and the write is taken in the first cycle after it.
+    Registers and counters are back at their reset values, the counter sweep starts again, so an arm is refused
+    for it alone, and the block then runs a frame equal to the model with a ring set up from index zero."""
+    env = Env(dut, seed=814)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 814, sc.Config(horizon=20000))
+
+        # Load a frame and pulse the reset in its middle
+        frame, _ = await arm_and_plan(bench, rng, point_and_line(bench, rng, pair_rate=16e6, single_rate=4e6),
+                                      600, 20000)
+        await env.wait_cycles(3000)
+        check.true("frame not open at the reset pulse", await env.read(regs.STATUS) & regs.ST_OPEN)
+        env.ring_task.cancel()
+        read = await reset_with_window(env, check, "reset pulse", CLOCK_PS // 3, 0x155)
+        log = PortLog(env)
+        await check_after_reset(env, check, "reset pulse", 0x155, read)
+
+        # Reset the idle block for four cycles
+        read = await reset_with_window(env, check, "reset of four cycles", 4 * CLOCK_PS, 0x2AA)
+        check.true("an output was active while rst_n was low", not env.quiet_error())
+        await check_after_reset(env, check, "reset of four cycles", 0x2AA, read)
+
+        # Check that both masters stayed quiet from the reset pulse to here
+        log.stop()
+        check.eq("list-mode write bursts, descriptor reads, histogram reads and write-backs after the reset pulse",
+                 [len(log.lmode_aw), len(log.lmode_ar), len(log.hist_ar), len(log.hist_aw)], [0, 0, 0, 0])
+
+        # Set the ring up from index zero and run a frame
+        bench.ring = sc.RingHost(env, bench.cfg.ring_size, bench.cfg.buffer_length)
+        bench.ring.install()
+        bench.zero_histograms()
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        await bench.program()
+        env.ring_task = cocotb.start_soon(bench.ring.service())
+        await bench.swap_frame()
+        frame, _ = await arm_and_plan(bench, rng, point_and_line(bench, rng), 900, 3000)
+        await finish_frame(bench, frame, 40000)
+        sub, _, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        check.eq("first buffer after the reset", bench.ring.buffers[0].index if bench.ring.buffers else None, 0)
+        check.finish()
+
+    await watchdog(body(), 90000, "test_reset_pulse_and_release")

@@ -10,6 +10,7 @@ from env import Env, watchdog
 from model import regs, stats, stimulus
 from model import link as lk
 from top_support import COUNTER_MASK, IDX, bench_up, frame_check, full_check, point_and_line, quiet_link
+from top_support import LSB_PER_CYCLE, PortLog, arm_and_plan, frame_records
 
 
 def generate_scope(parent, name, index):
@@ -240,3 +241,94 @@ async def test_dump_with_disabled_link(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_dump_with_disabled_link")
+
+
+def phantom_until(bench, rng, until, pre=200_000):
+    """point_and_line with its events ending until LSB after the frame start."""
+    make = point_and_line(bench, rng, pre=pre, post=0)
+    return lambda start, stop, first_time: make(start, start + until, first_time)
+
+
+@cocotb.test()
+async def test_dump_copies_and_timing(dut):
+    """Statistics: with every link silent once the frame's traffic has ended, no counter moves after the close,
+    so the per-link and per-stage copies in the dump must equal the registers exactly, in counter order at
+    STATS_BASE + 4 L C + 64 l and 64 L above that. The dump starts only after the histogram's last write-back
+    response and after list mode has completed the buffer of the frame close record. With the memory always
+    ready it writes its L C / 8 + 2 L + 4 beats once each, in address order, one per cycle, and FRAME_DONE
+    follows its last response. The frame equals the model."""
+    env = Env(dut, seed=813)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 813, sc.Config(watchdog_limit=60000))
+        sc_ = bench.scanner
+        await env.wait_cycles(400)
+        await bench.ring.poll()
+        log = PortLog(env)
+
+        # Send traffic in the first half of the frame, then silence every link
+        frame, before = await arm_and_plan(bench, rng, phantom_until(bench, rng, int(2500 * LSB_PER_CYCLE)),
+                                           900, 6000)
+        await env.wait_until(env.links_idle, 20000, "end of link traffic")
+        for link in range(4):
+            env.auto_heartbeat[link] = False
+        env.log.info("every link silent from cycle %d", env.cycle)
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 60000 + 2 * stats.dump_beats(4, sc_.crystals_per_link))
+        done_at = env.cycle
+        await env.wait_cycles(400)
+        await bench.ring.poll()
+        log.stop()
+
+        # Read the counters, which stand still now
+        stage, links = await bench.read_counters()
+        check.eq("stage counters read twice", await env.stage_counters(), stage)
+        check.eq("link counters read twice", [await env.link_counters(l) for l in range(4)], links)
+        dump = bench.stats_dump()
+        for l in range(4):
+            for j in range(16):
+                check.eq(f"dump link {l} counter {lk.LINK_COUNTER_NAMES[j]}", dump.links[l][j], links[l][j])
+        for i in range(32):
+            check.eq(f"dump stage counter {i}", dump.stage[i], stage[i])
+        check.eq("stage counters 26 to 31", stage[26:], [0] * 6)
+        check.eq("WATCHDOG entries of the silent links", [links[l][lk.WATCHDOG] > 0 for l in range(4)], [True] * 4)
+
+        # Check the order and timing of the dump beats
+        beats = stats.dump_beats(4, sc_.crystals_per_link)
+        first_line = sc.STATS_BASE >> 5
+        region = range(first_line, first_line + beats)
+        dump_beats = [(cycle, line) for cycle, line in log.write_beats() if cycle > before and line in region]
+        lines = [line for _, line in dump_beats]
+        check.eq("dump beats in address order, once each", lines, list(region))
+        if dump_beats:
+            span = dump_beats[-1][0] - dump_beats[0][0] + 1
+            env.log.info("%d dump beats over %d cycles", len(dump_beats), span)
+            check.eq("cycles of the dump beats with the memory always ready", span, beats)
+        dump_start = next((cycle for cycle, address, _ in log.lmode_aw
+                           if cycle > before and address >> 5 in region), None)
+        check.true("no dump burst", dump_start is not None)
+        if dump_start is not None:
+            hist_responses = [cycle for cycle in log.hist_b if cycle > before]
+            check.true("no histogram write-back in the frame", hist_responses)
+            check.true(f"dump burst at cycle {dump_start} before the histogram response at {max(hist_responses)}",
+                       hist_responses and max(hist_responses) < dump_start)
+            producer_line = sc.PRODUCER_ADDRESS >> 5
+            producers = [cycle for cycle, address, _ in log.lmode_aw
+                         if before < cycle and address >> 5 == producer_line]
+            check.true(f"dump burst at cycle {dump_start} before the producer write of the frame's last buffer "
+                       f"(producer writes at {producers[-3:]})", producers and max(producers) < dump_start)
+            check.true(f"FRAME_DONE seen at cycle {done_at}, before the last dump beat", done_at > dump_beats[-1][0])
+
+        # Compare the frame with the model
+        prediction = bench.predict(frame)
+        check.true(f"stimulus left {len(prediction.at_risk)} singles whose outcome depends on timing",
+                   not prediction.at_risk)
+        records = frame_records(bench, frame)
+        sc.check_exact(check, bench, prediction, stage, links, records, exact_links=())
+        sc.check_invariants(check, bench, stage, links, records, bench.settings)
+        crystals = dict(prediction.crystal_counts)
+        check.eq("per-crystal dump total", sum(dump.crystals.values()), sum(crystals.values()))
+        check.true("per-crystal dump differs from the model", dump.crystals == crystals)
+        sc.memory_violations(check, env)
+        check.finish()
+
+    await watchdog(body(), 80000, "test_dump_copies_and_timing")

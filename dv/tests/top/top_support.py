@@ -1202,3 +1202,128 @@ async def stress(dut, seed, ring_size=8, buffer_length=1024, holds=False, reset_
 
 
 CLOCK_LSB = 325.5
+
+
+def link_idle(env, link):
+    lane = env.lanes[link]
+    return lane.ptr >= len(lane.words) and not lane.valid
+
+
+async def resume_links(env, cycles=300):
+    for link in range(env.links):
+        env.auto_heartbeat[link] = True
+    env.wake_lanes()
+    await env.wait_cycles(cycles)
+
+
+async def send(env, link, *packets, settle=16):
+    """Queue packets on one link back to back and wait until their last word has been taken."""
+    for words in packets:
+        env.queue_packet(link, words, env.cycle)
+    await env.wait_until(lambda: link_idle(env, link), 2000, f"packets of link {link} sent", step=1)
+    await env.wait_cycles(settle)
+
+
+def moves(after, before):
+    return [(a - b) & COUNTER_MASK for a, b in zip(after, before)]
+
+
+def check_moves(check, what, link, after, before, expected):
+    """Compare the counter moves of one link with the expected moves by name; other counters must stand still."""
+    moved = moves(after, before)
+    for index, name in enumerate(lk.LINK_COUNTER_NAMES):
+        if name in ("TREADY_LOW", "RELEASED") and name not in expected:
+            continue
+        check.eq(f"{what}: link {link} {name} moved", moved[index], expected.get(name, 0))
+
+
+def own_single(bench, link, local, calibrated, energy=420):
+    """Payload entry of a single of link that calibrates to the given time with the active bank."""
+    return (link * bench.scanner.crystals_per_link + local, energy, bench.raw_for(link, local, calibrated))
+
+
+# Histogram MSHRs of the 4-link build (bx_pkg::BX_CFG_SMALL)
+HIST_MSHRS = 32
+
+DIRECTED_CALIB = CalibEntry(time_offset=0, energy_gain=1024, energy_offset=0, window_low=300, window_high=700)
+DIRECTED_ENERGY = 420
+
+
+def give_plain_calibration(bench, locals_):
+    for table in bench.calib:
+        for local in locals_:
+            table[local] = DIRECTED_CALIB
+
+
+class Directed(Clusters):
+    """Singles placed at calibrated times on crystals with a plain calibration entry."""
+
+    def add(self, link, local, time):
+        return super().add(link, local, time, DIRECTED_ENERGY, exact=True)
+
+
+class PortLog:
+    """Handshakes of both AXI4 masters, by the bench cycle in which they are presented."""
+
+    def __init__(self, env):
+        self.env = env
+        self.lmode_aw = []
+        self.lmode_w = []
+        self.lmode_ar = []
+        self.lmode_r = []
+        self.hist_aw = []
+        self.hist_ar = []
+        self.hist_b = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if self.env.in_reset:
+                continue
+            cycle = self.env.cycle
+            fire = int(dut.mem_fire.value)
+            if fire & 1:
+                self.hist_aw.append(cycle)
+            if fire & 4:
+                self.hist_ar.append(cycle)
+            if fire & 8:
+                self.hist_b.append(cycle)
+            fire >>= 5
+            if fire & 1:
+                self.lmode_aw.append((cycle, int(dut.m_axi_lmode_awaddr.value), int(dut.m_axi_lmode_awlen.value)))
+            if fire & 2:
+                self.lmode_w.append(cycle)
+            if fire & 4:
+                self.lmode_ar.append((cycle, int(dut.m_axi_lmode_araddr.value), int(dut.m_axi_lmode_arlen.value)))
+            if fire & 16:
+                self.lmode_r.append(cycle)
+
+    def write_beats(self):
+        """(cycle, line) of every list-mode W beat, with the line taken from the bursts in address order."""
+        lines = [(address >> 5) + beat for _, address, length in self.lmode_aw for beat in range(length + 1)]
+        return list(zip(self.lmode_w, lines))
+
+    def stop(self):
+        self.task.cancel()
+
+
+async def arm_and_plan(bench, rng, make, lead_cycles, frame_cycles, tail_cycles=600):
+    """Arm the bench's next frame and plan its traffic; return the frame and the cycle before the arm."""
+    env = bench.env
+    number = bench.frame_number
+    bench.frame_number += 1
+    start = env.timebase_of_cycle(env.cycle + lead_cycles)
+    stop = start + int(frame_cycles * LSB_PER_CYCLE)
+    bench.released_at_arm = await bench.released()
+    bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+    before = env.cycle
+    await bench.arm(start, stop, number)
+    bench.marks = env.marks()
+    events = make(start, stop, env.timebase_of_cycle(env.cycle + 50))
+    bench.last_events = events
+    bench.plan(events, rng, env.cycle + 2, env.cycle + lead_cycles + frame_cycles + tail_cycles)
+    env.log.info("frame %d armed after cycle %d with %d events", number, before, len(events))
+    return stream.Frame(start, stop, number), before

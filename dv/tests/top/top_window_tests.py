@@ -10,7 +10,9 @@ import scenario as sc
 from env import Env, watchdog
 from model import coinc, lmode, regs, stimulus
 from model import link as lk
+from model.timebase import TimeBase
 from top_support import Clusters, IDX, bench_up, frame_records, full_check, point_and_line, spec_drop
+from top_support import HIST_MSHRS, arm_next, finish_frame
 
 
 def common_energy(entries, near):
@@ -539,3 +541,297 @@ async def test_sector_table_asymmetric(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_sector_table_asymmetric")
+
+
+# Build sizes of the 4-link bench (bx_pkg::BX_CFG_SMALL)
+WINDOW_DEPTH = 32
+DELAY_DEPTH = 1024
+
+# Reset sector table, which accepts every pair of different links
+RESET_ACCEPT = [0b1110, 0b1100, 0b1000, 0b0000]
+
+
+class PlacedSingles:
+    """Directed singles at calibrated times, with identity time calibration."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.cpl = bench.scanner.crystals_per_link
+        self.events = []
+        self.singles = []
+
+    def add(self, link, local, time, raw_energy=420):
+        entry = self.bench.calib[link][local]
+        energy = entry.apply(0, raw_energy)[1]
+        self.events.append(stimulus.Event(time, link * self.cpl + local, raw_energy))
+        self.singles.append((time, link, energy))
+        return link * self.cpl + local
+
+    def stream(self, begin, end):
+        """Placed singles with begin <= time < end in key order (time, link)."""
+        return sorted((s for s in self.singles if begin <= s[0] < end), key=lambda s: (s[0], s[1]))
+
+
+def engines(stream, window, delay, depth, policies, dropped=()):
+    """Count both engines over in-frame singles (time, link, energy) in stream order with the reset sector table;
+    return the prompt and delayed counters and pairs. policies holds the prompt and delayed policy, and dropped the
+    stream positions whose delayed copy is dropped."""
+    singles = [Placed(time, link, None, energy) for time, link, energy in stream]
+    prompt = dict.fromkeys(ENGINE_NAMES, 0)
+    delayed = dict.fromkeys(ENGINE_NAMES, 0)
+    prompt_pairs, delayed_pairs = [], []
+
+    def as_tuple(single):
+        return single.time, single.link, single.energy
+
+    for i, opener in enumerate(singles):
+        partners = [s for s in singles[i + 1:] if s.time - opener.time <= window]
+        for partner in decide(opener, partners, policies[0], RESET_ACCEPT, depth, prompt):
+            prompt_pairs.append((as_tuple(opener), as_tuple(partner)))
+        if i in dropped:
+            continue
+        copy = dataclasses.replace(opener, time=opener.time + delay)
+        partners = [s for s in singles if 0 <= s.time - copy.time <= window]
+        for partner in decide(copy, partners, policies[1], RESET_ACCEPT, depth, delayed):
+            delayed_pairs.append((as_tuple(copy), as_tuple(partner)))
+    return prompt, delayed, prompt_pairs, delayed_pairs
+
+
+def check_placed_engines(check, stage, prompt, delayed, drops=0):
+    check_engines(check, "against the placed singles", stage, prompt, delayed)
+    check.eq("DELAY_LINE_DROPS against the placed singles", stage[IDX["DELAY_LINE_DROPS"]], drops)
+
+
+@cocotb.test()
+async def test_frame_edges_and_open_windows(dut):
+    """Frames: a time t is inside when (t - S) mod 2^48 < F, so singles at S - 1 and at the stop count in
+    BEFORE_START and AFTER_STOP, and singles at S and stop - 1 are merged. Coincidence engines: only singles
+    inside the frame are openers or partners, and at frame close every open window is decided with the singles it
+    has.
+
+    A single before S pairs with nothing, and its delayed copy, which would land inside the frame with two
+    partners, is never made. Windows open at the stop, prompt and delayed, are decided without the singles at and
+    after the stop, and a copy that lands after the stop has no partner. The gate counters and the engine counters
+    are compared with a count made from the placed singles, and the frame with the model."""
+    env = Env(dut, seed=502)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(identity_time=True, radial_bins=63))
+        await bench.bring_up()
+        rng = np.random.default_rng(502)
+        settings = bench.settings
+        window, delay = settings.window, settings.delay
+        placed = PlacedSingles(bench)
+
+        def make(start, stop, first_time):
+            # Start edge, with a before-start copy that would land inside
+            placed.add(0, 1, start - 1)
+            placed.add(1, 2, start)
+            placed.add(2, 3, start + window)
+            placed.add(3, 4, start - window)
+            placed.add(1, 5, start - 3000)
+            placed.add(2, 6, start - 3000 + delay)
+            placed.add(3, 7, start - 3000 + delay + 200)
+
+            # Stop edge, with prompt and delayed windows open at the stop
+            placed.add(0, 8, stop - 300)
+            placed.add(1, 13, stop - 150)
+            placed.add(2, 9, stop - 1)
+            placed.add(3, 10, stop)
+            placed.add(1, 11, stop + 100)
+            placed.add(2, 14, stop + 50)
+            placed.add(0, 12, stop - 200 - delay)
+            placed.add(3, 15, stop - 1 - delay)
+            placed.add(1, 16, stop - delay + 10)
+            return placed.events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2500)
+        start, stop = frame.start, frame.stop
+        check, prediction, stage, _ = await full_check(bench, frame)
+
+        # Count the gate and the engines from the placed singles
+        times = [s[0] for s in placed.singles]
+        check.eq("BEFORE_START", stage[IDX["BEFORE_START"]], sum(t < start for t in times))
+        check.eq("AFTER_STOP", stage[IDX["AFTER_STOP"]], sum(t >= stop for t in times))
+        check.eq("MERGED", stage[IDX["MERGED"]], sum(start <= t < stop for t in times))
+        prompt, delayed, _, delayed_pairs = engines(placed.stream(start, stop), window, delay, WINDOW_DEPTH,
+                                                    (settings.prompt_policy, settings.delayed_policy))
+        check_placed_engines(check, stage, prompt, delayed)
+        opened = sorted(pair[0][0] - delay for pair in delayed_pairs)
+        check.eq("placed singles whose copies have partners", opened, [stop - 200 - delay] * 2 + [stop - 1 - delay])
+        check.true("model merged the single at S - 1", all(s.time != start - 1 for s in prediction.inside))
+        env.log.info("prompt %s, delayed %s", prompt, delayed)
+        check.finish()
+
+    await watchdog(body(), 30000, "test_frame_edges_and_open_windows")
+
+
+class SlowTimeBase(TimeBase):
+    """Scanner time base advancing step / 2 LSB per clock."""
+
+    def __init__(self, now, step):
+        super().__init__(now)
+        self.step = step
+
+    def tick(self, clocks=1):
+        self.doubled += self.step * clocks
+        return self.doubled >> 1
+
+
+@cocotb.test()
+async def test_delay_line_full(dut):
+    """Coincidence engines: the delay line counts up to delay_depth copies (1,024 in the 4-link build). A single
+    whose copy finds the count at delay_depth has its copy dropped and counted in DELAY_LINE_DROPS, and still
+    serves as a partner. The prompt window is at its smallest, 62 LSB, and DELAY at its largest, 125,000 LSB.
+
+    A burst of 1,064 singles 100 LSB apart spans less than DELAY, so no copy is decided while it arrives, the
+    first 1,024 copies are kept and the last 40 are dropped. Two singles inside the window of the first copy
+    also meet a full line: they pair with that copy and their own copies are dropped. Singles placed after copies
+    of kept and dropped burst singles then show which copies were kept, and a run of lone pairs after the burst
+    shows that the line takes copies again.
+
+    The time base advances 40 LSB per cycle, so the burst reaches the merge at under one single per cycle with its
+    stamps following the time base, and the floor passes the burst copies more slowly than the line drains."""
+    env = Env(dut, seed=503)
+    window, delay = 62, 125000
+    burst = DELAY_DEPTH + 40
+    spacing = 100
+    step = 80
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(identity_time=True, window=window, watchdog_limit=500000, radial_bins=63))
+        await bench.bring_up()
+        settings = bench.settings
+        await env.write(regs.DELAY, delay)
+        settings.delay = delay
+
+        # Slow the time base, so the burst stamps crowd into the delay without running ahead of it
+        env.timebase = SlowTimeBase(env.timebase.now, step)
+        env.timebase_of_cycle = lambda cycle: (env.timebase.doubled + step * (cycle - env.cycle)) >> 1
+        env.log.info("time base slowed to %.1f LSB per cycle at cycle %d", step / 2, env.cycle)
+
+        start = env.timebase.now + 20000
+        first = start + 20000
+        stop = first + 460000
+        frame = sc.stream.Frame(start, stop, await arm_next(bench, start, stop))
+        placed = PlacedSingles(bench)
+        burst_times = [first + spacing * i for i in range(burst)]
+
+        # Lay the burst, link by link in turn
+        for i, time in enumerate(burst_times):
+            placed.add(i % 4, (i // 4) % 64, time)
+
+        # Partners of the first copy, whose own copies meet the full line
+        placed.add(1, 20, burst_times[0] + delay + 5)
+        placed.add(2, 21, burst_times[0] + delay + 40)
+
+        # Partners of kept copies, one on the window edge, and a single one LSB past it
+        placed.add(3, 22, burst_times[700] + delay + 20)
+        placed.add(1, 23, burst_times[700] + delay + window)
+        placed.add(2, 24, burst_times[700] + delay + window + 1)
+        placed.add(0, 25, burst_times[DELAY_DEPTH - 1] + delay)
+
+        # Partners of dropped copies
+        placed.add(1, 26, burst_times[DELAY_DEPTH] + delay + 10)
+        placed.add(2, 27, burst_times[-1] + delay + 30)
+
+        # Lone pairs once the line has drained
+        recover = first + 290000
+        for i in range(40):
+            placed.add(i % 4, 32 + i % 16, recover + 500 * i)
+            placed.add((i + 1) % 4, 48 + i % 16, recover + 500 * i + delay + 10)
+
+        # Prompt pairs on the window edge and one LSB past it
+        for i in range(4):
+            placed.add(0, 40 + i, first + 350000 + 2000 * i)
+            placed.add(2, 44 + i, first + 350000 + 2000 * i + window + i % 2)
+
+        rng = np.random.default_rng(503)
+        module = stimulus.ModuleModel(bench.scanner, rng, disorder=2000)
+        module.sequence = env.sequence
+        last = env.cycle + (stop + 60000 - env.timebase.now) * 2 // step
+        env.queue_plan(module.plan(placed.events, env.timebase_of_cycle, env.cycle + 2, last))
+        env.log.info("%d singles planned up to cycle %d", len(placed.events), last)
+        await finish_frame(bench, frame, (stop - env.timebase.now) * 2 // step + 30000)
+
+        check, prediction, stage, _ = await full_check(bench, frame)
+
+        # Count the copies dropped and the engines from the placed singles
+        stream = placed.stream(start, stop)
+        position = {s: n for n, s in enumerate(stream)}
+        dropped = {position[s] for s in placed.singles[DELAY_DEPTH:burst + 2]}
+        prompt, delayed, _, delayed_pairs = engines(stream, window, delay, WINDOW_DEPTH,
+                                                    (settings.prompt_policy, settings.delayed_policy), dropped)
+        check_placed_engines(check, stage, prompt, delayed, drops=len(dropped))
+        openers = sorted({pair[0][0] - delay for pair in delayed_pairs if pair[0][0] - delay < recover})
+        check.eq("placed burst singles whose copies have partners", openers,
+                 [burst_times[0], burst_times[700], burst_times[DELAY_DEPTH - 1]])
+        env.log.info("%d copies dropped, prompt %s, delayed %s", stage[IDX["DELAY_LINE_DROPS"]], prompt, delayed)
+        check.finish()
+
+    await watchdog(body(), 90000, "test_delay_line_full")
+
+
+@cocotb.test()
+async def test_group_expansion_held_output(dut):
+    """Coincidence engines: under take-all a multiple gives every accepted pair, in stream order of its partners,
+    under highest the accepted pair of the largest energy sum, and a group of window_depth or more partners
+    overflows whatever the policy. PAIRS counts the pairs as they leave the engine. Binning: both outputs see the
+    same pairs.
+
+    Bursts of 24 singles within the window give prompt groups of up to 23 partners, and a second burst DELAY later
+    gives the copies of the first groups of up to 16 partners, so each engine expands long groups into hundreds of
+    pairs. The histogram read latency is 400 cycles, so every MSHR is taken and the histogram holds bx_lor, which
+    holds both engines in the middle of their groups. The first frame takes all pairs on both engines, and the
+    second takes the highest prompt pair, takes all delayed pairs and adds a burst of 34 singles whose first
+    groups overflow. Each frame is compared with the model, and the engine counters with a count made from the
+    placed singles."""
+    env = Env(dut, seed=504)
+    frames = ((sc.coinc.TAKE_ALL, sc.coinc.TAKE_ALL, 0), (sc.coinc.HIGHEST, sc.coinc.TAKE_ALL, 34))
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(identity_time=True, radial_bins=63, ring_size=32, buffer_length=4096))
+        await bench.bring_up()
+        rng = np.random.default_rng(504)
+        settings = bench.settings
+        window, delay = settings.window, settings.delay
+        env.hist.latency = 400
+        check = sc.Checker(env.log)
+
+        for prompt_policy, delayed_policy, overflow in frames:
+            await env.write(regs.POLICY, prompt_policy | delayed_policy << 8)
+            settings.prompt_policy, settings.delayed_policy = prompt_policy, delayed_policy
+            bench.zero_histograms()
+            reads_before = env.hist.reads
+            env.hist.max_reads_in_flight = 0
+            placed = PlacedSingles(bench)
+
+            def make(start, stop, first_time, placed=placed, overflow=overflow):
+                for burst in range(2):
+                    base = start + 30000 + 60000 * burst
+                    for j in range(24):
+                        placed.add(j % 4, 16 * (burst + j % 2) + j // 4, base + 20 * j, 400 + 7 * j)
+                    for j in range(16):
+                        placed.add((j + 1) % 4, 16 * (burst + 1) + 8 + j // 4 + 4 * (j % 2), base + delay + 30 * j,
+                                   390 + 11 * j)
+                for j in range(overflow):
+                    placed.add(j % 4, 48 + j // 4, start + 170000 + 10 * j)
+                return placed.events
+
+            frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2000, done_limit=80000)
+            sub, _, stage, _ = await full_check(bench, frame)
+            check.errors += sub.errors
+            prompt, delayed, _, _ = engines(placed.stream(frame.start, frame.stop), window, delay, WINDOW_DEPTH,
+                                            (prompt_policy, delayed_policy))
+            check_placed_engines(check, stage, prompt, delayed)
+            check.true(f"frame {frame.number}: histogram reads in flight peaked at {env.hist.max_reads_in_flight}, "
+                       f"so no MSHR wait held the engines", env.hist.max_reads_in_flight >= HIST_MSHRS)
+            written = sum(1 for r in frame_records(bench, frame) if lmode.record_type(r) == lmode.EVENT)
+            check.true(f"frame {frame.number}: only {written} event records", written >= 200)
+            check.true(f"frame {frame.number}: no overflow placed", prompt["OVERFLOWS"] > 0 or not overflow)
+            env.log.info("frame %d: prompt %s, delayed %s, %d event records, %d histogram reads peaking at %d in "
+                         "flight", frame.number, prompt, delayed, written, env.hist.reads - reads_before,
+                         env.hist.max_reads_in_flight)
+        check.finish()
+
+    await watchdog(body(), 150000, "test_group_expansion_held_output")
