@@ -181,8 +181,8 @@ Features and error cases
        ``bx_delay_line.CoverDecidedBehindHeld``
      - ``delay_tests.py::test_delay_line_full`` (64-entry line), ``delay_tests.py::test_dense_traffic``,
        ``delay_tests.py::test_line_full_output_held``, ``delay_tests.py::test_line_decided_copies_held`` and
-       ``delay_tests.py::test_line_floor_passes_all`` (64-entry line), and the tasks ``prove``, ``lag`` and ``cover``
-       of ``formal/delay/delay.sby`` (8-entry line)
+       ``delay_tests.py::test_line_floor_passes_all`` (64-entry line), the tasks ``prove``, ``lag`` and ``cover`` of
+       ``formal/delay/delay.sby`` (8-entry line), and ``top_window_tests.py::test_delay_line_full`` (1,024-entry line)
    * - Window overflow
      - ``bx_coinc.CoverWindowOverflow``, ``bx_coinc.CoverWindowFull``, ``bx_delay.CoverDelayOverflow``,
        ``bx_expander.CoverGroupOverflow``, ``bx_window.CoverFull``
@@ -308,12 +308,12 @@ and as ``<file>::<test>`` elsewhere.
      - Run by
      - Sections of the specification
    * - Link receive and time extension
-     - 19
+     - 23
      - ``top_link_tests.py``
      - ``test_top_link.py``
      - Link format, Receive checks, Time extension, Link watchdog
    * - Calibration and bank swap
-     - 14
+     - 18
      - ``top_calib_tests.py``
      - ``test_top_calib.py``
      - Calibration, Bank selection
@@ -323,32 +323,32 @@ and as ``<file>::<test>`` elsewhere.
      - ``test_top_reorder.py``
      - Reorder
    * - Merge and frame gate
-     - 7
+     - 8
      - ``top_merge_tests.py``
      - ``test_top_merge.py``
      - Merge and frame gate, Frames
    * - Window engines
-     - 7
+     - 10
      - ``top_window_tests.py``
      - ``test_top_window.py``
      - Coincidence engines
    * - LOR and TOF binning
-     - 5
+     - 6
      - ``top_lor_tests.py``
      - ``test_top_lor.py``
      - Binning
    * - Histogram cache and its master
-     - 8
+     - 14
      - ``top_hist_tests.py``
      - ``test_top_hist.py``
      - Histogram
    * - List mode and the host ring
-     - 28
+     - 31
      - ``top_lmode_tests.py``
      - ``test_top_lmode.py``
      - List mode
    * - Statistics dump
-     - 3
+     - 4
      - ``top_stats_tests.py``
      - ``test_top_stats.py``
      - Statistics
@@ -358,7 +358,7 @@ and as ``<file>::<test>`` elsewhere.
      - ``test_top_control.py``
      - Registers, Frame arm, Interrupts, Meeting requests
    * - Resets
-     - 7
+     - 8
      - ``top_reset_tests.py``
      - ``test_top_reset.py``
      - Reset
@@ -390,9 +390,11 @@ The four re-enable tests, the three tests of dropped gate edge runs, ``test_gate
 ``test_swap_then_reenable`` and the five stress seeds also check event time order and stop on a cycle watchdog. In
 these tests a frame that lost records is checked as an ordered subset of the model's records, with its loss records
 equal to ``LOST_*`` and the close record's totals.
-Eight tests place their singles at calibrated times and energies and, next to the frame check, count what the rules
-of the specification give from those placements alone: ``test_group_depth_policies``,
-``test_sector_table_asymmetric``, ``test_drops_with_tof_ends``, ``test_saturation_while_merging``,
+Fourteen tests place their singles at calibrated times and energies and, next to the frame check, count what the
+rules of the specification give from those placements alone: ``test_group_depth_policies``,
+``test_sector_table_asymmetric``, ``test_frame_edges_and_open_windows``, ``test_delay_line_full``,
+``test_group_expansion_held_output``, ``test_merge_waits_on_floor_at_equal_time``, ``test_energy_window_edges``,
+``test_drops_with_tof_ends``, ``test_saturation_while_merging``, ``test_mshr_limit_and_merges``,
 ``test_dump_with_disabled_link``, ``test_swap_racing_close``, ``test_lock_and_interrupt_rules`` and
 ``test_full_ring_idle_timeout``. The areas below give the details.
 
@@ -525,7 +527,7 @@ each with a line giving the reason its test does not use the model. The timing-f
 Link receive and time extension
 -------------------------------
 
-The 19 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
+The 23 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
 and the link watchdog.
 
 .. list-table::
@@ -629,6 +631,27 @@ and the link watchdog.
      - 12 M singles/s per link with a memory latency of 120 cycles and backpressure, with no loss up to the window
        engines.
      - Receive checks, Reorder
+   * - ``test_rejected_items_keep_reference``
+     - A single of another link, and singles and heartbeats that fail the time check, each almost half the stamp range
+       from ``R`` on either side and followed by a single of the link that passes the time check only when extended from
+       ``R``. No rejected item moves ``R``, and the counter moves equal the rules and the receive model.
+     - Time extension, Receive checks
+   * - ``test_stall_kept_by_rejected_items``
+     - A stalled lane that receives heartbeats failing the time check on both sides, a heartbeat with a bad CRC, a
+       single of another link, a single failing the time check, an epoch packet, a framing error and an empty singles
+       packet. None of them ends the stall or counts in ``WATCHDOG``, ``LINK_WATCHDOG`` stays clear, and a heartbeat at
+       the time base then ends the stall.
+     - Link watchdog, Receive checks
+   * - ``test_enable_reloads_lane_times``
+     - Link 3 enabled again after the time base has jumped by 2^40 + 2^20 LSB while it was disabled. The lane does not
+       stall, its first packet passes the time check, and of two singles 8,000 LSB either side of the reloaded ``T -
+       HORIZON`` only the earlier is late.
+     - Time extension, Link watchdog, Reorder
+   * - ``test_bad_header_with_tlast``
+     - Headers with a wrong sync, type 0, a count of 31, an epoch count of 0 and a heartbeat count of 2 that end on
+       ``tlast``, and a packet whose ``tlast`` comes on its first payload word, each followed at once by a good packet
+       that is counted in full. Then a sequence gap across the wrap, from 0xFFFE to 0x0002, counts 4 lost packets.
+     - Link format, Receive checks
 
 The receive counters of ``test_enable_resync_cases``, ``test_disable_with_full_receive_buffer`` and
 ``test_time_check_boundaries`` are predicted by the link model of ``dv/model/link.py`` from the words the testbench
@@ -648,9 +671,9 @@ first show a stall.
 Calibration and bank swap
 -------------------------
 
-The 14 tests of ``top_calib_tests.py`` cover the calibration tables, the bank swap and the late check. Calibration
-fields at their ends and clamped energies are driven by ``top_window_tests.py::test_delayed_edges_and_class_order``,
-and ``ENERGY_REJECTS`` is compared in every frame check.
+The 18 tests of ``top_calib_tests.py`` cover the calibration tables, the bank swap and the late check. Calibration
+fields at their ends and clamped energies are driven by ``test_energy_window_edges`` and
+``top_window_tests.py::test_delayed_edges_and_class_order``, and ``ENERGY_REJECTS`` is compared in every frame check.
 
 .. list-table::
    :header-rows: 1
@@ -729,6 +752,26 @@ and ``ENERGY_REJECTS`` is compared in every frame check.
        for a zero frame length and the accepted arms after it each show their outcome to an ``ARM_ERROR`` read
        presented right behind the response of the ``CONTROL`` write.
      - Calibration, Frame arm
+   * - ``test_swap_completes_per_lane``
+     - A swap completed on lanes 0 and 1 while lanes 2 and 3 stay behind ``S``. ``SWAP_PENDING`` stays set and shadow
+       writes are refused, a shadow read returns the outgoing entry on the completed lanes and the incoming one on the
+       others, and singles either side of ``S`` take the bank of their own lane.
+     - Bank selection, Calibration
+   * - ``test_heartbeat_passes_calibration``
+     - Heartbeats on links whose local crystal 0 has a time offset of -1024 or +1023 and an energy window that rejects
+       every energy. Each heartbeat sets ``T`` to its own time, so of two singles 500 LSB either side of ``h - HORIZON``
+       exactly the earlier is late, and ``ENERGY_REJECTS`` stays still.
+     - Calibration, Reorder
+   * - ``test_energy_window_edges``
+     - Raw energies one below, on and one above both window edges, gains from 0 to 4095 and offsets from -1024 to 1023
+       that drive the sum past both clamps, and one-value windows at the clamped ends. ``ENERGY_REJECTS`` and
+       ``RELEASED`` on every link equal the count from the calibration formula.
+     - Calibration
+   * - ``test_swap_arm_ends_late_check``
+     - A second swap armed while the late check of the first is still on. A single before ``S1`` counts in
+       ``CALIB_LATE`` before the arm and in ``LATE_SINGLES`` while the second swap is pending, and once that swap has
+       completed a single before ``S2`` counts in ``CALIB_LATE`` again.
+     - Bank selection
 
 ``test_late_check_after_half_range`` and ``test_frame_after_half_range_pause`` jump the time base by 2^46 LSB at a
 time with every link quiet, as the time tag test does, instead of running 18.8 minutes. The window engines receive no
@@ -779,7 +822,7 @@ The 3 tests of ``top_reorder_tests.py`` cover late singles and reorder overflow.
 Merge and frame gate
 --------------------
 
-The 7 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
+The 8 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
 ``BEFORE_START`` and ``AFTER_STOP``, are checked by ``top_stats_tests.py::test_per_crystal_dump``, and a frame armed
 with no link enabled is also run by ``top_control_tests.py::test_config_write_meets_frame_done`` and
 ``top_calib_tests.py::test_swap_lead_limit``.
@@ -822,6 +865,11 @@ with no link enabled is also run by ``top_control_tests.py::test_config_write_me
        start, and when a link enabled just before the arm steps the floor back behind the start. A normal frame
        follows.
      - Frames
+   * - ``test_merge_waits_on_floor_at_equal_time``
+     - Six cases of singles at one time on every link, in which one or two links hold their floor at exactly that time
+       and send their own single 110 to 190 cycles later. The event records leave in key order (time, link), so the
+       singles of higher links waited for the holder, and no single at the floor is late.
+     - Merge and frame gate, Reorder
 
 The enable changes of the two re-enable tests are placed in the model as Link receive and time extension describes.
 
@@ -837,10 +885,10 @@ ramp single and close at that floor.
 Window engines
 --------------
 
-The 7 tests of ``top_window_tests.py`` cover the prompt and delayed window engines, their policies and the sector
+The 10 tests of ``top_window_tests.py`` cover the prompt and delayed window engines, their policies and the sector
 table. A window group overflow is also reached by ``top_reorder_tests.py::test_late_singles_and_reorder_overflow``
-and by ``test_top_ranges.py::test_range_build``, and a full delay line only by the range builds ``min5`` and
-``ends4`` (Configuration ranges).
+and by ``test_top_ranges.py::test_range_build``, and a full delay line by ``test_delay_line_full`` and the range
+builds ``min5`` and ``ends4`` (Configuration ranges).
 
 .. list-table::
    :header-rows: 1
@@ -880,6 +928,21 @@ and by ``test_top_ranges.py::test_range_build``, and a full delay line only by t
        link pair, highest multiples whose top-energy partner is refused or whose accepted partners tie, and delayed
        take-all groups on every link.
      - Coincidence engines, Registers
+   * - ``test_frame_edges_and_open_windows``
+     - Singles at ``S - 1``, ``S``, ``stop - 1`` and the stop, a single before ``S`` whose delayed copy would find
+       partners inside the frame, and prompt and delayed windows still open at the stop. The gate counters and the
+       counters of both engines equal a count from the placed singles.
+     - Frames, Coincidence engines
+   * - ``test_delay_line_full``
+     - A burst of 1,064 singles 100 LSB apart with ``DELAY`` at 125,000 LSB and the smallest window. The first 1,024
+       copies are kept, the rest and the copies of two partners of the first copy are dropped and counted in
+       ``DELAY_LINE_DROPS``, their singles still pair as partners, and the line takes copies again once it has drained.
+     - Coincidence engines
+   * - ``test_group_expansion_held_output``
+     - Prompt groups of up to 23 partners and delayed groups of up to 16, expanded into hundreds of pairs while a
+       histogram read latency of 400 cycles takes every MSHR and holds both engines, under take-all and highest, with a
+       burst of 34 singles that overflows. The counters of both engines equal a count from the placed singles.
+     - Coincidence engines, Binning
 
 ``test_group_depth_policies`` and ``test_sector_table_asymmetric`` compare every engine counter, the drop counters and
 the pair, TOF and bin of each event with the count from their placed singles.
@@ -887,7 +950,7 @@ the pair, TOF and bin of each event with the count from their placed singles.
 LOR and TOF binning
 -------------------
 
-The 5 tests of ``top_lor_tests.py`` cover canonical order, the geometry, TOF bins and the sinogram index. The range
+The 6 tests of ``top_lor_tests.py`` cover canonical order, the geometry, TOF bins and the sinogram index. The range
 builds run 1 and 41 TOF bins (``test_top_ranges.py::test_range_build``).
 
 .. list-table::
@@ -918,6 +981,11 @@ builds run 1 and 41 TOF bins (``test_top_ranges.py::test_range_build``).
      - Plane sums below zero. The plane offsets put the sums of the four rings on both sides of zero, down to -2^17
        and up to 2^17, and a point source in each ring gives prompt and delayed pairs whose plane wraps modulo 2^18.
      - Geometry, Sinogram index
+   * - ``test_wide_sinogram_address``
+     - N of 4096, R of 4095 and 41 TOF bins, crystal map and ``MODULE_BASE`` fields at their ends, ring differences of
+       -127 to 127 with three invalid, and pairs either side of the radial limit and the view wrap. Sinogram indices
+       pass 2^36 and the prompt histogram wraps at 2^40. The model's indices equal the rules worked out in the test.
+     - Geometry, TOF bin, Sinogram index, Histogram
 
 ``test_drops_with_tof_ends`` compares every engine counter, the drop counters and the pair, TOF and bin of each event
 with the count from its placed singles.
@@ -925,7 +993,7 @@ with the count from its placed singles.
 Histogram cache and its master
 ------------------------------
 
-The 8 tests of ``top_hist_tests.py`` cover the histogram cache, saturation and the histogram master. Saturation is
+The 14 tests of ``top_hist_tests.py`` cover the histogram cache, saturation and the histogram master. Saturation is
 also reached by ``top_lor_tests.py::test_lor_binning_cases``.
 
 .. list-table::
@@ -968,6 +1036,33 @@ also reached by ``top_lor_tests.py::test_lor_binning_cases``.
        The first comes after the arm and before the frame opens, and the second in the cycle after the response of
        the last write the memory has taken.
      - Histogram, Descriptor ring, Errors, Interrupts
+   * - ``test_mshr_limit_and_merges``
+     - 48 pairs on 48 lines within about 150 cycles while every read takes 500 cycles. The first 32 reads carry IDs 0 to
+       31, the reads in flight peak at exactly 32 with no ID or line read twice while outstanding, later increments
+       merge into MSHRs, and every counter equals the pairs sent to it.
+     - Histogram
+   * - ``test_read_beat_before_arready``
+     - Three read beats carrying the ID of a read address that still waits for ``arready``. Each is dropped and counted
+       in ``HIST_ERRORS``, ``HIST_ERROR`` is raised, and the waiting read is then issued and served as usual.
+     - Histogram, Errors
+   * - ``test_error_responses_use_data``
+     - Half of the histogram reads and writes of a frame answered with ``SLVERR`` or ``DECERR``, on lines the host
+       filled with counts up to 65,535. The data of each error read is used, each error response counts once in
+       ``HIST_ERRORS``, and both histograms equal the preloaded counts plus the frame's pairs.
+     - Histogram, Errors
+   * - ``test_done_waits_for_write_responses``
+     - Every histogram write response held for 6,000 cycles from the frame close. ``FRAME_DONE`` stays low and no dump
+       beat is written until the last response, and the master issues nothing more until the next arm.
+     - Histogram, Statistics
+   * - ``test_read_waits_for_write_back``
+     - 80 lines, more than the cache holds, hit three times in turn while write responses take 150 cycles. No line is
+       read while its write waits for its response, and reads of such lines follow the response within four cycles.
+     - Histogram
+   * - ``test_write_response_before_write_data``
+     - A write response sent while the memory holds the address of a write-back without its data, or the data without
+       the address. It is dropped and counted in ``HIST_ERRORS`` at once, ``HIST_ERROR`` is raised, and the frame
+       completes equal to the model.
+     - Histogram, Errors
 
 ``test_saturation_while_merging`` predicts the end value of every preloaded counter and both ``SATURATED_*`` counts
 from its placements. ``test_stray_histogram_read_data`` holds every ready of the bench memory low while its
@@ -981,7 +1076,7 @@ master.
 List mode and the host ring
 ---------------------------
 
-The 28 tests of ``top_lmode_tests.py`` cover records and tags, gate edges, the descriptor ring and loss.
+The 31 tests of ``top_lmode_tests.py`` cover records and tags, gate edges, the descriptor ring and loss.
 
 .. list-table::
    :header-rows: 1
@@ -1121,6 +1216,22 @@ The 28 tests of ``top_lmode_tests.py`` cover records and tags, gate edges, the d
      - A loss run whose counts, ``LOST_PROMPT`` and ``LOST_DELAYED`` pass 2^32 and wrap, reading the same as
        per-stage counters 22 and 23, with the frame close totals held at 2^24 - 1.
      - Loss, Registers
+   * - ``test_descriptor_wait_after_arm``
+     - A descriptor read latency of 1,200 cycles from an arm whose frame opens about 100 cycles later. The descriptors
+       are read again at the arm, records wait for the read and none is lost, each descriptor read is one beat of the
+       ring, and every buffer that ends on half a beat holds its zero pad record.
+     - Descriptor ring
+   * - ``test_descriptor_wait_after_return``
+     - Six buffers returned to a full ring while descriptor reads take 1,500 cycles. No event is lost after the block
+       has seen the ``RING_CONSUMER`` write, the loss record holds the count read then, and the written events are an
+       ordered subset of the model's that adds up to it with the lost ones.
+     - Descriptor ring, Loss
+   * - ``test_loss_record_waits_for_room``
+     - A ring of 32-byte buffers run full. One returned buffer has no room for the loss record, the gate state record
+       and the next record, so nothing is written for 1,500 cycles while ``LOST_*`` grow. A second one lets the loss and
+       gate state records fill the first, ``tready`` never falls, and the loss counts add up to ``LOST_*`` and the close
+       record's totals.
+     - Loss, Descriptor ring
 
 Gate edges dropped by a full gate-edge FIFO are reported by a loss record and a gate state record at the stamp of the
 last of them, and ``test_gate_edge_fifo_full`` compares the whole record stream, that pair included, with the model.
@@ -1161,7 +1272,7 @@ In the first two, a register read checks the load before the test goes on.
 Statistics dump
 ---------------
 
-The 3 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counters it copies.
+The 4 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counters it copies.
 
 .. list-table::
    :header-rows: 1
@@ -1182,6 +1293,11 @@ The 3 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counter
      - Per-link and per-crystal counters wrapping at 2^32, with the neighbours of a per-crystal counter in the same
        RAM word unchanged.
      - Counters, Statistics
+   * - ``test_dump_copies_and_timing``
+     - Every link silent after the frame's traffic, so the per-link and per-stage copies in the dump equal the registers
+       exactly. The dump starts after the last histogram write response and the producer write of the frame's last
+       buffer, and writes its beats once each in address order, one per cycle.
+     - Statistics
 
 ``test_counters_wrap`` loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal
 RAM word, because a wrap by counting would take 2^32 events. ``test_dump_with_disabled_link`` leaves link 2 out of the
@@ -1299,7 +1415,7 @@ its arm.
 Resets
 ------
 
-The 7 tests of ``top_reset_tests.py`` cover the reset, the initialization sweep and the values loaded from the time
+The 8 tests of ``top_reset_tests.py`` cover the reset, the initialization sweep and the values loaded from the time
 base of the reset. A reset in a link packet and in a host write is run by
 ``top_control_tests.py::test_host_port_and_reset_cases``.
 
@@ -1341,6 +1457,12 @@ base of the reset. A reset in a link packet and in a host write is run by
    * - ``test_stress_reset_in_close_seed_23``
      - Back-to-back frames on a small ring held now and then, with the reset after one frame's stop, during its close
        or its dump, seed 23.
+     - Reset
+   * - ``test_reset_pulse_and_release``
+     - A reset pulse of a third of a cycle in a loaded frame, with no clock edge inside it, and a reset of four cycles
+       on the idle block. Every output stays low to the second edge after ``rst_ni`` rises, a host write presented from
+       the first edge is taken in the cycle after that, registers and counters return to their reset values, an arm is
+       refused until the sweep ends, and a frame then equals the model.
      - Reset
 
 ``test_reset_loads_reference`` jumps the time base three cycles after ``rst_n`` falls, and its receive counters are

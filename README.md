@@ -98,17 +98,17 @@ Simulation, proofs and CI:
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Top-level tests, link receive and time extension, 4 links | 19 of 19 pass: packet formats, the receive checks and their counters, time extension at its edges, the time check and the watchdog at their limits, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
-| Top-level tests, calibration and bank swap, 4 links | 14 of 14 pass: bank swaps with singles in flight and at `S`, the late check and its expiry, the swap lead limit, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
+| Top-level tests, link receive and time extension, 4 links | 23 of 23 pass: packet formats, the receive checks and their counters, time extension at its edges, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
+| Top-level tests, calibration and bank swap, 4 links | 18 of 18 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
-| Top-level tests, merge and frame gate, 4 links | 7 of 7 pass: merge order at equal times, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, and a merge floor ahead of the time base, each checked against the model | `make test` (`dv/tests/top/test_top_merge.py`) |
-| Top-level tests, window engines, 4 links | 7 of 7 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges, `DELAY` and `PROMPT_WINDOW` settings, and sector tables, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
-| Top-level tests, LOR and TOF binning, 4 links | 5 of 5 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N and plane sums below zero, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
-| Top-level tests, histogram cache and its master, 4 links | 8 of 8 pass: back-to-back increments, saturation while MSHRs merge, two frames on one base, memory stalls, bases above 4 GiB, error responses, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
-| Top-level tests, list mode and the host ring, 4 links | 28 of 28 pass: time and gate tags, dropped gate edges, descriptor ownership and ignored bits, idle completion, full, held and moved rings, read errors and stray beats, loss records and totals, and the descriptor index across 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_lmode.py`) |
-| Top-level tests, statistics dump, 4 links | 3 of 3 pass: the per-crystal dump of singles inside the frame, a dump with a link disabled, and counters wrapping at 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_stats.py`) |
+| Top-level tests, merge and frame gate, 4 links | 8 of 8 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, and a merge floor ahead of the time base, each checked against the model | `make test` (`dv/tests/top/test_top_merge.py`) |
+| Top-level tests, window engines, 4 links | 10 of 10 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, and sector tables, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
+| Top-level tests, LOR and TOF binning, 4 links | 6 of 6 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
+| Top-level tests, histogram cache and its master, 4 links | 14 of 14 pass: back-to-back increments, saturation while MSHRs merge, the limit of 32 MSHRs, two frames on one base, memory stalls, bases above 4 GiB, error responses, reads behind write-backs, frame done after the last write response, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
+| Top-level tests, list mode and the host ring, 4 links | 31 of 31 pass: time and gate tags, dropped gate edges, descriptor ownership and ignored bits, descriptor reads that hold the input, idle completion, full, held and moved rings, read errors and stray beats, loss records, their room and their totals, and the descriptor index across 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_lmode.py`) |
+| Top-level tests, statistics dump, 4 links | 4 of 4 pass: the per-crystal dump of singles inside the frame, a dump with a link disabled, the dump's copies and timing, and counters wrapping at 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_stats.py`) |
 | Top-level tests, registers, frames and interrupt, 4 links | 16 of 16 pass: reset values, SLVERR cases, register ranges, table access, the configuration lock, W1C and `irq_o`, host writes timed to the cycle of a block event, and back-to-back frames with random host requests, each checked against the model | `make test` (`dv/tests/top/test_top_control.py`) |
-| Top-level tests, resets, 4 links | 7 of 7 pass: the initialization sweep, the first access after reset, resets in traffic, in the dump and in a frame close, and `R`, `N` and `T` loaded from the last cycle of reset, each checked against the model | `make test` (`dv/tests/top/test_top_reset.py`) |
+| Top-level tests, resets, 4 links | 8 of 8 pass: the initialization sweep, the first access after reset, a reset pulse shorter than a cycle, resets in traffic, in the dump and in a frame close, and `R`, `N` and `T` loaded from the last cycle of reset, each checked against the model | `make test` (`dv/tests/top/test_top_reset.py`) |
 | Port protocol checks, 4 links | the AXI4 rules of both masters (valid held until ready, payload stable while waiting, at most 16 beats for list mode and 1 for the histogram, no 4 KiB crossing, `WLAST` on the last beat so every burst carries `AWLEN` + 1 beats) and the AXI4-Lite rules of the host port are checked in every cycle of every top-level test, and 9 of 9 faults planted at the ports of a copy of the 4-link design are caught, each by its own rule | `make test` (`dv/tests/common/test_protocol_checks.py`) |
 | Constrained-random tests, 4 links | 21 of 21 seeds pass: 15 fixed seeds, of which 6 compare with the model exactly and 9 draw `HORIZON` and `WATCHDOG_LIMIT` over wide ranges and are checked by timing-free invariants (seeds 211, 223 and 227 reach list-mode loss of 24 events, histogram saturation of 59 and 29 increments and delay-line drops of 69, and seeds 17 and 58 lose 5 and 56 list-mode records), and 6 seeds that change settings, tables, rings, bases and link enables between frames (wide 311 and 322, dense 702, edge 934, host 1194, idle 1342), compared with the model exactly, seed 934 losing 109 list-mode records | `make test` (`dv/tests/top/test_top_random.py`) |
 | Constrained-random changes between frames, 4 links | 64 of 64 pass: the other 60 seeds that change the block between frames (wide 22, dense 11, edge 11, host 11, idle 5) and the long seeds 601, 613, 627 and 638, each compared with the model exactly; list-mode loss in seeds 446 (1 record), 779 (29), 1122 (3), 1212 (1), 601 (5) and 627 (15), and no seed reaches histogram saturation or delay-line drops | `make random-long` |
