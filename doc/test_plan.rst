@@ -485,16 +485,13 @@ each with a line giving the reason its test does not use the model. The timing-f
      - The cycle in which a lane enters the watchdog stall (time base more than ``WATCHDOG_LIMIT`` past its newest
        time)
      - ``test_watchdog_meets_accept``, ``test_watchdog_exit_and_reset_load``
-   * - ``format_cases``
-     - ``LINK_ERROR`` and the link counter moves of each hand-made packet, from the link format rules
-     - ``test_link_format_cases``
    * - ``buffer_size``
      - The bytes the block takes from a descriptor length field (bits 23:5, zero meaning 32 bytes)
      - ``test_descriptor_ignored_bits``
    * - ``with_losses``
      - The list-mode records of a frame that lost events, with a loss record and a gate state record ahead of the
        first record after each lost run, and the loss totals of the frame close record
-     - ``test_loss_counts_wrap``
+     - ``test_loss_counts_wrap``, ``test_descriptor_ownership``, ``test_gate_edges_dropped_outside_frame``
    * - ``lost_tail``
      - The loss, gate state and frame close records of a frame whose ring runs full at a given capacity, with the
        losses by class
@@ -506,21 +503,20 @@ each with a line giving the reason its test does not use the model. The timing-f
      - The fewest and most watchdog stalls of a link, from the items the receive model accepts and the stall rule
        with its latency
      - random tests
-   * - ``source_counters``
-     - The prompt histogram counters a point source can reach, tracing how the stimulus places its pairs before they
-       are binned with the model
-     - random tests (seed 223)
    * - ``histogram_counters``
      - The histogram size in counters (planes x N/2 x R x TOF bins)
      - random tests
-   * - ``radial_bins``
-     - The histogram size of a range build (plane count from the ring count, N/2 x R x TOF bins x 2 bytes), so that
-       each histogram fits its span
-     - range builds
    * - ``check_true_pairs``
      - The list-mode event fields of a true pair (crystals in index order and TOF as the time difference in that
        order)
      - ``test_sustained_coincidences_24``, ``test_soak_coincidences_24``
+
+Three checks of this kind stay in their test modules. ``format_cases`` in ``top_link_tests.py`` gives ``LINK_ERROR``
+and the link counter moves of each hand-made packet from the link format rules, but it builds each packet from the
+bench's sequence numbers and time base at the moment it is sent, so the expected values stay with that stimulus.
+``source_counters`` in ``top_random_tests.py`` traces how the stimulus places the pairs of a point source (seed 223),
+and ``radial_bins`` in ``top_ranges_tests.py`` sizes the histograms of a range build to fit their spans. Both depend
+on the bench's memory map in ``scenario.py``, which the model package does not import.
 
 Link receive and time extension
 -------------------------------

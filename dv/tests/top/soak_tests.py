@@ -11,9 +11,10 @@ import env as tb_env
 import scenario as sc
 from env import Env, watchdog
 from model import stimulus
+from model.checks import check_true_pairs
 from top_support import full_check, frame_records
 from top24_tests import (ALL_LINKS, LINKS, READ_LATENCY, bring_up, check_coincidence_rate, check_no_loss,
-                         check_records_and_sums, check_singles_rate, check_true_pairs, coincidence_bench,
+                         check_records_and_sums, check_singles_rate, coincidence_bench,
                          coincidence_stimulus, cycle_of, in_window_singles, read_accepts, sustained_frame)
 
 SEED = 47

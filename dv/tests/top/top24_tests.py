@@ -14,6 +14,7 @@ import scenario as sc
 from env import Env, watchdog
 from model import coinc, lmode, pipeline, stimulus
 from model import link as lk
+from model.checks import check_true_pairs
 from model.timebase import TIME_MASK
 from top_support import full_check, frame_records
 
@@ -190,23 +191,6 @@ def check_coincidence_rate(check, env, stage, cycles, target):
                  stage[IDX["DELAYED_PAIRS"]])
     check.true(f"coincidence rate {rate / 1e6:.2f} M/s outside {target / 1e6:.0f} M/s +-5%",
                abs(rate - target) <= 0.05 * target)
-
-
-def check_true_pairs(check, env, events, truth, frame, crystals_per_link):
-    """Check that every true pair inside the frame is a prompt event with its TOF, and return their count."""
-    found = {(e["crystal_a"], e["crystal_b"], e["tof"]) for e in events if e["pair_class"] == coinc.PROMPT}
-    inside = missing = 0
-    for t1, c1, t2, c2 in truth:
-        if not (frame.contains(t1 & TIME_MASK) and frame.contains(t2 & TIME_MASK)):
-            continue
-        if c1 // crystals_per_link == c2 // crystals_per_link:
-            continue
-        inside += 1
-        (ta, a), (tb, b) = sorted(((t1, c1), (t2, c2)), key=lambda item: item[1])
-        missing += (a, b, tb - ta) not in found
-    env.log.info("true pairs inside the frame: %d, %d of them missing from list mode", inside, missing)
-    check.eq("true pairs missing from list mode with their TOF", missing, 0)
-    return inside
 
 
 @cocotb.test()

@@ -13,12 +13,12 @@ from env import Env, watchdog
 from model import calib, lmode, regs, stats, stimulus
 from model import link as lk
 from model.calib import CalibEntry
+from model.checks import stamped_for_swap
 from model.timebase import TIME_MASK, TIME_MOD, distance
 from top_support import (ALL_LINKS, COUNTER_MASK, EnableWatch, IDX, LINKS, PRIME, PRIME_ENTRY, PROBE, PROBE_ENTRY,
                          PacketEvents, PortWatch, SteppedTimeBase, TIME_CHECK_SAMPLE, bench_up, check_frame,
                          frame_records, full_check, held_time_base, jump_quiet, point_and_line, probe_single,
-                         quiet_links, read_entry, settle, stamped_for_swap, stepped_bench_up, stress_tables,
-                         wait_for_cycle)
+                         quiet_links, read_entry, settle, stepped_bench_up, stress_tables, wait_for_cycle)
 
 
 async def frame_past_half_range(env, bench, rng, check, swap_time):

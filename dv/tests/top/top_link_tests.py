@@ -11,6 +11,7 @@ import scenario as sc
 from env import Env, watchdog
 from model import pipeline, regs, stimulus
 from model import link as lk
+from model.checks import crossing_cycle
 from model.timebase import TIME_MASK
 from top_support import (ACCEPT, COUNTER_MASK, Clusters, DUMP_CYCLES, ENABLE_GAPS, IDX, LINKS, PacketEvents, PortWatch,
                          ResetWatch, STALL_SAMPLE, SteppedTimeBase, TIME_CHECK_SAMPLE, bench_up, corruptor, first_held,
@@ -35,14 +36,6 @@ WATCHDOG_SHOWN = 2
 
 def heartbeat_words(env, link):
     return lk.heartbeat_packet(env.next_sequence(link), env.timebase.now)
-
-
-def crossing_cycle(env, newest, limit):
-    """First cycle in which the time base presented is more than limit past the newest time of a lane."""
-    cycle = env.cycle
-    while env.timebase_of_cycle(cycle) - newest <= limit:
-        cycle += 1
-    return cycle
 
 
 def build_packet(ptype, sequence, payload, count=None, reserved=0, trailer_high=0, crc_xor=0):

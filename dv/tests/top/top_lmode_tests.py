@@ -12,6 +12,7 @@ import scenario as sc
 from env import Env, LINE, watchdog
 from model import lmode, pipeline, regs, stats
 from model import link as lk
+from model.checks import buffer_size, lost_tail, with_losses
 from model.timebase import TIME_MASK, unwrap
 from top_support import (ACCEPT, DUMP_CYCLES, FRAME_LENGTH, IDX, LSB_PER_CYCLE, PortWatch, ReadWatch, WriteWatch,
                          arm_frame, arm_next, bench_up, check_frame, finish_frame, frame_records, full_check, in_region,
@@ -101,19 +102,6 @@ def with_records(prediction, records, **stage_changes):
     return dataclasses.replace(prediction, records=records, stage=stage)
 
 
-def lost_tail(prediction, frame, capacity, levels):
-    """Split the model's records at the ring capacity; return the records written with the frame close held, and
-    the losses by class."""
-    records = prediction.records
-    dropped = records[capacity:-1]
-    lost = [sum(1 for r in dropped if lmode.record_type(r) == lmode.EVENT and lmode.decode(r)["pair_class"] == cls)
-            for cls in (0, 1)]
-    other = sum(1 for r in dropped if lmode.record_type(r) != lmode.EVENT)
-    tail = [lmode.loss_record(lost[0], lost[1], other, frame.number), lmode.gate_state_record(frame.stop, levels),
-            lmode.frame_close_record(frame.stop, frame.number, lost[0], lost[1])]
-    return records[:capacity] + tail, lost, other
-
-
 class MovedRing(sc.RingHost):
     """A ring at its own base with its own buffers, taking over at the block's current descriptor index."""
 
@@ -159,35 +147,6 @@ def group_by_buffer(buffers):
 IDLE_EXPIRY_LAG = ACCEPT + 1
 
 TRAP = 0x0_6600_0000
-
-
-def with_losses(prediction, seen, frame, edges=()):
-    """Return the model's records as a frame that lost events writes them, and the events lost by class. The model's
-    events missing from seen are the lost ones. The first record written after each run of them gets a loss record
-    and a gate state record in front of it, and the frame close record carries the totals."""
-    kept = iter(r for r in seen if lmode.record_type(r) == lmode.EVENT)
-    wanted = next(kept, None)
-    records, lost, run = [], [0, 0], [0, 0]
-    for record in prediction.records:
-        kind = lmode.record_type(record)
-        if kind == lmode.EVENT and record != wanted:
-            pair_class = lmode.decode(record)["pair_class"]
-            lost[pair_class] += 1
-            run[pair_class] += 1
-            continue
-        if kind == lmode.EVENT:
-            wanted = next(kept, None)
-        if kind == lmode.FRAME_CLOSE:
-            record = lmode.frame_close_record(frame.stop, frame.number, *lost)
-
-        # Report the run just ended in front of the record
-        if any(run):
-            time = lmode.record_time(record)
-            levels = lmode.gate_levels_at(edges, frame.start + frame.elapsed(time))
-            records += [lmode.loss_record(run[0], run[1], 0, frame.number), lmode.gate_state_record(time, levels)]
-            run = [0, 0]
-        records.append(record)
-    return records, lost
 
 
 async def check_with_loss(check, bench, frame, prediction, stage, links):
@@ -376,11 +335,6 @@ async def preset_loss_run(env):
 ADDRESS_JUNK = 0xA5B4C3 << 40 | 0x15
 SLOT_STRIDE = 512
 JUNK_LENGTHS = (0x0100_0064, 0xFF00_0030, 0x10, 0x1F, 0x8000_0047, 0x7F, 0, 0x0100_0040)
-
-
-def buffer_size(length):
-    """Bytes the block takes from a descriptor length field."""
-    return (length & 0xFFFFE0) or 32
 
 
 class JunkRing(sc.RingHost):

@@ -7,9 +7,9 @@ import cocotb
 import scenario as sc
 from env import Env, watchdog
 from model import lor, regs
-from model.timebase import sext
+from model.checks import plane_sums, spec_bin, spec_drop
 from top_support import (Clusters, IDX, PlacedHistograms, bench_up, frame_records, full_check, in_region,
-                         point_and_line, spec_drop)
+                         point_and_line)
 
 # Module bases past N: link 2 lands on N to N + 7 after one subtraction, link 3 takes base + transaxial past 4095
 WIDE_BASES = {2: 120, 3: 4095}
@@ -23,11 +23,6 @@ TOF_SETTINGS = (
     (512, 3, (-257, -256, -255, 255, 256, 257)),
 )
 TOF_SPACING = 9000
-
-
-def spec_bin(tof, width, bins):
-    n = 2 * tof + bins * width
-    return 0 if n < 0 else min(n // (2 * width), bins - 1)
 
 
 # Place the histograms far apart, because planes near 2^18 put counters gigabytes above the base
@@ -60,17 +55,6 @@ class PlaneBench(PlacedHistograms, sc.Bench):
                                  (regs.HIST_BASE_D_LO, regs.HIST_BASE_D_HI, PLANE_DELAYED)):
             await self.env.write(low, value & 0xFFFFFFFF)
             await self.env.write(high, value >> 32)
-
-
-def plane_sums(geometry, binned):
-    """Signed plane sums of binned pairs, before the modulo, with their class."""
-    out = []
-    for item in binned:
-        ring_a, _ = lor.locate(geometry, item.crystal_a)
-        ring_b, _ = lor.locate(geometry, item.crystal_b)
-        offset = sext(geometry.ring_diff[ring_b - ring_a + 256], 18)
-        out.append((offset + ring_a + ring_b, item.pair_class))
-    return out
 
 
 @cocotb.test()

@@ -16,7 +16,8 @@ from env import Env, watchdog
 from model import build, coinc, lmode, lor, pipeline, regs, stats, stimulus, stream
 from model import link as lk
 from model.calib import CalibEntry
-from model.timebase import TIME_MASK, unwrap
+from model.checks import delayed_by_crystal, histogram_counters, watchdog_bounds
+from model.timebase import TIME_MASK
 from top_support import corruptor, frame_records, full_check
 
 IDX = pipeline.STAGE
@@ -86,8 +87,6 @@ HELD_MEAN = 10
 ARRIVAL_SPREAD = stimulus.DISORDER + 200
 # Lag of an accepted single behind the time base: disorder, a 48-cycle packet cut and the largest time offset
 LINK_LAG = stimulus.DISORDER + 48 * 326 + 1024
-# Cycles from a packet's trailer until its last single has moved the lane's newest time
-STALL_LATENCY = 48
 # Time base advance from reset to the first frame start, about 7,000 cycles
 BRING_UP_LSB = 2_300_000
 
@@ -201,10 +200,6 @@ def draw_calib(rng, locals_):
                                     window_low=min(low, 1023), window_high=high)
         tables.append(entries)
     return tables
-
-
-def histogram_counters(transaxial_count, radial_bins, tof_bins, planes):
-    return planes * (transaxial_count // 2) * radial_bins * tof_bins
 
 
 def draw_settings(seed):
@@ -1316,45 +1311,6 @@ def check_regimes(check, env, draw, stages):
         if regime == draw.regime:
             check.true(f"seed {draw.seed} did not reach its {regime} regime, {' and '.join(names)} zero in every "
                        f"frame", any(moved))
-
-
-def watchdog_bounds(env, link, limit):
-    """Fewest and most stalls of one link since reset, replayed from the words it was sent.
-
-    The lane enters a stall when the time base runs more than the limit past N, its newest accepted time, and
-    any accepted single or heartbeat ends it. A gap whose lag at the next accepted packet's trailer is already
-    past the limit is a sure stall. One whose lag stays below the limit even STALL_LATENCY cycles after that
-    trailer is surely none, and one in between may go either way.
-    """
-    rx = lk.LinkRx(link, CRYSTALS_PER_LINK, limit, env.reset_timebase)
-    newest = env.reset_timebase
-    sure = possible = 0
-    for word, last, timebase in env.sent[link]:
-        items = [item for item in rx.feed(word, last, timebase & TIME_MASK)
-                 if isinstance(item, (lk.RxSingle, lk.RxHeartbeat))]
-        if not items:
-            continue
-        lag = timebase - newest
-        if lag > limit:
-            sure += 1
-        elif lag + STALL_LATENCY * 326 > limit:
-            possible += 1
-        newest = unwrap(items[-1].time, timebase)
-    lag = env.timebase.now - newest
-    if lag + STALL_LATENCY * 326 > limit:
-        possible += 1
-    return sure, sure + possible
-
-
-def delayed_by_crystal(bench, event, swap_time):
-    """Stamp an event as its crystal would, so that calibration takes the time offset back out."""
-    link, local = divmod(event.crystal, CRYSTALS_PER_LINK)
-    raw = event.time - bench.calib[link][local].time_offset
-    if swap_time is not None:
-        new = event.time - bench.shadow[link][local].time_offset
-        if new >= swap_time:
-            raw = new
-    return stimulus.Event(raw, event.crystal, event.energy)
 
 
 def set_error_responses(env, draw, index):

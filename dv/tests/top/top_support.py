@@ -17,6 +17,7 @@ from env import Env, watchdog
 from model import lmode, pipeline, regs, stats, stimulus, stream
 from model import link as lk
 from model.calib import CalibEntry
+from model.checks import stamped_for_swap
 from model.timebase import TICKS_PER_CLOCK_X2, TIME_MASK, TimeBase
 
 IDX = pipeline.STAGE
@@ -541,28 +542,6 @@ class ResetWatch:
         self.task.cancel()
 
 
-def spec_drop(bench, crystal_a, crystal_b):
-    """Drop reason of a pair by the Geometry rules (None when kept)."""
-    cpl = bench.scanner.crystals_per_link
-    columns = bench.scanner.columns
-    geometry = bench.settings.geometry
-    positions = []
-    for crystal in sorted((crystal_a, crystal_b)):
-        link, local = divmod(crystal, cpl)
-        ta = link * columns + local % columns
-        positions.append((local // columns, ta % geometry.transaxial_count))
-    (ring_a, ta), (ring_b, tb) = positions
-    if ring_b - ring_a in bench.cfg.invalid_deltas:
-        return "RING_DROPS"
-    n = geometry.transaxial_count
-    q = n // 2 - abs(ta - tb)
-    if ta + tb >= n:
-        q = -q
-    if abs(q) > (geometry.radial_bins - 1) // 2:
-        return "RADIAL_DROPS"
-    return None
-
-
 LINKS = 4
 ALL_LINKS = (1 << LINKS) - 1
 LSB_PER_CYCLE = 325.5
@@ -957,17 +936,6 @@ async def memory_stalls(env, rand, state):
         env.stall_memory(False)
         state["stalls"] += 1
         state["cycles"] += length
-
-
-def stamped_for_swap(bench, events, start):
-    """Stamp events as their crystals would, so that either bank takes its own time offset back out."""
-    out = []
-    for event in events:
-        link, local = divmod(event.crystal, bench.scanner.crystals_per_link)
-        raw = event.time - bench.calib[link][local].time_offset
-        new = event.time - bench.shadow[link][local].time_offset
-        out.append(stimulus.Event(new if new >= start else raw, event.crystal, event.energy))
-    return out
 
 
 def stress_tables(rand, scanner):

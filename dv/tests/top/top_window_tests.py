@@ -10,7 +10,8 @@ import scenario as sc
 from env import Env, watchdog
 from model import coinc, lmode, regs, stimulus
 from model import link as lk
-from top_support import Clusters, IDX, bench_up, frame_records, full_check, point_and_line, spec_drop
+from model.checks import ENGINE_NAMES, expected_engines, spec_drop
+from top_support import Clusters, IDX, bench_up, frame_records, full_check, point_and_line
 
 
 def common_energy(entries, near):
@@ -53,8 +54,6 @@ EXTREME_ENTRIES = {
 # Rows that refuse sectors 0 and 2 through row 0 but set bit 0 of row 2, and accept 1 and 3 through row 1 only
 LOWER_BIT_ROWS = [0b0000, 0b1000, 0b0001, 0b0000]
 
-ENGINE_NAMES = ("GROUPS", "PAIRS", "MULTIPLES", "REJECTS", "OVERFLOWS")
-
 
 @dataclasses.dataclass
 class Placed:
@@ -62,47 +61,6 @@ class Placed:
     link: int
     crystal: int
     energy: int
-
-
-def accepted(table, a, b):
-    return bool(table[min(a, b)] >> max(a, b) & 1)
-
-
-def decide(opener, partners, policy, table, depth, counts):
-    """Count one group by the grouping rule, and return the partners that pair with the opener."""
-    k = len(partners)
-    if k == 0:
-        return []
-    counts["GROUPS"] += 1
-    if k >= depth:
-        counts["OVERFLOWS"] += 1
-        return []
-    if k >= 2:
-        counts["MULTIPLES"] += 1
-        if policy == coinc.DISCARD:
-            return []
-    good = [p for p in partners if accepted(table, opener.link, p.link)]
-    counts["REJECTS"] += k - len(good)
-    if k >= 2 and policy == coinc.HIGHEST and good:
-        good = [max(good, key=lambda p: (p.energy, -partners.index(p)))]
-    counts["PAIRS"] += len(good)
-    return good
-
-
-def expected_engines(placed, window, delay, depth, table, prompt_policy, delayed_policy):
-    """Engine counters and pairs of the singles as placed, in stream order (time, link, placement)."""
-    stream = sorted(placed, key=lambda s: (s.time, s.link))
-    prompt = dict.fromkeys(ENGINE_NAMES, 0)
-    delayed = dict.fromkeys(ENGINE_NAMES, 0)
-    pairs = []
-    for i, opener in enumerate(stream):
-        partners = [s for s in stream[i + 1:] if s.time - opener.time <= window]
-        pairs += [(0, opener, p) for p in decide(opener, partners, prompt_policy, table, depth, prompt)]
-    for single in stream:
-        copy = dataclasses.replace(single, time=single.time + delay)
-        partners = [s for s in stream if 0 <= s.time - copy.time <= window]
-        pairs += [(1, copy, p) for p in decide(copy, partners, delayed_policy, table, depth, delayed)]
-    return prompt, delayed, pairs
 
 
 def check_engines(check, what, stage, prompt, delayed):
