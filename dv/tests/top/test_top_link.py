@@ -29,6 +29,7 @@ PARTS = parts_of(MODULE, [
         "test_watchdog_meets_accept",
         "test_link_stalled_register",
         "test_enable_reloads_lane_times",
+        "test_energy_rejects_across_disable",
     ],
     [
         "test_reenable_counters",

@@ -17,6 +17,7 @@ PARTS = parts_of(MODULE, [
         "test_module_base_beyond_n",
         "test_lor_binning_cases",
         "test_wide_sinogram_address",
+        "test_span_ring_difference_tables",
     ],
 ], KNOWN_ISSUES)
 

@@ -15,6 +15,7 @@ PARTS = parts_of(MODULE, [
         "test_counters_wrap",
         "test_dump_with_disabled_link",
         "test_dump_copies_and_timing",
+        "test_dump_write_errors",
     ],
 ], KNOWN_ISSUES)
 

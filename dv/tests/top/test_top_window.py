@@ -17,6 +17,7 @@ PARTS = parts_of(MODULE, [
         "test_window_edge",
         "test_sector_table_asymmetric",
         "test_sector_accept_lower_bits",
+        "test_sector_rows_above_links",
     ],
     [
         "test_group_expansion_held_output",

@@ -18,6 +18,7 @@ from top_support import (ACCEPT, COUNTER_MASK, Clusters, DUMP_CYCLES, ENABLE_GAP
                          full_check, held_time_base, issue_delays, point_and_line, quiet_link, reenable_rounds, settle,
                          timed_read, wait_for_cycle)
 from top_support import check_moves, moves, own_single, quiet_links, resume_links, send
+from top_support import ALL_LINKS, CRYSTALS, EnableWatch, give_plain_calibration, with_cycles
 
 
 def framing_garbage(link):
@@ -1644,3 +1645,86 @@ async def test_bad_header_with_tlast(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_bad_header_with_tlast")
+
+
+# Energy rejects across a link disable
+REJECT_LINK = 1
+PAYLOAD = lk.MAX_PAYLOAD
+# Offsets of the disable's write from the packet's trailer, in cycles, chosen to cut the payload at every depth
+DISABLE_OFFSETS = tuple(range(-4, PAYLOAD + 8))
+
+
+@cocotb.test()
+async def test_energy_rejects_across_disable(dut):
+    """Receive checks: an accepted single is calibrated whatever the link enable, and counted in ENERGY_REJECTS as
+    usual. With no frame armed, link 1 sends a packet of 30 singles whose calibrated energies all fall outside the
+    window, and LINK_ENABLE disables the link at a handshake H swept across the packet's payload. The words with
+    k + i < H - 2 (k the trailer handshake) are accepted, up to cycle H + 2, and their ENERGY_REJECTS land after
+    the disable has reached the link. ENERGY_REJECTS grows by exactly that count in every round, SINGLES by 30
+    whenever the trailer came by H, and the link's counters over every round equal the model with each change at
+    its write handshake. CALIB_LATE is not exercised, because at this build a swap's late check expires 2 x
+    WATCHDOG_LIMIT (at most 1,000,000 LSB) after S, before the swap frame's dump of 4,108 beats ends and unlocks
+    LINK_ENABLE, so no disable can meet a single that the late check drops."""
+    env = Env(dut, seed=903)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(watchdog_limit=500000))
+        give_plain_calibration(bench, bench.scanner.locals())
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        picks = random.Random(903)
+        log = EnableWatch(env, ALL_LINKS)
+        lane = env.lanes[REJECT_LINK]
+        locals_ = bench.scanner.locals()
+        middle_cuts = 0
+
+        for offset in DISABLE_OFFSETS:
+            await env.wait_cycles(300)
+            before = await env.link_counters(REJECT_LINK)
+
+            # Queue a packet of rejected singles stamped just behind the time base
+            stamp = env.timebase.now - 3000
+            singles = [(REJECT_LINK * CRYSTALS + picks.choice(locals_), picks.choice((40, 150, 280, 720, 900, 1000)),
+                        stamp + 20 * i) for i in range(PAYLOAD)]
+            header_index = len(lane.words)
+            env.queue_packet(REJECT_LINK, lk.singles_packet(env.next_sequence(REJECT_LINK), singles), env.cycle)
+            await env.wait_until(lambda: len(env.sent[REJECT_LINK]) > header_index, 400, "packet header", step=1)
+
+            # Disable the link about offset cycles after the trailer
+            await env.wait_cycles(max(PAYLOAD + 1 + offset - 3, 0))
+            await env.write(regs.LINK_ENABLE, ALL_LINKS & ~(1 << REJECT_LINK))
+            await env.wait_cycles(60)
+            handshake = log.changes[REJECT_LINK][-1].cycle
+            trailer = header_index + PAYLOAD + 1
+            if len(env.sent[REJECT_LINK]) <= trailer:
+                raise AssertionError("trailer of the rejected packet not sent")
+            k = with_cycles(env, env.sent[REJECT_LINK][trailer:trailer + 1])[0][3]
+            accepted = min(max(handshake - 2 - k, 0), PAYLOAD) if k <= handshake else 0
+            middle_cuts += 0 < accepted < PAYLOAD
+            after = await env.link_counters(REJECT_LINK)
+            grown = [(a - b) & 0xFFFFFFFF for a, b in zip(after, before)]
+            env.log.info("trailer at cycle %d, disable at %d: %d words accepted, ENERGY_REJECTS +%d, SINGLES +%d",
+                         k, handshake, accepted, grown[lk.ENERGY_REJECTS], grown[lk.SINGLES])
+            check.eq(f"ENERGY_REJECTS with the trailer at {k} and the disable at {handshake}",
+                     grown[lk.ENERGY_REJECTS], accepted)
+            check.eq(f"SINGLES with the trailer at {k} and the disable at {handshake}", grown[lk.SINGLES],
+                     PAYLOAD if k <= handshake else 0)
+            check.eq(f"RELEASED with the disable at {handshake}", grown[lk.RELEASED], 0)
+
+            # Enable the link again
+            await env.write(regs.LINK_ENABLE, ALL_LINKS)
+        check.true(f"only {middle_cuts} disables cut the payload between its first and last word", middle_cuts >= 20)
+
+        # Compare the link's counters with the model
+        await env.wait_cycles(300)
+        counters = await env.link_counters(REJECT_LINK)
+        model = pipeline.link_model(bench.settings, REJECT_LINK, with_cycles(env, env.sent[REJECT_LINK]),
+                                    bench.banks()[REJECT_LINK], log.changes[REJECT_LINK])
+        for name in ("SINGLES", "CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS", "TIME_ERRORS", "ENERGY_REJECTS",
+                     "CALIB_LATE", "RELEASED"):
+            j = lk.LINK_COUNTER_NAMES.index(name)
+            check.eq(f"link {REJECT_LINK} {name} against the model", counters[j], model.rx.counters[j])
+        check.true("no ENERGY_REJECTS counted", counters[lk.ENERGY_REJECTS] > 0)
+        check.finish()
+
+    await watchdog(body(), 100000, "test_energy_rejects_across_disable")

@@ -8,10 +8,12 @@ import cocotb
 import scenario as sc
 from env import Env, watchdog
 from model import lor, regs
+from model import stimulus
 from model.timebase import sext
 from top_support import (Clusters, IDX, PlacedHistograms, bench_up, frame_records, full_check, in_region,
                          point_and_line, spec_drop)
 from top_support import Directed, frame_check, give_plain_calibration
+from top_support import CRYSTALS, LINKS
 
 # Module bases past N: link 2 lands on N to N + 7 after one subtraction, link 3 takes base + transaxial past 4095
 WIDE_BASES = {2: 120, 3: 4095}
@@ -532,3 +534,157 @@ async def test_wide_sinogram_address(dut):
         check.finish()
 
     await watchdog(body(), 90000, "test_wide_sinogram_address")
+
+
+# Span and maximum ring difference
+SPAN_RINGS = 9
+SPAN_CASES = ((3, 7), (5, 6))
+
+
+def segment_of(delta, span):
+    size = (abs(delta) + (span - 1) // 2) // span
+    return size if delta >= 0 else -size
+
+
+def span_entries(rings, span, max_difference):
+    """RING_DIFF entries for a span and maximum ring difference, segments in the order 0, +1, -1, +2, -2, ..."""
+    members = {}
+    for delta in range(-(rings - 1), rings):
+        if abs(delta) <= max_difference:
+            members.setdefault(segment_of(delta, span), []).append(delta)
+    entries = {delta + 256: lor.ring_entry(False, 0x2A5A5 + delta) for delta in range(-(rings - 1), rings)}
+    base = 0
+    for segment in sorted(members, key=lambda s: (abs(s), -s)):
+        smallest = min(abs(d) for d in members[segment])
+        for delta in members[segment]:
+            entries[delta + 256] = lor.ring_entry(True, base - smallest)
+        base += 2 * rings - 1 - 2 * smallest
+    return entries
+
+
+def plane_ranks(rings, span, max_difference):
+    """Plane of each ring pair, found by ranking the (segment, r_a + r_b) classes of every kept ring pair."""
+    classes = {}
+    for ring_a in range(rings):
+        for ring_b in range(rings):
+            delta = ring_b - ring_a
+            if abs(delta) <= max_difference:
+                classes.setdefault(segment_of(delta, span), set()).add(ring_a + ring_b)
+    rank, plane = {}, 0
+    for segment in sorted(classes, key=lambda s: (abs(s), -s)):
+        for total in sorted(classes[segment]):
+            rank[(segment, total)] = plane
+            plane += 1
+    return {(a, b): rank[(segment_of(b - a, span), a + b)] for a in range(rings) for b in range(rings)
+            if abs(b - a) <= max_difference}, plane
+
+
+def index_on_plane(settings, plane, crystal_a, crystal_b, tof):
+    """Sinogram index of a canonical pair with a known plane, from the Geometry, TOF bin and Sinogram index rules."""
+    g = settings.geometry
+
+    def transaxial(crystal):
+        ta = g.module_base[crystal // CRYSTALS] + g.crystal_map[crystal % CRYSTALS][1]
+        return ta - g.transaxial_count if ta >= g.transaxial_count else ta
+
+    ta, tb = transaxial(crystal_a), transaxial(crystal_b)
+    views = g.transaxial_count // 2
+    s, q = ta + tb, views - abs(ta - tb)
+    if s >= g.transaxial_count:
+        s, q = s - g.transaxial_count, -q
+    half = (g.radial_bins - 1) // 2
+    assert abs(q) <= half, f"pair {crystal_a}-{crystal_b} falls outside the radial range"
+    n = 2 * tof + g.tof_bins * g.tof_width
+    tof_bin = 0 if n < 0 else min(n // (2 * g.tof_width), g.tof_bins - 1)
+    return ((plane * views + (s >> 1)) * g.radial_bins + q + half) * g.tof_bins + tof_bin
+
+
+@cocotb.test()
+async def test_span_ring_difference_tables(dut):
+    """Geometry: RING_DIFF loaded as the host loads it for a span and a maximum ring difference, on a scanner of 9
+    rings. One frame runs with span 3 and maximum ring difference 7, and a second with span 5 and maximum ring
+    difference 6, the table written between the frames. Every ordered ring pair (r_a, r_b) of the 81 is sent as a
+    prompt pair on two links, so every ring difference from -8 to 8 and every plane of both tables is hit. The
+    histogram, list mode and RING_DROPS equal the model, and the planes, sinogram addresses and ring drops equal
+    an independent ranking of the Michelogram planes with the Sinogram index rule."""
+    env = Env(dut, seed=901)
+
+    async def body():
+        scanner = stimulus.Scanner(rings=SPAN_RINGS)
+        cfg = sc.Config(scanner=scanner, radial_bins=scanner.transaxial_count - 1, invalid_deltas=(),
+                        watchdog_limit=500000)
+        bench = sc.Bench(env, cfg)
+        give_plain_calibration(bench, bench.scanner.locals())
+        g = bench.settings.geometry
+        g.ring_diff = span_entries(SPAN_RINGS, *SPAN_CASES[0])
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        picks = random.Random(901)
+        rng = np.random.default_rng(901)
+        window = bench.settings.window
+
+        for span, max_difference in SPAN_CASES:
+            # Load the table of this span between frames
+            g.ring_diff = span_entries(SPAN_RINGS, span, max_difference)
+            for index, entry in g.ring_diff.items():
+                await env.write(regs.ring_diff(index), entry)
+            for index, entry in g.ring_diff.items():
+                check.eq(f"span {span}: RING_DIFF[{index}] read back", await env.read(regs.ring_diff(index)), entry)
+            planes, plane_count = plane_ranks(SPAN_RINGS, span, max_difference)
+            env.log.info("span %d, maximum ring difference %d: %d planes", span, max_difference, plane_count)
+
+            # Send every ordered ring pair once, the lower link's single first or second in time
+            sent = []
+
+            def make(start, stop, first_time):
+                placed = Directed(bench)
+                t = start + 20000
+                for ring_a in range(SPAN_RINGS):
+                    for ring_b in range(SPAN_RINGS):
+                        link_a, link_b = sorted(picks.sample(range(LINKS), 2))
+                        local_a = ring_a * scanner.columns + picks.randrange(scanner.columns)
+                        local_b = ring_b * scanner.columns + picks.randrange(scanner.columns)
+                        gap = picks.randrange(window + 1)
+                        time_a, time_b = (t, t + gap) if picks.random() < 0.5 else (t + gap, t)
+                        placed.add(link_a, local_a, time_a)
+                        placed.add(link_b, local_b, time_b)
+                        sent.append((ring_a, ring_b, link_a * CRYSTALS + local_a, link_b * CRYSTALS + local_b,
+                                     time_b - time_a))
+                        t += 10000
+                return placed.events
+
+            bench.zero_histograms()
+            frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000, done_limit=60000)
+            sub, prediction, stage, _ = await frame_check(bench, frame)
+            check.errors += sub.errors
+
+            # Work out every pair afresh
+            expected, drops = {}, 0
+            for ring_a, ring_b, crystal_a, crystal_b, tof in sent:
+                if (ring_a, ring_b) not in planes:
+                    drops += 1
+                    continue
+                index = index_on_plane(bench.settings, planes[(ring_a, ring_b)], crystal_a, crystal_b, tof)
+                address = lor.address(sc.HIST_BASE_PROMPT, index)
+                expected[address] = expected.get(address, 0) + 1
+            sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_PROMPT), expected,
+                                 f"span {span}: prompt histogram against the independent planes")
+            check.eq(f"span {span}: RING_DROPS against the ring pairs beyond {max_difference}",
+                     stage[IDX["RING_DROPS"]], drops)
+            check.eq(f"span {span}: delayed pairs", prediction.stage[IDX["DELAYED_PAIRS"]], 0)
+
+            # Check the model's planes and the reach of the stimulus
+            for item in prediction.binned:
+                ring_a = g.crystal_map[item.crystal_a % CRYSTALS][0]
+                ring_b = g.crystal_map[item.crystal_b % CRYSTALS][0]
+                check.eq(f"span {span}: model plane of rings {ring_a}, {ring_b}", item.plane,
+                         planes[(ring_a, ring_b)])
+            check.eq(f"span {span}: ring differences sent", sorted({b - a for a, b, *_ in sent}),
+                     list(range(-(SPAN_RINGS - 1), SPAN_RINGS)))
+            check.eq(f"span {span}: planes reached", len({item.plane for item in prediction.binned}), plane_count)
+            check.true(f"span {span}: no ring drop", drops > 0)
+            env.log.info("span %d: %d pairs binned on %d planes, %d ring drops", span, len(prediction.binned),
+                         plane_count, stage[IDX["RING_DROPS"]])
+        check.finish()
+
+    await watchdog(body(), 120000, "test_span_ring_difference_tables")

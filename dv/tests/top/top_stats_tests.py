@@ -3,6 +3,7 @@
 import numpy as np
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import env as tb_env
 import scenario as sc
@@ -11,6 +12,7 @@ from model import regs, stats, stimulus
 from model import link as lk
 from top_support import COUNTER_MASK, IDX, bench_up, frame_check, full_check, point_and_line, quiet_link
 from top_support import LSB_PER_CYCLE, PortLog, arm_and_plan, frame_records
+from top_support import CRYSTALS, LINKS
 
 
 def generate_scope(parent, name, index):
@@ -332,3 +334,124 @@ async def test_dump_copies_and_timing(dut):
         check.finish()
 
     await watchdog(body(), 80000, "test_dump_copies_and_timing")
+
+
+# Statistics dump write errors
+def dump_region(links=LINKS):
+    return sc.STATS_BASE, 32 * stats.dump_beats(links, CRYSTALS)
+
+
+@cocotb.test()
+async def test_dump_write_errors(dut):
+    """Statistics and Errors: a dump write error response is counted in LMODE_ERRORS and raises LMODE_ERROR, and
+    the dump carries on. Three dump bursts get an error response chosen by address: the first, the one at 32 KiB
+    into the per-crystal counters and the one at the per-link counters, which starts a 4 KiB page, so a burst
+    starts there. The dump writes every beat once in address order, its per-crystal counters equal the model,
+    LMODE_ERRORS equals the model's three, the dumped LMODE_ERRORS holds at least the two errors answered long
+    before its beat was formed, and LMODE_ERROR drives irq_o. A second frame without errors dumps only its own
+    singles, so the counters were cleared by the dump that met the errors. With every write response 200 cycles
+    late, FRAME_DONE rises no earlier than the last dump response."""
+    env = Env(dut, seed=902)
+
+    async def body():
+        bench = sc.Bench(env, sc.Config(watchdog_limit=500000))
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        rng = np.random.default_rng(902)
+        base, extent = dump_region()
+        erring = {base: 2, base + 0x8000: 3, base + 4 * LINKS * CRYSTALS: 2}
+        given = []
+
+        # Answer the chosen dump bursts with SLVERR or DECERR
+        def error(kind, address):
+            code = erring.get(address, 0) if kind == "B" else 0
+            if code:
+                given.append((address, code))
+            return code
+
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LMODE_ERROR set before the frame (INT_STATUS 0x{status:x})", not status & regs.IRQ_LMODE_ERROR)
+
+        def make(start, stop, first_time):
+            return bench.phantom(rng, max(first_time, start - 200_000), stop + 200_000, 10e6, 2e6)[0]
+
+        # Log the write responses and the rise of irq_o, which only FRAME_DONE drives here
+        responses, rises = [], []
+        slave = env.lmode
+        step = slave.step
+
+        def logged_step(cycle, fire):
+            if fire & 8 and slave.b_on and slave.b_current[2] is not None:
+                responses.append((cycle, slave.b_current[2] << 5, slave.b_current[3]))
+            step(cycle, fire)
+
+        async def watch_irq():
+            while True:
+                await RisingEdge(env.dut.irq)
+                rises.append(env.cycle)
+
+        slave.step = logged_step
+        watcher = cocotb.start_soon(watch_irq())
+
+        # Slow the write responses, so frame done has to wait for them
+        writes_before = len(slave.write_log)
+        slave._error = error
+        slave.write_latency = 200
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000, done_limit=60000)
+        slave._error = lambda kind, address: 0
+        slave.write_latency = 20
+        watcher.cancel()
+        sub, prediction, stage, links = await frame_check(bench, frame)
+        check.errors += sub.errors
+
+        # Check the errors landed as planned and were counted
+        check.eq("error responses given, by burst address", sorted(given), sorted(erring.items()))
+        check.eq("LMODE_ERRORS", stage[IDX["LMODE_ERRORS"]], 3)
+        check.eq("model LMODE_ERRORS", prediction.stage[IDX["LMODE_ERRORS"]], 3)
+        dump = bench.stats_dump()
+        dumped = dump.stage[IDX["LMODE_ERRORS"]]
+        check.true(f"dumped LMODE_ERRORS {dumped}, expected 2 or 3", dumped in (2, 3))
+
+        # Check the dump carried on beat by beat in address order
+        lines = [line for _, _, line, _ in env.lmode.write_log[writes_before:]
+                 if base <= line << 5 < base + extent]
+        check.eq("dump beats written in address order, each once", lines,
+                 list(range(base >> 5, (base + extent) >> 5)))
+
+        # Check frame done waited for the last dump response, an error one included
+        dump_responses = [(cycle, code) for cycle, address, code in responses if base <= address < base + extent]
+        check.eq("error codes among the dump responses", sorted(code for _, code in dump_responses if code),
+                 sorted(erring.values()))
+        check.eq("rises of irq_o in the frame", len(rises), 1)
+        check.true("no dump write response logged", dump_responses)
+        if rises and dump_responses:
+            check.true(f"FRAME_DONE raised at cycle {rises[0]}, before the last dump response at cycle "
+                       f"{dump_responses[-1][0]}", rises[0] >= dump_responses[-1][0])
+            env.log.info("last dump beat at cycle %d, its response at %d, FRAME_DONE at %d",
+                         env.lmode.write_log[-1][0], dump_responses[-1][0], rises[0])
+
+        # Check the interrupt and irq_o
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"LMODE_ERROR not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_LMODE_ERROR)
+        check.eq("irq_o with LMODE_ERROR masked", int(env.dut.irq.value), 0)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE | regs.IRQ_LMODE_ERROR)
+        await env.wait_cycles(2)
+        check.eq("irq_o with LMODE_ERROR enabled", int(env.dut.irq.value), 1)
+        await env.write(regs.INT_STATUS, regs.IRQ_LMODE_ERROR)
+        await env.wait_cycles(2)
+        check.eq("irq_o after LMODE_ERROR is cleared", int(env.dut.irq.value), 0)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
+        env.log.info("dump of %d beats with errors on %s, LMODE_ERRORS %d, dumped %d", len(lines),
+                     [hex(a) for a, _ in given], stage[IDX["LMODE_ERRORS"]], dumped)
+
+        # Run a clean frame, whose dump holds only its own singles
+        bench.zero_histograms()
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=4000, done_limit=60000)
+        sub, prediction, stage, _ = await frame_check(bench, frame)
+        check.errors += sub.errors
+        check.eq("LMODE_ERRORS of the clean frame", stage[IDX["LMODE_ERRORS"]], 0)
+        check.eq("dumped LMODE_ERRORS of the clean frame", bench.stats_dump().stage[IDX["LMODE_ERRORS"]], 0)
+        check.true("clean frame counted no single", sum(prediction.crystal_counts.values()) > 0)
+        check.finish()
+
+    await watchdog(body(), 100000, "test_dump_write_errors")

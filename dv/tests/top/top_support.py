@@ -1327,3 +1327,7 @@ async def arm_and_plan(bench, rng, make, lead_cycles, frame_cycles, tail_cycles=
     bench.plan(events, rng, env.cycle + 2, env.cycle + lead_cycles + frame_cycles + tail_cycles)
     env.log.info("frame %d armed after cycle %d with %d events", number, before, len(events))
     return stream.Frame(start, stop, number), before
+
+
+# Crystals per link of the bench scanner
+CRYSTALS = stimulus.Scanner.crystals_per_link

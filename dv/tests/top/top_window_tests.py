@@ -1,6 +1,7 @@
 """Window engine tests of bx_top at 4 links"""
 
 import dataclasses
+import random
 
 import numpy as np
 
@@ -13,6 +14,7 @@ from model import link as lk
 from model.timebase import TimeBase
 from top_support import Clusters, IDX, bench_up, frame_records, full_check, point_and_line, spec_drop
 from top_support import HIST_MSHRS, arm_next, finish_frame
+from top_support import ALL_LINKS, Directed, LINKS, frame_check, give_plain_calibration
 
 
 def common_energy(entries, near):
@@ -835,3 +837,83 @@ async def test_group_expansion_held_output(dut):
         check.finish()
 
     await watchdog(body(), 150000, "test_group_expansion_held_output")
+
+
+# Sector acceptance rows and bits at or above L
+SECTOR_ROWS = (0xFFFFFFFB, 0x00ABCD67, 0x8000001E, 0x00FFFFF9)
+ACCEPTED_SECTORS = {(0, 0), (0, 1), (0, 3), (1, 1), (1, 2), (2, 2), (2, 3), (3, 3)}
+
+
+@cocotb.test()
+async def test_sector_rows_above_links(dut):
+    """Coincidence engines and Registers: SECTOR_ACCEPT rows and bits at or above L read zero and are ignored. At
+    the 4-link build, rows 0 to 3 are written with an asymmetric table that accepts some same-sector pairs, with
+    bits 4 to 31 and some lower bits set, and rows 4 to 23 are then written with every bit set. Every write gets
+    OKAY, rows 0 to 3 read back only bits 3:0, rows 4 to 23 read zero, and the reset values equal the register
+    model. A frame with pairs on all ten sector combinations equals the model, and its PAIRS and REJECTS equal
+    the count of pairs in the accepted combinations worked out by hand from the table."""
+    env = Env(dut, seed=904)
+
+    async def body():
+        cfg = sc.Config(radial_bins=63, invalid_deltas=(), watchdog_limit=500000)
+        bench = sc.Bench(env, cfg)
+        give_plain_calibration(bench, bench.scanner.locals())
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        table = regs.register_table(links=LINKS)
+        picks = random.Random(904)
+        rng = np.random.default_rng(904)
+
+        # Read the reset values, still in place after the swap frame
+        for row in range(24):
+            reg = table[regs.sector_accept(row)]
+            check.eq(f"SECTOR_ACCEPT[{row}] reset value", await env.read(regs.sector_accept(row)),
+                     reg.reset & reg.read_mask)
+
+        # Write rows below L, then every row at or above L
+        for row, value in enumerate(SECTOR_ROWS):
+            await env.write(regs.sector_accept(row), value)
+        for row in range(LINKS, 24):
+            await env.write(regs.sector_accept(row), 0xFFFFFFFF)
+        for row in range(24):
+            reg = table[regs.sector_accept(row)]
+            written = SECTOR_ROWS[row] if row < LINKS else 0xFFFFFFFF
+            check.eq(f"SECTOR_ACCEPT[{row}] read back", await env.read(regs.sector_accept(row)),
+                     written & reg.read_mask)
+        bench.settings.sector_accept = [value & ALL_LINKS for value in SECTOR_ROWS]
+
+        # Send pairs on every sector combination, on different columns and rings
+        columns = bench.scanner.columns
+        rings = bench.scanner.rings
+        combos = [(a, b) for a in range(LINKS) for b in range(a, LINKS)]
+        sent = []
+
+        def make(start, stop, first_time):
+            placed = Directed(bench)
+            t = start + 20000
+            for _ in range(6):
+                for a, b in combos:
+                    column_a, column_b = picks.sample(range(columns), 2)
+                    local_a = picks.randrange(rings) * columns + column_a
+                    local_b = picks.randrange(rings) * columns + column_b
+                    first, second = ((a, local_a), (b, local_b)) if picks.random() < 0.5 else ((b, local_b),
+                                                                                              (a, local_a))
+                    placed.add(*first, t)
+                    placed.add(*second, t + picks.randrange(bench.settings.window + 1))
+                    sent.append((a, b))
+                    t += 10000
+            return placed.events
+
+        frame = await bench.run_frame(make, rng, lead_cycles=900, frame_cycles=2500, done_limit=60000)
+        sub, prediction, stage, _ = await frame_check(bench, frame)
+        check.errors += sub.errors
+        accepted = sum(1 for combo in sent if combo in ACCEPTED_SECTORS)
+        check.eq("prompt PAIRS against the accepted combinations", stage[IDX["PROMPT_PAIRS"]], accepted)
+        check.eq("prompt REJECTS against the other combinations", stage[IDX["PROMPT_REJECTS"]], len(sent) - accepted)
+        check.eq("prompt GROUPS", stage[IDX["PROMPT_GROUPS"]], len(sent))
+        check.eq("ring and radial drops", (stage[IDX["RING_DROPS"]], stage[IDX["RADIAL_DROPS"]]), (0, 0))
+        env.log.info("%d pairs sent, %d accepted, %d rejected", len(sent), stage[IDX["PROMPT_PAIRS"]],
+                     stage[IDX["PROMPT_REJECTS"]])
+        check.finish()
+
+    await watchdog(body(), 80000, "test_sector_rows_above_links")
