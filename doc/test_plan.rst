@@ -308,7 +308,7 @@ and as ``<file>::<test>`` elsewhere.
      - Run by
      - Sections of the specification
    * - Link receive and time extension
-     - 23
+     - 24
      - ``top_link_tests.py``
      - ``test_top_link.py``
      - Link format, Receive checks, Time extension, Link watchdog
@@ -328,12 +328,12 @@ and as ``<file>::<test>`` elsewhere.
      - ``test_top_merge.py``
      - Merge and frame gate, Frames
    * - Window engines
-     - 10
+     - 11
      - ``top_window_tests.py``
      - ``test_top_window.py``
      - Coincidence engines
    * - LOR and TOF binning
-     - 6
+     - 7
      - ``top_lor_tests.py``
      - ``test_top_lor.py``
      - Binning
@@ -348,7 +348,7 @@ and as ``<file>::<test>`` elsewhere.
      - ``test_top_lmode.py``
      - List mode
    * - Statistics dump
-     - 4
+     - 5
      - ``top_stats_tests.py``
      - ``test_top_stats.py``
      - Statistics
@@ -390,13 +390,13 @@ The four re-enable tests, the three tests of dropped gate edge runs, ``test_gate
 ``test_swap_then_reenable`` and the five stress seeds also check event time order and stop on a cycle watchdog. In
 these tests a frame that lost records is checked as an ordered subset of the model's records, with its loss records
 equal to ``LOST_*`` and the close record's totals.
-Fourteen tests place their singles at calibrated times and energies and, next to the frame check, count what the
+Sixteen tests place their singles at calibrated times and energies and, next to the frame check, count what the
 rules of the specification give from those placements alone: ``test_group_depth_policies``,
-``test_sector_table_asymmetric``, ``test_frame_edges_and_open_windows``, ``test_delay_line_full``,
-``test_group_expansion_held_output``, ``test_merge_waits_on_floor_at_equal_time``, ``test_energy_window_edges``,
-``test_drops_with_tof_ends``, ``test_saturation_while_merging``, ``test_mshr_limit_and_merges``,
-``test_dump_with_disabled_link``, ``test_swap_racing_close``, ``test_lock_and_interrupt_rules`` and
-``test_full_ring_idle_timeout``. The areas below give the details.
+``test_sector_table_asymmetric``, ``test_sector_rows_above_links``, ``test_frame_edges_and_open_windows``,
+``test_delay_line_full``, ``test_group_expansion_held_output``, ``test_merge_waits_on_floor_at_equal_time``,
+``test_energy_window_edges``, ``test_drops_with_tof_ends``, ``test_span_ring_difference_tables``,
+``test_saturation_while_merging``, ``test_mshr_limit_and_merges``, ``test_dump_with_disabled_link``,
+``test_swap_racing_close``, ``test_lock_and_interrupt_rules`` and ``test_full_ring_idle_timeout``. The areas below give the details.
 
 These checks run in every top-level test or every frame check, beside the tests named:
 
@@ -527,7 +527,7 @@ each with a line giving the reason its test does not use the model. The timing-f
 Link receive and time extension
 -------------------------------
 
-The 23 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
+The 24 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
 and the link watchdog.
 
 .. list-table::
@@ -652,9 +652,15 @@ and the link watchdog.
        ``tlast``, and a packet whose ``tlast`` comes on its first payload word, each followed at once by a good packet
        that is counted in full. Then a sequence gap across the wrap, from 0xFFFE to 0x0002, counts 4 lost packets.
      - Link format, Receive checks
+   * - ``test_energy_rejects_across_disable``
+     - Packets of 30 singles on link 1 whose calibrated energies all fall outside the window, with no frame armed and
+       ``LINK_ENABLE`` disabling the link at a handshake swept across the payload. ``ENERGY_REJECTS`` grows by the words
+       accepted before the disable reaches the link, ``SINGLES`` by 30 whenever the trailer came first, and the link
+       counters over all rounds equal the model.
+     - Receive checks, Calibration
 
-The receive counters of ``test_enable_resync_cases``, ``test_disable_with_full_receive_buffer`` and
-``test_time_check_boundaries`` are predicted by the link model of ``dv/model/link.py`` from the words the testbench
+The receive counters of ``test_enable_resync_cases``, ``test_disable_with_full_receive_buffer``,
+``test_energy_rejects_across_disable`` and ``test_time_check_boundaries`` are predicted by the link model of ``dv/model/link.py`` from the words the testbench
 sent. The boundary test holds the time base, so every time check and the watchdog compare with one known value.
 
 For a link disabled and enabled again, the model places each enable change at the cycle of its ``LINK_ENABLE`` write
@@ -885,7 +891,7 @@ ramp single and close at that floor.
 Window engines
 --------------
 
-The 10 tests of ``top_window_tests.py`` cover the prompt and delayed window engines, their policies and the sector
+The 11 tests of ``top_window_tests.py`` cover the prompt and delayed window engines, their policies and the sector
 table. A window group overflow is also reached by ``top_reorder_tests.py::test_late_singles_and_reorder_overflow``
 and by ``test_top_ranges.py::test_range_build``, and a full delay line by ``test_delay_line_full`` and the range
 builds ``min5`` and ``ends4`` (Configuration ranges).
@@ -943,6 +949,11 @@ builds ``min5`` and ``ends4`` (Configuration ranges).
        histogram read latency of 400 cycles takes every MSHR and holds both engines, under take-all and highest, with a
        burst of 34 singles that overflows. The counters of both engines equal a count from the placed singles.
      - Coincidence engines, Binning
+   * - ``test_sector_rows_above_links``
+     - ``SECTOR_ACCEPT`` rows 0 to 3 written with bits 4 to 31 set and rows 4 to 23 with every bit set. Every write
+       gets OKAY, rows 0 to 3 read back only bits 3:0 and rows 4 to 23 read zero. Pairs on all ten sector combinations
+       give ``PAIRS`` and ``REJECTS`` equal to a count from the table, and the frame equals the model.
+     - Coincidence engines, Registers
 
 ``test_group_depth_policies`` and ``test_sector_table_asymmetric`` compare every engine counter, the drop counters and
 the pair, TOF and bin of each event with the count from their placed singles.
@@ -950,7 +961,7 @@ the pair, TOF and bin of each event with the count from their placed singles.
 LOR and TOF binning
 -------------------
 
-The 6 tests of ``top_lor_tests.py`` cover canonical order, the geometry, TOF bins and the sinogram index. The range
+The 7 tests of ``top_lor_tests.py`` cover canonical order, the geometry, TOF bins and the sinogram index. The range
 builds run 1 and 41 TOF bins (``test_top_ranges.py::test_range_build``).
 
 .. list-table::
@@ -986,6 +997,12 @@ builds run 1 and 41 TOF bins (``test_top_ranges.py::test_range_build``).
        -127 to 127 with three invalid, and pairs either side of the radial limit and the view wrap. Sinogram indices
        pass 2^36 and the prompt histogram wraps at 2^40. The model's indices equal the rules worked out in the test.
      - Geometry, TOF bin, Sinogram index, Histogram
+   * - ``test_span_ring_difference_tables``
+     - ``RING_DIFF`` loaded as the host loads it for span 3 with a maximum ring difference of 7 and for span 5 with 6,
+       on 9 rings, with the table written between the two frames. Every ordered ring pair is sent, so every ring
+       difference from -8 to 8 and every plane is reached. The planes, the prompt histogram and ``RING_DROPS`` equal a
+       ranking of the Michelogram planes worked out in the test.
+     - Geometry, Sinogram index
 
 ``test_drops_with_tof_ends`` compares every engine counter, the drop counters and the pair, TOF and bin of each event
 with the count from its placed singles.
@@ -1272,7 +1289,7 @@ In the first two, a register read checks the load before the test goes on.
 Statistics dump
 ---------------
 
-The 4 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counters it copies.
+The 5 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counters it copies.
 
 .. list-table::
    :header-rows: 1
@@ -1298,6 +1315,12 @@ The 4 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counter
        exactly. The dump starts after the last histogram write response and the producer write of the frame's last
        buffer, and writes its beats once each in address order, one per cycle.
      - Statistics
+   * - ``test_dump_write_errors``
+     - ``SLVERR`` or ``DECERR`` on three dump bursts, with every write response 200 cycles late. The dump still writes
+       every beat once in address order, each error counts in ``LMODE_ERRORS`` and raises ``LMODE_ERROR``,
+       ``FRAME_DONE`` follows the last dump response, and the dump of a clean frame after it holds only its own
+       singles.
+     - Statistics, Errors, Interrupts
 
 ``test_counters_wrap`` loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal
 RAM word, because a wrap by counting would take 2^32 events. ``test_dump_with_disabled_link`` leaves link 2 out of the

@@ -98,15 +98,15 @@ Simulation, proofs and CI:
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Top-level tests, link receive and time extension, 4 links | 23 of 23 pass: packet formats, the receive checks and their counters, time extension at its edges, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
+| Top-level tests, link receive and time extension, 4 links | 24 of 24 pass: packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
 | Top-level tests, calibration and bank swap, 4 links | 18 of 18 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
 | Top-level tests, merge and frame gate, 4 links | 8 of 8 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, and a merge floor ahead of the time base, each checked against the model | `make test` (`dv/tests/top/test_top_merge.py`) |
-| Top-level tests, window engines, 4 links | 10 of 10 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, and sector tables, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
-| Top-level tests, LOR and TOF binning, 4 links | 6 of 6 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
+| Top-level tests, window engines, 4 links | 11 of 11 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, and sector tables with their rows at or above the link count, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
+| Top-level tests, LOR and TOF binning, 4 links | 7 of 7 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, span tables with every ring difference, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
 | Top-level tests, histogram cache and its master, 4 links | 14 of 14 pass: back-to-back increments, saturation while MSHRs merge, the limit of 32 MSHRs, two frames on one base, memory stalls, bases above 4 GiB, error responses, reads behind write-backs, frame done after the last write response, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
 | Top-level tests, list mode and the host ring, 4 links | 31 of 31 pass: time and gate tags, dropped gate edges, descriptor ownership and ignored bits, descriptor reads that hold the input, idle completion, full, held and moved rings, read errors and stray beats, loss records, their room and their totals, and the descriptor index across 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_lmode.py`) |
-| Top-level tests, statistics dump, 4 links | 4 of 4 pass: the per-crystal dump of singles inside the frame, a dump with a link disabled, the dump's copies and timing, and counters wrapping at 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_stats.py`) |
+| Top-level tests, statistics dump, 4 links | 5 of 5 pass: the per-crystal dump of singles inside the frame, a dump with a link disabled, the dump's copies and timing, write errors on dump bursts, and counters wrapping at 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_stats.py`) |
 | Top-level tests, registers, frames and interrupt, 4 links | 16 of 16 pass: reset values, SLVERR cases, register ranges, table access, the configuration lock, W1C and `irq_o`, host writes timed to the cycle of a block event, and back-to-back frames with random host requests, each checked against the model | `make test` (`dv/tests/top/test_top_control.py`) |
 | Top-level tests, resets, 4 links | 8 of 8 pass: the initialization sweep, the first access after reset, a reset pulse shorter than a cycle, resets in traffic, in the dump and in a frame close, and `R`, `N` and `T` loaded from the last cycle of reset, each checked against the model | `make test` (`dv/tests/top/test_top_reset.py`) |
 | Port protocol checks, 4 links | the AXI4 rules of both masters (valid held until ready, payload stable while waiting, at most 16 beats for list mode and 1 for the histogram, no 4 KiB crossing, `WLAST` on the last beat so every burst carries `AWLEN` + 1 beats) and the AXI4-Lite rules of the host port are checked in every cycle of every top-level test, and 9 of 9 faults planted at the ports of a copy of the 4-link design are caught, each by its own rule | `make test` (`dv/tests/common/test_protocol_checks.py`) |
