@@ -475,10 +475,17 @@ each with a line giving the reason its test does not use the model. The timing-f
    * - ``spec_bin``
      - The TOF bin of a pair, ``min((2 TOF + B W) / 2W, B - 1)`` clamped at 0
      - ``test_drops_with_tof_ends``
+   * - ``spec_index``
+     - The sinogram index of a canonical pair from the crystal positions, the plane (from ``RING_DIFF`` or given by
+       the test), the folded view and radial offset and the TOF bin, or the ring or radial drop
+     - ``test_wide_sinogram_address``, ``test_span_ring_difference_tables``
    * - ``plane_sums``
      - The signed plane sum of binned pairs, the ring-difference offset (sign-extended from 18 bits) plus both ring
        indices, before the modulo
      - ``test_plane_sum_below_zero``
+   * - ``calibrated_energy``
+     - The calibrated energy ``(raw * gain >> 10) + offset`` clamped to 0 and 1023, and the energy window decision
+     - ``test_energy_window_edges``
    * - ``stamped_for_swap``
      - The inverse time calibration of each event, choosing the active or the shadow bank by whether the new-bank
        time reaches the swap time ``S``

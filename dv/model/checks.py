@@ -63,6 +63,37 @@ def spec_bin(tof, width, bins):
     return 0 if n < 0 else min(n // (2 * width), bins - 1)
 
 
+# Index by the Sinogram index rules, not lor.bin_pair, so an addressing fault shared by the model and the RTL fails.
+def spec_index(settings, crystal_a, crystal_b, tof, plane=None):
+    """Sinogram index of a canonical pair, or its drop reason ("ring" or "radial"). The plane comes from RING_DIFF
+    unless it is given."""
+    g = settings.geometry
+    bits = g.local_bits
+
+    def place(crystal):
+        ring, transaxial = g.crystal_map[crystal & ((1 << bits) - 1)]
+        ta = g.module_base[crystal >> bits] + transaxial
+        return ring, ta - g.transaxial_count if ta >= g.transaxial_count else ta
+
+    (ring_a, ta), (ring_b, tb) = place(crystal_a), place(crystal_b)
+    if plane is None:
+        entry = g.ring_diff[ring_b - ring_a + 256]
+        if not entry >> 31:
+            return "ring"
+        plane = (sext(entry & 0x3FFFF, 18) + ring_a + ring_b) % (1 << 18)
+
+    # Fold the view and radial offset
+    views = g.transaxial_count // 2
+    s, q = ta + tb, views - abs(ta - tb)
+    if s >= g.transaxial_count:
+        s, q = s - g.transaxial_count, -q
+    half = (g.radial_bins - 1) // 2
+    if abs(q) > half:
+        return "radial"
+    tof_bin = spec_bin(tof, g.tof_width, g.tof_bins)
+    return ((plane * views + (s >> 1)) * g.radial_bins + q + half) * g.tof_bins + tof_bin
+
+
 # The model keeps only the plane after its modulo, so the signed sum is rebuilt here.
 def plane_sums(geometry, binned):
     """Signed plane sums of binned pairs, before the modulo, with their class."""
@@ -96,6 +127,14 @@ def spec_drop(bench, crystal_a, crystal_b):
     if abs(q) > (geometry.radial_bins - 1) // 2:
         return "RADIAL_DROPS"
     return None
+
+
+# Calibrate by the formula, not CalibEntry.apply, so a clamp or window fault shared by the model and the RTL fails.
+def calibrated_energy(fields, raw):
+    """Calibrated energy of a raw energy under the entry fields, and whether the window keeps it."""
+    total = (raw * fields["energy_gain"] >> 10) + fields["energy_offset"]
+    energy = min(max(total, 0), 1023)
+    return energy, fields["window_low"] <= energy <= fields["window_high"]
 
 
 # The model calibrates forward only, so the stimulus is stamped by inverting each bank.

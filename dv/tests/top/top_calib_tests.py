@@ -13,7 +13,7 @@ from env import Env, watchdog
 from model import calib, lmode, regs, stats, stimulus
 from model import link as lk
 from model.calib import CalibEntry
-from model.checks import stamped_for_swap
+from model.checks import calibrated_energy, stamped_for_swap
 from model.timebase import TIME_MASK, TIME_MOD, distance
 from model.timebase import precedes
 from top_support import (ALL_LINKS, COUNTER_MASK, EnableWatch, IDX, LINKS, PRIME, PRIME_ENTRY, PROBE, PROBE_ENTRY,
@@ -1276,13 +1276,6 @@ WINDOW_ENTRIES = {
     45: (dict(energy_gain=1025, energy_offset=0, window_low=1023, window_high=1023), (1022, 1023)),
     46: (dict(energy_gain=1024, energy_offset=-5, window_low=0, window_high=0), (0, 4, 5, 6)),
 }
-
-
-def calibrated_energy(fields, raw):
-    """Calibrated energy as Calibration defines it, and whether the window keeps it."""
-    total = (raw * fields["energy_gain"] >> 10) + fields["energy_offset"]
-    energy = min(max(total, 0), 1023)
-    return energy, fields["window_low"] <= energy <= fields["window_high"]
 
 
 @cocotb.test()

@@ -385,13 +385,7 @@ async def stray_list_mode_beat(env):
 
 async def no_link_arm(bench, start, stop):
     """Arm the bench's next frame with every link disabled; return the frame."""
-    env = bench.env
-    number = bench.frame_number
-    bench.frame_number += 1
-    bench.released_at_arm = await bench.released()
-    bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
-    await bench.arm(start, stop, number)
-    bench.marks = env.marks()
+    number = await arm_next(bench, start, stop)
     bench.last_events = []
     return sc.stream.Frame(start, stop, number)
 

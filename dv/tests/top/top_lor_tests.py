@@ -9,8 +9,7 @@ import scenario as sc
 from env import Env, watchdog
 from model import lor, regs
 from model import stimulus
-from model.checks import plane_sums, spec_bin, spec_drop
-from model.timebase import sext
+from model.checks import plane_sums, spec_bin, spec_drop, spec_index
 from top_support import (Clusters, IDX, PlacedHistograms, bench_up, frame_records, full_check, in_region,
                          point_and_line)
 from top_support import Directed, frame_check, give_plain_calibration
@@ -39,6 +38,13 @@ PLANE_DELAYED = 0x20_0000_0000
 PLANE_OFFSETS = {0: -(1 << 17), 1: -2, -1: -3, 2: (1 << 17) - 5, -2: -5, 3: -4, -3: (1 << 17) - 3}
 
 
+async def write_hist_bases(env, prompt, delayed):
+    for low, high, value in ((regs.HIST_BASE_P_LO, regs.HIST_BASE_P_HI, prompt),
+                             (regs.HIST_BASE_D_LO, regs.HIST_BASE_D_HI, delayed)):
+        await env.write(low, value & 0xFFFFFFFF)
+        await env.write(high, value >> 32)
+
+
 class PlaneBench(PlacedHistograms, sc.Bench):
     """Bench with a ring-difference table that gives plane sums below zero, and histograms placed for the planes
     they wrap to."""
@@ -56,10 +62,7 @@ class PlaneBench(PlacedHistograms, sc.Bench):
 
     async def program(self):
         await super().program()
-        for low, high, value in ((regs.HIST_BASE_P_LO, regs.HIST_BASE_P_HI, PLANE_PROMPT),
-                                 (regs.HIST_BASE_D_LO, regs.HIST_BASE_D_HI, PLANE_DELAYED)):
-            await self.env.write(low, value & 0xFFFFFFFF)
-            await self.env.write(high, value >> 32)
+        await write_hist_bases(self.env, PLANE_PROMPT, PLANE_DELAYED)
 
 
 @cocotb.test()
@@ -401,41 +404,11 @@ class WideBench(PlacedHistograms, sc.Bench):
 
     async def program(self):
         await super().program()
-        for low, high, value in ((regs.HIST_BASE_P_LO, regs.HIST_BASE_P_HI, WIDE_PROMPT),
-                                 (regs.HIST_BASE_D_LO, regs.HIST_BASE_D_HI, WIDE_DELAYED)):
-            await self.env.write(low, value & 0xFFFFFFFF)
-            await self.env.write(high, value >> 32)
+        await write_hist_bases(self.env, WIDE_PROMPT, WIDE_DELAYED)
 
     def histogram(self, base):
         # Leave out the list-mode lines, which the prompt histogram covers past its wrap at 2^40
         return {address: count for address, count in super().histogram(base).items() if address >= LIST_MODE_TOP}
-
-
-def spec_index(settings, crystal_a, crystal_b, tof):
-    """Sinogram index of a canonical pair, worked out afresh from the Geometry, TOF bin and Sinogram index rules."""
-    g = settings.geometry
-    bits = g.local_bits
-
-    def place(crystal):
-        ring, transaxial = g.crystal_map[crystal & ((1 << bits) - 1)]
-        ta = g.module_base[crystal >> bits] + transaxial
-        return ring, ta - g.transaxial_count if ta >= g.transaxial_count else ta
-
-    (ring_a, ta), (ring_b, tb) = place(crystal_a), place(crystal_b)
-    entry = g.ring_diff[ring_b - ring_a + 256]
-    if not entry >> 31:
-        return "ring"
-    plane = (sext(entry & 0x3FFFF, 18) + ring_a + ring_b) % (1 << 18)
-    views = g.transaxial_count // 2
-    s, q = ta + tb, views - abs(ta - tb)
-    if s >= g.transaxial_count:
-        s, q = s - g.transaxial_count, -q
-    half = (g.radial_bins - 1) // 2
-    if abs(q) > half:
-        return "radial"
-    n = 2 * tof + g.tof_bins * g.tof_width
-    tof_bin = 0 if n < 0 else min(n // (2 * g.tof_width), g.tof_bins - 1)
-    return ((plane * views + (s >> 1)) * g.radial_bins + q + half) * g.tof_bins + tof_bin
 
 
 @cocotb.test()
@@ -564,26 +537,6 @@ def plane_ranks(rings, span, max_difference):
             if abs(b - a) <= max_difference}, plane
 
 
-def index_on_plane(settings, plane, crystal_a, crystal_b, tof):
-    """Sinogram index of a canonical pair with a known plane, from the Geometry, TOF bin and Sinogram index rules."""
-    g = settings.geometry
-
-    def transaxial(crystal):
-        ta = g.module_base[crystal // CRYSTALS] + g.crystal_map[crystal % CRYSTALS][1]
-        return ta - g.transaxial_count if ta >= g.transaxial_count else ta
-
-    ta, tb = transaxial(crystal_a), transaxial(crystal_b)
-    views = g.transaxial_count // 2
-    s, q = ta + tb, views - abs(ta - tb)
-    if s >= g.transaxial_count:
-        s, q = s - g.transaxial_count, -q
-    half = (g.radial_bins - 1) // 2
-    assert abs(q) <= half, f"pair {crystal_a}-{crystal_b} falls outside the radial range"
-    n = 2 * tof + g.tof_bins * g.tof_width
-    tof_bin = 0 if n < 0 else min(n // (2 * g.tof_width), g.tof_bins - 1)
-    return ((plane * views + (s >> 1)) * g.radial_bins + q + half) * g.tof_bins + tof_bin
-
-
 @cocotb.test()
 async def test_span_ring_difference_tables(dut):
     """Geometry: RING_DIFF loaded as the host loads it for a span and a maximum ring difference, on a scanner of 9
@@ -649,7 +602,8 @@ async def test_span_ring_difference_tables(dut):
                 if (ring_a, ring_b) not in planes:
                     drops += 1
                     continue
-                index = index_on_plane(bench.settings, planes[(ring_a, ring_b)], crystal_a, crystal_b, tof)
+                index = spec_index(bench.settings, crystal_a, crystal_b, tof, planes[(ring_a, ring_b)])
+                assert index != "radial", f"pair {crystal_a}-{crystal_b} falls outside the radial range"
                 address = lor.address(sc.HIST_BASE_PROMPT, index)
                 expected[address] = expected.get(address, 0) + 1
             sc.compare_histogram(check, bench.histogram(sc.HIST_BASE_PROMPT), expected,

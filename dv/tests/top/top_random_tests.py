@@ -16,13 +16,12 @@ from env import Env, watchdog
 from model import build, coinc, lmode, lor, pipeline, regs, stats, stimulus, stream
 from model import link as lk
 from model.calib import CalibEntry
-from model.checks import delayed_by_crystal, histogram_counters, watchdog_bounds
+from model.checks import CRYSTALS_PER_LINK, delayed_by_crystal, histogram_counters, watchdog_bounds
 from model.timebase import TIME_MASK
 from top_support import corruptor, frame_records, full_check
 
 IDX = pipeline.STAGE
 LINKS = 4
-CRYSTALS_PER_LINK = 8192
 TOF_BINS_MAX = 41
 LINK_ERROR_SEED = 41
 # Seeds that draw HORIZON and WATCHDOG_LIMIT over their whole register ranges, fixed before their first run. The

@@ -8,7 +8,7 @@ import scenario as sc
 from env import Env, watchdog
 from model import regs, stimulus
 from model import link as lk
-from top_support import CLOCK_LSB, IDX, bench_up, full_check, quiet_links
+from top_support import CLOCK_LSB, IDX, arm_next, bench_up, full_check, quiet_links
 
 
 def quiet_around(events, cpl, link, times, span):
@@ -160,12 +160,7 @@ async def test_late_behind_new_threshold(dut):
         # Arm a frame
         start = env.timebase_of_cycle(env.cycle + 400)
         stop = start + int(2500 * CLOCK_LSB)
-        number = bench.frame_number
-        bench.frame_number += 1
-        bench.released_at_arm = await bench.released()
-        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
-        await bench.arm(start, stop, number)
-        bench.marks = env.marks()
+        number = await arm_next(bench, start, stop)
         bench.last_events = []
         frame = sc.stream.Frame(start, stop, number)
         await env.wait_until(lambda: env.timebase.now > start + 3 * horizon, 2000, "frame start", step=8)
