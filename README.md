@@ -154,8 +154,8 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Layout, bx_merge at the 4-link build (the RTL of bx_merge, bx_pkg and the common cells before the order checks of bx_merge_node and bx_merge_tree were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 20,527 cells, 8 macros, 3,629 um2; setup +584 ps at WC and +791 ps at BC, hold +58 ps at WC and +14 ps at BC; clock latency at the flops 273 to 297 ps; 2 h 9 min on 3 cores | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
 | Layout, bx_ctrl at the 4-link build (the RTL of the commit before the candidate; its netlist there and at 75dea04 differs only in the column numbers of source attributes) | every net routed, no router DRC violation; 24,488 cells, 2,649 um2; setup +185 ps at WC and +841 ps at BC, hold +25 ps at WC and +10 ps at BC, the worst setup path the recovery of `rst_ni` at the register flops through 13 placement buffers; clock latency at the flops 294 to 359 ps; 1 h 58 min on 3 cores beside another layout | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
 | Layout, bx_hist at the shallow build (the RTL of the commit before the candidate; its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 35,731 cells, 12 macros, 6,261 um2; setup +754 ps at WC and +883 ps at BC, hold +32 ps at WC and +17 ps at BC, the worst setup path the recovery of `rst_ni` at the counter flops; clock latency at the flops 344 to 388 ps; detailed routing peaked at 11.8 GB; 2 h 49 min on 3 cores, of which 37 minutes held while another detailed route ran | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
-| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (the current RTL) | as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
-| Gate level, 4-link netlist of the current RTL: 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 68 minutes beside a layout and CI | `make gates` |
+| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 75dea04) | as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
+| Gate level, 4-link netlist of the release candidate 75dea04: 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 74 minutes (synthesis 29, timing 5, the four runs 40) beside the full synthesis and other test builds | `make gates` |
 
 Each unit synthesized alone, before placement, with 780 ps of input and output delay on every port. A unit past
 40,000 cells at the default build is laid out at the reduced build given in the last columns (`SMALL` is 4 links,
