@@ -201,6 +201,9 @@ each layout build has the same start and end points as at the default build. `SH
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
 | `make pnr` has passed for five units of the eleven on RTL whose synthesized source is current (bx_link_rx, bx_ctrl and bx_merge at the 4-link build, and bx_coinc and bx_hist at the shallow build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB at 80% of its first pass with 1,043 violations after 104 minutes and was stopped; its RTL has changed since (rows T24 and T55). Its next attempt uses a smaller floorplan, a 320.76 by 372.6 um die with the table macros in two halves whose pins face a logic strip in the middle and 12 um channels in front of the pins (`syn/config.mk`, `syn/calib_macros.tcl`), so far run through the floorplan step only. The first bx_lor run stopped in the power grid on a 0.9 um channel beside a table macro, and its floorplan passes with 4 um macro halos; the first bx_stats run at the 4-link build stopped in detailed placement at a routing congestion of 1.16, and it now takes a larger die (`syn/config.mk`); neither has run again. bx_lmode at the default build is in detailed routing on the current RTL. bx_ctrl needed 14.4 GB there and bx_hist 11.8 GB, so detailed routes run one at a time. bx_reorder (changed by row T23) and bx_delay (shallow build) passed global routing on earlier RTL with setup +528 ps and +548 ps at WC and no hold violation. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
 | The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T61 of `doc/design_review.rst`, the reset copies and the histogram build sizes | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it, and never beside a detailed route; every unit was synthesized alone (table above) and `make gates` ran on the current RTL |
+| Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
+| The per-frame checks of the top-level tests compare every link counter with the model except `OVERFLOWS`, `WATCHDOG` and `TREADY_LOW`, and the testbench memory does not flag a histogram read ID or line read twice while outstanding | those counters are compared only in the tests that target them, and the histogram area tests log the master's reads with their own port logger (`test_mshr_limit_and_merges`, `test_read_beat_before_arready`) |
+| `CALIB_LATE` of singles accepted across a `LINK_ENABLE` disable is not shown at the top level; `test_energy_rejects_across_disable` shows the rule for `ENERGY_REJECTS` only | at the default build a swap's late check expires before the frame's dump ends, and `LINK_ENABLE` stays locked until then, so no disable can meet a single that the late check drops |
 | A frame gate case (the last item before an arm inside the frame, the next one past its stop) is tested at the top level only with heartbeats 40,000 LSB ahead of the time base, beyond the rule that the time base leads every raw stamp | within that rule the merge floor leads the time base by at most the calibration offset, which is less than a packet takes to reach the merge, so the case is reached only by the merge unit tests and by `top_merge_tests.py::test_gate_floor_ahead_of_timebase` |
 | A single of a good packet whose payload word is accepted after a `LINK_ENABLE` write disables its link is discarded without counting, though `SINGLES` has counted it | the specification's Receive checks section states this, and `LINK_ENABLE` is locked while a frame is armed, so it happens only between frames |
 | `top_lmode_tests.py::test_idle_timeout_meets_record` bounds the lag from a record's trigger to its idle buffer's writes from below only (the status write after, and a padded last beat no earlier than, `IDLE_TIMEOUT` + 6 cycles after the trigger's trailer), 48 cycles below the lag of 118 cycles seen | the specification gives no cycle in which a record enters its buffer and no write timing of the list-mode master; the test also checks that the lag is equal for every idle buffer and the buffer grouping against the model |
