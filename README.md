@@ -147,8 +147,8 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Full 24-link bx_top, hierarchical synthesis (RTL before the fixes listed under Known issues) | 1,692,974 cells including 614 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 52 fakeregfile_64x64), 194,534 flops, 1,822,322 um2 with the macros; 2 h 21 min and 5.2 GB in Yosys | `make synth` |
-| Full 24-link bx_top, setup at WC before placement | as synthesized -249.7 ns and 128,410 failing endpoints, set by the synchronized reset driving 38,071 sinks from one unbuffered net; after 3,779 buffers in 160 trees and `repair_design`, no failing endpoint: worst +771 ps on the AXI4-Lite path through bx_ctrl (`lite_req_i` to `lite_rsp_o`, the one combinational port-to-port path, 253 ps) and +815 ps between flops (bx_coinc decision to the row compare) | `make synth` |
+| Full 24-link bx_top, hierarchical synthesis (release candidate 75dea04) | 1,774,990 cells including 616 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 54 fakeregfile_64x64), 196,878 flops, 1,848,442 um2 with the macros; 1 h 46 min and 5.3 GB in Yosys, then 28 minutes of timing | `make synth` |
+| Full 24-link bx_top, setup at WC before placement (release candidate 75dea04) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
 | Layout, bx_link_rx at the default build (the RTL of bx_link_rx, bx_pkg and the common cells before its assertion blocks were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 9,052 cells, 2 macros, 1,761 um2; setup +605 ps at WC and +831 ps at BC, hold +34 ps at WC and +13 ps at BC; clock latency at the flops 198 to 223 ps; 68 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
 | Layout, bx_coinc at the shallow build (the RTL of bx_coinc, bx_pkg and the common cells before its assertion blocks were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 differs only in the column numbers of source attributes) | every net routed, no router DRC violation; 14,202 cells, 1,899 um2; setup +563 ps at WC and +955 ps at BC, hold +34 ps at WC and +17 ps at BC; clock latency at the flops 187 to 224 ps; 86 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | Layout, bx_merge at the 4-link build (the RTL of bx_merge, bx_pkg and the common cells before the order checks of bx_merge_node and bx_merge_tree were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 20,527 cells, 8 macros, 3,629 um2; setup +584 ps at WC and +791 ps at BC, hold +58 ps at WC and +14 ps at BC; clock latency at the flops 273 to 297 ps; 2 h 9 min on 3 cores | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
@@ -200,7 +200,6 @@ each layout build has the same start and end points as at the default build. `SH
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
 | `make pnr` has passed for five units of the eleven on RTL whose synthesized source is current (bx_link_rx, bx_ctrl and bx_merge at the 4-link build, and bx_coinc and bx_hist at the shallow build), so release 1.0 is not marked. bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB at 80% of its first pass with 1,043 violations after 104 minutes and was stopped; its RTL has changed since (rows T24 and T55). Its next attempt uses a smaller floorplan, a 320.76 by 372.6 um die with the table macros in two halves whose pins face a logic strip in the middle and 12 um channels in front of the pins (`syn/config.mk`, `syn/calib_macros.tcl`), so far run through the floorplan step only. The first bx_lor run stopped in the power grid on a 0.9 um channel beside a table macro, and its floorplan passes with 4 um macro halos; the first bx_stats run at the 4-link build stopped in detailed placement at a routing congestion of 1.16, and it now takes a larger die (`syn/config.mk`); neither has run again. bx_lmode at the default build is in detailed routing on the current RTL. bx_ctrl needed 14.4 GB there and bx_hist 11.8 GB, so detailed routes run one at a time. bx_reorder (changed by row T23) and bx_delay (shallow build) passed global routing on earlier RTL with setup +528 ps and +548 ps at WC and no hold violation. Each layout takes one to two hours on 3 cores, and detailed routing needs 3 to 18 GB |
-| The full-block synthesis is of the RTL of an earlier release candidate, before the fixes in rows T1 to T61 of `doc/design_review.rst`, the reset copies and the histogram build sizes | full synthesis takes two and a half hours and is run once the RTL of the release is settled, because any later RTL change voids it, and never beside a detailed route; every unit was synthesized alone (table above) and `make gates` ran on the current RTL |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
 | The per-frame checks of the top-level tests compare every link counter with the model except `OVERFLOWS`, `WATCHDOG` and `TREADY_LOW`, and the testbench memory does not flag a histogram read ID or line read twice while outstanding | those counters are compared only in the tests that target them, and the histogram area tests log the master's reads with their own port logger (`test_mshr_limit_and_merges`, `test_read_beat_before_arready`) |
 | `CALIB_LATE` of singles accepted across a `LINK_ENABLE` disable is not shown at the top level; `test_energy_rejects_across_disable` shows the rule for `ENERGY_REJECTS` only | at the default build a swap's late check expires before the frame's dump ends, and `LINK_ENABLE` stays locked until then, so no disable can meet a single that the late check drops |
