@@ -99,9 +99,12 @@ endif
 # bx_stats
 # Give the counter bank macros room. At the default utilization and halo, global placement stopped at a routing
 # congestion of 1.16 and detailed placement could not legalize a repair buffer.
+# Widen the channels in front of the macro pins to 20 um. Each fakeram7_256x256 brings 523 signal pins out on one
+# 84 um edge, and with 4 um halos the placer put macros 8 um apart, in places pin edge to pin edge, so global placement
+# saw a routing congestion of 1.73 on the larger die.
 ifeq ($(DESIGN_NAME),bx_stats)
   export CORE_UTILIZATION = 25
-  export MACRO_PLACE_HALO = 4 4
+  export MACRO_PLACE_HALO = 10 10
 endif
 
 # bx_ctrl
