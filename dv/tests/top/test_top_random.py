@@ -13,7 +13,7 @@ for path in (ROOT / "dv" / "common", ROOT / "dv", HERE):
         sys.path.insert(0, str(path))
 
 import runner  # noqa: E402
-from top_parts import BUILD_NAME, run_one  # noqa: E402
+from top_parts import BUILD_NAME, check, marked, run_one  # noqa: E402
 
 # Seeds fixed before the first run, kept when one fails. From 7 on they draw HORIZON and WATCHDOG_LIMIT over their
 # whole ranges and are checked by invariants instead of the model, and the last three also draw the settings of
@@ -38,14 +38,9 @@ def run_seed(seed):
     return run_one(cocotb_name(seed), "top_random_tests", "random", folder=runner.BUILD / BUILD_NAME / f"seed{seed}")
 
 
-@pytest.mark.parametrize("seed", [
-    pytest.param(s, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[s])) if s in KNOWN_ISSUES else s
-    for s in SEEDS])
+@pytest.mark.parametrize("seed", marked(SEEDS, KNOWN_ISSUES))
 def test_random(seed):
-    outcome, error = run_seed(seed)
-    name = cocotb_name(seed)
-    assert name in outcome, f"{name} did not run ({error})"
-    assert outcome[name] is None, f"{name} failed: {outcome[name]}"
+    check_seed(seed)
 
 
 def kind_seeds(kind):
@@ -55,15 +50,11 @@ def kind_seeds(kind):
 
 
 def seed_params(seeds):
-    return [pytest.param(s, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[s])) if s in KNOWN_ISSUES else s
-            for s in seeds]
+    return marked(list(seeds), KNOWN_ISSUES)
 
 
 def check_seed(seed):
-    outcome, error = run_seed(seed)
-    name = cocotb_name(seed)
-    assert name in outcome, f"{name} did not run ({error})"
-    assert outcome[name] is None, f"{name} failed: {outcome[name]}"
+    check(cocotb_name(seed), *run_seed(seed))
 
 
 class TestChanges:
