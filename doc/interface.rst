@@ -207,7 +207,9 @@ Time extension
 
 Each lane keeps a 48-bit reference ``R``. A stamp ``s`` extends to ``t = R + sext36((s - R) mod 2^36)``, the value
 congruent to ``s`` modulo 2^36 nearest to ``R`` (a distance of exactly 2^35 extends downwards). An accepted single or
-heartbeat sets ``R`` to its extended time, and an epoch packet with value ``E`` sets ``R`` to ``E << 36``. ``R`` is loaded
+heartbeat sets ``R`` to its extended time. An epoch packet with value ``E`` moves ``R`` to the nearest time whose bits
+47:36 equal ``E``: ``R`` is kept when its bits 47:36 already equal ``E``, becomes ``E << 36`` when ``E`` follows them
+(``(E - R[47:36]) mod 2^12`` is nonzero and below 2^11), and becomes ``(E << 36) + 2^36 - 1`` otherwise. ``R`` is loaded
 from the time base at reset, at link enable and while the lane is stalled.
 
 An extended time is too far from the time base when its modular distance ``|sext48(t - timebase)|`` exceeds

@@ -135,6 +135,7 @@ module bx_link_rx_time
   logic                    range_error;
   logic                    time_error;
   logic                    epoch_seen;
+  bx_time_t                epoch_reference;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,6 +173,18 @@ module bx_link_rx_time
     end
   end
 
+  // Move the reference into the epoch only as far as its nearest edge
+  // An epoch packet can come late in its epoch, and its start would put later stamps one epoch low.
+  always_comb begin
+    if (top_difference == '0) begin
+      epoch_reference = reference_q;
+    end else if (!top_difference[TOP_W-1]) begin
+      epoch_reference = {stage3_time_q[TIME_W-1:STAMP_W], STAMP_W'(0)};
+    end else begin
+      epoch_reference = {stage3_time_q[TIME_W-1:STAMP_W], {STAMP_W{1'b1}}};
+    end
+  end
+
   assign leave = advance_i && stage3_valid_q;
   assign epoch_seen = leave && (stage3_kind_q == KIND_EPOCH);
   assign range_error = leave && (stage3_kind_q == KIND_SINGLE) && !stage3_range_ok_q;
@@ -203,8 +216,10 @@ module bx_link_rx_time
       reference_q <= timebase_i;
       newest_q <= timebase_i;
     end else begin
-      if (accept || epoch_seen) begin
+      if (accept) begin
         reference_q <= stage3_time_q;
+      end else if (epoch_seen) begin
+        reference_q <= epoch_reference;
       end else if (stalled_i) begin
         reference_q <= timebase_i;
       end
