@@ -3,13 +3,15 @@
 import zlib
 from dataclasses import dataclass, field
 
-from .timebase import STAMP_MASK, TIME_MASK, distance, extend
+from .timebase import STAMP_BITS, STAMP_MASK, STAMP_MOD, TIME_MASK, distance, extend
 
 SYNC = 0xB0C5
 TYPE_SINGLES = 1
 TYPE_EPOCH = 2
 TYPE_HEARTBEAT = 3
 MAX_PAYLOAD = 30
+EPOCH_MASK = 0xFFF
+EPOCH_HALF = 1 << 11
 
 # Per-link counter indices
 PACKETS = 0
@@ -33,6 +35,16 @@ LINK_COUNTER_NAMES = [
     "LOST_SINGLES", "RANGE_ERRORS", "TIME_ERRORS", "WATCHDOG", "TREADY_LOW", "ENERGY_REJECTS",
     "CALIB_LATE", "LATE_SINGLES", "OVERFLOWS", "RELEASED",
 ]
+
+
+def epoch_reference(epoch, reference):
+    """Return R after an epoch packet: the time nearest to reference whose bits 47:36 equal epoch."""
+    ahead = (epoch - (reference >> STAMP_BITS)) & EPOCH_MASK
+    if ahead == 0:
+        return reference
+    if ahead < EPOCH_HALF:
+        return epoch << STAMP_BITS
+    return (epoch << STAMP_BITS) + STAMP_MOD - 1
 
 
 def crc32_words(words):
@@ -65,7 +77,7 @@ def singles_packet(sequence, singles, **kwargs):
 
 
 def epoch_packet(sequence, epoch, **kwargs):
-    return packet(TYPE_EPOCH, sequence, [epoch & 0xFFF], **kwargs)
+    return packet(TYPE_EPOCH, sequence, [epoch & EPOCH_MASK], **kwargs)
 
 
 def heartbeat_packet(sequence, time, **kwargs):
@@ -220,7 +232,7 @@ class LinkRx:
         out = []
         if ptype == TYPE_EPOCH:
             if self._kept(accepts[0]):
-                self.reference = (words[1] & 0xFFF) << 36
+                self.reference = epoch_reference(words[1] & EPOCH_MASK, self.reference)
         elif ptype == TYPE_HEARTBEAT:
             time = words[1] & TIME_MASK
             if self._kept(accepts[0]) and self._time_ok(time, timebase):
