@@ -19,6 +19,7 @@ PARTS = parts_of(MODULE, [
         "test_enable_resync_cases",
         "test_watchdog_exit_and_reset_load",
         "test_bad_header_with_tlast",
+        "test_epoch_before_reference",
     ],
     [
         "test_epoch_rollover_in_window",
@@ -30,6 +31,7 @@ PARTS = parts_of(MODULE, [
         "test_link_stalled_register",
         "test_enable_reloads_lane_times",
         "test_energy_rejects_across_disable",
+        "test_epoch_in_second_half",
     ],
     [
         "test_reenable_counters",
@@ -40,6 +42,7 @@ PARTS = parts_of(MODULE, [
         "test_disable_with_full_receive_buffer",
         "test_rejected_items_keep_reference",
         "test_stall_kept_by_rejected_items",
+        "test_epoch_beside_boundary",
     ],
 ], KNOWN_ISSUES)
 

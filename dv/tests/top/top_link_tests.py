@@ -20,6 +20,7 @@ from top_support import (ACCEPT, COUNTER_MASK, Clusters, DUMP_CYCLES, ENABLE_GAP
                          timed_read, wait_for_cycle)
 from top_support import check_moves, moves, own_single, quiet_links, resume_links, send
 from top_support import ALL_LINKS, CRYSTALS, EnableWatch, give_plain_calibration, with_cycles
+from top_support import CLOCK_LSB, arm_frame, finish_frame
 
 
 def framing_garbage(link):
@@ -318,6 +319,298 @@ async def test_epoch_rollover_in_window(dut):
         check.finish()
 
     await watchdog(body(), 75000, "test_epoch_rollover_in_window")
+
+
+# Epoch packets placed in planned traffic
+EPOCH_SINGLES = 5
+
+
+def packet_sequence(words):
+    return (words[0][0] >> 24) & 0xFFFF
+
+
+def renumber(env, link, plan, index, sequence):
+    """Number the packets of a link plan from index on, starting at sequence, and make their CRCs again."""
+    for position in range(index, len(plan.packets)):
+        words = plan.packets[position]
+        head = words[0][0]
+        plan.packets[position] = lk.packet((head >> 40) & 0xFF, sequence, [word for word, _ in words[1:-1]])
+        sequence = (sequence + 1) & 0xFFFF
+    env.sequence[link] = sequence
+
+
+def splice(env, link, plan, index, packets, cycle):
+    """Insert packets into a link plan at index, queued from cycle, keeping the sequence numbers in order."""
+    sequence = packet_sequence(plan.packets[index]) if index < len(plan.packets) else env.sequence[link]
+    plan.packets[index:index] = packets
+    plan.cycles[index:index] = [cycle] * len(packets)
+    renumber(env, link, plan, index, sequence)
+
+
+def move_packet(env, link, plan, index, cycle):
+    """Take the packet at index out of a link plan and queue it from cycle, behind what is planned up to then."""
+    words = plan.packets.pop(index)
+    plan.cycles.pop(index)
+    renumber(env, link, plan, index, packet_sequence(words))
+    splice(env, link, plan, index_after(plan, cycle), [words], cycle)
+
+
+def index_after(plan, cycle):
+    return next((i for i, planned in enumerate(plan.cycles) if planned > cycle), len(plan.cycles))
+
+
+def epoch_indices(plan):
+    return [i for i, words in enumerate(plan.packets) if (words[0][0] >> 40) & 0xFF == lk.TYPE_EPOCH]
+
+
+def crossing(env, first, time):
+    """First cycle from first on whose time base has reached time."""
+    cycle = first
+    while env.timebase_of_cycle(cycle) < time:
+        cycle += 1
+    return cycle
+
+
+def reference_around(bench, link, words):
+    """Replay a link through the receive model; return R just before and just after one packet it sent, and the
+    time base at which the packet's header was sent."""
+    env = bench.env
+    sent = env.sent[link]
+    head = next(i for i, entry in enumerate(sent) if entry[0] == words[0][0])
+    receiver = lk.LinkRx(link, bench.scanner.crystals_per_link, bench.settings.watchdog_limit, env.reset_timebase)
+    for word, last, timebase in sent[:head]:
+        receiver.feed(word, last, timebase & TIME_MASK)
+    before = receiver.reference
+    for word, last, timebase in sent[head:head + len(words)]:
+        receiver.feed(word, last, timebase & TIME_MASK)
+    return before, receiver.reference, sent[head][2]
+
+
+async def edited_frame(bench, rng, make, edit, start, frame_cycles, tail_cycles=600):
+    """Arm a frame at start, plan the events of make on every link, let edit change the plans and queue them, then
+    wait for the frame to finish. make takes the frame, the first traffic cycle and the packet cut in cycles."""
+    env = bench.env
+    lead_cycles = int((start - env.timebase.now) / CLOCK_LSB)
+    bench.released_at_arm = await bench.released()
+    frame = await arm_frame(bench, start, start + int(frame_cycles * CLOCK_LSB))
+    first = env.cycle + 2
+    last = first + lead_cycles + frame_cycles + tail_cycles
+    module = stimulus.ModuleModel(bench.scanner, rng)
+    module.sequence = env.sequence
+    events = make(frame, first, module.cut_cycles)
+    bench.last_events = events
+    plans = module.plan(events, env.timebase_of_cycle, first, last)
+    edit(plans, first, module.cut_cycles)
+    env.queue_plan(plans)
+    env.log.info("traffic planned for cycles %d to %d (%d events)", first, last, len(events))
+    await finish_frame(bench, frame, 40000 + lead_cycles + frame_cycles + tail_cycles)
+    return frame
+
+
+def hand_singles(bench, clusters, link, partner, stamps):
+    """Payload entries of link at the given raw stamps, each paired with a single of partner inside the window."""
+    cpl = bench.scanner.crystals_per_link
+    entries = []
+    for i, stamp in enumerate(stamps):
+        local = 16 + i
+        calibrated = stamp + bench.calib[link][local].time_offset
+        clusters.times.append(calibrated)
+        clusters.add(partner, 16 + i, calibrated + 150 - 70 * i, 430)
+        entries.append((link * cpl + local, 420, stamp & STAMP_MASK))
+    return entries
+
+
+async def check_hand_singles(check, bench, prediction, link, entries, times):
+    """Check through the model that the hand singles kept their times and paired, and that LINK_ERROR follows
+    the model."""
+    env = bench.env
+    crystals = [crystal for crystal, _, _ in entries]
+    kept = {(s.crystal, s.raw_time & TIME_MASK) for s in prediction.lanes[link]}
+    missing = [(c, hex(t & TIME_MASK)) for c, t in zip(crystals, times) if (c, t & TIME_MASK) not in kept]
+    check.eq("hand singles missing from the model lane at their true times", missing, [])
+    check.eq(f"model TIME_ERRORS of link {link}", prediction.link_counters[link][lk.TIME_ERRORS], 0)
+    paired = [b for b in prediction.binned if b.crystal_a in crystals or b.crystal_b in crystals]
+    check.true(f"model bins only {len(paired)} pairs of the hand singles", len(paired) >= len(entries))
+    check.eq("model link error events", prediction.link_error_events, 0)
+    status = await env.read(regs.INT_STATUS)
+    check.eq(f"LINK_ERROR (INT_STATUS 0x{status:x})", bool(status & regs.IRQ_LINK_ERROR),
+             prediction.link_error_events > 0)
+    env.log.info("%d model pairs hold the hand singles of link %d", len(paired), link)
+
+
+@cocotb.test()
+async def test_epoch_in_second_half(dut):
+    """Time extension: in an open frame, with the time base in the second half of its epoch, link 1 sends the epoch
+    packet of that epoch and right behind it five singles 3,000 to 1,000 LSB behind the time base, then goes on with
+    its traffic. R is kept, so every single keeps its time (E << 36) | stamp and pairs with link 3, and counters, dump,
+    list mode and histograms equal the model with no time error and no LINK_ERROR."""
+    env = Env(dut, seed=611, timebase=(0x5B3 << 36) + (1 << 35) + 1_500_000)
+    link, partner = 1, 3
+    lead_cycles, frame_cycles = 900, 3000
+
+    async def body():
+        bench, _, rng = await bench_up(env, 611)
+        clusters = Clusters(bench)
+        hand = {}
+
+        def make(frame, first, cut):
+            # Stamp the five singles from the time base of the cut in the middle of the frame
+            cycle = first + cut * ((lead_cycles + frame_cycles // 2) // cut)
+            now = env.timebase_of_cycle(cycle)
+            stamps = [now - 3000 + 500 * i for i in range(EPOCH_SINGLES)]
+            hand.update(cycle=cycle, now=now, epoch=(now >> 36) & lk.EPOCH_MASK, stamps=stamps,
+                        entries=hand_singles(bench, clusters, link, partner, stamps))
+            events, _ = bench.phantom(rng, max(env.timebase_of_cycle(first + 50), frame.start - 200_000),
+                                      frame.stop + 200_000)
+            return clusters.clear_of(events, 2000) + clusters.events
+
+        def edit(plans, first, cut):
+            plan = plans[link]
+            index = index_after(plan, hand["cycle"])
+            splice(env, link, plan, index, [lk.epoch_packet(0, hand["epoch"]), lk.singles_packet(0, hand["entries"])],
+                   hand["cycle"])
+            hand["packet"] = plan.packets[index]
+            env.log.info("link %d: epoch 0x%x and %d singles planned at cycle %d, time base 0x%012x", link,
+                         hand["epoch"], EPOCH_SINGLES, hand["cycle"], hand["now"] & TIME_MASK)
+
+        start = env.timebase_of_cycle(env.cycle + lead_cycles)
+        frame = await edited_frame(bench, rng, make, edit, start, frame_cycles)
+        check, prediction, _, _ = await full_check(bench, frame)
+
+        # Check that the stimulus meets the case
+        before, after, sent_at = reference_around(bench, link, hand["packet"])
+        check.true("epoch packet sent outside the frame", frame.contains(sent_at & TIME_MASK))
+        check.true(f"time base 0x{sent_at:x} at the epoch packet not in the second half of epoch 0x{hand['epoch']:x}",
+                   (sent_at >> 36) & lk.EPOCH_MASK == hand["epoch"] and sent_at & STAMP_MASK >= 1 << 35)
+        check.true(f"model R 0x{before:x} before the epoch packet outside epoch 0x{hand['epoch']:x}",
+                   before >> 36 == hand["epoch"])
+        check.eq("model R after the epoch packet of its own epoch", after, before)
+
+        await check_hand_singles(check, bench, prediction, link, hand["entries"], hand["stamps"])
+        check.finish()
+
+    await watchdog(body(), 40000, "test_epoch_in_second_half")
+
+
+@cocotb.test()
+async def test_epoch_beside_boundary(dut):
+    """An epoch rollover inside an open window: links 0 and 1 send the epoch packet of the next epoch 8 and 4 cycles
+    before the time base crosses the 2^36 boundary, links 2 and 3 at their first packet after it, and link 3 sends it
+    once more when R is already past the boundary. Pairs of links 0 and 2, and 1 and 3, straddle the boundary. R moves
+    to the boundary at every first epoch packet and is kept at the repeat, and the frame equals the model."""
+    boundary = 0x7E1 << 36
+    env = Env(dut, seed=612, timebase=boundary - 9_000_000)
+    early = {0: 8, 1: 4}
+    frame_cycles = 4000
+
+    async def body():
+        bench, _, rng = await bench_up(env, 612)
+        start = boundary - 600_000
+        await env.wait_until(lambda: env.timebase.now >= start - 300_000, 40000, "time base short of the frame")
+        clusters = Clusters(bench)
+        marked = {}
+
+        def make(frame, first, cut):
+            # Straddle the boundary with pairs of links 0 and 2 and of links 1 and 3
+            for i, (offset, other) in enumerate([(-200, 150), (-1, 0), (-450, 30), (-300, 199), (-20, 480),
+                                                 (-100, 100)]):
+                low, high = (0, 2) if i < 3 else (1, 3)
+                clusters.add(low, 16 + i, boundary + offset, 420)
+                clusters.add(high, 32 + i, boundary + other, 430)
+            events, _ = bench.phantom(rng, env.timebase_of_cycle(first + 50), frame.stop + 100_000, 6e6, 2e6)
+            return clusters.clear_of(events, 2000) + clusters.events
+
+        def edit(plans, first, cut):
+            cross = crossing(env, first, boundary)
+            for link, plan in plans.items():
+                index = epoch_indices(plan)[0]
+                if link in early:
+                    move_packet(env, link, plan, index, cross - early[link])
+            plan = plans[3]
+            repeat = plan.cycles[epoch_indices(plan)[0]] + 3 * cut
+            splice(env, 3, plan, index_after(plan, repeat), [lk.epoch_packet(0, boundary >> 36)], repeat)
+            for link, plan in plans.items():
+                marked[link] = [plan.packets[i] for i in epoch_indices(plan)]
+            env.log.info("time base crosses 0x%012x in cycle %d", boundary, cross)
+
+        frame = await edited_frame(bench, rng, make, edit, start, frame_cycles)
+        check, prediction, _, _ = await full_check(bench, frame)
+
+        # Check the epoch packets against the receive model
+        for link, packets in marked.items():
+            before, after, sent_at = reference_around(bench, link, packets[0])
+            env.log.info("link %d: epoch packet sent %+d LSB from the boundary, model R 0x%012x to 0x%012x", link,
+                         sent_at - boundary, before, after)
+            side = "before" if link in early else "after"
+            check.eq(f"link {link}: epoch packet sent {side} the boundary", sent_at < boundary, link in early)
+            check.true(f"link {link}: model R 0x{before:x} before the epoch packet not in the epoch before",
+                       before >> 36 == (boundary >> 36) - 1)
+            check.eq(f"link {link}: model R after the epoch packet", after, boundary)
+        before, after, _ = reference_around(bench, 3, marked[3][1])
+        check.true(f"link 3: model R 0x{before:x} before the repeated epoch packet not past the boundary",
+                   before >> 36 == boundary >> 36)
+        check.eq("link 3: model R after the repeated epoch packet", after, before)
+
+        across = [b for b in prediction.binned if b.event_time < boundary <= b.event_time + abs(b.tof)]
+        cpl = bench.scanner.crystals_per_link
+        for low, high in ((0, 2), (1, 3)):
+            both = [b for b in across if {b.crystal_a // cpl, b.crystal_b // cpl} == {low, high}]
+            check.true(f"no model pair of links {low} and {high} straddles the boundary", both)
+        env.log.info("%d model pairs straddle the boundary", len(across))
+        check.finish()
+
+    await watchdog(body(), 75000, "test_epoch_beside_boundary")
+
+
+@cocotb.test()
+async def test_epoch_before_reference(dut):
+    """Time extension: just after the time base crosses a 2^36 boundary, link 1 sends the epoch packet of the new
+    epoch and then one naming the epoch before it, so R moves to the boundary and then to one LSB below it. Five
+    singles straddling the boundary follow, each keeps its time and pairs with link 3, and the frame equals the model
+    with no time error and no LINK_ERROR."""
+    boundary = 0x2C7 << 36
+    env = Env(dut, seed=613, timebase=boundary - 9_000_000)
+    link, partner = 1, 3
+    stamps = [boundary - 2000 + 800 * i for i in range(EPOCH_SINGLES)]
+    frame_cycles = 4000
+
+    async def body():
+        bench, _, rng = await bench_up(env, 613)
+        start = boundary - 600_000
+        await env.wait_until(lambda: env.timebase.now >= start - 300_000, 40000, "time base short of the frame")
+        clusters = Clusters(bench)
+        hand = {}
+
+        def make(frame, first, cut):
+            hand["entries"] = hand_singles(bench, clusters, link, partner, stamps)
+            events, _ = bench.phantom(rng, env.timebase_of_cycle(first + 50), frame.stop + 100_000, 6e6, 2e6)
+            return clusters.clear_of(events, 2000) + clusters.events
+
+        def edit(plans, first, cut):
+            # Follow the epoch packet of the new epoch with the one before it and the singles
+            plan = plans[link]
+            index = epoch_indices(plan)[0]
+            splice(env, link, plan, index + 1, [lk.epoch_packet(0, (boundary >> 36) - 1),
+                                                lk.singles_packet(0, hand["entries"])], plan.cycles[index])
+            hand["next"], hand["previous"] = plan.packets[index], plan.packets[index + 1]
+            env.log.info("link %d: epoch packets planned at cycle %d", link, plan.cycles[index])
+
+        frame = await edited_frame(bench, rng, make, edit, start, frame_cycles)
+        check, prediction, _, _ = await full_check(bench, frame)
+
+        # Check that the stimulus meets the case
+        _, moved, sent_at = reference_around(bench, link, hand["next"])
+        _, after, _ = reference_around(bench, link, hand["previous"])
+        env.log.info("epoch packets sent %+d LSB from the boundary, model R 0x%012x then 0x%012x", sent_at - boundary,
+                     moved, after)
+        check.true(f"epoch packets sent at 0x{sent_at:x}, before the boundary", sent_at >= boundary)
+        check.eq("model R after the epoch packet of the new epoch", moved, boundary)
+        check.eq("model R after the epoch packet of the epoch before", after, boundary - 1)
+
+        await check_hand_singles(check, bench, prediction, link, hand["entries"], stamps)
+        check.finish()
+
+    await watchdog(body(), 75000, "test_epoch_before_reference")
 
 
 @cocotb.test()
