@@ -52,7 +52,8 @@ Customer corner cases
    * - An epoch rollover inside an open window
      - ``bx_link_rx_time.CoverEpochMarker``, ``bx_link_rx_time.CoverEpochNextInWindow``,
        ``bx_link_rx_time.CoverEpochPreviousInWindow``, ``bx_row_compare.CoverEpochInWindow``
-     - ``top_link_tests.py::test_epoch_rollover_in_window``, ``link_rx_tests.py::test_epoch_rollover_in_window``
+     - ``top_link_tests.py::test_epoch_rollover_in_window``, ``top_link_tests.py::test_epoch_beside_boundary``,
+       ``link_rx_tests.py::test_epoch_rollover_in_window``
    * - Identical time stamps on different links
      - ``bx_merge_node.CoverEqualHeads``, ``bx_row_compare.CoverIdenticalStamps``
      - ``top_merge_tests.py::test_identical_stamps``, ``coinc_tests.py::test_identical_times``,
@@ -530,7 +531,7 @@ on the bench's memory map in ``scenario.py``, which the model package does not i
 Link receive and time extension
 -------------------------------
 
-The 24 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
+The 27 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
 and the link watchdog.
 
 .. list-table::
@@ -568,6 +569,21 @@ and the link watchdog.
    * - ``test_epoch_rollover_in_window``
      - Time extension across epochs, in a frame across a 2^36 epoch boundary with pairs whose windows straddle it.
      - Time extension
+   * - ``test_epoch_in_second_half``
+     - An epoch packet of the current epoch on link 1 in an open frame, with the time base in the second half of that
+       epoch, followed at once by five singles 3,000 to 1,000 LSB behind the time base. ``R`` is kept, so the singles
+       keep their times and pair with link 3. The frame equals the model with no time error and ``LINK_ERROR`` clear.
+     - Time extension, Interrupts
+   * - ``test_epoch_beside_boundary``
+     - The epoch packet of the next epoch sent on links 0 and 1 eight and four cycles before the time base crosses a
+       2^36 boundary, on links 2 and 3 with their first packet after it, and again on link 3 once ``R`` has passed
+       the boundary. Pairs of links 0 and 2 and of links 1 and 3 straddle the boundary, and the frame equals the model.
+     - Time extension
+   * - ``test_epoch_before_reference``
+     - Just after a 2^36 boundary, link 1 sends the epoch packet of the new epoch and then one naming the epoch
+       before it, which puts ``R`` one LSB below the boundary. Five singles straddling the boundary keep their times
+       and pair with link 3, and the frame equals the model with no time error and ``LINK_ERROR`` clear.
+     - Time extension, Interrupts
    * - ``test_time_wrap_frame``
      - The time wrap at 2^48, in a frame across the wrap of the time base with pairs whose windows straddle it.
      - Time extension
@@ -665,6 +681,11 @@ and the link watchdog.
 The receive counters of ``test_enable_resync_cases``, ``test_disable_with_full_receive_buffer``,
 ``test_energy_rejects_across_disable`` and ``test_time_check_boundaries`` are predicted by the link model of ``dv/model/link.py`` from the words the testbench
 sent. The boundary test holds the time base, so every time check and the watchdog compare with one known value.
+
+The three epoch tests insert their epoch packets and singles into the planned traffic of a link and number the
+packets after them again. Each replays the link through the link model to check that every epoch packet moves ``R``
+the way the test names it (kept, to the start of the epoch or to the last LSB of the epoch), so a change of the
+traffic that loses the case fails the test.
 
 For a link disabled and enabled again, the model places each enable change at the cycle of its ``LINK_ENABLE`` write
 handshake and follows every payload word by its acceptance cycle. A write refused with SLVERR changes no enable in the
