@@ -27,12 +27,19 @@ if [[ $only_timing != timing ]]; then
   echo "synth: $top synthesized in $((SECONDS - start)) s"
 fi
 
+# Write the port budgets into the netlist's SDC
+# The flow's synth target does not depend on syn/port_delays.tcl, and placement starts from the SDC that target wrote,
+# so the step that writes 1_synth.sdc is run again on every call.
+echo "synth: writing the port budgets of $top"
+"${flow[@]}" do-1_synth < /dev/null |
+  { grep --line-buffered '^port_delays:' || true; }
+
 # Time at the slow corner
 echo "synth: timing $top at WC"
 start=$SECONDS
 rm -f "$reports"/timing_wc.txt "$reports"/timing_wc_paths.txt "$reports"/timing_wc_ports.txt
 "${flow[@]}" run RUN_SCRIPT="$PWD/syn/timing_report.tcl" RUN_LOG_NAME_STEM=timing_wc < /dev/null |
-  { grep --line-buffered '^timing_report:' || true; }
+  { grep --line-buffered -E '^(timing_report|port_delays):' || true; }
 echo "synth: $top timed in $((SECONDS - start)) s"
 
 # Fail on a missing report or section
