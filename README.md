@@ -157,32 +157,77 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 75dea04) | as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
 | Gate level, 4-link netlist of the release candidate 75dea04: 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 74 minutes (synthesis 29, timing 5, the four runs 40) beside the full synthesis and other test builds | `make gates` |
 
-Each unit synthesized alone, before placement, with 780 ps of input and output delay on every port. A unit past
-40,000 cells at the default build is laid out at the reduced build given in the last columns (`SMALL` is 4 links,
-`SHALLOW` is 4 links with window depth 4, delay depth 128 and a smaller histogram cache):
+Units are laid out one at a time, so every unit port carries a budget for the part of the cycle that the unit on the
+other side of it may use. The output maximum delay of a driving port and the input maximum delay of the port it drives
+add up to the period less the clock uncertainty (2,604 - 20 = 2,584 ps), so the layouts of two units together bound
+every path between them. Where glue logic of bx_top sits between the two ports, they add up to 2,584 ps plus the
+glue's share. The minimum delays are 20 ps on every input and -20 ps on every output. The budgets are a table by unit
+in `syn/port_delays.tcl`, which prints the ports that take a budget other than their unit's default. `syn/synth.sh`
+times every unit against them, and `make pnr` times every layout against them again from the unit's own clock tree
+after clock tree synthesis (`syn/clock_latency.tcl`).
 
-| Unit | Cells | Macros | Setup at WC | Worst path | Layout build | Cells there | Macros there | Setup at WC there |
-|---|---|---|---|---|---|---|---|---|
-| bx_link_rx | 7,357 | 2 | +703 ps | `enable_i` to `link_rsp_o` (port to port, 321 ps) | DEFAULT | | | |
-| bx_calib | 6,249 | 16 | +586 ps | `lane_floor_i` to the table macro `ce_in` (23 cells) | DEFAULT | | | |
-| bx_reorder | 31,004 | 0 | +594 ps | `timebase_i` to the `lane_floor_o` flops (17 cells) | DEFAULT | | | |
-| bx_lor | 30,957 | 10 | +784 ps | `rst_ni` to the four ready outputs | DEFAULT | | | |
-| bx_lmode | 30,284 | 8 | +752 ps | frame start to `u_format.u_input_slice.skid_q` (22 cells) | DEFAULT | | | |
-| bx_ctrl | 46,362 | 0 | +657 ps | `rst_ni` to `lite_rsp_o` | SMALL | 17,540 | 0 | +685 ps |
-| bx_coinc | 52,926 | 0 | +774 ps | `rst_ni` to the row compare `s1_hit_q` | SHALLOW | 13,832 | 0 | +828 ps |
-| bx_delay | 70,485 | 12 | +597 ps | `rst_ni` to the row compare `s1_hit_q` (27 cells) | SHALLOW | 20,130 | 4 | +831 ps |
-| bx_hist | 58,767 | 10 | +849 ps | `rst_ni` to the ready bits of `axi_req_o` | SHALLOW | 32,154 | 12 | +929 ps |
-| bx_merge | 92,611 | 48 | +789 ps | `rst_ni` to `lane_ready_o` | SMALL | 17,680 | 8 | +840 ps |
-| bx_stats | 191,393 | 96 | +761 ps | frame start to `g_lane.u_bank.elapsed_q` | SMALL | 37,103 | 16 | +885 ps |
+| Boundary | Driver output maximum | Receiver input maximum | Ports |
+|---|---|---|---|
+| Block port | 780 ps | 780 ps | the ports of bx_top and the unit ports wired straight to them (`link_req_i`, `link_rsp_o`, `timebase_i`, `gate_i`, `lite_req_i`, `lite_rsp_o`, `irq_o`, and `axi_req_o` and `axi_rsp_i` of bx_hist and bx_lmode) |
+| Between units | 1,292 ps | 1,292 ps | every other port, the default |
+| Registered in the driver | 1,984 ps | 600 ps | `rst_ni` of every unit (driven by a reset synchronizer copy in bx_top), `settings_o` and `frame_ctl_o` of bx_ctrl, `lane_floor_o` of bx_reorder, `record_item_o` of bx_lor and `dump_beat_valid_o` of bx_stats |
+| Lane handshake through the AND gates of bx_top | 1,500 ps | 1,184 ps | `lane_ready_o` of bx_merge, `out_valid_o` of bx_reorder and `lane_room_o` of bx_stats into `lane_valid_i` of bx_merge, `out_ready_i` of bx_reorder and `lane_ready_i` of bx_stats, with 100 ps for the glue |
+| Lane valid to bx_stats | 1,500 ps | 1,084 ps | `out_valid_o` of bx_reorder into `lane_valid_i` of bx_stats |
+| Lane ready through bx_reorder | 800 ps | 1,784 ps | `in_ready_o` of bx_reorder into `out_ready_i` of bx_calib |
+| Link events through the OR of bx_top | 1,292 ps | 1,392 ps | `error_event_o` and `watchdog_event_o` of bx_link_rx into `link_error_i` and `link_watchdog_i` of bx_ctrl, with 100 ps for the glue |
 
-All figures come from `syn/synth.sh UNIT BUILD` on the RTL of the commit before the candidate, setup after the
-buffering step, and no path fails in any unit. The candidate only renamed constants and reformatted files, and every
-file it changed has the same tokens as before with the names mapped; of these units, only the five laid out so far
-were synthesized again at their layout builds, with the netlists compared above. Most units' worst path starts at `rst_ni`, which gates the ready outputs and input acceptance, so it is
-timed here against the 780 ps port budget; in bx_top the reset comes from a synchronizer copy instead. The only net of
-more than 64 sinks in any unit netlist is `rst_ni` (3,600 sinks in bx_merge at the default build). The worst path of
-each layout build has the same start and end points as at the default build. `SHALLOW` also gives bx_hist 4 sets and
-8 MSHRs.
+Apart from `rst_ni`, a boundary is registered where its driving port comes straight from a flop and half the period left
+a path of the receiving unit with less than 400 ps of slack before placement. The flop's side keeps 600 ps rather than
+less, because clock to output reaches 260 ps before placement (`frame_ctl_o` of bx_ctrl).
+
+The lane ready is combinational across three units. Each unit's share of the chain below is timed as a port-to-port
+or port-to-flop path in that unit's own synthesis, and every share fits with at least 300 ps of slack before placement.
+The other combinational port-to-port paths stay inside one unit and are listed in each unit's `timing_wc_ports.txt`.
+
+| Chain segment | Input maximum, path, output maximum | Slack at WC before placement |
+|---|---|---|
+| bx_merge `rst_ni` to `lane_ready_o` | 600 + 184 + 1,500 ps | +300 ps |
+| bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 163 + 1,500 ps | +321 ps |
+| bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 223 + 800 ps | +377 ps |
+| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,050 ps with setup | +370 ps |
+| bx_calib `out_ready_i` to its output slice | 1,784 ps and 351 ps with setup | +469 ps |
+
+Glue logic in bx_top belongs to no unit and is timed only on the whole block. Its share is what the unit budgets
+beside it leave:
+
+| Glue | Share |
+|---|---|
+| AND gates of `lane_room` on the lane valid and ready | 100 ps |
+| OR of the link error and watchdog events | 100 ps |
+| bx_fork of the engine inputs, between `out_valid_o`, `out_item_o` and `out_ready_i` of bx_merge and `in_valid_i`, `in_item_i` and `in_ready_o` of bx_coinc and bx_delay | 1,292 ps on each side, the default |
+| Reset synchronizer copy to `rst_ni` of its unit | 600 ps |
+| Settings, frame control and counters wiring between bx_ctrl, bx_stats and the other units | wires only |
+
+Each unit was synthesized alone at its layout build (the build `make pnr` lays it out at) and timed against these
+budgets, from the RTL of commit f43e65d. A unit past 40,000 cells at the default build is laid out at a reduced build.
+`SMALL` is 4 links, and `SHALLOW` is 4 links with window depth 4, delay depth 128 and a smaller histogram cache (4 sets
+and 8 MSHRs for bx_hist). Setup is given after the buffering step, and no path fails in any unit:
+
+| Unit | Build | Cells | Macros | Setup at WC | Worst path |
+|---|---|---|---|---|---|
+| bx_link_rx | DEFAULT | 7,276 | 2 | +917 ps | `enable_i` to `link_rsp_o` (port to port, 287 ps) |
+| bx_calib | DEFAULT | 6,249 | 16 | +342 ps | `rst_ni` to `table_ready_o` (port to port, 350 ps) |
+| bx_reorder | DEFAULT | 31,004 | 0 | +370 ps | `out_ready_i` to the `counters_o` flops (17 cells) |
+| bx_lor | DEFAULT | 30,957 | 10 | +452 ps | `rst_ni` to `delayed_ready_o` (port to port, 240 ps) |
+| bx_lmode | DEFAULT | 30,284 | 8 | +372 ps | `axi_rsp_i` to `dump_beat_ready_o` (port to port, 140 ps) |
+| bx_ctrl | SMALL | 17,540 | 0 | +341 ps | the `frame_start` flops to `frame_ctl_o` |
+| bx_coinc | SHALLOW | 13,832 | 0 | +547 ps | `rst_ni` to `in_ready_o` (port to port, 145 ps) |
+| bx_delay | SHALLOW | 20,130 | 4 | +546 ps | `rst_ni` to `in_ready_o` (port to port, 146 ps) |
+| bx_hist | SHALLOW | 32,154 | 12 | +1,015 ps | the `lookup_kind_q` flops to `in_ready_o` |
+| bx_merge | SMALL | 17,680 | 8 | +300 ps | `rst_ni` to `lane_ready_o` (port to port, 184 ps) |
+| bx_stats | SMALL | 37,103 | 16 | +424 ps | `lane_item_i` to the `elapsed_q` flops of a lane bank (19 cells) |
+
+All figures come from `syn/synth.sh UNIT BUILD`. The only net of more than 64 sinks in any of these netlists is
+`rst_ni` (1,807 sinks in bx_ctrl). The default build of the six units laid out at a reduced build was not synthesized
+again with these budgets. With 780 ps on every port and the RTL of the commit before the candidate, it had 46,362 cells
+in bx_ctrl, 52,926 in bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,611 and 48
+macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path. Note that the layouts in the table
+above were timed against 780 ps on every port, before these budgets.
 
 ## Known issues
 
