@@ -39,7 +39,7 @@ echo "synth: timing $top at WC"
 start=$SECONDS
 rm -f "$reports"/timing_wc.txt "$reports"/timing_wc_paths.txt "$reports"/timing_wc_ports.txt
 "${flow[@]}" run RUN_SCRIPT="$PWD/syn/timing_report.tcl" RUN_LOG_NAME_STEM=timing_wc < /dev/null |
-  { grep --line-buffered -E '^(timing_report|port_delays):' || true; }
+  { grep --line-buffered '^timing_report:' || true; }
 echo "synth: $top timed in $((SECONDS - start)) s"
 
 # Fail on a missing report or section
