@@ -27,6 +27,13 @@ if [[ $only_timing != timing ]]; then
   echo "synth: $top synthesized in $((SECONDS - start)) s"
 fi
 
+# Write the port budgets into the netlist's SDC
+# The flow's synth target does not depend on syn/port_delays.tcl, and placement starts from the SDC that target wrote,
+# so the step that writes 1_synth.sdc is run again on every call.
+echo "synth: writing the port budgets of $top"
+"${flow[@]}" do-1_synth < /dev/null |
+  { grep --line-buffered '^port_delays:' || true; }
+
 # Time at the slow corner
 echo "synth: timing $top at WC"
 start=$SECONDS
