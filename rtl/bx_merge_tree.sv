@@ -135,6 +135,51 @@ module bx_merge_tree #(
     check_change -= 16'(out_pop_i);
   end
 
+  // Newest time taken by an enabled lane
+  // Every stored time that an order check compares with is dropped once this time has passed it by 2^46 LSB or more.
+  // A lane can send heartbeats alone for longer than 2^47 LSB, after which its next single would read as earlier
+  // than the time it left behind.
+  logic     [LINKS-1:0] check_taken;
+  bx_time_t             check_newest_q;
+  logic                 check_newest_valid_q;
+  bx_time_t             check_newest;
+  logic                 check_newest_valid;
+
+  function automatic logic check_aged(bx_time_t stored, bx_time_t newest);
+    bx_time_t age;
+    age = newest - stored;
+    return age[TIME_W-1] || age[TIME_W-2];
+  endfunction
+
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_taken_check
+    assign check_taken[lane] = g_leaf[lane].g_lane.u_lane.accept &&
+        (lane_item_i[lane].kind inside {ITEM_SINGLE, ITEM_MARKER});
+  end
+
+  always_comb begin
+    check_newest = check_newest_q;
+    check_newest_valid = check_newest_valid_q;
+    for (int unsigned lane = 0; lane < LINKS; lane++) begin
+      if (check_taken[lane] && (!check_newest_valid || time_before(
+              check_newest, lane_item_i[lane].single.timestamp
+          ))) begin
+        check_newest = lane_item_i[lane].single.timestamp;
+        check_newest_valid = 1'b1;
+      end
+    end
+  end
+
+  // Start again once no lane is enabled
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_newest_q <= '0;
+      check_newest_valid_q <= 1'b0;
+    end else begin
+      check_newest_q <= check_newest;
+      check_newest_valid_q <= check_newest_valid && (lane_enable_i != '0);
+    end
+  end
+
   // Last single out of the root
   bx_time_t             check_last_q;
   bx_link_t             check_last_link_q;
@@ -168,7 +213,9 @@ module bx_merge_tree #(
       end else if (out_pop_i && check_settled_q) begin
         check_last_q <= out_head_o.timestamp;
         check_last_link_q <= out_head_o.link;
-        check_last_valid_q <= 1'b1;
+        check_last_valid_q <= !check_aged(out_head_o.timestamp, check_newest);
+      end else if (check_aged(check_last_q, check_newest)) begin
+        check_last_valid_q <= 1'b0;
       end
     end
   end
@@ -194,11 +241,13 @@ module bx_merge_tree #(
   bx_time_t [LINKS-1:0]      check_lane_last_q;
   logic     [LINKS-1:0]      check_lane_last_valid_q;
   logic     [LINKS-1:0]      check_lane_leaves;
+  logic     [LINKS-1:0]      check_lane_aged;
 
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_order_check
     assign check_lane_leaves[lane] = out_pop_i && (out_head_o.link == LINK_W'(lane));
     assign check_lane_inside_next[lane] = check_lane_inside_q[lane] + 6'(port_pop[LEAVES+lane]) -
         6'(check_lane_leaves[lane]);
+    assign check_lane_aged[lane] = check_lane_last_valid_q[lane] && check_aged(check_lane_last_q[lane], check_newest);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -217,7 +266,9 @@ module bx_merge_tree #(
           check_lane_old_q[lane] <= check_lane_old_q[lane] - 1'b1;
         end else if (check_lane_leaves[lane]) begin
           check_lane_last_q[lane] <= out_head_o.timestamp;
-          check_lane_last_valid_q[lane] <= 1'b1;
+          check_lane_last_valid_q[lane] <= !check_aged(out_head_o.timestamp, check_newest);
+        end else if (check_lane_aged[lane]) begin
+          check_lane_last_valid_q[lane] <= 1'b0;
         end
       end
     end
@@ -231,6 +282,9 @@ module bx_merge_tree #(
         out_head_o.timestamp, check_lane_last_q[lane]
     ));
   end
+
+  CoverLaneTimeAged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(check_lane_aged & lane_enable_i));
 
   // Node order once the tree has settled
   // A node floor can step back, and a node can take a smaller key than it took before, while singles taken under
@@ -263,7 +317,9 @@ module bx_merge_tree #(
           check_push_last_valid_q <= 1'b0;
         end else if (check_push && check_settled_q) begin
           check_push_last_q <= check_push_time;
-          check_push_last_valid_q <= 1'b1;
+          check_push_last_valid_q <= !check_aged(check_push_time, check_newest);
+        end else if (check_aged(check_push_last_q, check_newest)) begin
+          check_push_last_valid_q <= 1'b0;
         end
       end
     end
