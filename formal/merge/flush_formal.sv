@@ -160,7 +160,47 @@ module flush_formal #(
   end
 
   // Node order once the tree has settled, as bx_merge_tree checks it in simulation
-  logic [LINKS-1:1] node_step_back;
+  logic     [LINKS-1:1] node_step_back;
+  logic     [LINKS-1:0] taken;
+  bx_time_t             newest_q;
+  logic                 newest_valid_q;
+  bx_time_t             newest;
+  logic                 newest_valid;
+
+  // Drop a stored push time once the newest lane time has passed it by a quarter of the range
+  function automatic logic aged(bx_time_t stored, bx_time_t latest);
+    bx_time_t age;
+    age = latest - stored;
+    return age[TIME_W-1] || age[TIME_W-2];
+  endfunction
+
+  // Track the newest time taken by an enabled lane
+  for (genvar lane = 0; lane < LINKS; lane++) begin : g_taken
+    assign taken[lane] = u_merge.u_tree.g_leaf[lane].g_lane.u_lane.accept &&
+        (u_merge.u_tree.lane_item_i[lane].kind inside {ITEM_SINGLE, ITEM_MARKER});
+  end
+
+  always_comb begin
+    newest = newest_q;
+    newest_valid = newest_valid_q;
+    for (int lane = 0; lane < LINKS; lane++) begin
+      if (taken[lane] && (!newest_valid || time_before(
+              newest, u_merge.u_tree.lane_item_i[lane].single.timestamp
+          ))) begin
+        newest = u_merge.u_tree.lane_item_i[lane].single.timestamp;
+        newest_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!started) begin
+      newest_valid_q <= 1'b0;
+    end else begin
+      newest_q <= newest;
+      newest_valid_q <= newest_valid && (enable_in != '0);
+    end
+  end
 
   for (genvar node = 1; node < LINKS; node++) begin : g_node_order
     logic       push;
@@ -194,8 +234,10 @@ module flush_formal #(
         if (enable_in != enable_q) begin
           push_last_valid_q <= 1'b0;
         end else if (push && settled_q) begin
-          push_last_valid_q <= 1'b1;
+          push_last_valid_q <= !aged(push_time, newest);
           push_last_q <= push_time;
+        end else if (aged(push_last_q, newest)) begin
+          push_last_valid_q <= 1'b0;
         end
       end
     end

@@ -47,7 +47,7 @@ discarded when it reaches a disabled lane, or when its lane is disabled before t
 | `FlushKeyOrder` | Singles leave the root in key order once the tree has settled, that is the enables have not changed since the lane heads and nodes last held no single. |
 | settled promise | Once the tree has settled, a single leaves the root only when every enabled lane has sent an item since its enable and no enabled lane can still send a smaller key. |
 | `FlushNodeFloorMonotonic` | Once the tree has settled, a valid node floor never steps back from its valid value of the cycle before. |
-| `FlushNodePushOrdered` | Each node takes singles in non-decreasing time among those it took since the tree settled. |
+| `FlushNodePushOrdered` | Each node takes singles in non-decreasing time among those it took since the tree settled. A stored push time is dropped once the newest time taken by an enabled lane has passed it by a quarter of the time range (4 LSB here, 2^46 LSB at full width), as `bx_merge_tree` drops it. |
 | `FlushNodePushAboveFloor` | Once the tree has settled, a node never takes a single before its own valid floor. |
 | `FlushNodeEntriesOrdered` | Once the tree has settled, the two singles in a node buffer are in time order. |
 | `TreeLeaveOnceA/B`, `TreePopOnceA/B`, `TreeLaneOrderA/B` | As `FlushLeaveOnceA/B`, `FlushPopOnceA/B` and `FlushLaneOrderA/B`, for the lanes and tree alone. |
