@@ -276,6 +276,10 @@ Features and error cases
    * - First marker of a frame armed more than 2^47 LSB after the previous one
      - ``bx_engine_tail.CoverFirstMarkerBehind``
      - ``coinc_tests.py::test_frame_after_half_range_pause``, ``delay_tests.py::test_frame_after_half_range_pause``
+   * - A lane, or every lane, sending heartbeats only while the time advances 2^47 + 2^44 LSB, then singles on
+       every lane in a new frame
+     - ``bx_merge_tree.CoverLaneTimeAged``
+     - ``merge_tests.py::test_quiet_lane_past_half_range``, ``merge_tests.py::test_quiet_lanes_past_half_range``
    * - Link enable reload, and a lane enabled again before its FIFO drained
      - ``bx_reorder.CoverEnableReload``, ``bx_merge.CoverFlushAfterEnable``
      - ``reorder_tests.py::test_enable_reload``, ``reorder_tests.py::test_disable_drops_offer``,

@@ -657,3 +657,87 @@ async def test_reenable_discards_queued(dut):
         bench.log.info("disable lane 0 for %d cycles with its FIFO holding singles", gap)
         merged = await reenable_round(bench, base, gap)
         bench.log.info("gap %d: %d singles merged in key order, none from before the disable", gap, merged)
+
+
+async def quiet_past_half_range(bench, quiet):
+    """Merge a frame with singles on every lane, step the time 2^47 + 2^44 LSB ahead while the lanes in quiet send
+    heartbeats only, then merge a second frame with singles on every lane again."""
+    step = 1 << 44
+    base = 0x0000_3000_0000
+
+    # Pass singles through every lane in a first frame
+    model = MergeModel(base - 1000)
+    start, stop = base + 1000, base + 20000
+    bench.arm(start, stop)
+    await bench.step()
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+        for index in range(3):
+            t = base + 2000 + 5000 * index + lane
+            bench.push(lane, ITEM_SINGLE, t, lane * 10 + index)
+            model.single(lane, t, lane * 10 + index)
+        bench.push(lane, ITEM_MARKER, base + 30000)
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs)
+    assert len(bench.close_events) == 1, "first frame did not close"
+    bench.log.info("first frame merged %d singles from every lane", len(model.singles))
+
+    # Step the time ahead with heartbeats on every lane and singles on the others
+    now = base + 30000
+    late = 0
+    for index in range(9):
+        now = wrap(now + step)
+        for lane in range(LINKS):
+            bench.push(lane, ITEM_MARKER, now)
+            if lane not in quiet:
+                bench.push(lane, ITEM_SINGLE, now + 100 + lane, 5000 + 100 * index + lane)
+                late += 1
+            for beat in range(1, 8):
+                bench.push(lane, ITEM_MARKER, now + 1000 * beat)
+        now = wrap(now + 7000)
+        await bench.run(400)
+        assert bench.idle(), f"lanes did not take step {index}'s items in 400 cycles"
+    assert bench.counters()[COUNTER_AFTER_STOP] == late, (
+        f"AFTER_STOP {bench.counters()[COUNTER_AFTER_STOP]}, sent {late} singles after the stop")
+    assert len(bench.outputs) == len(model.singles) + 2, "gate emitted between frames"
+    bench.log.info("time stepped %#x LSB past the first frame, %d singles after its stop", (now - base) & TIME_MASK,
+                   late)
+
+    # Arm 40,000 LSB ahead and send singles on every lane
+    first = len(bench.outputs)
+    model = MergeModel(now)
+    start, stop = wrap(now + 40000), wrap(now + 60000)
+    bench.arm(start, stop)
+    await bench.step()
+    for lane in range(LINKS):
+        for index in range(3):
+            t = wrap(now + 42000 + 5000 * index + lane)
+            bench.push(lane, ITEM_SINGLE, t, 8000 + lane * 10 + index)
+            model.single(lane, t, 8000 + lane * 10 + index)
+        bench.push(lane, ITEM_MARKER, now + 70000)
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs[first:])
+    before, inside, after = model.gate(start, stop)
+    assert len(inside) == 3 * LINKS and not before and not after
+    assert bench.counters() == [0, 0, 0, len(inside)], f"counters {bench.counters()}, model {[0, 0, 0, len(inside)]}"
+    assert len(bench.close_events) == 2 and bench.open_levels[-1] == 0
+    bench.log.info("second frame merged %d singles, %d of them from the quiet lanes", len(got),
+                   sum(1 for single in got if single[1] in quiet))
+
+
+@cocotb.test()
+async def test_quiet_lane_past_half_range(dut):
+    """A lane that sends heartbeats only for more than 2^47 LSB merges its next singles in order."""
+    bench = MergeBench(dut, seed=40, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    bench.log.info("lane 1 quiet while the time steps past half the range")
+    await quiet_past_half_range(bench, quiet={1})
+
+
+@cocotb.test()
+async def test_quiet_lanes_past_half_range(dut):
+    """With every lane sending heartbeats only for more than 2^47 LSB, the next singles merge in order."""
+    bench = MergeBench(dut, seed=41, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    bench.log.info("every lane quiet while the time steps past half the range")
+    await quiet_past_half_range(bench, quiet=set(range(LINKS)))
