@@ -313,6 +313,52 @@ module bx_reorder #(
     end
   end
 
+  // Track the floor movement since the item on offer and the last item taken were sent
+  // The order checks skip a stored time once the floor has moved 2^46 LSB past it, because a held output lets
+  // heartbeats carry the floor 2^47 LSB or more beyond the last item, and the next item then reads as earlier.
+  localparam bx_time_t CHECK_AGE_LIMIT = bx_time_t'(1) << (TIME_W - 2);
+
+  bx_time_t check_floor_before_q;
+  bx_time_t check_floor_step;
+  bx_time_t check_sent_age_q;
+  bx_time_t check_sent_age;
+  bx_time_t check_taken_age_q;
+  bx_time_t check_taken_age;
+  logic     check_sent_recent;
+  logic     check_last_recent;
+
+  // Add a forward step and saturate at the limit
+  function automatic bx_time_t check_grown(bx_time_t age, bx_time_t step);
+    if (step[TIME_W-1] || (age >= CHECK_AGE_LIMIT)) begin
+      return age;
+    end
+    return (age + step >= CHECK_AGE_LIMIT) ? CHECK_AGE_LIMIT : age + step;
+  endfunction
+
+  assign check_floor_step = check_enabled_before_q ? floor_q - check_floor_before_q : '0;
+  assign check_sent_age = check_grown(check_sent_age_q, check_floor_step);
+  assign check_taken_age = check_grown(check_taken_age_q, check_floor_step);
+  assign check_sent_recent = check_sent_age < CHECK_AGE_LIMIT;
+  assign check_last_recent = check_taken_age < CHECK_AGE_LIMIT;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_floor_before_q <= '0;
+      check_sent_age_q <= '0;
+      check_taken_age_q <= '0;
+    end else begin
+      check_floor_before_q <= floor_q;
+      check_sent_age_q <= (load || pop || send_marker) ? '0 : check_sent_age;
+      if (load) begin
+        check_taken_age_q <= '0;
+      end else if (out_valid_o && out_ready_i) begin
+        check_taken_age_q <= check_sent_age;
+      end else begin
+        check_taken_age_q <= check_taken_age;
+      end
+    end
+  end
+
   OutputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i && enable_i |=> out_valid_o && $stable(
@@ -322,7 +368,7 @@ module bx_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> !out_valid_o);
   OutputOrdered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && out_ready_i && check_last_valid_q && !load |->
+      out_valid_o && out_ready_i && check_last_valid_q && check_last_recent && !load |->
       !precedes(
       out_item_o.single.timestamp, check_last_q
   ));
@@ -350,7 +396,8 @@ module bx_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && check_enabled_before_q |->
       threshold_q == newest_q - bx_time_t'(check_horizon_q));
   MarkerAtFloor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send_marker |-> !sent_valid_q || precedes(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_marker && check_sent_recent |-> !sent_valid_q || precedes(
       sent_q, floor_q
   ));
 

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from lane_model import (DEPTH, ITEM_MARKER, ITEM_SINGLE, KIND_NAMES, ReorderModel, pack, precedes,
+from lane_model import (DEPTH, HALF, ITEM_MARKER, ITEM_SINGLE, KIND_NAMES, ReorderModel, pack, precedes,
                         unpack, wrap)
 
 HORIZON = 10240
@@ -492,3 +492,51 @@ async def test_late_behind_newest(dut):
     assert bench.counters() == [len(model.late), model.overflows, len(model.released)], (
         f"counters {bench.counters()}, model {[len(model.late), model.overflows, len(model.released)]}")
     bench.log.info("%d singles released and %d late, as the model gives", len(got), len(model.late))
+
+
+@cocotb.test()
+async def test_heartbeats_through_stall(dut):
+    """Heartbeats move the floor more than 2^47 LSB in steps of 5 * 2^43 while the output is held, then the lane goes on."""
+    bench = Bench(dut, timebase=0x2000_0000_0000, ready_rate=1.0, seed=20)
+    await bench.start()
+    model = model_for(bench)
+    base = bench.reset_time
+    step = 5 << 43
+
+    # Settle the lane with one single released
+    beat = wrap(base + 50000)
+    await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_MARKER, beat, 0)], model)
+    held_from = len(bench.outputs)
+
+    # Hold the output while seven heartbeats step the newest time forward
+    bench.ready_rate = 0.0
+    for _ in range(7):
+        beat = wrap(beat + step)
+        bench.push(ITEM_MARKER, beat)
+        model.beat(beat)
+    await bench.run(40)
+    assert len(bench.outputs) == held_from, "an item left while the output was held"
+    assert bench.floors[bench.cycle] == model.floor, (
+        f"floor {bench.floors[bench.cycle]:#x} under the held output, model {model.floor:#x}")
+    bench.log.info("floor moved 7 * %#x LSB with the output held, to %#x", step, model.floor)
+
+    # Release the output: the item on offer leaves, then the floor the model gives
+    bench.ready_rate = 1.0
+    await bench.run(10)
+    after = bench.outputs[held_from:]
+    assert [kind for _, kind, _, _ in after] == [ITEM_MARKER, ITEM_MARKER], f"items after the stall {after}"
+    offered, floor = after[0][2], after[1][2]
+    assert floor == model.floor, f"floor sent {floor:#x}, model {model.floor:#x}"
+    assert wrap(floor - offered) > HALF, "stimulus error: the floor did not move past 2^47 LSB of the last item"
+
+    # Singles after the stall leave in order
+    start = len(bench.outputs) - 1
+    newest = wrap(beat + 2000)
+    items = [(ITEM_SINGLE, newest, 2), (ITEM_SINGLE, wrap(newest - 500), 3),
+             (ITEM_MARKER, wrap(newest + 4 * HORIZON), 0)]
+    await feed_and_check(bench, items, model)
+    bench.check_stream(start)
+    got = bench.singles_out()
+    assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
+    assert bench.counters() == [0, 0, len(model.released)], f"counters {bench.counters()}"
+    bench.log.info("%d singles released in order after the stall", len(got))

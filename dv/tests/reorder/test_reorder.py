@@ -20,6 +20,7 @@ TESTS = [
     "test_saturated_backpressure",
     "test_disable_drops_offer",
     "test_late_behind_newest",
+    "test_heartbeats_through_stall",
 ]
 
 # Known issues: test name -> the defect that makes it fail
