@@ -18,8 +18,11 @@ class Bench(EngineBench):
     def __init__(self, dut, seed):
         super().__init__(dut, seed, STIMULUS)
 
-    def check(self, items, outputs=None, expect_counts=True, prefix_only=False):
-        """Compare outputs with the reference model and check the output floor rules."""
+    def check(self, items, outputs=None, expect_counts=True, prefix_only=False, restart=()):
+        """Compare outputs with the reference model and check the output floor rules.
+
+        restart lists output positions from which the floor is checked afresh.
+        """
         outputs = self.outputs if outputs is None else outputs
         expected, counts = reference(items, self.window, self.policy, self.table, self.depth)
         observed = []
@@ -43,17 +46,19 @@ class Bench(EngineBench):
             assert observed == wanted[:len(observed)], "outputs before reset are not a prefix"
         else:
             self.compare(observed, wanted)
-        self.check_floor(outputs)
+        self.check_floor(outputs, restart)
         pairs = sum(1 for event in wanted if event[0] == "pair")
         self.check_counters(outputs, observed, pairs, counts, expect_counts)
         return counts
 
-    def check_floor(self, outputs):
+    def check_floor(self, outputs, restart=()):
         """Markers lie inside frames, never fall within a frame and never pass a later pair."""
         inside = False
         last_marker = None
-        for output in outputs:
+        for position, output in enumerate(outputs):
             kind = output["kind"]
+            if position in restart:
+                last_marker = None
             if kind == ITEM_OPEN:
                 assert not inside, "frame open inside a frame"
                 inside = True

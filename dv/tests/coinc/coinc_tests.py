@@ -567,3 +567,48 @@ async def test_marker_on_window_edge(dut):
         bench.dut.counter_clear_i.value = 1
         await RisingEdge(dut.clk_i)
         bench.dut.counter_clear_i.value = 0
+
+
+@cocotb.test()
+async def test_floor_through_output_stall(dut):
+    """Markers step the input floor 5 * 2^43 LSB at a time, more than 2^47 LSB in all, while the output is held.
+    The engine then sends that floor and goes on pairing."""
+    bench = Bench(dut, 171)
+    await bench.start()
+    rng = random.Random(172)
+    window = 500
+    step = 5 << 43
+    bench.configure(window=window, policy=POLICY_TAKE_ALL)
+    a = make_single(rng, 10_000, link=1)
+    b = make_single(rng, 10_200, link=2)
+    floor = b.time + window + 1
+    first = [frame_item(ITEM_OPEN, 9000), single_item(a), single_item(b), marker_item(floor)]
+    await bench.run(first)
+
+    # Hold the output while seven markers move the floor
+    stalled = []
+    for _ in range(7):
+        floor = (floor + step) & TIME_MASK
+        stalled.append(marker_item(floor))
+    held_from = len(bench.outputs)
+    taken = await bench.run(stalled, stop_after=60, ready_pattern=lambda cycle: False)
+    assert taken == len(stalled), f"{taken} of {len(stalled)} markers taken with the output held"
+    assert len(bench.outputs) == held_from, "an item left while the output was held"
+
+    # Release the output and pair two singles at the new floor
+    c = make_single(rng, floor + 300, link=3)
+    d = make_single(rng, floor + 450, link=4)
+    rest = [single_item(c), single_item(d), marker_item(d.time + window + 1), frame_item(ITEM_CLOSE, d.time + 2000)]
+    await bench.run(rest)
+
+    # Find the marker that carries the floor of the last held marker
+    markers = [(position, o["event_time"]) for position, o in enumerate(bench.outputs)
+               if o["kind"] == ITEM_MARKER and position >= held_from]
+    jump = [position for (position, time), (_, before) in zip(markers[1:], markers)
+            if time == floor and ((time - before) & TIME_MASK) > HALF_RANGE]
+    assert jump, f"no marker at {floor:#x} more than 2^47 LSB past the one before: {markers}"
+    dut._log.info("floor marker at output %d moved more than 2^47 LSB past the marker before it", jump[0])
+    counts = bench.check(first + stalled + rest, restart=jump)
+    pairs = [(o["first"], o["second"]) for o in bench.outputs if o["kind"] == ITEM_SINGLE]
+    assert pairs == [(a, b), (c, d)], f"pairs {pairs}"
+    assert counts["PAIRS"] == 2
