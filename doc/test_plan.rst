@@ -281,6 +281,10 @@ Features and error cases
      - ``reorder_tests.py::test_enable_reload``, ``reorder_tests.py::test_disable_drops_offer``,
        ``merge_tests.py::test_reenable_discards_queued``, ``r1_tests.py::test_r1_reenable_drops_queued``, and the
        tasks ``flush``, ``flush_cover``, ``flush_tree`` and ``flush_tree_cover`` of ``formal/merge/merge.sby``
+   * - Floor moved 2^47 LSB or more past the last item sent while the output is held, with the order checks
+       skipping a stored time once the floor has moved 2^46 LSB past it
+     - none
+     - ``reorder_tests.py::test_heartbeats_through_stall``, ``coinc_tests.py::test_floor_through_output_stall``
    * - Backpressure and stalls
      - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,
