@@ -155,7 +155,7 @@ def read_outcomes(results_files):
 
 
 def run_top(build_name, test_module, module_dir, testcase, folder, label, build_jobs="2", parameters=None,
-            no_coverage=None):
+            no_coverage=None, extra_env=None):
     """Run tests of the bx_top bench in their own folder of a shared build, and return (outcomes, error)."""
     folder.mkdir(parents=True, exist_ok=True)
     for stale in folder.glob("*result*.xml"):
@@ -166,7 +166,7 @@ def run_top(build_name, test_module, module_dir, testcase, folder, label, build_
     try:
         run(build_name, "tb_top", read_filelist("bx_top.f") + [module_dir / "tb_top.sv"], test_module, module_dir,
             parameters=parameters, testcase=testcase, build_args=("--build-jobs", build_jobs, "--timing"),
-            check=False, no_coverage=no_coverage, test_dir=folder)
+            check=False, no_coverage=no_coverage, test_dir=folder, extra_env=extra_env)
     except (AssertionError, RuntimeError, SystemExit) as exc:
         # cocotb leaves by sys.exit on a failed test, and the results file still tells which one
         error = exc

@@ -54,6 +54,11 @@ class Build:
 
 DEFAULT = Build()
 SMALL = Build(links=4)
+# Its histogram cache sizes come from bx_pkg::BX_CFG_SHALLOW through the SHALLOW_BUILD parameter of tb_top
+SHALLOW = Build(links=4, window_depth=4, delay_depth=128)
+
+# 4-link builds of the top-level bench by the name a wrapper hands its tests in BX_TOP_BUILD
+TOP_BUILDS = {"small": SMALL, "shallow": SHALLOW}
 
 # Builds at the ends and middles of every range
 RANGE_BUILDS = {

@@ -306,7 +306,9 @@ endmodule
 
 module tb_top #(
     parameter bit FULL_BUILD = 1'b0,
-    localparam bx_pkg::bx_cfg_t BASE = FULL_BUILD ? bx_pkg::BX_CFG_DEFAULT : bx_pkg::BX_CFG_SMALL,
+    parameter bit SHALLOW_BUILD = 1'b0,
+    localparam bx_pkg::bx_cfg_t BASE = FULL_BUILD ? bx_pkg::BX_CFG_DEFAULT :
+        SHALLOW_BUILD ? bx_pkg::BX_CFG_SHALLOW : bx_pkg::BX_CFG_SMALL,
 
     // build sizes, each settable with -G
     parameter int unsigned LINKS = BASE.links,
