@@ -16,12 +16,14 @@ PARTS = parts_of(MODULE, [
         "test_gate_floor_ahead_of_timebase",
         "test_between_frames_and_silent_frame",
         "test_frame_with_no_link",
+        "test_quiet_lane_across_time_steps",
     ],
     [
         "test_reenable_random",
         "test_arm_lead_after_enable",
         "test_identical_stamps",
         "test_merge_waits_on_floor_at_equal_time",
+        "test_quiet_lanes_across_time_steps",
     ],
 ], KNOWN_ISSUES)
 

@@ -1,6 +1,7 @@
 """Merge and frame gate tests of bx_top at 4 links"""
 
 import dataclasses
+import os
 import random
 
 import numpy as np
@@ -9,6 +10,7 @@ import cocotb
 
 import scenario as sc
 from env import Env, watchdog
+from model import build as bx_build
 from model import lmode, pipeline, regs, stats, stimulus, stream
 from model import link as lk
 from model.calib import CalibBanks
@@ -17,10 +19,14 @@ from top_support import (ALL_LINKS, DUMP_CYCLES, ENABLE_GAPS, EnableWatch, FRAME
                          PRIME_ENTRY, PROBE, PROBE_ENTRY, PortWatch, RAMP_SINGLES, RAMP_STEP, frame_records, full_check,
                          point_and_line, probe_single, quiet_links, ramp_packets, reenable_rounds, settle,
                          stepped_bench_up, with_cycles)
-from top_support import arm_next, finish_frame
+from top_support import arm_next, finish_frame, quiet_across_steps
 
 # Arm lead after a link enable
 SHORT_LEAD = 64
+
+# Build of the time base step cases, the shared 4-link build unless the wrapper names another
+BUILD = bx_build.TOP_BUILDS[os.environ.get("BX_TOP_BUILD", "small")]
+QUIET_LINK = 2
 
 FRAME_SINGLES = 10
 
@@ -487,3 +493,29 @@ async def test_merge_waits_on_floor_at_equal_time(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_merge_waits_on_floor_at_equal_time")
+
+
+def build_bench(env):
+    """Bench whose model takes its sizes from BUILD."""
+    bench = sc.Bench(env)
+    bench.settings = dataclasses.replace(bench.settings, **BUILD.sizes())
+    env.log.info("build %s", BUILD)
+    return bench
+
+
+@cocotb.test()
+async def test_quiet_lane_across_time_steps(dut):
+    """Link 2 sends no single while the time base steps forward by 2^47 + 2^44 LSB in nine steps of 2^44, and every
+    other link sends one single after each step. Every module sends heartbeats near the time base throughout. The
+    next frame, armed 40,000 LSB ahead of the time base with singles on every link, equals the model."""
+    env = Env(dut, seed=87)
+    await watchdog(quiet_across_steps(env, build_bench(env), 87, [QUIET_LINK]), 90000,
+                   "test_quiet_lane_across_time_steps")
+
+
+@cocotb.test()
+async def test_quiet_lanes_across_time_steps(dut):
+    """As test_quiet_lane_across_time_steps, with no link sending a single while the time base steps."""
+    env = Env(dut, seed=89)
+    await watchdog(quiet_across_steps(env, build_bench(env), 89, range(LINKS)), 90000,
+                   "test_quiet_lanes_across_time_steps")

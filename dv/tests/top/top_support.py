@@ -1299,3 +1299,121 @@ async def arm_and_plan(bench, rng, make, lead_cycles, frame_cycles, tail_cycles=
 
 # Crystals per link of the bench scanner
 CRYSTALS = stimulus.Scanner.crystals_per_link
+
+
+# Forward steps of the time base, nine of them making 2^47 + 2^44 LSB
+TIME_STEP = 1 << 44
+TIME_STEPS = 9
+STEP_CYCLES = 400
+STEPPED_LEAD = 40000
+
+
+async def links_between_packets(env, settle_cycles=16):
+    """Stop the heartbeats and wait until every link has sent its last word and that word's checks are done."""
+    for link in range(env.links):
+        env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: all(link_idle(env, l) for l in range(env.links)), 2000, "links between packets",
+                         step=1)
+    await env.wait_cycles(settle_cycles)
+
+
+async def step_time_base(bench, senders, check):
+    """Step the time base forward TIME_STEPS times by TIME_STEP. After each step every module sends heartbeats near
+    the new time base for STEP_CYCLES cycles, and each link of senders sends one single behind its first heartbeat."""
+    env = bench.env
+    locals_ = bench.scanner.locals()
+    before = [await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)]
+    for step in range(TIME_STEPS):
+        # Step with no packet on its way, because a word's time check takes the time base of a later cycle
+        await links_between_packets(env)
+        env.jump_timebase(TIME_STEP)
+        stepped = env.cycle
+
+        # Resume the heartbeats and send the singles well behind them
+        for link in range(env.links):
+            env.auto_heartbeat[link] = True
+        env.wake_lanes()
+        await env.wait_cycles(100)
+        for link in senders:
+            local = locals_[(5 * step + 3 * link) % len(locals_)]
+            single = own_single(bench, link, local, env.timebase.now - 2000)
+            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [single]), env.cycle)
+        await env.wait_cycles(stepped + STEP_CYCLES - env.cycle)
+        env.log.info("step %d of %d: time base 0x%012x at cycle %d, singles from %d links", step + 1, TIME_STEPS,
+                     env.timebase.now & TIME_MASK, env.cycle, len(senders))
+
+    # Expect one stall a step on every link, which the first heartbeat after the step ends
+    after = [await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)]
+    check.eq("WATCHDOG moves across the steps", moves(after, before), [TIME_STEPS] * env.links)
+    check.eq("LINK_STALLED after the steps", await env.read(regs.LINK_STALLED), 0)
+
+
+async def arm_ahead(bench, rng, make, lead, frame_cycles, tail_cycles=600):
+    """Arm the bench's next frame with its start lead LSB ahead of the time base at the CONTROL write, plan its
+    traffic, and return the frame."""
+    env = bench.env
+    write = await write_cycles(env)
+    bench.released_at_arm = await bench.released()
+    bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+    number = bench.frame_number
+    bench.frame_number += 1
+
+    # Place the start from the CONTROL write, the sixth write of the arm
+    start = env.timebase_of_cycle(env.cycle + 6 * write) + lead
+    stop = start + int(frame_cycles * LSB_PER_CYCLE)
+    await bench.arm(start, stop, number)
+    bench.marks = env.marks()
+    env.log.info("frame %d armed at cycle %d, start %d LSB ahead of the time base at the ARM_ERROR read", number,
+                 env.cycle, start - env.timebase.now)
+
+    # Plan the traffic up to the tail after the stop
+    events = make(start, stop, env.timebase_of_cycle(env.cycle + 50))
+    bench.last_events = events
+    last = env.cycle + int((stop - env.timebase.now) / LSB_PER_CYCLE) + tail_cycles
+    bench.plan(events, rng, env.cycle + 2, last)
+    return stream.Frame(start, stop, number)
+
+
+def every_link_inside(check, what, prediction, links):
+    """Check that the model has a single of every link inside the frame."""
+    seen = sorted({single.link for single in prediction.inside})
+    check.eq(f"{what}: links with a single inside the frame", seen, list(range(links)))
+
+
+async def quiet_across_steps(env, bench, seed, quiet, frame_cycles=3000):
+    """Pass singles of every lane through the merge in one frame, then step the time base forward by
+    2^47 + 2^44 LSB while the links in quiet send no single, then check a frame armed STEPPED_LEAD LSB ahead of the
+    time base with singles on every link against the model."""
+    rng = np.random.default_rng(seed)
+    check = sc.Checker(env.log)
+    await bench.bring_up()
+    cpl = bench.scanner.crystals_per_link
+    done_limit = 20000 + 2 * stats.dump_beats(env.links, cpl)
+
+    # Run the first frame
+    frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=frame_cycles,
+                                  done_limit=done_limit)
+    sub, prediction, _, _ = await full_check(bench, frame)
+    check.errors += [f"first frame: {e}" for e in sub.errors]
+    every_link_inside(check, "first frame", prediction, env.links)
+    env.log.info("first frame: %d singles inside, %d mismatches so far", len(prediction.inside), len(check.errors))
+
+    # Step the time base
+    senders = [link for link in range(env.links) if link not in quiet]
+    env.log.info("stepping the time base by %d x 2^44 LSB, links %s without singles", TIME_STEPS,
+                 sorted(quiet))
+    await step_time_base(bench, senders, check)
+    env.log.info("steps done at cycle %d, %d mismatches so far", env.cycle, len(check.errors))
+
+    # Run the second frame on cleared histograms
+    bench.zero_histograms()
+    frame = await arm_ahead(bench, rng, point_and_line(bench, rng), STEPPED_LEAD, frame_cycles)
+    await finish_frame(bench, frame, done_limit + frame_cycles + 1000)
+    sub, prediction, stage, links = await full_check(bench, frame)
+    check.errors += [f"frame after the steps: {e}" for e in sub.errors]
+    every_link_inside(check, "frame after the steps", prediction, env.links)
+    for link in range(env.links):
+        check.eq(f"link {link} TIME_ERRORS", links[link][lk.TIME_ERRORS], 0)
+    env.log.info("frame after the steps: %d singles merged, %d prompt pairs, %d mismatches in all",
+                 stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(check.errors))
+    check.finish()
