@@ -62,6 +62,20 @@ class TestRangeBuildsSecond:
         run_range_build(name)
 
 
+# Cases of the merge area that also run on the 4-link build of bx_pkg::BX_CFG_SHALLOW
+SHALLOW_CASES = ["test_quiet_lane_across_time_steps", "test_quiet_lanes_across_time_steps"]
+
+
+@pytest.mark.parametrize("name", SHALLOW_CASES)
+def test_shallow_build(name):
+    outcome, error = runner.run_top("top_shallow", "top_merge_tests", HERE, name, runner.BUILD / "top_shallow" / name,
+                                    "shallow", parameters={"SHALLOW_BUILD": 1},
+                                    no_coverage="the shallow build repeats RTL that the 4-link build covers",
+                                    extra_env={"BX_TOP_BUILD": "shallow"})
+    assert name in outcome, f"{name} did not run ({error})"
+    assert outcome[name] is None, f"{name} failed: {outcome[name]}"
+
+
 def test_range_builds_cover_the_ranges():
     """The builds reach both ends and the middle of every range, with an odd link count among them."""
     builds = list(bx_build.RANGE_BUILDS.values())
