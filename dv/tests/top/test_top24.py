@@ -28,6 +28,8 @@ TESTS = [
     "test_sustained_coincidences_24",
     "test_randoms_24",
     "test_randoms_24_chi_square",
+    "test_quiet_lane_across_time_steps_24",
+    "test_quiet_lanes_across_time_steps_24",
 ]
 
 

@@ -16,7 +16,7 @@ from model import coinc, lmode, pipeline, stimulus
 from model import link as lk
 from model.checks import check_true_pairs
 from model.timebase import TIME_MASK
-from top_support import full_check, frame_records
+from top_support import full_check, frame_records, quiet_across_steps
 
 IDX = pipeline.STAGE
 LINKS = 24
@@ -24,6 +24,8 @@ ALL_LINKS = (1 << LINKS) - 1
 SUSTAINED_CYCLES = 40000
 RANDOMS_CYCLES = 80000
 READ_LATENCY = 120
+QUIET_LINK = 17
+STEPPED_FRAME_CYCLES = 1500
 
 LINK_LOSSES = ("CRC_ERRORS", "FRAMING_ERRORS", "SEQUENCE_GAPS", "LOST_PACKETS", "LOST_SINGLES", "RANGE_ERRORS",
                "TIME_ERRORS", "WATCHDOG", "TREADY_LOW", "CALIB_LATE", "LATE_SINGLES", "OVERFLOWS")
@@ -560,3 +562,23 @@ async def test_randoms_24_chi_square(dut):
     assert result.chi_low <= result.chi_square <= result.chi_high, \
         f"chi-square {result.chi_square:.1f} of {len(result.scores)} sector pairs outside {result.chi_low:.1f} " \
         f"to {result.chi_high:.1f}"
+
+
+@cocotb.test()
+async def test_quiet_lane_across_time_steps_24(dut):
+    """Link 17 sends no single while the time base steps forward by 2^47 + 2^44 LSB in nine steps of 2^44, and every
+    other link sends one single after each step. The next frame, armed 40,000 LSB ahead of the time base with
+    singles on every link, equals the model."""
+    env = Env(dut, links=LINKS, seed=91)
+    bench = sc.Bench(env, sc.Config(scanner=stimulus.Scanner(links=LINKS), link_enable=ALL_LINKS))
+    await watchdog(quiet_across_steps(env, bench, 91, [QUIET_LINK], STEPPED_FRAME_CYCLES), 250000,
+                   "test_quiet_lane_across_time_steps_24")
+
+
+@cocotb.test()
+async def test_quiet_lanes_across_time_steps_24(dut):
+    """As test_quiet_lane_across_time_steps_24, with no link sending a single while the time base steps."""
+    env = Env(dut, links=LINKS, seed=93)
+    bench = sc.Bench(env, sc.Config(scanner=stimulus.Scanner(links=LINKS), link_enable=ALL_LINKS))
+    await watchdog(quiet_across_steps(env, bench, 93, range(LINKS), STEPPED_FRAME_CYCLES), 250000,
+                   "test_quiet_lanes_across_time_steps_24")
