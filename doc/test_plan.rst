@@ -4,8 +4,8 @@ Borax-CP test plan
 
 Borax-CP is verified in simulation by one cocotb testbench for each unit and by the top-level testbench at four links,
 both checked against the reference model or an independent model in the test. A second top-level build at 24 links
-runs the rated load and the customer's three targets, and four more builds cover the ranges of the build
-configuration. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
+runs the rated load and the customer's three targets, four more builds cover the ranges of the build
+configuration, and a shallow 4-link build repeats the time base step tests. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
 are checked in every test.
 
 The top-level testbench places bx_top in ``dv/tests/top/tb_top.sv``, which adds the port protocol checkers. ``Env``
@@ -323,7 +323,7 @@ and as ``<file>::<test>`` elsewhere.
      - ``test_top_reorder.py``
      - Reorder
    * - Merge and frame gate
-     - 8
+     - 10
      - ``top_merge_tests.py``
      - ``test_top_merge.py``
      - Merge and frame gate, Frames
@@ -831,7 +831,7 @@ The 3 tests of ``top_reorder_tests.py`` cover late singles and reorder overflow.
 Merge and frame gate
 --------------------
 
-The 8 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
+The 10 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
 ``BEFORE_START`` and ``AFTER_STOP``, are checked by ``top_stats_tests.py::test_per_crystal_dump``, and a frame armed
 with no link enabled is also run by ``top_control_tests.py::test_config_write_meets_frame_done`` and
 ``top_calib_tests.py::test_swap_lead_limit``.
@@ -879,12 +879,28 @@ with no link enabled is also run by ``top_control_tests.py::test_config_write_me
        and send their own single 110 to 190 cycles later. The event records leave in key order (time, link), so the
        singles of higher links waited for the holder, and no single at the floor is late.
      - Merge and frame gate, Reorder
+   * - ``test_quiet_lane_across_time_steps``
+     - A frame with singles on every link, then nine forward steps of the time base by 2^44 LSB (2^47 + 2^44 in
+       all) while link 2 sends no single and every other link sends one after each step. The next frame is armed
+       40,000 LSB ahead of the time base with singles on every link, and both frames equal the model. Every link
+       counts one ``WATCHDOG`` a step, and no link is stalled after the steps.
+     - Time extension, Link watchdog, Merge and frame gate, Frames
+   * - ``test_quiet_lanes_across_time_steps``
+     - The same steps with no link sending a single while the time base steps.
+     - Time extension, Link watchdog, Merge and frame gate, Frames
 
 The enable changes of the two re-enable tests are placed in the model as Link receive and time extension describes.
 
 ``test_gate_floor_ahead_of_timebase`` sends its heartbeats beyond the rule that the time base leads every raw stamp,
 because within that rule the merge floor cannot lead the time base by more than the calibration offset. The model
 predicts its frames from the merge floor and the last item taken before each arm.
+
+In the two step tests each step is made while every link is between packets, because the time check of a word
+uses the time base of a later cycle than its handshake. Each module then sends heartbeats at the new time base, and
+a single follows its link's first heartbeat by about 100 cycles, so ``R`` comes from that heartbeat and not from the
+stalled lane. Because nothing limits how long a module may send heartbeats only, a lane's last single before the steps
+and its first one after them can be more than 2^47 LSB apart. Both tests also run on the shallow 4-link build
+(Configuration ranges) and at 24 links.
 
 ``test_arm_lead_after_enable`` holds the time base still, because at the steady rate of 325.5 LSB per cycle every item
 that can pass the gate before the enabled lane's first floor lags the time base of the arm by more than 1023 LSB, so
@@ -1633,6 +1649,10 @@ at least 40,000 cycles inside one frame. The settings of each run are chosen in 
        between the 0.1% and 99.9% points of the chi-square distribution with 276 degrees of freedom (209.1 and
        354.3). The test fails when ``test_randoms_24`` left no values.
 
+The 24-link build also runs ``test_quiet_lane_across_time_steps_24`` and ``test_quiet_lanes_across_time_steps_24``,
+the two time base step tests of Merge and frame gate with frames of 1,500 cycles, link 17 as the quiet link in the
+first.
+
 Three longer runs stay outside CI, each with a seed fixed before its first run. ``make soak`` runs two tests of
 ``soak_tests.py``, each in one frame of 400,000 cycles (1.04 ms, so the frame also holds a time tag).
 ``test_soak_coincidences_24`` has the stimulus and checks of ``test_sustained_coincidences_24``, and
@@ -1664,6 +1684,10 @@ Build        Links   Crystals per link   Window depth  TOF bins   Delay depth
 ``mid13``    13      1024                12            21         512
 ``max24``    24      8192                32            41         1024
 ============ ======= =================== ============= ========== ============
+
+``test_top_ranges.py::test_shallow_build`` builds the 4-link top with ``BX_CFG_SHALLOW`` of ``bx_pkg`` (window depth
+4, delay depth 128, 4 histogram sets and 8 MSHRs) through the ``SHALLOW_BUILD`` parameter of ``tb_top`` and runs the two
+time base step tests of Merge and frame gate on it.
 
 Random tests
 ============
