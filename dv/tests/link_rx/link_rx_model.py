@@ -6,6 +6,8 @@ MASK16 = (1 << 16) - 1
 MASK36 = (1 << 36) - 1
 MASK48 = (1 << 48) - 1
 HALF48 = 1 << 47
+EPOCH_MASK = (1 << 12) - 1
+HALF_EPOCHS = 1 << 11
 SYNC = 0xB0C5
 MAX_PAYLOAD = 30
 
@@ -31,6 +33,16 @@ def sext(value, bits):
 def extend(stamp, reference):
     """Value congruent to stamp modulo 2^36 nearest the reference, ties downwards."""
     return (reference + sext(stamp - reference, 36)) & MASK48
+
+
+def epoch_reference(epoch, reference):
+    """Nearest time to the reference whose bits 47:36 equal the epoch."""
+    ahead = (epoch - (reference >> 36)) & EPOCH_MASK
+    if ahead == 0:
+        return reference
+    if ahead < HALF_EPOCHS:
+        return (epoch & EPOCH_MASK) << 36
+    return ((epoch & EPOCH_MASK) << 36) | MASK36
 
 
 def too_far(time, timebase, limit):
@@ -185,7 +197,7 @@ class LinkRxModel:
             if self.stalled:
                 self.reference = timebase
             if packet["type"] == TYPE_EPOCH:
-                self.reference = (data & 0xFFF) << 36
+                self.reference = epoch_reference(data & EPOCH_MASK, self.reference)
             elif packet["type"] == TYPE_HEARTBEAT:
                 time = data & MASK48
                 if too_far(time, timebase, self.limit):
