@@ -1,6 +1,7 @@
 """cocotb tests of the link receiver against its reference model."""
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from link_rx_bench import LINK_INDEX, LOCAL_BITS, LinkRxBench
 from link_rx_model import (CRC_ERRORS, FRAMING_ERRORS, ITEM_SINGLE, LOST_PACKETS, LOST_SINGLES,
@@ -759,3 +760,195 @@ async def test_synthetic_heartbeat_meets_item(dut):
     assert counters[WATCHDOG] == trials + 1, f"model counted {counters[WATCHDOG]} stalls, expected {trials + 1}"
     assert counters[TIME_ERRORS] == 0
     assert len(synthetic) >= trials, f"{len(synthetic)} synthetic heartbeats over {trials} stalls"
+
+
+# Epoch packets
+
+def singles_sent(bench, times, sent):
+    """A good singles packet at the given true times, which are added to sent."""
+    sent.extend(time & MASK48 for time in times)
+    return build_packet(TYPE_SINGLES, bench.next_sequence(), [single_at(bench, time) for time in times])
+
+
+def singles_behind(bench, count, sent):
+    """Singles 3,000 LSB behind the time base and 500 LSB apart."""
+    return singles_sent(bench, [bench.timebase - 3_000 + 500 * index for index in range(count)], sent)
+
+
+def check_true_times(bench, sent):
+    observed = [item.time for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE]
+    bench.log.info("%d singles out, %d sent", len(observed), len(sent))
+    assert observed == sent, f"extended times {[hex(t) for t in observed]}, sent {[hex(t) for t in sent]}"
+    time_errors = bench.read_counters()[TIME_ERRORS]
+    assert time_errors == 0, f"TIME_ERRORS {time_errors}, expected 0"
+
+
+def watch_leaving(dut):
+    """Record the kind of the word leaving time extension in every cycle, None when no word leaves."""
+    stage = dut.u_dut.u_time
+    leaving = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk_i)
+            if int(stage.leave.value):
+                leaving.append((int(stage.stage3_kind_q.value), int(stage.stalled_i.value)))
+            else:
+                leaving.append(None)
+
+    cocotb.start_soon(watch())
+    return leaving
+
+
+def single_right_after_epoch(leaving, stalled=False):
+    """True when an epoch left in some cycle, stalled as asked, and a single left in the next."""
+    # Compare with the packet types, whose low bits are the stage kinds
+    for this, following in zip(leaving, leaving[1:]):
+        if this and following and this == (TYPE_EPOCH, int(stalled)) and following[0] == TYPE_SINGLES:
+            return True
+    return False
+
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_late_in_epoch(dut):
+    """An epoch packet sent in the second half of its epoch, followed at once by five singles just behind the
+    time base."""
+    epoch = 0x5D2
+    bench = LinkRxBench(dut, seed=27, timebase=(epoch << 36) + (1 << 35) + 1_500_000)
+    await bench.start()
+    sent = []
+    cases = [
+        ("epoch of the time base", bench.epoch_packet),
+        ("five singles behind the time base", lambda: singles_behind(bench, 5, sent)),
+    ]
+    counters = await run_cases(dut, bench, cases)
+    check_true_times(bench, sent)
+    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_after_reference(dut):
+    """An epoch packet for the epoch after the reference's, then singles on both sides of the boundary."""
+    epoch = 0x2E4
+    boundary = (epoch + 1) << 36
+    bench = LinkRxBench(dut, seed=28, timebase=boundary + 3_000)
+    await bench.start()
+    sent = []
+    cases = [
+        ("single before the boundary", lambda: singles_sent(bench, [boundary - 20_000], sent)),
+        ("epoch after the reference", lambda: bench.epoch_packet(epoch + 1)),
+        ("singles on both sides of the boundary",
+         lambda: singles_sent(bench, [boundary - 10_000, boundary - 1, boundary, boundary + 1_000], sent)),
+        ("singles behind the time base", lambda: singles_behind(bench, 3, sent)),
+    ]
+    counters = await run_cases(dut, bench, cases)
+    check_true_times(bench, sent)
+    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_before_reference(dut):
+    """An epoch packet for the epoch before the reference's moves it to that epoch's end, and singles just before
+    and after the boundary keep their times."""
+    epoch = 0x9A0
+    boundary = (epoch + 1) << 36
+    bench = LinkRxBench(dut, seed=29, timebase=boundary + 2_000)
+    await bench.start()
+    sent = []
+    cases = [
+        ("single after the boundary", lambda: singles_sent(bench, [boundary + 500], sent)),
+        ("epoch before the reference", lambda: bench.epoch_packet(epoch)),
+        ("singles just before the boundary", lambda: singles_sent(bench, [boundary - 5_000, boundary - 1], sent)),
+        ("singles on the boundary and after it", lambda: singles_sent(bench, [boundary, boundary + 800], sent)),
+        ("singles behind the time base", lambda: singles_behind(bench, 3, sent)),
+    ]
+    counters = await run_cases(dut, bench, cases)
+    check_true_times(bench, sent)
+    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_repeated(dut):
+    """The same epoch packet sent again and again in the second half of its epoch, with singles and a heartbeat
+    between."""
+    epoch = 0x0C3
+    bench = LinkRxBench(dut, seed=30, timebase=(epoch << 36) + (1 << 35) + 4_000_000)
+    await bench.start()
+    sent = []
+    cases = [
+        ("epoch", bench.epoch_packet),
+        ("same epoch", bench.epoch_packet),
+        ("singles", lambda: singles_behind(bench, 4, sent)),
+        ("heartbeat", lambda: bench.heartbeat_packet(bench.timebase - 2_000)),
+        ("same epoch after the heartbeat", bench.epoch_packet),
+        ("singles", lambda: singles_behind(bench, 2, sent)),
+        ("same epoch", bench.epoch_packet),
+        ("same epoch", bench.epoch_packet),
+        ("same epoch", bench.epoch_packet),
+        ("singles", lambda: singles_behind(bench, 3, sent)),
+    ]
+    counters = await run_cases(dut, bench, cases)
+    check_true_times(bench, sent)
+    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_between_heartbeats(dut):
+    """An epoch packet between two heartbeats leaves time extension in the cycle before a single, because a full
+    packet ahead of them holds the words back in the receive buffer."""
+    epoch = 0x7F1
+    bench = LinkRxBench(dut, seed=31, timebase=(epoch << 36) + (1 << 35) + 2_500_000)
+    await bench.start()
+    leaving = watch_leaving(dut)
+    sent = []
+    cases = [
+        ("full singles packet", lambda: singles_sent(bench, [bench.timebase - 9_000 + 200 * i for i in range(30)],
+                                                     sent)),
+        ("heartbeat", lambda: bench.heartbeat_packet(bench.timebase - 2_000)),
+        ("epoch", bench.epoch_packet),
+        ("singles", lambda: singles_behind(bench, 5, sent)),
+        ("heartbeat", lambda: bench.heartbeat_packet(bench.timebase - 1_000)),
+        ("singles", lambda: singles_behind(bench, 3, sent)),
+    ]
+    counters = await run_cases(dut, bench, cases)
+    assert single_right_after_epoch(leaving), "no single left time extension in the cycle after the epoch"
+    check_true_times(bench, sent)
+    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_while_stalled(dut):
+    """A stalled lane takes an epoch packet late in its epoch and a single of its own in the next cycle, behind a
+    packet of another link's singles that keeps the stall."""
+    limit = 40_000
+    epoch = 0x466
+    bench = LinkRxBench(dut, seed=32, timebase=(epoch << 36) + (1 << 35) + 6_000_000, limit=limit)
+    await bench.start()
+    leaving = watch_leaving(dut)
+
+    # Let the lane stall
+    await bench.run(3 * limit // bench.timebase_step)
+    assert bench.model.stalled and int(dut.stalled.value), "lane did not stall"
+    dut._log.info("cycle %d: lane stalled", bench.cycle)
+
+    # Queue the epoch and own singles behind 30 foreign ones
+    sent = []
+    foreign = [single_at(bench, bench.timebase - 5_000 + 100 * i, link=7) for i in range(30)]
+    bench.send(build_packet(TYPE_SINGLES, bench.next_sequence(), foreign))
+    bench.send(bench.epoch_packet())
+    bench.send(singles_behind(bench, 4, sent))
+
+    # Run until the lane has stalled again, because its heartbeats then keep the output busy
+    while bench.pending:
+        await bench.step()
+    await bench.run(3 * limit // bench.timebase_step)
+
+    bench.check_outputs(bench.model.items, allow_synthetic=True)
+    bench.check_counters()
+    bench.check_events()
+    assert single_right_after_epoch(leaving, stalled=True), \
+        "no single left time extension in the cycle after an epoch of the stalled lane"
+    check_true_times(bench, sent)
+    counters = bench.read_counters()
+    assert counters[RANGE_ERRORS] == 30, f"RANGE_ERRORS {counters[RANGE_ERRORS]}, expected 30"
+    assert counters[WATCHDOG] == 2, f"WATCHDOG {counters[WATCHDOG]}, expected 2"

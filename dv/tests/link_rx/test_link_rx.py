@@ -31,6 +31,12 @@ TESTS = [
     "test_disable_after_trailer",
     "test_time_check_cycles",
     "test_synthetic_heartbeat_meets_item",
+    "test_epoch_late_in_epoch",
+    "test_epoch_after_reference",
+    "test_epoch_before_reference",
+    "test_epoch_repeated",
+    "test_epoch_between_heartbeats",
+    "test_epoch_while_stalled",
 ]
 
 
