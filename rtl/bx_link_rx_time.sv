@@ -239,9 +239,22 @@ module bx_link_rx_time
   assign newest_o = newest_q;
 
 `ifndef SYNTHESIS
+  // Check that R lands in the epoch of the packet
+  EpochReferenceInEpoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_seen && !load_i |=>
+      reference_q[TIME_W-1:STAMP_W] == $past(
+      stage3_time_q[TIME_W-1:STAMP_W]
+  ));
+
   // Cover points
   CoverEpochMarker :
   cover property (@(posedge clk_i) disable iff (!rst_ni) epoch_seen);
+  CoverEpochKeep :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) epoch_seen && (top_difference == '0));
+  CoverEpochStart :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) epoch_seen && (top_difference != '0) && !top_difference[TOP_W-1]);
+  CoverEpochEnd :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) epoch_seen && top_difference[TOP_W-1]);
   CoverEpochNextInWindow :
   cover property (@(posedge clk_i) disable iff (!rst_ni) accept && (stage3_kind_q == KIND_SINGLE) && reference_difference[STAMP_W] && !reference_difference[STAMP_W-1]);
   CoverEpochPreviousInWindow :
