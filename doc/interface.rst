@@ -210,7 +210,8 @@ congruent to ``s`` modulo 2^36 nearest to ``R`` (a distance of exactly 2^35 exte
 heartbeat sets ``R`` to its extended time. An epoch packet with value ``E`` moves ``R`` to the nearest time whose bits
 47:36 equal ``E``: ``R`` is kept when its bits 47:36 already equal ``E``, becomes ``E << 36`` when ``E`` follows them
 (``(E - R[47:36]) mod 2^12`` is nonzero and below 2^11), and becomes ``(E << 36) + 2^36 - 1`` otherwise. ``R`` is loaded
-from the time base at reset, at link enable and while the lane is stalled.
+from the time base at reset, at link enable and while the lane is stalled. In a stalled cycle in which a single or
+heartbeat is accepted or an epoch packet is taken, ``R`` moves by these rules and is not loaded from the time base.
 
 An extended time is too far from the time base when its modular distance ``|sext48(t - timebase)|`` exceeds
 ``WATCHDOG_LIMIT``. Such a single or heartbeat is dropped, counted as a time error, and does not move ``R``.
