@@ -124,7 +124,7 @@ Second review
      - After the host ring fills, list mode resumes with no gate state, the host sorts events into the wrong gate until
        the next edge, and a frame close during the loss loses the frame's end record.
      - major
-     - The buffer that follows a loss starts with a loss record and a gate state record. The frame close record is
+     - Writing resumes after a loss with a loss record and a gate state record. The frame close record is
        never dropped, and it carries the frame's loss totals. Events carry their full 48-bit time, so a lost time tag
        does not make event times wrong.
      - ``dv/tests/lmode`` test_ring_full_mid_frame, test_close_with_full_ring, ``dv/tests/top``

@@ -102,7 +102,7 @@ A reset returns every register to its reset value, empties every buffer and clea
 statistics counters are cleared by an initialization sweep of C/8 cycles, which ``STATUS.INIT_DONE`` and the
 ``INIT_DONE`` interrupt source report. A frame arm before the sweep has finished is refused.
 
-In the first cycle after the block leaves reset, every link may assert ``tready``, and the AXI4-Lite slave accepts an
+In the first cycle after the block leaves reset, every link asserts ``tready``, and the AXI4-Lite slave accepts an
 access. Register reads return reset values, and a write to an unlocked register takes effect. The last cycle of reset is
 the cycle between the first and the second clock edge after ``rst_ni`` rises. Every lane loads its reference ``R``, its
 newest received time ``N`` and its newest time ``T`` with the value that ``timebase_i`` held in that cycle.
@@ -144,8 +144,9 @@ The CRC-32 is the IEEE 802.3 CRC (polynomial ``0x04C11DB7``, reflected input and
 ``0xFFFFFFFF``, final XOR ``0xFFFFFFFF``) computed over the bytes of the header and payload words, each word sent as
 eight bytes in little-endian order (bits 7:0 first). It equals ``zlib.crc32`` of those bytes.
 
-The module must send a packet (singles, epoch or heartbeat) at least every 256 ns of scanner time and must keep every
-single within 64 ns of time order.
+The module must send a single or a heartbeat at least every 256 ns of scanner time and must keep every single within
+64 ns of time order. Epoch packets and singles packets without payload do not count, because only an accepted single
+or heartbeat moves ``N`` (see Link watchdog).
 
 Receive checks
 --------------
@@ -184,12 +185,12 @@ disabled in cycle ``H + 2`` empties its receive buffer at the end of that cycle,
 cycle ``H + 2`` and is high from cycle ``H + 3``.
 
 A good packet is counted in ``PACKETS`` and ``SINGLES`` in the second cycle after its trailer handshake, before its
-payload words are accepted. Time base sampling gives the cycle in which a payload word is accepted, and when the receive
-buffer still holds words of earlier packets, a word is accepted no earlier than the cycle after the word before it. At a
-disable, a payload word that reaches its acceptance cycle by cycle ``H + 2`` is checked and passed on as usual. Every
-later payload word of a good packet is discarded without counting, so its single is counted in ``SINGLES`` and in no
-later counter. Without hold-ups, payload word ``i`` of a packet whose trailer handshake is in cycle ``k`` is discarded
-in this way when ``k + i >= H - 2``.
+payload words are judged. Time base sampling gives the cycle in which a payload word is judged, and when the receive
+buffer still holds words of earlier packets, a word is judged no earlier than the cycle after the word before it. At a
+disable, a payload word judged by cycle ``H + 2`` is checked and passed on as usual. Every later payload word of a good
+packet is discarded without counting, so its single is counted in ``SINGLES`` and in no later counter. Without hold-ups,
+payload word ``i`` of a packet whose trailer handshake is in cycle ``k`` is discarded in this way when
+``k + i >= H - 2``.
 
 An accepted single is calibrated whatever the link enable, and is counted in ``CALIB_LATE`` or ``ENERGY_REJECTS`` as
 usual. A kept single reaches the reorder buffer five cycles after its acceptance, later when the lane is held, and is
@@ -253,11 +254,12 @@ Frame arm ``lead``                             the ``CONTROL`` write handshake
 Gate edge stamp                                the cycle in which ``gate_i`` first shows the new level
 ============================================== ==========================================================
 
-A single or heartbeat in payload word ``i`` is accepted in cycle ``k + 5 + i`` and moves ``R`` and ``N`` at the end of
-that cycle. A lane enters the stalled state in cycle ``c`` when the time base of cycle ``c - 2`` is more than
-``WATCHDOG_LIMIT`` past ``N`` (as Link watchdog defines it) and no single or heartbeat is accepted in cycle ``c - 1``
-or ``c``. ``LINK_STALLED`` holds the stall from cycle ``c + 1``, and ``WATCHDOG`` and ``INT_STATUS.LINK_WATCHDOG``
-from cycle ``c + 2``. The lane leaves the stalled state in the cycle after an acceptance.
+A single or heartbeat in payload word ``i`` is judged in cycle ``k + 5 + i`` and, when it passes the range and time
+checks, is accepted and moves ``R`` and ``N`` at the end of that cycle. A lane enters the stalled state in cycle ``c``
+when the time base of cycle ``c - 2`` is more than ``WATCHDOG_LIMIT`` past ``N`` (as Link watchdog defines it) and no
+single or heartbeat is accepted in cycle ``c - 1`` or ``c``. ``LINK_STALLED`` holds the stall from cycle ``c + 1``, and
+``WATCHDOG`` and ``INT_STATUS.LINK_WATCHDOG`` from cycle ``c + 2``. The lane leaves the stalled state in the cycle after
+an acceptance.
 
 A single or heartbeat in payload word ``i`` that fails the time check is counted in ``TIME_ERRORS`` in cycle
 ``k + 6 + i``, and a single in payload word ``i`` dropped by the late check is counted in ``CALIB_LATE`` in cycle
@@ -330,9 +332,11 @@ counts singles sent to the lane FIFO.
 When a link is disabled, the singles and floors held in its reorder buffer, its lane FIFO and its lane head are
 discarded without counting, however soon the link is enabled again. This includes the up to two singles in the lane
 head, which have already left the lane FIFO. Singles already counted in ``RELEASED`` stay counted, and no later counter
-counts them. Only singles that have left the lane head for a node of the merge tree are kept, and the frame gate counts
-them like any other single. After an enable the lane holds up the merge until its FIFO is empty and its first floor has
-arrived, and its floor starts again from the reloaded ``T - HORIZON``.
+counts them. ``OVERFLOWS`` counts when the arriving single is taken and ``RELEASED`` when a single enters the lane FIFO,
+so a single released by an overflow and discarded at a disable before it enters the FIFO counts in ``OVERFLOWS`` only.
+Only singles that have left the lane head for a node of the merge tree are kept, and the frame gate counts them like any
+other single. After an enable the lane holds up the merge until its FIFO is empty and its first floor has arrived, and
+its floor starts again from the reloaded ``T - HORIZON``.
 
 Merge and frame gate
 ====================
@@ -559,8 +563,11 @@ the first frame remains in the cache, so a second frame with the same base start
 response is counted in ``HIST_ERRORS`` and raises ``HIST_ERROR``, and the data returned is used. Read data whose ID has
 no read outstanding is dropped and counted in ``HIST_ERRORS``. A write is outstanding from the cycle after the later of
 its address and data handshakes to the handshake of its response, and write responses answer the outstanding writes in
-order. A write response in a cycle in which no write is outstanding is dropped and counted in ``HIST_ERRORS``. The
-prompt and delayed histograms must not overlap.
+order. A write response in a cycle in which no write is outstanding is dropped and counted in ``HIST_ERRORS``. A stray
+beat or response that carries SLVERR or DECERR counts once. ``HIST_ERRORS`` counts a write response in the cycle after
+its handshake, and a read beat in the cycle in which the cache takes it from its read data register. That is the cycle
+after the beat's handshake, or later while the write-back queues are full (``hist_write_depth`` or
+``hist_pending_depth`` reached). The prompt and delayed histograms must not overlap.
 
 For each frame and class: the sum of the histogram's counters plus the class's saturation count equals the class's
 list-mode events written plus events lost.
@@ -606,7 +613,8 @@ Bytes      Written by Field
 ========== ========== ============================================================================================
 0 to 7     host       buffer address, bits 39:0 (32-byte aligned, bits 4:0 and 63:40 ignored)
 8 to 11    host       buffer length in bytes, bits 23:0 (a multiple of 32, at least 32, bits 31:24 ignored)
-12 to 15   block      status: bytes written 23:0, frame end 24, idle 25, starts with loss record 26, done 31
+12 to 15   block      status: bytes written 23:0, frame end 24 (the buffer holds the frame close record), idle 25,
+                      starts with loss record 26, done 31
 ========== ========== ============================================================================================
 
 The block takes only length bits 23:5 as the buffer size, so a length that is not a multiple of 32 is rounded down, and
@@ -625,13 +633,16 @@ disables) have passed since the last record went into a partly filled buffer. Da
 every data write of the buffer has its response. The producer index (``i + 1`` after buffer ``i``) is then written as a
 32-bit value at the address in ``PRODUCER_ADDR_LO`` and ``PRODUCER_ADDR_HI`` (4-byte aligned), only after the status
 write has its response. ``RING_PRODUCER`` and the ``BUFFER_DONE`` interrupt source move when the producer write is
-issued. The status word is therefore in memory when you see them, and the producer index in memory can lag until its
-write completes. The list-mode master uses ID 0. A write is outstanding from the cycle after its address handshake
-until its response. A write response that arrives with no write outstanding is dropped and counted in
-``LMODE_ERRORS``, and it raises ``LMODE_ERROR``. Descriptor reads are single beats (``arlen`` 0). A read is
-outstanding from the cycle after its address handshake until its last data beat. Read data answer the outstanding
-reads in order, and their ID is not checked. Read data that arrive with no read outstanding are dropped and counted in
-``LMODE_ERRORS``, and they raise ``LMODE_ERROR``.
+issued, which is the first cycle of its ``awvalid``. ``RING_PRODUCER`` holds the new index from the next cycle, whatever
+``awready`` does, and ``BUFFER_DONE`` is raised with it. The status word is therefore in memory when you see them, and
+the producer index in memory can lag until its write completes. The list-mode master uses ID 0. A write is outstanding
+from the cycle after its address handshake until its response. A write response that arrives with no write outstanding
+is dropped and counted in ``LMODE_ERRORS``, and it raises ``LMODE_ERROR``. Descriptor reads are single beats
+(``arlen`` 0). A read is outstanding from the cycle after its address handshake until its last data beat. Read data
+answer the outstanding reads in order, and their ID is not checked. Read data that arrive with no read outstanding are
+dropped and counted in ``LMODE_ERRORS``, and they raise ``LMODE_ERROR``. A stray beat or response that carries SLVERR or
+DECERR counts once. ``LMODE_ERRORS`` counts an error response, stray read beat or stray write response of the list-mode
+master, the statistics dump included, in the cycle after its handshake.
 
 Bytes written counts the 16-byte records of the buffer, not the zero record that pads a partly filled last beat. The
 status and producer writes use the 32-byte beat that contains the word, with strobes on the word's four byte lanes only.
@@ -657,14 +668,17 @@ Loss
 
 The list-mode master never waits on the host. A record that finds no owned buffer with free space, or finds the
 64-record queue full, is dropped and counted per class (prompt events, delayed events, other records). When writing
-resumes, the new buffer starts with a loss record holding the counts since the loss began, followed by a gate state
-record with the gate levels after the last edge the stream has passed and the time of the first record written after it.
-A loss record is written only when it, the gate state record and the next record all have room. Time tags and gate tags
-dropped during the loss are counted as other records. A frame close record is never dropped. When no buffer is free at
-frame close, it is held until you return one, and frame done waits for it. The per-frame loss totals are also in
-``LOST_PROMPT``, ``LOST_DELAYED`` and ``LOST_OTHER``. The three counts of a loss record wrap modulo 2^32 like these
-counters, so a frame's loss records add up to its ``LOST_*`` modulo 2^32. Only the totals of the frame close record stop
-at 2^24 - 1.
+resumes, a loss record holding the counts since the loss began is written, followed by a gate state record with the gate
+levels after the last edge the stream has passed (edges dropped at the full gate-edge FIFO and not yet reported are left
+out) and the time of the first record written after it. The loss record follows in the buffer being filled when one is
+open, and otherwise starts a new buffer. After a loss to the full queue the buffer is still open, unless it was
+completed just before the loss or by ``IDLE_TIMEOUT`` during it. Status bit 26 is set only when a buffer's first record
+is a loss record. A loss record is written only when the 64-record queue and the owned buffers have room for it, the
+gate state record and the next record, and the three may span two buffers. Time tags and gate tags dropped during the
+loss are counted as other records. A frame close record is never dropped. When no buffer is free at frame close, it is
+held until you return one, and frame done waits for it. The per-frame loss totals are also in ``LOST_PROMPT``,
+``LOST_DELAYED`` and ``LOST_OTHER``. The three counts of a loss record wrap modulo 2^32 like these counters, so a
+frame's loss records add up to its ``LOST_*`` modulo 2^32. Only the totals of the frame close record stop at 2^24 - 1.
 
 Dropped gate edges are reported where they fall in the stream, so the gate levels you hold are right again from the
 last of them. The block keeps their count, the stamp of the last one and the gate levels after it. When the stream
@@ -790,7 +804,8 @@ Offset      Name                  Access  Reset         Description
 sectors. Rows and bits at or above L read zero and ignore writes, and so do ``MODULE_BASE`` entries at or above L.
 Such a write still gets the checks of every other write, so a ``MODULE_BASE`` value above 4095 at or above L receives
 SLVERR, while a value in range is acknowledged and ignored. The configuration lock covers them too, so in an armed
-frame they receive SLVERR like the entries below L. Offsets beyond entry 23 of either array are unmapped.
+frame they receive SLVERR like the entries below L. Offsets beyond entry 23 of either array are unmapped. The
+``LINK_COUNTER`` and ``CALIB`` offsets of links at or above L are unmapped.
 
 A write to a calibration low word is held in a staging register. A write to a high word writes the 64-bit entry made of
 that word and the staged low word into the shadow bank, and is acknowledged once the table holds it. One staging
@@ -899,8 +914,8 @@ Sequence gap                                    packet used, gap counted        
                                                                                       ``LOST_PACKETS``
 Single of another link                          single dropped                        ``RANGE_ERRORS``        ``LINK_ERROR``
 Time too far from the time base                 single or heartbeat dropped           ``TIME_ERRORS``         ``LINK_ERROR``
-Link silent past the watchdog limit             lane stalled, floor follows the       ``WATCHDOG``            ``LINK_WATCHDOG``
-                                                time base
+No single or heartbeat accepted for longer than lane stalled, floor follows the       ``WATCHDOG``            ``LINK_WATCHDOG``
+``WATCHDOG_LIMIT``                              time base
 Single below the lane floor                     single dropped                        ``LATE_SINGLES``        none
 Reorder buffer full                             older of the arriving and the oldest  ``OVERFLOWS``           none
                                                 held single released
@@ -963,7 +978,9 @@ Frame arm while an earlier swap is pending             The arm is refused with `
                                                        enabled lane floor has reached ``S``.
 Accepted arm and a stage counter event                 An accepted arm clears the per-stage counters and ``LOST_*`` in the
                                                        third cycle after its write handshake. An event in that cycle or
-                                                       before is cleared, and a later one is counted.
+                                                       before is cleared, and a later one is counted. Histogram and
+                                                       Descriptor ring give the cycle in which ``HIST_ERRORS`` and
+                                                       ``LMODE_ERRORS`` count a response.
 Host calibration access and a single in one cycle      The single reads the table RAM, and the host access waits.
 Host calibration write and a single on the same entry  They cannot meet. Writes go to the shadow bank, which singles read
                                                        only while a swap is pending, and writes are refused while a swap is
@@ -993,7 +1010,7 @@ Descriptor status and buffer data                      The status is written aft
                                                        response.
 Producer index and status                              The producer index is written after the status write's response.
                                                        ``RING_PRODUCER`` and ``BUFFER_DONE`` move when the producer write is
-                                                       issued.
+                                                       issued, as Descriptor ring defines.
 ``IDLE_TIMEOUT`` expiry and a record in one cycle      The record goes into the buffer, and the idle count starts again.
 List-mode writes and the statistics dump               The dump issues a burst only in a cycle in which no record, status or
                                                        producer write is issued.
