@@ -51,9 +51,13 @@ Customer corner cases
        ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``merge_tests.py::test_silent_frame``
    * - An epoch rollover inside an open window
      - ``bx_link_rx_time.CoverEpochMarker``, ``bx_link_rx_time.CoverEpochNextInWindow``,
-       ``bx_link_rx_time.CoverEpochPreviousInWindow``, ``bx_row_compare.CoverEpochInWindow``
+       ``bx_link_rx_time.CoverEpochPreviousInWindow``, ``bx_link_rx_time.CoverEpochKeep``,
+       ``bx_link_rx_time.CoverEpochStart``, ``bx_link_rx_time.CoverEpochEnd``, ``bx_row_compare.CoverEpochInWindow``
      - ``top_link_tests.py::test_epoch_rollover_in_window``, ``top_link_tests.py::test_epoch_beside_boundary``,
-       ``link_rx_tests.py::test_epoch_rollover_in_window``
+       ``link_rx_tests.py::test_epoch_rollover_in_window``, ``link_rx_tests.py::test_epoch_after_reference``,
+       ``link_rx_tests.py::test_epoch_late_in_epoch``, ``link_rx_tests.py::test_epoch_before_reference``,
+       ``link_rx_tests.py::test_epoch_repeated``, ``link_rx_tests.py::test_epoch_between_heartbeats``,
+       ``link_rx_tests.py::test_epoch_while_stalled``
    * - Identical time stamps on different links
      - ``bx_merge_node.CoverEqualHeads``, ``bx_row_compare.CoverIdenticalStamps``
      - ``top_merge_tests.py::test_identical_stamps``, ``coinc_tests.py::test_identical_times``,

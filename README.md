@@ -138,24 +138,23 @@ Simulation, proofs and CI:
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
 
-Synthesis, layout and gate level. The release 1.0 candidate is commit 75dea04. From that commit on, `rtl/` changes
-only to fix a failing test, a data corruption or a hang, and each such commit names the layouts and synthesis figures
-it voids. A layout counts for the candidate when its unit's source as synthesized (preprocessed with `SYNTHESIS`
-defined), `bx_pkg` and the common cells it instantiates are unchanged since the layout ran, or when its
-`syn/synth.sh` netlist is the same on both revisions. The synthesis timing report times the netlist as synthesized, then again after it
+Synthesis, layout and gate level. The release 1.0 candidate is commit 1e2c0e7. Its source as synthesized (preprocessed
+with `SYNTHESIS` defined) differs from the earlier candidate 75dea04 in the time stage of bx_link_rx only, and the unit
+ports are timed against the budgets described below the table, so no unit layout of 75dea04 counts for it. From the
+candidate on, `rtl/` changes only to fix a failing test, a data corruption or a hang, and each such commit names the
+layouts and synthesis figures it voids. A layout counts for the candidate when its unit's source as synthesized,
+`bx_pkg` and the common cells it instantiates are unchanged since the layout ran and the layout was timed against the
+budgets of `syn/port_delays.tcl`. The synthesis timing report times the netlist as synthesized, then again after it
 has buffered every net of more than 64 sinks and run `repair_design`, without placement or wire parasitics:
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Full 24-link bx_top, hierarchical synthesis (release candidate 75dea04) | 1,774,990 cells including 616 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 54 fakeregfile_64x64), 196,878 flops, 1,848,442 um2 with the macros; 1 h 46 min and 5.3 GB in Yosys, then 28 minutes of timing | `make synth` |
-| Full 24-link bx_top, setup at WC before placement (release candidate 75dea04) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
-| Layout, bx_link_rx at the default build (the RTL of bx_link_rx, bx_pkg and the common cells before its assertion blocks were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 9,052 cells, 2 macros, 1,761 um2; setup +605 ps at WC and +831 ps at BC, hold +34 ps at WC and +13 ps at BC; clock latency at the flops 198 to 223 ps; 68 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
-| Layout, bx_coinc at the shallow build (the RTL of bx_coinc, bx_pkg and the common cells before its assertion blocks were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 differs only in the column numbers of source attributes) | every net routed, no router DRC violation; 14,202 cells, 1,899 um2; setup +563 ps at WC and +955 ps at BC, hold +34 ps at WC and +17 ps at BC; clock latency at the flops 187 to 224 ps; 86 minutes on 3 cores | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
-| Layout, bx_merge at the 4-link build (the RTL of bx_merge, bx_pkg and the common cells before the order checks of bx_merge_node and bx_merge_tree were rewritten; its source as synthesized was unchanged up to the commit before the candidate, and its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 20,527 cells, 8 macros, 3,629 um2; setup +584 ps at WC and +791 ps at BC, hold +58 ps at WC and +14 ps at BC; clock latency at the flops 273 to 297 ps; 2 h 9 min on 3 cores | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
-| Layout, bx_ctrl at the 4-link build (the RTL of the commit before the candidate; its netlist there and at 75dea04 differs only in the column numbers of source attributes) | every net routed, no router DRC violation; 24,488 cells, 2,649 um2; setup +185 ps at WC and +841 ps at BC, hold +25 ps at WC and +10 ps at BC, the worst setup path the recovery of `rst_ni` at the register flops through 13 placement buffers; clock latency at the flops 294 to 359 ps; 1 h 58 min on 3 cores beside another layout | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
-| Layout, bx_hist at the shallow build (the RTL of the commit before the candidate; its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 35,731 cells, 12 macros, 6,261 um2; setup +754 ps at WC and +883 ps at BC, hold +32 ps at WC and +17 ps at BC, the worst setup path the recovery of `rst_ni` at the counter flops; clock latency at the flops 344 to 388 ps; detailed routing peaked at 11.8 GB; 2 h 49 min on 3 cores, of which 37 minutes held while another detailed route ran | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
-| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 75dea04) | as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
-| Gate level, 4-link netlist of the release candidate 75dea04: 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 74 minutes (synthesis 29, timing 5, the four runs 40) beside the full synthesis and other test builds | `make gates` |
+| Full 24-link bx_top, hierarchical synthesis (earlier candidate 75dea04, not run again on the candidate, whose 24 bx_link_rx time stages differ) | 1,774,990 cells including 616 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 54 fakeregfile_64x64), 196,878 flops, 1,848,442 um2 with the macros; 1 h 46 min and 5.3 GB in Yosys, then 28 minutes of timing | `make synth` |
+| Full 24-link bx_top, setup at WC before placement (earlier candidate 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
+| Layout, bx_link_rx at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 8,959 cells, 2 macros, 1,750 um2; setup +765 ps at WC and +1,008 ps at BC, hold +40 ps at WC and +12 ps at BC; clock latency at the flops 195 to 219 ps; 18 minutes on 4 cores, 4.1 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_lmode at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 33,082 cells, 8 macros, 5,737 um2; setup +291 ps at WC (`axi_rsp_i` to `dump_beat_ready_o`, port to port) and +408 ps at BC, hold +50 ps at WC and +17 ps at BC; clock latency at the flops 344 to 362 ps; 56 minutes on 2 and then 4 cores beside the whole-block placement, detailed routing peaked at 11.6 GB | `make pnr` (`syn/pnr.sh bx_lmode DEFAULT`) |
+| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 1e2c0e7) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
+| Gate level, 4-link netlist of the earlier candidate 75dea04 (not run again on the candidate): 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 74 minutes (synthesis 29, timing 5, the four runs 40) beside the full synthesis and other test builds | `make gates` |
 
 Units are laid out one at a time, so every unit port carries a budget for the part of the cycle that the unit on the
 other side of it may use. The output maximum delay of a driving port and the input maximum delay of the port it drives
@@ -226,8 +225,7 @@ All figures come from `syn/synth.sh UNIT BUILD`. The only net of more than 64 si
 `rst_ni` (1,807 sinks in bx_ctrl). The default build of the six units laid out at a reduced build was not synthesized
 again with these budgets. With 780 ps on every port and the RTL of the commit before the candidate, it had 46,362 cells
 in bx_ctrl, 52,926 in bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,611 and 48
-macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path. Note that the layouts in the table
-above were timed against 780 ps on every port, before these budgets.
+macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
 
 ## Known issues
 
