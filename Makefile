@@ -77,7 +77,7 @@ formal-long:
 	cd formal/hist/long && sby -f -d $(abspath $(BUILD))/formal/hist_long_merge_shallow hist_long.sby merge_shallow
 	cd formal/merge/long && sby -f -d $(abspath $(BUILD))/formal/merge_long_flush_deep merge_long.sby flush_deep
 
-.PHONY: synth pnr gates soak soak-singles soak-coincidences randoms formal-long lmode-long random-long
+.PHONY: synth pnr gates top-timing soak soak-singles soak-coincidences randoms formal-long lmode-long random-long
 
 # Synthesize the 24-link build and time it at the slow corner
 synth:
@@ -101,6 +101,10 @@ pnr:
 gates:
 	WORK_HOME=$(abspath $(BUILD))/syn bash syn/synth.sh bx_top SMALL
 	BX_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest dv/tests/gates/run_gates.py -q -p no:cacheprovider
+
+# Place the 4-link build that make gates synthesizes, and time the paths between its units at both corners
+top-timing:
+	WORK_HOME=$(abspath $(BUILD))/syn bash syn/top_place.sh bx_top SMALL
 
 # Run one long frame of uncorrelated singles at 24 links and score its delayed pairs
 randoms:

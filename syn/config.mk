@@ -114,4 +114,15 @@ ifeq ($(DESIGN_NAME),bx_ctrl)
   export CORE_UTILIZATION = 8
 endif
 
+# bx_top
+# Give the 136 macros of the 4-link build the platform's 10 um halos, as bx_stats needs for its counter bank macros,
+# and lower the utilization so that the macros and their halos fill about two thirds of the core.
+# Skip the timing repair of the floorplan step. Unplaced, each reset copy drives up to 1,806 pins with no buffer and
+# 29,468 endpoints fail, which sizing alone cannot fix, while repair_design buffers these nets after placement.
+ifeq ($(DESIGN_NAME),bx_top)
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACE_HALO = 10 10
+  export REMOVE_ABC_BUFFERS = 1
+endif
+
 export NUM_CORES ?= $(shell nproc)
