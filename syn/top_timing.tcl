@@ -283,6 +283,7 @@ foreach {check min_max corner} $checks {
     if {[llength $paths] >= $path_limit} {
       error "top_timing: $path_limit or more $check paths from $start at $corner"
     }
+    puts "top_timing: $check at $corner from $start, [llength $paths] endpoints"
     take_paths $paths $check $corner $detail
   }
   if {[llength $glue_pins] > 0} {
