@@ -74,7 +74,7 @@ cores of the machine:
 | `make formal` | every SymbiYosys task under `formal/` |
 | `make coverage` | merges the coverage of `make test` and fails below 90% of lines or branches or on a cover point not hit |
 
-These targets run outside CI. `make synth`, `make pnr` and `make gates` need `FLOW_HOME`, and `TMPDIR` set to a short
+These targets run outside CI. `make synth`, `make pnr`, `make gates` and `make top-timing` need `FLOW_HOME`, and `TMPDIR` set to a short
 path such as `/tmp`, because the flow's ABC hangs on a long one.
 
 | Target | What it does |
@@ -83,6 +83,7 @@ path such as `/tmp`, because the flow's ABC hangs on a long one.
 | `make synth` | synthesizes the 24-link bx_top with the stock OpenROAD flow on ASAP7 (`syn/config.mk`, `syn/constraint.sdc`) and times its data pins at the slow corner |
 | `make pnr` | lays out every unit with the same config and SDC, the larger units at a reduced build (`PNR_UNITS` in the Makefile), times the ports against the unit's own clock tree after clock tree synthesis (`syn/clock_latency.tcl`), and checks routing, DRC and setup and hold at WC and BC (`syn/check_layout.py`) |
 | `make gates` | synthesizes the 4-link build and runs its netlist in Icarus and Verilator (`dv/tests/gates/README.md`) |
+| `make top-timing` | takes the 4-link netlist of `make gates` through the stock floorplan, global placement and `repair_design` (`syn/top_place.sh`), then times it with placement parasitics and an ideal clock: setup at WC, hold at WC and BC, and the worst path of each pair of units with the delay spent in each unit (`syn/top_timing.tcl`) |
 | `make soak` | one 400,000-cycle frame (1.04 ms) of the 24-link coincidence load of test_sustained_coincidences_24 and one of the rated singles load of test_sustained_singles_24, each checked against the model, with the reads outstanding logged as they run (about 12 minutes with `BX_COVERAGE=0`; `make soak-coincidences` and `make soak-singles` run one each) |
 | `make randoms` | one 800,000-cycle frame (2.08 ms) of uncorrelated singles at 24 links, its delayed pairs scored per sector pair, by sector difference and by chi-square (about 16 minutes) |
 | `make random-long` | the 60 random seeds that change the block between frames and that `make test` leaves out, and the four long seeds, at 4 links, each compared with the model exactly (about 25 minutes of worker time, 13 minutes on 2 workers) |
@@ -91,6 +92,11 @@ path such as `/tmp`, because the flow's ABC hangs on a long one.
 
 `syn/synth.sh UNIT [BUILD] [timing]` synthesizes and times one unit alone at a build of `rtl/bx_pkg.sv` (`DEFAULT`,
 `SMALL` or `SHALLOW`), and with `timing` only times a netlist already synthesized.
+
+`syn/top_place.sh TOP [BUILD] [timing]` places and times any synthesized top the way `make top-timing` does, and with
+`timing` only times a design already placed. A path counts as one between units when its start and end lie in different units
+or when it passes through glue, which is any cell at the level of bx_top and the cells of `u_engine_fork` and
+`u_reset_sync`. The run stops after `TOP_TIMING_SECONDS` (7,200 by default) and fails on a missing report section.
 
 ## Results
 
@@ -155,6 +161,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Layout, bx_ctrl at the 4-link build (the RTL of the commit before the candidate; its netlist there and at 75dea04 differs only in the column numbers of source attributes) | every net routed, no router DRC violation; 24,488 cells, 2,649 um2; setup +185 ps at WC and +841 ps at BC, hold +25 ps at WC and +10 ps at BC, the worst setup path the recovery of `rst_ni` at the register flops through 13 placement buffers; clock latency at the flops 294 to 359 ps; 1 h 58 min on 3 cores beside another layout | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
 | Layout, bx_hist at the shallow build (the RTL of the commit before the candidate; its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 35,731 cells, 12 macros, 6,261 um2; setup +754 ps at WC and +883 ps at BC, hold +32 ps at WC and +17 ps at BC, the worst setup path the recovery of `rst_ni` at the counter flops; clock latency at the flops 344 to 388 ps; detailed routing peaked at 11.8 GB; 2 h 49 min on 3 cores, of which 37 minutes held while another detailed route ran | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 75dea04) | as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
+| 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (commit f43e65d, the same RTL as the candidate's fix for the epoch reference) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints, and 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps from the port to the lane). Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC (705 failing endpoints, 59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route | `make top-timing` |
 | Gate level, 4-link netlist of the release candidate 75dea04: 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 74 minutes (synthesis 29, timing 5, the four runs 40) beside the full synthesis and other test builds | `make gates` |
 
 Each unit synthesized alone, before placement, with 780 ps of input and output delay on every port. A unit past
@@ -200,6 +207,7 @@ each layout build has the same start and end points as at the default build. `SH
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
 | `make pnr` has passed for five units of the eleven, each counting for the release candidate 75dea04 (bx_link_rx, bx_ctrl and bx_merge at the 4-link build, and bx_coinc and bx_hist at the shallow build), so release 1.0 is not marked. bx_lmode, bx_lor, bx_stats, bx_reorder and bx_delay have no layout of the candidate yet, and bx_calib at the default build missed its layout for the third time | The third bx_calib run passed global routing with setup +182 ps at WC, no hold violation and a minimum clock period of 2,422 ps, but its detailed routing had reached 17.8 GB at 80% of its first pass with 1,043 violations after 104 minutes and was stopped; its RTL has changed since (rows T24 and T55). Its next attempt uses a smaller floorplan, a 320.76 by 372.6 um die with the table macros in two halves whose pins face a logic strip in the middle and 12 um channels in front of the pins (`syn/config.mk`, `syn/calib_macros.tcl`), so far run through the floorplan step only. On the candidate, bx_lor (default build, 4 um macro halos) and bx_stats (4-link build) were run through global routing only, with the flow's `grt` target and 2 cores: bx_lor with no routing overflow, setup +517 ps at WC and +818 ps at BC and hold +48 ps and +20 ps, in 31 minutes and 1.7 GB; bx_stats, after its 4 um halos gave a global placement congestion of 1.73 and were widened to 10 um (20 um channels in front of the 523-pin macro edges), with no overflow after 11 extra global routing passes, setup +463 ps and +1,084 ps and hold +72 ps and +20 ps, in 86 minutes and 3.4 GB. bx_stats remains the harder detailed route: its global placement ended at a congestion of 1.33 against the target of 1.01, the last overflows sat over the macro blocks of lanes 0 and 1 on M6, and its flop clock latency is 0.9 to 1.1 ns. bx_reorder and bx_delay (shallow build) passed global routing on earlier RTL with setup +528 ps and +548 ps at WC and no hold violation. bx_ctrl needed 14.4 GB in detailed routing and bx_hist 11.8 GB, so detailed routes run one at a time, and never beside `make synth` or `make gates`. Each layout takes one to three hours on 3 cores |
+| In the placed 4-link bx_top, the path from the lane floor of bx_reorder to the table macro `ce_in` of bx_calib fails setup at WC by up to 227 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`) | bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,804 ps its port budget leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In the top the flow's macro placer spreads the table macros that the unit layout places by hand (`syn/calib_macros.tcl`), and the path is 23 cells deep at synthesis |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
 | The per-frame checks of the top-level tests compare every link counter with the model except `OVERFLOWS`, `WATCHDOG` and `TREADY_LOW`, and the testbench memory does not flag a histogram read ID or line read twice while outstanding | those counters are compared only in the tests that target them, and the histogram area tests log the master's reads with their own port logger (`test_mshr_limit_and_merges`, `test_read_beat_before_arready`) |
 | `CALIB_LATE` of singles accepted across a `LINK_ENABLE` disable is not shown at the top level; `test_energy_rejects_across_disable` shows the rule for `ENERGY_REJECTS` only | at the default build a swap's late check expires before the frame's dump ends, and `LINK_ENABLE` stays locked until then, so no disable can meet a single that the late check drops |
