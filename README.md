@@ -161,7 +161,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Layout, bx_ctrl at the 4-link build (the RTL of the commit before the candidate; its netlist there and at 75dea04 differs only in the column numbers of source attributes) | every net routed, no router DRC violation; 24,488 cells, 2,649 um2; setup +185 ps at WC and +841 ps at BC, hold +25 ps at WC and +10 ps at BC, the worst setup path the recovery of `rst_ni` at the register flops through 13 placement buffers; clock latency at the flops 294 to 359 ps; 1 h 58 min on 3 cores beside another layout | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
 | Layout, bx_hist at the shallow build (the RTL of the commit before the candidate; its netlist there and at 75dea04 is identical byte for byte) | every net routed, no router DRC violation; 35,731 cells, 12 macros, 6,261 um2; setup +754 ps at WC and +883 ps at BC, hold +32 ps at WC and +17 ps at BC, the worst setup path the recovery of `rst_ni` at the counter flops; clock latency at the flops 344 to 388 ps; detailed routing peaked at 11.8 GB; 2 h 49 min on 3 cores, of which 37 minutes held while another detailed route ran | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 75dea04) | as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration) | `make gates` (`syn/synth.sh bx_top SMALL`) |
-| 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (commit f43e65d, the same RTL as the candidate's fix for the epoch reference) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints, and 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps from the port to the lane). Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC (705 failing endpoints, 59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route | `make top-timing` |
+| 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (commit f43e65d) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints, and 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps from the port to the lane). Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC (705 failing endpoints, 59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route | `make top-timing` |
 | Gate level, 4-link netlist of the release candidate 75dea04: 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 74 minutes (synthesis 29, timing 5, the four runs 40) beside the full synthesis and other test builds | `make gates` |
 
 Each unit synthesized alone, before placement, with 780 ps of input and output delay on every port. A unit past
