@@ -251,7 +251,7 @@ macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
 | `make pnr` has passed on the release candidate 1e2c0e7, with the port budgets, for bx_link_rx and bx_lmode only (REORDER_PLACEHOLDER), so release 1.0 is not marked. bx_calib, bx_lor, bx_ctrl, bx_coinc, bx_delay, bx_hist, bx_merge and bx_stats have no layout against the budgets | Every unit was synthesized and timed against the budgets at its layout build with no failing path (`syn/synth.sh`, table above). The layouts of 75dea04 (bx_ctrl and bx_merge at the 4-link build, bx_coinc and bx_hist at the shallow build, bx_link_rx at the default build) passed against the former budget of 780 ps on every port, which did not bound the paths between units, and count no longer. Detailed routes run one at a time (bx_ctrl needed 14.4 GB and bx_hist 11.8 GB), and the whole-block placement of `make top-timing` took most of the memory beside them. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the path from the lane floor of bx_reorder to the table macro `ce_in` of bx_calib fails setup at WC by up to 227 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`) | bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,804 ps its port budget leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In the top the flow's macro placer spreads the table macros that the unit layout places by hand (`syn/calib_macros.tcl`), and the path is 23 cells deep at synthesis |
-| The placed 4-link bx_top (`make top-timing`) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib path above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside units, among them the worst, are not named by the report. Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | This is the first placement of the whole 4-link block, run once. The port wire of `timebase_i` takes 539 to 637 ps in those lanes, against the 780 ps the block budget gives the outside of the port, so a placement of the block pins near the lanes or a shorter budget inside bx_reorder is needed. The run has no timing repair before placement and no hold repair, which the flow makes after clock tree synthesis, and the bx_merge macros need 50 ps of hold where the port budget assumes 20 ps. The 21 paths inside units were not traced, because that takes another run of 1 h 44 min |
+| The placed 4-link bx_top (`make top-timing`) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib path above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside units, among them the worst, are not named by the report. Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | This is the first placement of the whole 4-link block, run once. The wire from the `timebase_i` pins to those lanes takes 539 to 637 ps inside the block, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for, so the block pins must be placed near the lanes or `timebase_i` registered once more inside the block. The run has no timing repair before placement and no hold repair, which the flow makes after clock tree synthesis, and the bx_merge macros need 50 ps of hold where the port budget assumes 20 ps. The 21 paths inside units were not traced, because that takes another run of 1 h 44 min |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
 | The per-frame checks of the top-level tests compare every link counter with the model except `OVERFLOWS`, `WATCHDOG` and `TREADY_LOW`, and the testbench memory does not flag a histogram read ID or line read twice while outstanding | those counters are compared only in the tests that target them, and the histogram area tests log the master's reads with their own port logger (`test_mshr_limit_and_merges`, `test_read_beat_before_arready`) |
 | `CALIB_LATE` of singles accepted across a `LINK_ENABLE` disable is not shown at the top level; `test_energy_rejects_across_disable` shows the rule for `ENERGY_REJECTS` only | at the default build a swap's late check expires before the frame's dump ends, and `LINK_ENABLE` stays locked until then, so no disable can meet a single that the late check drops |
