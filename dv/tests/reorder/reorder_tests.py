@@ -540,3 +540,58 @@ async def test_heartbeats_through_stall(dut):
     assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
     assert bench.counters() == [0, 0, len(model.released)], f"counters {bench.counters()}"
     bench.log.info("%d singles released in order after the stall", len(got))
+
+
+@cocotb.test()
+async def test_single_held_through_stall(dut):
+    """A single waits on the held output while four heartbeats move the newest time 1.25 * 2^47 LSB, and singles
+    sent just after the last heartbeat are released once the output is free."""
+    bench = Bench(dut, timebase=0x2000_0000_0000, ready_rate=1.0, seed=21)
+    await bench.start()
+    model = model_for(bench)
+    base = bench.reset_time
+    step = 5 << 43
+
+    # Settle the lane with one single released
+    beat = wrap(base + 50000)
+    await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_MARKER, beat, 0)], model)
+    held_from = len(bench.outputs)
+
+    # Hold the output and send a single that the first heartbeat releases
+    bench.ready_rate = 0.0
+    held = wrap(beat + 100)
+    bench.push(ITEM_SINGLE, held, 2)
+    assert model.single(held, 2) == "held", "stimulus error: the single is not held"
+    for _ in range(4):
+        beat = wrap(beat + step)
+        bench.push(ITEM_MARKER, beat)
+        model.beat(beat)
+    await bench.run(40)
+    assert len(bench.outputs) == held_from, "an item left while the output was held"
+    assert model.released[-1] == (held, 2), "stimulus error: the heartbeats do not release the held single"
+    assert wrap(model.floor - held) > HALF, "stimulus error: the floor did not move 2^47 LSB past the held single"
+    bench.log.info("newest time moved 4 * %#x LSB with a single held, model floor %#x", step, model.floor)
+
+    # Release the output
+    bench.ready_rate = 1.0
+    await bench.run(10)
+    start = len(bench.outputs)
+
+    # Send three singles just after the last heartbeat and a heartbeat that releases them
+    items = [(ITEM_SINGLE, wrap(beat + 1000 * n), 20 + n) for n in range(1, 4)]
+    items.append((ITEM_MARKER, wrap(beat + 4 * HORIZON), 0))
+    for kind, time, tag in items:
+        bench.push(kind, time, tag)
+        if kind == ITEM_SINGLE:
+            assert model.single(time, tag) == "held", f"stimulus error: single {tag} is not held"
+        else:
+            model.beat(time)
+    await bench.drain()
+
+    # Compare singles and counters with the model
+    got = bench.singles_out()
+    bench.log.info("%d singles out, model releases %d, counters %s", len(got), len(model.released), bench.counters())
+    assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
+    assert bench.counters() == [len(model.late), model.overflows, len(model.released)], (
+        f"counters {bench.counters()}, model {[len(model.late), model.overflows, len(model.released)]}")
+    bench.check_stream(start)

@@ -21,10 +21,14 @@ TESTS = [
     "test_disable_drops_offer",
     "test_late_behind_newest",
     "test_heartbeats_through_stall",
+    "test_single_held_through_stall",
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_single_held_through_stall": "the floor stays at a single held on the output once heartbeats have moved "
+                                      "the newest time 2^47 LSB or more past it, so later singles are counted late",
+}
 
 
 @pytest.mark.parametrize("testcase", [
