@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import coinc_model
 from coinc_bench import (Bench, frame_item, make_single, marker_item, poisson_frame,
                          single_item)
 from coinc_model import (HALF_RANGE, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
@@ -612,3 +613,53 @@ async def test_floor_through_output_stall(dut):
     pairs = [(o["first"], o["second"]) for o in bench.outputs if o["kind"] == ITEM_SINGLE]
     assert pairs == [(a, b), (c, d)], f"pairs {pairs}"
     assert counts["PAIRS"] == 2
+
+
+@cocotb.test()
+async def test_group_open_through_output_stall(dut):
+    """A group of six singles is still open when four markers step the floor 5 * 2^43 LSB each, 1.25 * 2^47 LSB in
+    all, while the output is held. Its pairs and those of the singles after the stall follow the model."""
+    bench = Bench(dut, 181)
+    await bench.start()
+    rng = random.Random(182)
+    window = 500
+    step = 5 << 43
+    bench.configure(window=window, policy=POLICY_TAKE_ALL)
+
+    # Pair two singles, then leave a group of six open
+    a = make_single(rng, 10_000, link=1)
+    b = make_single(rng, 10_200, link=2)
+    group = [single_item(make_single(rng, 20_000 + 40 * n, link=5 + n)) for n in range(6)]
+    first = [frame_item(ITEM_OPEN, 9000), single_item(a), single_item(b)] + group
+    await bench.run(first)
+
+    # Hold the output while four markers move the floor
+    floor = group[-1].single.time
+    stalled = []
+    for _ in range(4):
+        floor = (floor + step) & TIME_MASK
+        stalled.append(marker_item(floor))
+    held_from = len(bench.outputs)
+    taken = await bench.run(stalled, stop_after=60, ready_pattern=lambda cycle: False)
+    assert taken == len(stalled), f"{taken} of {len(stalled)} markers taken with the output held"
+    assert len(bench.outputs) == held_from, "an item left while the output was held"
+    dut._log.info("floor moved 4 * %#x LSB to %#x with the output held", step, floor)
+
+    # Release the output, pair two singles at the new floor and send lone singles
+    c = make_single(rng, floor + 300, link=3)
+    d = make_single(rng, floor + 450, link=4)
+    rest = [single_item(c), single_item(d), marker_item(d.time + window + 1)]
+    rest += [single_item(make_single(rng, d.time + 1000 + 600 * n, link=n % 24)) for n in range(40)]
+    rest.append(frame_item(ITEM_CLOSE, d.time + 1000 + 600 * 40))
+    await bench.run(rest)
+
+    # Compare with the model, checking the floor afresh at each marker that jumps more than 2^47 LSB
+    items = first + stalled + rest
+    _, expected = coinc_model.reference(items, window, bench.policy, bench.table, bench.depth)
+    dut._log.info("model counts %s, counters %s", expected, bench.counters())
+    markers = [(position, o["event_time"]) for position, o in enumerate(bench.outputs) if o["kind"] == ITEM_MARKER]
+    jumps = [position for (position, time), (_, before) in zip(markers[1:], markers)
+             if ((time - before) & TIME_MASK) > HALF_RANGE]
+    counts = bench.check(items, restart=jumps)
+    assert counts["MULTIPLES"] > 0 and counts["OVERFLOWS"] == 0, f"weak stimulus: {counts}"
+    dut._log.info("%d pairs in %d groups, as the model gives", counts["PAIRS"], counts["GROUPS"])
