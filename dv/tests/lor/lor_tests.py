@@ -695,3 +695,50 @@ async def test_plane_wrap(dut):
         bench.log.info("%s: %d pairs, %d plane sums below zero, lowest %d, highest %d", label, len(sums), wrapped,
                        min(sums), max(sums))
         await run_frame(bench, geo, prompt, delayed, start, label)
+
+
+def merged_floor(prompt_items, delayed_items, origin):
+    """The earlier of the two input floors, each the time of the input's last marker."""
+    floors = [[item.time for item in items if item.kind == KIND_MARKER][-1] for items in (prompt_items, delayed_items)]
+    return min(floors, key=lambda time: (time - origin) % TIME_MOD)
+
+
+@cocotb.test()
+async def test_floor_through_record_stall(dut):
+    """Both inputs step their floors while the record output is held, by 5 * 2^43 LSB four times at the end, and the
+    record stream then carries the merged floor."""
+    bench = Bench(dut, 111)
+    rng = bench.rng
+    await bench.start()
+    geo = random_geometry(rng)
+    bench.set_geometry(geo)
+    await bench.load_tables(geo)
+    start = 0x1000_0000
+    step = 5 << 43
+
+    # Hold the record output while both inputs send markers
+    bench.record_ready = lambda cycle: False
+    prompt = [Item(KIND_OPEN, start)] + [Item(KIND_MARKER, start + 100 + 10 * n) for n in range(60)]
+    delayed = [Item(KIND_OPEN, start)] + [Item(KIND_MARKER, start + 200 + 10 * n) for n in range(60)]
+    for k in range(1, 5):
+        prompt.append(Item(KIND_MARKER, (start + 1000 + k * step) % TIME_MOD))
+        delayed.append(Item(KIND_MARKER, (start + 1100 + k * step) % TIME_MOD))
+    bench.prompt_queue.extend(item.packed(PROMPT) for item in prompt)
+    bench.delayed_queue.extend(item.packed(DELAYED) for item in delayed)
+    await bench.clocks(300)
+    assert not bench.prompt_queue and not bench.delayed_queue, "markers left waiting with the record output held"
+    expected = merged_floor(prompt, delayed, start)
+    bench.log.info("%d records out with the output held, merged floor %#x", len(bench.records), expected)
+
+    # Release the record output and expect the merged floor as the last marker
+    bench.record_ready = lambda cycle: True
+    await bench.clocks(300)
+    markers = [record["event_time"] for record in bench.records if record["kind"] == KIND_MARKER]
+    bench.log.info("%d record markers, the last %s", len(markers), [hex(time) for time in markers[-3:]])
+    assert markers and markers[-1] == expected, (
+        f"last record marker {hex(markers[-1]) if markers else None}, merged floor {expected:#x}")
+
+    # Close the frame on both inputs and check it
+    prompt.append(Item(KIND_CLOSE, (start + 2000 + 4 * step) % TIME_MOD))
+    delayed.append(Item(KIND_CLOSE, (start + 2000 + 4 * step) % TIME_MOD))
+    await run_frame(bench, geo, prompt, delayed, start, "floor through record stall", skip=len(prompt) - 1)

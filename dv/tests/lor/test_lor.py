@@ -24,7 +24,15 @@ SOURCES = [
 ]
 
 TESTS = ["test_tables", "test_random_geometry", "test_tof_edges", "test_interleave", "test_backpressure",
-         "test_reset_mid_traffic", "test_throughput", "test_clear_cut", "test_plane_wrap"]
+         "test_reset_mid_traffic", "test_throughput", "test_clear_cut", "test_plane_wrap",
+         "test_floor_through_record_stall"]
+
+# Known issues: test name -> the defect that makes it fail
+KNOWN_ISSUES = {
+    "test_floor_through_record_stall": "the merged floor reads as earlier than the last record marker once it has "
+                                       "moved 2^47 LSB or more past it with the record output held, so no marker "
+                                       "carries it",
+}
 
 # Builds: 24 links of 256 crystals, and the smallest link count with the largest crystal map
 BUILDS = {"l24_c256": (24, 256), "l4_c8192": (4, 8192)}
@@ -38,7 +46,9 @@ def run_case(build, testcase):
         extra_env={"LOR_LINKS": str(links), "LOR_CRYSTALS": str(crystals)})
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", [
+    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
+    for n in TESTS])
 def test_lor(testcase):
     run_case("l24_c256", testcase)
 
