@@ -42,8 +42,11 @@ class Bench(EngineBench):
         return reference(items, self.window, self.delay, self.policy, self.table, self.depth,
                          self.line_depth, cycles)
 
-    def check(self, items, outputs=None, expect_counts=True):
-        """Compare outputs with the reference model and check the output floor rules."""
+    def check(self, items, outputs=None, expect_counts=True, restart=()):
+        """Compare outputs with the reference model and check the output floor rules.
+
+        restart lists output positions from which the floor is checked afresh.
+        """
         outputs = self.outputs if outputs is None else outputs
         expected, counts = self.expected(items)
         observed = []
@@ -58,17 +61,20 @@ class Bench(EngineBench):
                 assert output["event_time"] == output["first"].time, "event time is not t'"
                 observed.append(("pair", output["first"], output["second"]))
         self.compare(observed, expected)
-        self.check_floor(outputs)
+        self.check_floor(outputs, restart)
         self.check_counters(outputs, observed, counts["PAIRS"], counts, expect_counts)
         return counts
 
-    def check_floor(self, outputs):
+    def check_floor(self, outputs, restart=()):
         """Markers lie inside frames, never fall within a frame and never pass a later pair."""
         inside = False
         last_marker = None
         last_pair = None
-        for output in outputs:
+        for position, output in enumerate(outputs):
             kind = output["kind"]
+            if position in restart:
+                last_marker = None
+                last_pair = None
             if kind == ITEM_OPEN:
                 assert not inside, "frame open inside a frame"
                 inside = True

@@ -616,3 +616,52 @@ async def test_floor_tracking(dut):
     dut._log.info("floor matched after %d steps", 40)
     await bench.run([frame_item(ITEM_CLOSE, time + 1)])
     bench.check_floor(bench.outputs)
+
+
+@cocotb.test()
+async def test_copies_through_floor_steps(dut):
+    """Four markers step the floor 5 * 2^43 LSB each, 1.25 * 2^47 LSB in all, in back-to-back cycles while the output
+    is held and forty copies wait undecided. Later copies are kept as in the model once the output is free."""
+    bench = Bench(dut, 201)
+    await bench.start()
+    rng = random.Random(202)
+    window, delay = 300, 100_000
+    step = 5 << 43
+    bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL, table=ALL_ACCEPTED)
+    start = 1_000_000
+
+    # Send forty openers whose copies share three partners, so no window closes yet
+    openers = [make_single(rng, start + 5 * n, link=n % 12) for n in range(40)]
+    last_copy = copy_of(openers[-1], delay).time
+    partners = [make_single(rng, last_copy + 5 * n, link=12 + n) for n in range(1, 4)]
+    held = [frame_item(ITEM_OPEN, start - 1000)] + [single_item(s) for s in openers + partners] + [Pause(200)]
+
+    # Step the floor in four back-to-back markers with the output held
+    floor = partners[-1].time
+    for _ in range(4):
+        floor = (floor + step) & TIME_MASK
+        held.append(marker_item(floor))
+    held.append(Pause(200))
+    taken = await bench.run(held, stop_after=600, ready_pattern=lambda cycle: False)
+    assert taken == len(held), f"{taken} of {len(held)} items taken with the output held"
+    dut._log.info("%d copies waiting, floor moved 4 * %#x LSB to %#x with the output held",
+                  len(openers) + len(partners), step, floor)
+
+    # Release the output and send lone singles after the new floor
+    later = [make_single(rng, floor + 1000 * n, link=n % 24) for n in range(1, 41)]
+    rest = [single_item(s) for s in later]
+    rest += [marker_item(later[-1].time + delay + window + 1),
+             frame_item(ITEM_CLOSE, later[-1].time + delay + window + 10)]
+    await bench.run(rest)
+
+    # Compare counters, then pairs and floor, with the model
+    # The floor check starts afresh at each marker that jumps more than 2^47 LSB.
+    items = held + rest
+    _, expected = bench.expected(items)
+    dut._log.info("model counts %s, counters %s", expected, bench.counters())
+    assert expected["DELAY_LINE_DROPS"] == 0 and expected["MULTIPLES"] == len(openers), f"weak stimulus: {expected}"
+    assert bench.counters() == expected, f"counters {bench.counters()}, expected {expected}"
+    markers = [(position, o["event_time"]) for position, o in enumerate(bench.outputs) if o["kind"] == ITEM_MARKER]
+    jumps = [position for (position, time), (_, before) in zip(markers[1:], markers)
+             if ((time - before) & TIME_MASK) > HALF_RANGE]
+    bench.check(items, restart=jumps)

@@ -44,7 +44,11 @@ DEFAULT_TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_copies_through_floor_steps": "copies still undecided when the floor has moved 2^47 LSB or more past them "
+                                       "read as open and keep their place in the line, so copies of later singles "
+                                       "are dropped",
+}
 
 SHORT_LINE_TESTS = [
     "test_delay_line_full",
@@ -53,6 +57,7 @@ SHORT_LINE_TESTS = [
     "test_line_floor_passes_all",
     "test_window_edge",
     "test_buffer_overflow",
+    "test_copies_through_floor_steps",
 ]
 
 SMALL_WINDOW_TESTS = [
