@@ -34,6 +34,9 @@ same. The 24-link build runs without coverage, so its folder only records the re
 
 Every test file named below lies in ``dv/tests/<unit>/``. A unit's tests are named as
 ``<file>::<test>``. A cover point is named as ``<module>.<cover>``, and a module holds each cover name only once.
+A unit test that fails for a known reason is listed with that reason in the ``KNOWN_ISSUES`` of its pytest wrapper.
+It runs in a simulation of its own and is reported as an expected failure, so the other tests of its bench still
+have to pass.
 
 Customer corner cases
 =====================
@@ -290,6 +293,20 @@ Features and error cases
        skipping a stored time once the floor has moved 2^46 LSB past it
      - none
      - ``reorder_tests.py::test_heartbeats_through_stall``, ``coinc_tests.py::test_floor_through_output_stall``
+   * - A single held on the output while heartbeats move the newest time 2^47 LSB or more past it, then singles
+       after the stall (known issue)
+     - none
+     - ``reorder_tests.py::test_single_held_through_stall``
+   * - A group still open while markers move the floor 2^47 LSB or more past it with the output held (known issue)
+     - none
+     - ``coinc_tests.py::test_group_open_through_output_stall``
+   * - Undecided copies passed by 2^47 LSB or more of floor steps in back-to-back markers with the output held, then
+       singles after the stall (known issue)
+     - none
+     - ``delay_tests.py::test_copies_through_floor_steps`` (64-entry line)
+   * - Both input floors moved 2^47 LSB or more past the last record marker with the record output held (known issue)
+     - none
+     - ``lor_tests.py::test_floor_through_record_stall``
    * - Backpressure and stalls
      - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,
