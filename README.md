@@ -107,7 +107,7 @@ Simulation, proofs and CI:
 | Top-level tests, link receive and time extension, 4 links | 27 of 27 pass: packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
 | Top-level tests, calibration and bank swap, 4 links | 18 of 18 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
-| Top-level tests, merge and frame gate, 4 links | 8 of 8 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, and a merge floor ahead of the time base, each checked against the model | `make test` (`dv/tests/top/test_top_merge.py`) |
+| Top-level tests, merge and frame gate, 4 links | 10 of 10 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, and one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, each checked against the model with assertions on; the two time base step tests also pass at 24 links and on the shallow 4-link build | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
 | Top-level tests, window engines, 4 links | 11 of 11 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, and sector tables with their rows at or above the link count, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
 | Top-level tests, LOR and TOF binning, 4 links | 7 of 7 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, span tables with every ring difference, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
 | Top-level tests, histogram cache and its master, 4 links | 14 of 14 pass: back-to-back increments, saturation while MSHRs merge, the limit of 32 MSHRs, two frames on one base, memory stalls, bases above 4 GiB, error responses, reads behind write-backs, frame done after the last write response, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
@@ -128,10 +128,10 @@ Simulation, proofs and CI:
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
 | Randoms chi-square, 24 links | 257.0 over the 276 sector pairs, between the 0.1% and 99.9% points (209.1 and 354.3); mean z by sector difference within +-0.95 | `make test` (`test_top24.py`, test_randoms_24_chi_square) |
 | Randoms, 24 links, 800,000 cycles (2.08 ms), seed 59 | 38,989 delayed pairs of different sectors against 39,284 expected (142 per sector pair), total at z -1.27; 0 pairs beyond 3 sigma (0.71 by chance), 5 beyond 2 sigma (12.0 by chance); chi-square 243.9 (points 209.1 and 354.3); largest mean z by sector difference +2.60 times the root of its pairs (difference 18, bound 4.09), difference 15 at -0.25; list mode equal to the model | `make randoms` |
-| Unit and top-level tests | 427 pass and 1 listed known issue, in 16.2 minutes with 6 test workers on 8 cores, coverage on, every 4-link top-level test on one shared build, beside the full 24-link synthesis, the end of a gate-level run and a layout placement | `make test` |
+| Unit and top-level tests | 443 pass and 5 listed known issues, in 10.6 minutes with 6 test workers on 8 cores, coverage on, every 4-link top-level test on one shared build, beside a layout's detailed route | `make test` |
 | Mutants | 57 rows: 49 killed, 2 equivalent (M40 and M54, with their reasons), 1 waived with its reason, and 5 gone after their lines were rewritten, each replaced by a new row | `make mutants` |
-| Coverage | lines 99.7%, branches 99.2%, 158 of 158 cover points hit | `make test coverage` |
-| CI | 19.9 minutes on 8 cores from a clean clone with an empty HOME and the default 6 test and mutant workers, beside the full 24-link synthesis, the end of a gate-level run and a layout placement (lint 1.3 minutes, elab 1.1, formal 7.7 and tests 16.2 side by side, then mutants 3.6 and coverage 0.2); not measured on an idle machine since the top-level tests share one build | `.ci/run` (`make ci`) |
+| Coverage | lines 99.7%, branches 99.0%, 162 of 162 cover points hit | `make test coverage` |
+| CI | 12.3 minutes on 8 cores from a clean clone with an empty HOME and the default 6 test and mutant workers, beside a layout's detailed route (lint 1.0 minutes, elab 0.9, formal 4.8 and tests 10.6 side by side, then mutants 1.7 and coverage 0.1); not measured on an idle machine | `.ci/run` (`make ci`) |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through 2-entry lane FIFOs, tree and gate, 4 links, lane enables constant | proved unbounded (k-induction, depth 2, bitwuzla, 17 s, 35 s and 68 s); bounded 10 cycles without the helper invariants | `make formal` (`merge/tree`, `merge/fifo_tree`, `merge/full`, `merge/bmc`, `merge/tree_bmc`) |
 | Merge lane flush, lane enables changing, 4 links | conservation and lane order through the tree proved unbounded (k-induction, 12 s); `bx_merge` with its 32-entry lane FIFOs, key order and node order once settled and lane promises bounded 12 cycles (136 s), and 15 cycles in 18 minutes (not run since the node order checks were added) | `make formal` (`merge/flush_tree`, `merge/flush`), `make formal-long` |
@@ -158,6 +158,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Full 24-link bx_top, hierarchical synthesis (earlier candidate 75dea04, not run again on the candidate, whose 24 bx_link_rx time stages differ) | 1,774,990 cells including 616 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 54 fakeregfile_64x64), 196,878 flops, 1,848,442 um2 with the macros; 1 h 46 min and 5.3 GB in Yosys, then 28 minutes of timing | `make synth` |
 | Full 24-link bx_top, setup at WC before placement (earlier candidate 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
 | Layout, bx_link_rx at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 8,959 cells, 2 macros, 1,750 um2; setup +765 ps at WC and +1,008 ps at BC, hold +40 ps at WC and +12 ps at BC; clock latency at the flops 195 to 219 ps; 18 minutes on 4 cores, 4.1 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_reorder at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 29,713 cells, 4,026 um2; setup +197 ps at WC (`out_ready_i` to the `counters_o` flops, on the lane ready chain) and +440 ps at BC, hold +49 ps at WC and +18 ps at BC; clock latency at the flops 252 to 277 ps; 64 minutes on 2 and then 3 cores beside the whole-block placement, detailed routing peaked at 10.2 GB | `make pnr` (`syn/pnr.sh bx_reorder DEFAULT`) |
 | Layout, bx_lmode at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 33,082 cells, 8 macros, 5,737 um2; setup +291 ps at WC (`axi_rsp_i` to `dump_beat_ready_o`, port to port) and +408 ps at BC, hold +50 ps at WC and +17 ps at BC; clock latency at the flops 344 to 362 ps; 56 minutes on 2 and then 4 cores beside the whole-block placement, detailed routing peaked at 11.6 GB | `make pnr` (`syn/pnr.sh bx_lmode DEFAULT`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 1e2c0e7) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
 | 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (release candidate 1e2c0e7) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints, and 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps from the port to the lane). Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC (705 failing endpoints, 59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route | `make top-timing` |
@@ -249,7 +250,7 @@ macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
-| `make pnr` has passed on the release candidate 1e2c0e7, with the port budgets, for bx_link_rx and bx_lmode only (REORDER_PLACEHOLDER), so release 1.0 is not marked. bx_calib, bx_lor, bx_ctrl, bx_coinc, bx_delay, bx_hist, bx_merge and bx_stats have no layout against the budgets | Every unit was synthesized and timed against the budgets at its layout build with no failing path (`syn/synth.sh`, table above). The layouts of 75dea04 (bx_ctrl and bx_merge at the 4-link build, bx_coinc and bx_hist at the shallow build, bx_link_rx at the default build) passed against the former budget of 780 ps on every port, which did not bound the paths between units, and count no longer. Detailed routes run one at a time (bx_ctrl needed 14.4 GB and bx_hist 11.8 GB), and the whole-block placement of `make top-timing` took most of the memory beside them. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
+| `make pnr` has passed on the release candidate 1e2c0e7, with the port budgets, for bx_link_rx, bx_lmode and bx_reorder only, so release 1.0 is not marked. bx_calib, bx_lor, bx_ctrl, bx_coinc, bx_delay, bx_hist, bx_merge and bx_stats have no layout against the budgets | Every unit was synthesized and timed against the budgets at its layout build with no failing path (`syn/synth.sh`, table above). The layouts of 75dea04 (bx_ctrl and bx_merge at the 4-link build, bx_coinc and bx_hist at the shallow build, bx_link_rx at the default build) passed against the former budget of 780 ps on every port, which did not bound the paths between units, and count no longer. Detailed routes run one at a time (bx_ctrl needed 14.4 GB and bx_hist 11.8 GB), and the whole-block placement of `make top-timing` took most of the memory beside them. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the path from the lane floor of bx_reorder to the table macro `ce_in` of bx_calib fails setup at WC by up to 227 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`) | bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,804 ps its port budget leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In the top the flow's macro placer spreads the table macros that the unit layout places by hand (`syn/calib_macros.tcl`), and the path is 23 cells deep at synthesis |
 | The placed 4-link bx_top (`make top-timing`) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib path above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside units, among them the worst, are not named by the report. Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | This is the first placement of the whole 4-link block, run once. The wire from the `timebase_i` pins to those lanes takes 539 to 637 ps inside the block, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for, so the block pins must be placed near the lanes or `timebase_i` registered once more inside the block. The run has no timing repair before placement and no hold repair, which the flow makes after clock tree synthesis, and the bx_merge macros need 50 ps of hold where the port budget assumes 20 ps. The 21 paths inside units were not traced, because that takes another run of 1 h 44 min |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
