@@ -159,6 +159,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Full 24-link bx_top, setup at WC before placement (earlier candidate 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
 | Layout, bx_link_rx at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 8,959 cells, 2 macros, 1,750 um2; setup +765 ps at WC and +1,008 ps at BC, hold +40 ps at WC and +12 ps at BC; clock latency at the flops 195 to 219 ps; 18 minutes on 4 cores, 4.1 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
 | Layout, bx_reorder at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 29,713 cells, 4,026 um2; setup +197 ps at WC (`out_ready_i` to the `counters_o` flops, on the lane ready chain) and +440 ps at BC, hold +49 ps at WC and +18 ps at BC; clock latency at the flops 252 to 277 ps; 64 minutes on 2 and then 3 cores beside the whole-block placement, detailed routing peaked at 10.2 GB | `make pnr` (`syn/pnr.sh bx_reorder DEFAULT`) |
+| Layout, bx_coinc at the shallow build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 14,234 cells, 1,900 um2; setup +509 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +608 ps at BC, hold +39 ps at WC and +18 ps at BC; clock latency at the flops 191 to 217 ps; 18 minutes on 6 cores, 6.2 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | Layout, bx_lmode at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 33,082 cells, 8 macros, 5,737 um2; setup +291 ps at WC (`axi_rsp_i` to `dump_beat_ready_o`, port to port) and +408 ps at BC, hold +50 ps at WC and +17 ps at BC; clock latency at the flops 344 to 362 ps; 56 minutes on 2 and then 4 cores beside the whole-block placement, detailed routing peaked at 11.6 GB | `make pnr` (`syn/pnr.sh bx_lmode DEFAULT`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 1e2c0e7) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
 | 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (release candidate 1e2c0e7) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints, and 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps from the port to the lane). Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC (705 failing endpoints, 59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route | `make top-timing` |
@@ -250,7 +251,7 @@ macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
-| `make pnr` has passed on the release candidate 1e2c0e7, with the port budgets, for bx_link_rx, bx_lmode and bx_reorder only, so release 1.0 is not marked. bx_calib, bx_lor, bx_ctrl, bx_coinc, bx_delay, bx_hist, bx_merge and bx_stats have no layout against the budgets | Every unit was synthesized and timed against the budgets at its layout build with no failing path (`syn/synth.sh`, table above). The layouts of 75dea04 (bx_ctrl and bx_merge at the 4-link build, bx_coinc and bx_hist at the shallow build, bx_link_rx at the default build) passed against the former budget of 780 ps on every port, which did not bound the paths between units, and count no longer. Detailed routes run one at a time (bx_ctrl needed 14.4 GB and bx_hist 11.8 GB), and the whole-block placement of `make top-timing` took most of the memory beside them. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
+| `make pnr` has passed on the release candidate 1e2c0e7, with the port budgets, for bx_link_rx, bx_lmode, bx_reorder and bx_coinc (shallow build) only, so release 1.0 is not marked. bx_calib, bx_lor, bx_ctrl, bx_delay, bx_hist, bx_merge and bx_stats have no layout against the budgets | Every unit was synthesized and timed against the budgets at its layout build with no failing path (`syn/synth.sh`, table above). The layouts of 75dea04 (bx_ctrl and bx_merge at the 4-link build, bx_hist at the shallow build) passed against the former budget of 780 ps on every port, which did not bound the paths between units, and count no longer. Detailed routes run one at a time (bx_ctrl needed 14.4 GB and bx_hist 11.8 GB), and the whole-block placement of `make top-timing` took most of the memory beside them. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the path from the lane floor of bx_reorder to the table macro `ce_in` of bx_calib fails setup at WC by up to 227 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`) | bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,804 ps its port budget leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In the top the flow's macro placer spreads the table macros that the unit layout places by hand (`syn/calib_macros.tcl`), and the path is 23 cells deep at synthesis |
 | The placed 4-link bx_top (`make top-timing`) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib path above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside units, among them the worst, are not named by the report. Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | This is the first placement of the whole 4-link block, run once. The wire from the `timebase_i` pins to those lanes takes 539 to 637 ps inside the block, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for, so the block pins must be placed near the lanes or `timebase_i` registered once more inside the block. The run has no timing repair before placement and no hold repair, which the flow makes after clock tree synthesis, and the bx_merge macros need 50 ps of hold where the port budget assumes 20 ps. The 21 paths inside units were not traced, because that takes another run of 1 h 44 min |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
