@@ -12,6 +12,7 @@ from lane_model import (DEPTH, HALF, ITEM_MARKER, ITEM_SINGLE, KIND_NAMES, Reord
 HORIZON = 10240
 DISORDER = 8000
 CYCLE_LSB = 326
+STALL_STEP = 5 << 43
 COUNTER_LATE, COUNTER_OVERFLOW, COUNTER_RELEASED = 0, 1, 2
 
 
@@ -172,17 +173,55 @@ def random_lane(rng, start, count, tag_base=0):
     return items, times
 
 
-async def feed_and_check(bench, items, model, expect_late=(), expect_overflows=0):
-    start = len(bench.outputs)
+def queue_items(bench, model, items, held=False):
+    """Push items to the lane and the model, and with held, check that the model holds every single."""
     for kind, time, tag in items:
         bench.push(kind, time, tag)
         if kind == ITEM_SINGLE:
-            model.single(time, tag)
+            outcome = model.single(time, tag)
+            assert not held or outcome == "held", f"stimulus error: model says {outcome} for single {tag}"
         else:
             model.beat(time)
+
+
+async def feed_and_check(bench, items, model):
+    start = len(bench.outputs)
+    queue_items(bench, model, items)
     await bench.drain()
     bench.check_stream(start)
     return start
+
+
+async def settled_lane(dut, timebase, seed):
+    """Start a lane and release one single ahead of a heartbeat, which is returned."""
+    bench = Bench(dut, timebase=timebase, ready_rate=1.0, seed=seed)
+    await bench.start()
+    model = model_for(bench)
+    base = bench.reset_time
+    beat = wrap(base + 50000)
+    await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_MARKER, beat, 0)], model)
+    return bench, model, beat
+
+
+async def beats_under_held_output(bench, model, beat, count):
+    """Hold the output while count heartbeats step the newest time forward, and return the last one."""
+    held_from = len(bench.outputs)
+    bench.ready_rate = 0.0
+    for _ in range(count):
+        beat = wrap(beat + STALL_STEP)
+        queue_items(bench, model, [(ITEM_MARKER, beat, 0)])
+    await bench.run(40)
+    assert len(bench.outputs) == held_from, "an item left while the output was held"
+    return beat
+
+
+def check_against_model(bench, model):
+    """Compare the singles out and the counters with the model."""
+    got = bench.singles_out()
+    assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
+    expected = [len(model.late), model.overflows, len(model.released)]
+    assert bench.counters() == expected, f"counters {bench.counters()}, model {expected}"
+    return got
 
 
 @cocotb.test()
@@ -195,16 +234,8 @@ async def test_random_disorder(dut):
     rng = random.Random(5)
     items, times = random_lane(rng, bench.reset_time + 4000, 3000)
     dut._log.info("feeding %d items", len(items))
-    for kind, time, tag in items:
-        bench.push(kind, time, tag)
-        if kind == ITEM_SINGLE:
-            outcome = model.single(time, tag)
-            assert outcome == "held", f"stimulus error: model says {outcome} for {tag}"
-        else:
-            model.beat(time)
-    flush = wrap(max(times) + 4 * HORIZON)
-    bench.push(ITEM_MARKER, flush)
-    model.beat(flush)
+    queue_items(bench, model, items, held=True)
+    queue_items(bench, model, [(ITEM_MARKER, wrap(max(times) + 4 * HORIZON), 0)])
     await bench.drain()
     bench.check_stream()
 
@@ -250,9 +281,7 @@ async def test_late_singles(dut):
     assert [tag for _, tag in bench.singles_out()] == [1, 2], "held single left early or late single sent"
 
     # Releasing the kept single, then a single below it is late
-    release = wrap(floor + HORIZON + 1)
-    bench.push(ITEM_MARKER, release)
-    model.beat(release)
+    queue_items(bench, model, [(ITEM_MARKER, wrap(floor + HORIZON + 1), 0)])
     await bench.drain()
     assert [tag for _, tag in bench.singles_out()] == [1, 2, 11]
     bench.push(ITEM_SINGLE, floor, 13)
@@ -286,16 +315,11 @@ async def test_overflow(dut):
 
     # Output stalled: a full buffer holds the input instead of losing singles
     bench.ready_rate = 0.0
-    extra = [(ITEM_SINGLE, base + 50 + 200 * i, 100 + i) for i in range(6)]
-    for kind, time, tag in extra:
-        bench.push(kind, time, tag)
-        model.single(time, tag)
+    queue_items(bench, model, [(ITEM_SINGLE, base + 50 + 200 * i, 100 + i) for i in range(6)])
     await bench.run(60)
     assert bench.in_ready_low > 0, "in_ready never fell with a full buffer and a stalled output"
     bench.ready_rate = 0.6
-    flush = wrap(base + 100000)
-    bench.push(ITEM_MARKER, flush)
-    model.beat(flush)
+    queue_items(bench, model, [(ITEM_MARKER, wrap(base + 100000), 0)])
     await bench.drain()
     bench.check_stream()
     assert bench.singles_out() == [(t, tag) for t, tag in model.released], "overflow order differs from model"
@@ -320,15 +344,8 @@ async def test_reset_mid_traffic(dut):
     reset_time = bench.next_reset_time(2)
     model = ReorderModel(reset_time, HORIZON)
     items, times = random_lane(rng, reset_time + 500, 300, tag_base=1000)
-    for kind, time, tag in items:
-        bench.push(kind, time, tag)
-        if kind == ITEM_SINGLE:
-            assert model.single(time, tag) == "held"
-        else:
-            model.beat(time)
-    flush = wrap(max(times) + 3 * HORIZON)
-    bench.push(ITEM_MARKER, flush)
-    model.beat(flush)
+    queue_items(bench, model, items, held=True)
+    queue_items(bench, model, [(ITEM_MARKER, wrap(max(times) + 3 * HORIZON), 0)])
     bench.outputs.clear()
     bench.accepted.clear()
     bench.floors.clear()
@@ -434,12 +451,9 @@ async def test_disable_drops_offer(dut):
 
     # Send singles after the enable and move the newest time past all of them
     bench.ready_rate = 1.0
-    for index in range(4):
-        t = enable_time - HORIZON + 100 + 50 * index
-        bench.push(ITEM_SINGLE, t, index)
-        model.single(t, index)
-    bench.push(ITEM_MARKER, enable_time + 5000)
-    model.beat(enable_time + 5000)
+    items = [(ITEM_SINGLE, enable_time - HORIZON + 100 + 50 * index, index) for index in range(4)]
+    items.append((ITEM_MARKER, enable_time + 5000, 0))
+    queue_items(bench, model, items)
     await bench.drain()
     bench.check_stream()
     first = bench.outputs[0]
@@ -454,14 +468,8 @@ async def test_disable_drops_offer(dut):
 @cocotb.test()
 async def test_late_behind_newest(dut):
     """A single that arrives right after the item that moved T and precedes the new T - HORIZON is late."""
-    bench = Bench(dut, timebase=0x3000_0000_0000, ready_rate=1.0, seed=19)
-    await bench.start()
-    model = model_for(bench)
-    base = bench.reset_time
-
     # Settle the lane with one single released and the floor at a heartbeat less HORIZON
-    beat = wrap(base + 50000)
-    await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_MARKER, beat, 0)], model)
+    bench, model, beat = await settled_lane(dut, 0x3000_0000_0000, seed=19)
     assert bench.outputs[-1][1:3] == (ITEM_MARKER, wrap(beat - HORIZON)), f"floor not sent: {bench.outputs[-1]}"
 
     # A heartbeat, then in the next cycle a single below its T - HORIZON and above the floor sent
@@ -482,43 +490,25 @@ async def test_late_behind_newest(dut):
     assert model.late == [2, 4], f"stimulus error: model late {model.late}"
 
     # Release everything and compare with the model
-    flush = wrap(newest + 4 * HORIZON)
-    bench.push(ITEM_MARKER, flush)
-    model.beat(flush)
+    queue_items(bench, model, [(ITEM_MARKER, wrap(newest + 4 * HORIZON), 0)])
     await bench.drain()
     bench.check_stream(start)
-    got = bench.singles_out()
-    assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
-    assert bench.counters() == [len(model.late), model.overflows, len(model.released)], (
-        f"counters {bench.counters()}, model {[len(model.late), model.overflows, len(model.released)]}")
+    got = check_against_model(bench, model)
     bench.log.info("%d singles released and %d late, as the model gives", len(got), len(model.late))
 
 
 @cocotb.test()
 async def test_heartbeats_through_stall(dut):
     """Heartbeats move the floor more than 2^47 LSB in steps of 5 * 2^43 while the output is held, then the lane goes on."""
-    bench = Bench(dut, timebase=0x2000_0000_0000, ready_rate=1.0, seed=20)
-    await bench.start()
-    model = model_for(bench)
-    base = bench.reset_time
-    step = 5 << 43
-
     # Settle the lane with one single released
-    beat = wrap(base + 50000)
-    await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_MARKER, beat, 0)], model)
+    bench, model, beat = await settled_lane(dut, 0x2000_0000_0000, seed=20)
     held_from = len(bench.outputs)
 
     # Hold the output while seven heartbeats step the newest time forward
-    bench.ready_rate = 0.0
-    for _ in range(7):
-        beat = wrap(beat + step)
-        bench.push(ITEM_MARKER, beat)
-        model.beat(beat)
-    await bench.run(40)
-    assert len(bench.outputs) == held_from, "an item left while the output was held"
+    beat = await beats_under_held_output(bench, model, beat, 7)
     assert bench.floors[bench.cycle] == model.floor, (
         f"floor {bench.floors[bench.cycle]:#x} under the held output, model {model.floor:#x}")
-    bench.log.info("floor moved 7 * %#x LSB with the output held, to %#x", step, model.floor)
+    bench.log.info("floor moved 7 * %#x LSB with the output held, to %#x", STALL_STEP, model.floor)
 
     # Release the output: the item on offer leaves, then the floor the model gives
     bench.ready_rate = 1.0
@@ -536,9 +526,9 @@ async def test_heartbeats_through_stall(dut):
              (ITEM_MARKER, wrap(newest + 4 * HORIZON), 0)]
     await feed_and_check(bench, items, model)
     bench.check_stream(start)
-    got = bench.singles_out()
-    assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
-    assert bench.counters() == [0, 0, len(model.released)], f"counters {bench.counters()}"
+    got = check_against_model(bench, model)
+    assert not model.late and not model.overflows, (
+        f"stimulus error: model late {model.late}, {model.overflows} overflows")
     bench.log.info("%d singles released in order after the stall", len(got))
 
 
@@ -546,31 +536,16 @@ async def test_heartbeats_through_stall(dut):
 async def test_single_held_through_stall(dut):
     """A single waits on the held output while four heartbeats move the newest time 1.25 * 2^47 LSB, and singles
     sent just after the last heartbeat are released once the output is free."""
-    bench = Bench(dut, timebase=0x2000_0000_0000, ready_rate=1.0, seed=21)
-    await bench.start()
-    model = model_for(bench)
-    base = bench.reset_time
-    step = 5 << 43
-
     # Settle the lane with one single released
-    beat = wrap(base + 50000)
-    await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_MARKER, beat, 0)], model)
-    held_from = len(bench.outputs)
+    bench, model, beat = await settled_lane(dut, 0x2000_0000_0000, seed=21)
 
     # Hold the output and send a single that the first heartbeat releases
-    bench.ready_rate = 0.0
     held = wrap(beat + 100)
-    bench.push(ITEM_SINGLE, held, 2)
-    assert model.single(held, 2) == "held", "stimulus error: the single is not held"
-    for _ in range(4):
-        beat = wrap(beat + step)
-        bench.push(ITEM_MARKER, beat)
-        model.beat(beat)
-    await bench.run(40)
-    assert len(bench.outputs) == held_from, "an item left while the output was held"
+    queue_items(bench, model, [(ITEM_SINGLE, held, 2)], held=True)
+    beat = await beats_under_held_output(bench, model, beat, 4)
     assert model.released[-1] == (held, 2), "stimulus error: the heartbeats do not release the held single"
     assert wrap(model.floor - held) > HALF, "stimulus error: the floor did not move 2^47 LSB past the held single"
-    bench.log.info("newest time moved 4 * %#x LSB with a single held, model floor %#x", step, model.floor)
+    bench.log.info("newest time moved 4 * %#x LSB with a single held, model floor %#x", STALL_STEP, model.floor)
 
     # Release the output
     bench.ready_rate = 1.0
@@ -580,18 +555,11 @@ async def test_single_held_through_stall(dut):
     # Send three singles just after the last heartbeat and a heartbeat that releases them
     items = [(ITEM_SINGLE, wrap(beat + 1000 * n), 20 + n) for n in range(1, 4)]
     items.append((ITEM_MARKER, wrap(beat + 4 * HORIZON), 0))
-    for kind, time, tag in items:
-        bench.push(kind, time, tag)
-        if kind == ITEM_SINGLE:
-            assert model.single(time, tag) == "held", f"stimulus error: single {tag} is not held"
-        else:
-            model.beat(time)
+    queue_items(bench, model, items, held=True)
     await bench.drain()
 
     # Compare singles and counters with the model
     got = bench.singles_out()
     bench.log.info("%d singles out, model releases %d, counters %s", len(got), len(model.released), bench.counters())
-    assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
-    assert bench.counters() == [len(model.late), model.overflows, len(model.released)], (
-        f"counters {bench.counters()}, model {[len(model.late), model.overflows, len(model.released)]}")
+    check_against_model(bench, model)
     bench.check_stream(start)
