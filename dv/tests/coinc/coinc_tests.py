@@ -12,6 +12,8 @@ from coinc_model import (HALF_RANGE, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SI
                          POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, Single,
                          default_acceptance, settled_markers)
 
+STALL_STEP = 5 << 43
+
 
 def random_table(rng, density=0.75):
     """Random acceptance rows, with bits below the diagonal set as well (they are ignored)."""
@@ -570,36 +572,54 @@ async def test_marker_on_window_edge(dut):
         bench.dut.counter_clear_i.value = 0
 
 
-@cocotb.test()
-async def test_floor_through_output_stall(dut):
-    """Markers step the input floor 5 * 2^43 LSB at a time, more than 2^47 LSB in all, while the output is held.
-    The engine then sends that floor and goes on pairing."""
-    bench = Bench(dut, 171)
+async def take_all_pair(dut, seed, window):
+    """Start the engine under take-all and make the two singles of a first pair."""
+    bench = Bench(dut, seed)
     await bench.start()
-    rng = random.Random(172)
-    window = 500
-    step = 5 << 43
+    rng = random.Random(seed + 1)
     bench.configure(window=window, policy=POLICY_TAKE_ALL)
     a = make_single(rng, 10_000, link=1)
     b = make_single(rng, 10_200, link=2)
-    floor = b.time + window + 1
-    first = [frame_item(ITEM_OPEN, 9000), single_item(a), single_item(b), marker_item(floor)]
-    await bench.run(first)
+    return bench, rng, a, b
 
-    # Hold the output while seven markers move the floor
+
+async def markers_under_held_output(bench, floor, count):
+    """Hold the output while count markers step the floor, and return the markers and the last floor."""
     stalled = []
-    for _ in range(7):
-        floor = (floor + step) & TIME_MASK
+    for _ in range(count):
+        floor = (floor + STALL_STEP) & TIME_MASK
         stalled.append(marker_item(floor))
     held_from = len(bench.outputs)
     taken = await bench.run(stalled, stop_after=60, ready_pattern=lambda cycle: False)
     assert taken == len(stalled), f"{taken} of {len(stalled)} markers taken with the output held"
     assert len(bench.outputs) == held_from, "an item left while the output was held"
+    return stalled, floor
 
-    # Release the output and pair two singles at the new floor
+
+def pair_past_floor(rng, floor, window):
+    """Two singles 300 and 450 LSB past the floor that pair, and the marker that ends their window."""
     c = make_single(rng, floor + 300, link=3)
     d = make_single(rng, floor + 450, link=4)
-    rest = [single_item(c), single_item(d), marker_item(d.time + window + 1), frame_item(ITEM_CLOSE, d.time + 2000)]
+    return c, d, [single_item(c), single_item(d), marker_item(d.time + window + 1)]
+
+
+@cocotb.test()
+async def test_floor_through_output_stall(dut):
+    """Markers step the input floor 5 * 2^43 LSB at a time, more than 2^47 LSB in all, while the output is held.
+    The engine then sends that floor and goes on pairing."""
+    window = 500
+    bench, rng, a, b = await take_all_pair(dut, 171, window)
+    floor = b.time + window + 1
+    first = [frame_item(ITEM_OPEN, 9000), single_item(a), single_item(b), marker_item(floor)]
+    await bench.run(first)
+
+    # Hold the output while seven markers move the floor
+    held_from = len(bench.outputs)
+    stalled, floor = await markers_under_held_output(bench, floor, 7)
+
+    # Release the output and pair two singles at the new floor
+    c, d, rest = pair_past_floor(rng, floor, window)
+    rest.append(frame_item(ITEM_CLOSE, d.time + 2000))
     await bench.run(rest)
 
     # Find the marker that carries the floor of the last held marker
@@ -619,36 +639,20 @@ async def test_floor_through_output_stall(dut):
 async def test_group_open_through_output_stall(dut):
     """A group of six singles is still open when four markers step the floor 5 * 2^43 LSB each, 1.25 * 2^47 LSB in
     all, while the output is held. Its pairs and those of the singles after the stall follow the model."""
-    bench = Bench(dut, 181)
-    await bench.start()
-    rng = random.Random(182)
     window = 500
-    step = 5 << 43
-    bench.configure(window=window, policy=POLICY_TAKE_ALL)
+    bench, rng, a, b = await take_all_pair(dut, 181, window)
 
     # Pair two singles, then leave a group of six open
-    a = make_single(rng, 10_000, link=1)
-    b = make_single(rng, 10_200, link=2)
     group = [single_item(make_single(rng, 20_000 + 40 * n, link=5 + n)) for n in range(6)]
     first = [frame_item(ITEM_OPEN, 9000), single_item(a), single_item(b)] + group
     await bench.run(first)
 
     # Hold the output while four markers move the floor
-    floor = group[-1].single.time
-    stalled = []
-    for _ in range(4):
-        floor = (floor + step) & TIME_MASK
-        stalled.append(marker_item(floor))
-    held_from = len(bench.outputs)
-    taken = await bench.run(stalled, stop_after=60, ready_pattern=lambda cycle: False)
-    assert taken == len(stalled), f"{taken} of {len(stalled)} markers taken with the output held"
-    assert len(bench.outputs) == held_from, "an item left while the output was held"
-    dut._log.info("floor moved 4 * %#x LSB to %#x with the output held", step, floor)
+    stalled, floor = await markers_under_held_output(bench, group[-1].single.time, 4)
+    dut._log.info("floor moved 4 * %#x LSB to %#x with the output held", STALL_STEP, floor)
 
     # Release the output, pair two singles at the new floor and send lone singles
-    c = make_single(rng, floor + 300, link=3)
-    d = make_single(rng, floor + 450, link=4)
-    rest = [single_item(c), single_item(d), marker_item(d.time + window + 1)]
+    _, d, rest = pair_past_floor(rng, floor, window)
     rest += [single_item(make_single(rng, d.time + 1000 + 600 * n, link=n % 24)) for n in range(40)]
     rest.append(frame_item(ITEM_CLOSE, d.time + 1000 + 600 * 40))
     await bench.run(rest)
