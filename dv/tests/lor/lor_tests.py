@@ -337,6 +337,16 @@ async def run_frame(bench, geo, prompt_items, delayed_items, origin, label, skip
                    drops["radial"], markers)
 
 
+async def loaded_bench(dut, seed):
+    """Start a bench on a random geometry with both tables loaded."""
+    bench = Bench(dut, seed)
+    await bench.start()
+    geo = random_geometry(bench.rng)
+    bench.set_geometry(geo)
+    await bench.load_tables(geo)
+    return bench, geo
+
+
 @cocotb.test()
 async def test_tables(dut):
     """Host writes and reads of both tables, starting in the first cycle after reset."""
@@ -420,12 +430,8 @@ async def test_tof_edges(dut):
 @cocotb.test()
 async def test_interleave(dut):
     """Prompt and delayed interleaving with equal times and sparse markers."""
-    bench = Bench(dut, 44)
+    bench, geo = await loaded_bench(dut, 44)
     rng = bench.rng
-    await bench.start()
-    geo = random_geometry(rng)
-    bench.set_geometry(geo)
-    await bench.load_tables(geo)
     for round_index in range(4):
         bench.prompt_rate = rng.choice([1.0, 0.2, 0.6])
         bench.delayed_rate = rng.choice([1.0, 0.2, 0.6])
@@ -438,12 +444,8 @@ async def test_interleave(dut):
 @cocotb.test()
 async def test_backpressure(dut):
     """Long stalls on each output alone, then on both, with drops and host reads during traffic."""
-    bench = Bench(dut, 55)
+    bench, geo = await loaded_bench(dut, 55)
     rng = bench.rng
-    await bench.start()
-    geo = random_geometry(rng)
-    bench.set_geometry(geo)
-    await bench.load_tables(geo)
     patterns = {
         "bin stalled": (lambda c: (c // 200) % 2 == 1 or rng.random() < 0.1, lambda c: True),
         "record stalled": (lambda c: True, lambda c: (c // 150) % 3 == 0),
@@ -481,12 +483,8 @@ async def test_backpressure(dut):
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """Reset during a busy frame, then a clean frame from the first cycle after reset."""
-    bench = Bench(dut, 66)
+    bench, geo = await loaded_bench(dut, 66)
     rng = bench.rng
-    await bench.start()
-    geo = random_geometry(rng)
-    bench.set_geometry(geo)
-    await bench.load_tables(geo)
     bench.bin_ready = lambda c: rng.random() < 0.5
     start = rng.getrandbits(48)
     bench.prompt_queue.extend(i.packed(PROMPT) for i in make_stream(rng, geo, start, 300, 5))
@@ -520,12 +518,8 @@ async def test_reset_mid_traffic(dut):
 @cocotb.test()
 async def test_throughput(dut):
     """One pair per cycle from a full prompt input to always-ready outputs."""
-    bench = Bench(dut, 77)
+    bench, geo = await loaded_bench(dut, 77)
     rng = bench.rng
-    await bench.start()
-    geo = random_geometry(rng)
-    bench.set_geometry(geo)
-    await bench.load_tables(geo)
     start = rng.getrandbits(48)
     prompt = make_stream(rng, geo, start, 400, 2, marker_rate=0.0)
     bench.prompt_accepts.clear()
@@ -707,12 +701,7 @@ def merged_floor(prompt_items, delayed_items, origin):
 async def test_floor_through_record_stall(dut):
     """Both inputs step their floors while the record output is held, by 5 * 2^43 LSB four times at the end, and the
     record stream then carries the merged floor."""
-    bench = Bench(dut, 111)
-    rng = bench.rng
-    await bench.start()
-    geo = random_geometry(rng)
-    bench.set_geometry(geo)
-    await bench.load_tables(geo)
+    bench, geo = await loaded_bench(dut, 111)
     start = 0x1000_0000
     step = 5 << 43
 
