@@ -764,6 +764,18 @@ async def test_synthetic_heartbeat_meets_item(dut):
 
 # Epoch packets
 
+def late_in_epoch(epoch, offset):
+    """Time base offset LSB into the second half of the epoch."""
+    return (epoch << 36) + (1 << 35) + offset
+
+
+async def epoch_bench(dut, seed, timebase, **options):
+    """Start a bench, with an empty list for the true times of the singles it is sent."""
+    bench = LinkRxBench(dut, seed=seed, timebase=timebase, **options)
+    await bench.start()
+    return bench, []
+
+
 def singles_sent(bench, times, sent):
     """A good singles packet at the given true times, which are added to sent."""
     sent.extend(time & MASK48 for time in times)
@@ -781,6 +793,13 @@ def check_true_times(bench, sent):
     assert observed == sent, f"extended times {[hex(t) for t in observed]}, sent {[hex(t) for t in sent]}"
     time_errors = bench.read_counters()[TIME_ERRORS]
     assert time_errors == 0, f"TIME_ERRORS {time_errors}, expected 0"
+
+
+async def run_epoch_cases(dut, bench, sent, cases):
+    """Run the cases, check the true times of the singles sent, and expect no time error or error event."""
+    counters = await run_cases(dut, bench, cases)
+    check_true_times(bench, sent)
+    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
 
 
 def watch_leaving(dut):
@@ -813,17 +832,11 @@ def single_right_after_epoch(leaving, stalled=False):
 async def test_epoch_late_in_epoch(dut):
     """An epoch packet sent in the second half of its epoch, followed at once by five singles just behind the
     time base."""
-    epoch = 0x5D2
-    bench = LinkRxBench(dut, seed=27, timebase=(epoch << 36) + (1 << 35) + 1_500_000)
-    await bench.start()
-    sent = []
-    cases = [
+    bench, sent = await epoch_bench(dut, 27, late_in_epoch(0x5D2, 1_500_000))
+    await run_epoch_cases(dut, bench, sent, [
         ("epoch of the time base", bench.epoch_packet),
         ("five singles behind the time base", lambda: singles_behind(bench, 5, sent)),
-    ]
-    counters = await run_cases(dut, bench, cases)
-    check_true_times(bench, sent)
-    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+    ])
 
 
 @cocotb.test(**TIMEOUT)
@@ -831,19 +844,14 @@ async def test_epoch_after_reference(dut):
     """An epoch packet for the epoch after the reference's, then singles on both sides of the boundary."""
     epoch = 0x2E4
     boundary = (epoch + 1) << 36
-    bench = LinkRxBench(dut, seed=28, timebase=boundary + 3_000)
-    await bench.start()
-    sent = []
-    cases = [
+    bench, sent = await epoch_bench(dut, 28, boundary + 3_000)
+    await run_epoch_cases(dut, bench, sent, [
         ("single before the boundary", lambda: singles_sent(bench, [boundary - 20_000], sent)),
         ("epoch after the reference", lambda: bench.epoch_packet(epoch + 1)),
         ("singles on both sides of the boundary",
          lambda: singles_sent(bench, [boundary - 10_000, boundary - 1, boundary, boundary + 1_000], sent)),
         ("singles behind the time base", lambda: singles_behind(bench, 3, sent)),
-    ]
-    counters = await run_cases(dut, bench, cases)
-    check_true_times(bench, sent)
-    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+    ])
 
 
 @cocotb.test(**TIMEOUT)
@@ -852,30 +860,22 @@ async def test_epoch_before_reference(dut):
     and after the boundary keep their times."""
     epoch = 0x9A0
     boundary = (epoch + 1) << 36
-    bench = LinkRxBench(dut, seed=29, timebase=boundary + 2_000)
-    await bench.start()
-    sent = []
-    cases = [
+    bench, sent = await epoch_bench(dut, 29, boundary + 2_000)
+    await run_epoch_cases(dut, bench, sent, [
         ("single after the boundary", lambda: singles_sent(bench, [boundary + 500], sent)),
         ("epoch before the reference", lambda: bench.epoch_packet(epoch)),
         ("singles just before the boundary", lambda: singles_sent(bench, [boundary - 5_000, boundary - 1], sent)),
         ("singles on the boundary and after it", lambda: singles_sent(bench, [boundary, boundary + 800], sent)),
         ("singles behind the time base", lambda: singles_behind(bench, 3, sent)),
-    ]
-    counters = await run_cases(dut, bench, cases)
-    check_true_times(bench, sent)
-    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+    ])
 
 
 @cocotb.test(**TIMEOUT)
 async def test_epoch_repeated(dut):
     """The same epoch packet sent again and again in the second half of its epoch, with singles and a heartbeat
     between."""
-    epoch = 0x0C3
-    bench = LinkRxBench(dut, seed=30, timebase=(epoch << 36) + (1 << 35) + 4_000_000)
-    await bench.start()
-    sent = []
-    cases = [
+    bench, sent = await epoch_bench(dut, 30, late_in_epoch(0x0C3, 4_000_000))
+    await run_epoch_cases(dut, bench, sent, [
         ("epoch", bench.epoch_packet),
         ("same epoch", bench.epoch_packet),
         ("singles", lambda: singles_behind(bench, 4, sent)),
@@ -886,22 +886,16 @@ async def test_epoch_repeated(dut):
         ("same epoch", bench.epoch_packet),
         ("same epoch", bench.epoch_packet),
         ("singles", lambda: singles_behind(bench, 3, sent)),
-    ]
-    counters = await run_cases(dut, bench, cases)
-    check_true_times(bench, sent)
-    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
+    ])
 
 
 @cocotb.test(**TIMEOUT)
 async def test_epoch_between_heartbeats(dut):
     """An epoch packet between two heartbeats leaves time extension in the cycle before a single, because a full
     packet ahead of them holds the words back in the receive buffer."""
-    epoch = 0x7F1
-    bench = LinkRxBench(dut, seed=31, timebase=(epoch << 36) + (1 << 35) + 2_500_000)
-    await bench.start()
+    bench, sent = await epoch_bench(dut, 31, late_in_epoch(0x7F1, 2_500_000))
     leaving = watch_leaving(dut)
-    sent = []
-    cases = [
+    await run_epoch_cases(dut, bench, sent, [
         ("full singles packet", lambda: singles_sent(bench, [bench.timebase - 9_000 + 200 * i for i in range(30)],
                                                      sent)),
         ("heartbeat", lambda: bench.heartbeat_packet(bench.timebase - 2_000)),
@@ -909,11 +903,8 @@ async def test_epoch_between_heartbeats(dut):
         ("singles", lambda: singles_behind(bench, 5, sent)),
         ("heartbeat", lambda: bench.heartbeat_packet(bench.timebase - 1_000)),
         ("singles", lambda: singles_behind(bench, 3, sent)),
-    ]
-    counters = await run_cases(dut, bench, cases)
+    ])
     assert single_right_after_epoch(leaving), "no single left time extension in the cycle after the epoch"
-    check_true_times(bench, sent)
-    assert counters[TIME_ERRORS] == 0 and bench.error_events == 0
 
 
 @cocotb.test(**TIMEOUT)
@@ -921,9 +912,7 @@ async def test_epoch_while_stalled(dut):
     """A stalled lane takes an epoch packet late in its epoch and a single of its own in the next cycle, behind a
     packet of another link's singles that keeps the stall."""
     limit = 40_000
-    epoch = 0x466
-    bench = LinkRxBench(dut, seed=32, timebase=(epoch << 36) + (1 << 35) + 6_000_000, limit=limit)
-    await bench.start()
+    bench, sent = await epoch_bench(dut, 32, late_in_epoch(0x466, 6_000_000), limit=limit)
     leaving = watch_leaving(dut)
 
     # Let the lane stall
@@ -932,7 +921,6 @@ async def test_epoch_while_stalled(dut):
     dut._log.info("cycle %d: lane stalled", bench.cycle)
 
     # Queue the epoch and own singles behind 30 foreign ones
-    sent = []
     foreign = [single_at(bench, bench.timebase - 5_000 + 100 * i, link=7) for i in range(30)]
     bench.send(build_packet(TYPE_SINGLES, bench.next_sequence(), foreign))
     bench.send(bench.epoch_packet())
