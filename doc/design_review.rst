@@ -483,3 +483,89 @@ below was shown by a case run on the RTL as it was, and the tests written for it
        input before the passed copies are gone. The model counts drops by the new rule from the cycles in which the
        input takes each item.
      - ``dv/tests/delay`` test_line_floor_passes_all (64-entry line)
+
+Review of the time extension and the port budgets
+=================================================
+
+The epoch packet rule and the stalled cycle rule of Time extension were later reviewed together with Time base
+sampling, Link watchdog and Receive checks. The review used the specification, the README and this table, and not the
+RTL, the tests or the models. Each row gives a case worked through those documents, and none of them has a fix or a
+test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - ``WATCHDOG_LIMIT`` is 250,000 and a link sends singles but no heartbeats. Its last single before a time base
+       step is accepted with ``R`` and ``N`` at 2^30 while the time base is at 2^30 + 1,000. The time base then steps
+       forward by 2^47 - 500 in one cycle, which is a forward step in serial order. From then on
+       ``(timebase - N) mod 2^48`` is 2^47 + 500 or more, so the lane does not enter the stalled state and ``R`` is
+       not loaded from the time base. The module's clock follows the step, and the module sends an epoch packet with
+       ``E`` = 2^11 and then singles stamped 2^47 + 2^30 + j. Because ``(E - R[47:36]) mod 2^12`` is 2^11, ``R``
+       becomes 2^47 + 2^36 - 1. Each single then extends to 2^47 + 2^36 + 2^30 + j, one epoch above its time, fails
+       the time check, counts in ``TIME_ERRORS`` and leaves ``R`` unchanged. This lasts until the stamps reach
+       2^47 + 2^35 - 1, about 0.27 s of the link's singles. Without the epoch packet every single extends into epoch
+       0, and the loss lasts until ``(timebase - N) mod 2^48`` falls below 2^47 again, about 2^47 LSB (18.8 minutes)
+       later. A heartbeat would end it at once, but the link format does not require one.
+     - major
+     - none yet
+     - none yet
+   * - E2
+     - A lane is stalled. A packet with one single has its trailer handshake in cycle k, and the time base steps
+       forward from ``T`` to ``T`` + 2^40 between cycles k + 2 and k + 3. The single is stamped ``T`` - 100. Time base
+       sampling takes the time base of cycle k + 2 for its extension and time check, so it extends to ``T`` - 100,
+       passes and is accepted. The single is judged in cycle k + 5, and a stalled lane sets ``R`` in each cycle from
+       the time base of the cycle before, so the ``R`` it meets comes from cycle k + 3 or later. Against that ``R`` it
+       extends to ``T`` + 2^40 - 100 and counts in ``TIME_ERRORS``. The table holds only if a word is extended
+       before the word ahead of it has moved ``R``. That contradicts the rule that a single judged in the cycle after
+       an epoch packet in a stalled lane is extended against the ``R`` the epoch packet set. The cycle in which an
+       epoch packet is taken is not given either, although the stalled cycle rule depends on it.
+     - minor
+     - none yet
+     - none yet
+   * - E3
+     - ``WATCHDOG_LIMIT`` is 250,000 and ``HORIZON`` 10,240. A lane is stalled, and its link resumes with a single
+       stamped 250,000 LSB behind the time base of cycle k + 2. It passes the time check and is accepted in cycle
+       k + 5. If the last synthetic heartbeat that the lane gave its reorder buffer before this took the time base of
+       a later cycle, the lane floor (that time base less ``WATCHDOG_LIMIT``) is already past the single when it
+       arrives, and it counts in ``LATE_SINGLES``. Otherwise it is kept. Link watchdog gives the heartbeats only as
+       "at least every 16 cycles", and the table of Time base sampling has no row for them, so a testbench cannot
+       tell which outcome is right.
+     - minor
+     - none yet
+     - none yet
+   * - E4
+     - Link 0 is quiet for longer than ``WATCHDOG_LIMIT`` and enters the stalled state, so ``WATCHDOG`` is 1 and bit
+       0 of ``LINK_STALLED`` is set. The link is then disabled and enabled again and stays quiet. Link watchdog keeps
+       a lane stalled until an accepted single or heartbeat, so the bit stays set and no second stall is counted.
+       The enable also loads ``N`` from the time base, and from there a lane that is not stalled stalls again
+       ``WATCHDOG_LIMIT`` later and counts ``WATCHDOG`` 2. The specification does not say whether a disable or an
+       enable ends the stall, or what ``LINK_STALLED`` shows while the link is disabled.
+     - minor
+     - none yet
+     - none yet
+   * - E5
+     - ``R`` is 2^35 and an epoch packet carries ``E`` = 2^11. Time extension first says that ``R`` moves to the
+       nearest time whose bits 47:36 equal ``E``, which is 2^47, 2^47 - 2^35 ahead. The rule that follows gives
+       2^47 + 2^36 - 1, which is 2^47 - 2^35 + 1 behind, because ``(E - R[47:36]) mod 2^12`` is not below 2^11. A
+       model written from the first sentence and one written from the rule differ whenever ``E`` is 2^11 from the
+       epoch of ``R`` and ``R[35:0]`` is 2^35 or more.
+     - minor
+     - none yet
+     - none yet
+
+The epoch rule was also worked through with ``E`` equal to the epoch of ``R``, one after it and one before it, with
+``R`` and the module's clock early, in the middle and late in their epochs, and with singles stamped up to
+``WATCHDOG_LIMIT`` either side of the epoch boundary. The same was done for an epoch packet in a stalled cycle and for
+one followed in the next cycle by a single, at a link enable, in the first cycle after reset, for two epoch packets
+back to back, for epoch packets with a bad CRC or in a framing error, and for time base steps up to 2^47 less the lag
+of ``N``, after which the lane stalls and ``R`` follows the time base. In these cases each single within the time check
+limit extends to its own time and is accepted, because ``R`` stays within ``WATCHDOG_LIMIT`` of the time base, far
+inside the 2^35 LSB that extension allows. The stall entry, exit and re-entry cycles agree between Link watchdog and
+Time base sampling.
