@@ -488,9 +488,9 @@ Review of the time extension and the port budgets
 =================================================
 
 The epoch packet rule and the stalled cycle rule of Time extension were later reviewed together with Time base
-sampling, Link watchdog and Receive checks. The review used the specification, the README and this table, and not the
-RTL, the tests or the models. Each row gives a case worked through those documents, and none of them has a fix or a
-test yet.
+sampling, Link watchdog and Receive checks, and so were the unit port budgets of the README. The review used the
+specification, the README and this table, and not the RTL, the tests, the models or the synthesis scripts. Each row
+gives a case worked through those documents, and none of them has a fix or a test yet.
 
 .. list-table::
    :header-rows: 1
@@ -559,6 +559,34 @@ test yet.
      - minor
      - none yet
      - none yet
+   * - P1
+     - Two unit layouts that each meet their budgets do not bound the path between them, because the wire between
+       the two unit pins at the top belongs to neither. In the placed 4-link bx_top the path from ``lane_floor_o`` of
+       bx_reorder to the table macros of bx_calib has 47 ps of wire between the units. With bx_reorder using the
+       600 ps that a registered boundary leaves it and bx_calib the 1,984 ps, the path takes 2,631 ps against 2,584 ps
+       and fails by 47 ps. The block ports are the same case, where Known issues of the README gives 539 to 637 ps of
+       wire from the ``timebase_i`` pins to the lanes.
+     - major
+     - none yet
+     - none yet
+   * - P2
+     - The lane ready chain table gives bx_reorder ``out_ready_i`` to its counter flops as 1,184 ps in and 1,050 ps
+       with setup at +370 ps, and bx_calib ``out_ready_i`` to its output slice as 1,784 ps and 351 ps at +469 ps.
+       Against 2,584 ps these leave +350 ps and +449 ps. The port-to-port rows of the same table take the 20 ps of
+       clock uncertainty off, and the unit table also gives +370 ps, so the two port-to-flop rows either hide the
+       uncertainty in the path or leave it out of the slack. Both are still above 300 ps.
+     - minor
+     - none yet
+     - none yet
+   * - P3
+     - Known issues of the README give bx_calib 1,804 ps (2,584 - 780) of the path from the lane floor of bx_reorder.
+       The budget table makes ``lane_floor_o`` a registered boundary with 600 ps on the receiving input, which leaves
+       bx_calib 1,984 ps. If the bx_calib input is timed at 780 ps, the boundary adds up to 2,764 ps and 180 ps of the
+       cycle belong to neither unit. If it is timed at 600 ps, Known issues understate the bx_calib share. The README
+       lists only the driving ports of the registered boundaries, so it cannot tell which.
+     - minor
+     - none yet
+     - none yet
 
 The epoch rule was also worked through with ``E`` equal to the epoch of ``R``, one after it and one before it, with
 ``R`` and the module's clock early, in the middle and late in their epochs, and with singles stamped up to
@@ -569,3 +597,10 @@ of ``N``, after which the lane stalls and ``R`` follows the time base. In these 
 limit extends to its own time and is accepted, because ``R`` stays within ``WATCHDOG_LIMIT`` of the time base, far
 inside the 2^35 LSB that extension allows. The stall entry, exit and re-entry cycles agree between Link watchdog and
 Time base sampling.
+
+Every boundary of the budget table adds up to 2,584 ps, or to 2,684 ps where the 100 ps of an AND or OR gate of bx_top
+sits between. The lane ready chain fits. bx_merge must drive ``lane_ready_o`` by 1,084 ps, the AND gate brings it to
+bx_reorder by 1,184 ps, bx_reorder passes it on by 1,784 ps, and bx_calib has 800 ps to its output slice, of which the
+synthesized units use 184, 223 and 351 ps. The minimum delays agree, because a driver must hold its output 20 ps after
+the clock and a receiver assumes the same 20 ps, and glue only adds delay. A registered boundary leaves the driving
+flop 600 ps, which covers the 260 ps clock to output seen in bx_ctrl.
