@@ -224,6 +224,17 @@ def random_lanes(rng, base, span, singles_per_lane, marker_lanes=(), disabled=()
     return lanes
 
 
+def queue_singles(bench, model, first, spacing, end, tag_base=0):
+    """Queue three singles on every lane, spacing LSB apart from first plus the lane number, then a floor at end."""
+    for lane in range(LINKS):
+        for index in range(3):
+            t = wrap(first + spacing * index + lane)
+            tag = tag_base + lane * 10 + index
+            bench.push(lane, ITEM_SINGLE, t, tag)
+            model.single(lane, t, tag)
+        bench.push(lane, ITEM_MARKER, end)
+
+
 def load(bench, model, lanes):
     for lane, items in enumerate(lanes):
         for kind, time, tag in items:
@@ -470,12 +481,7 @@ async def test_last_item_inside_frame(dut):
     await bench.run(3)
     bench.push(last, ITEM_MARKER, base + 59000)
     await bench.run(20)
-    for lane in range(LINKS):
-        for index in range(3):
-            t = base + 60100 + 2000 * index + lane
-            bench.push(lane, ITEM_SINGLE, t, lane * 10 + index)
-            model.single(lane, t, lane * 10 + index)
-        bench.push(lane, ITEM_MARKER, base + 80000)
+    queue_singles(bench, model, base + 60100, 2000, base + 80000)
     await bench.drain()
     check_frame_stream(bench, model, start, stop, bench.outputs[first:])
     before, inside, after = model.gate(start, stop)
@@ -603,17 +609,22 @@ async def test_throughput(dut):
     assert rate > 0.95, f"merge sustained only {rate:.3f} singles per cycle"
 
 
+async def arm_at_floor(bench, base, start, stop):
+    """Arm a frame, put every lane floor at base, and return an empty model ordered from just before base."""
+    bench.arm(start, stop)
+    await bench.step()
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    return MergeModel(base - 1000)
+
+
 async def reenable_round(bench, base, gap):
     """Fill lane 0's FIFO behind a held floor, disable it for gap cycles, enable it with an earlier floor and check
     that only the singles sent after the enable are merged."""
-    model = MergeModel(base - 1000)
     start, stop = base + 100, base + 40000
-    bench.arm(start, stop)
-    await bench.step()
 
     # Hold the merge at base on lane 1 while lane 0 queues singles above it
-    for lane in range(LINKS):
-        bench.push(lane, ITEM_MARKER, base)
+    model = await arm_at_floor(bench, base, start, stop)
     for index in range(20):
         bench.push(0, ITEM_SINGLE, base + 1000 + 10 * index, 9000 + index)
     await bench.run(30)
@@ -666,17 +677,9 @@ async def quiet_past_half_range(bench, quiet):
     base = 0x0000_3000_0000
 
     # Pass singles through every lane in a first frame
-    model = MergeModel(base - 1000)
     start, stop = base + 1000, base + 20000
-    bench.arm(start, stop)
-    await bench.step()
-    for lane in range(LINKS):
-        bench.push(lane, ITEM_MARKER, base)
-        for index in range(3):
-            t = base + 2000 + 5000 * index + lane
-            bench.push(lane, ITEM_SINGLE, t, lane * 10 + index)
-            model.single(lane, t, lane * 10 + index)
-        bench.push(lane, ITEM_MARKER, base + 30000)
+    model = await arm_at_floor(bench, base, start, stop)
+    queue_singles(bench, model, base + 2000, 5000, base + 30000)
     await bench.drain()
     check_frame_stream(bench, model, start, stop, bench.outputs)
     assert len(bench.close_events) == 1, "first frame did not close"
@@ -709,12 +712,7 @@ async def quiet_past_half_range(bench, quiet):
     start, stop = wrap(now + 40000), wrap(now + 60000)
     bench.arm(start, stop)
     await bench.step()
-    for lane in range(LINKS):
-        for index in range(3):
-            t = wrap(now + 42000 + 5000 * index + lane)
-            bench.push(lane, ITEM_SINGLE, t, 8000 + lane * 10 + index)
-            model.single(lane, t, 8000 + lane * 10 + index)
-        bench.push(lane, ITEM_MARKER, now + 70000)
+    queue_singles(bench, model, now + 42000, 5000, now + 70000, tag_base=8000)
     await bench.drain()
     got = check_frame_stream(bench, model, start, stop, bench.outputs[first:])
     before, inside, after = model.gate(start, stop)
