@@ -235,6 +235,16 @@ def queue_singles(bench, model, first, spacing, end, tag_base=0):
         bench.push(lane, ITEM_MARKER, end)
 
 
+def check_second_frame(bench, model, start, stop, first):
+    """Check a second frame that holds every single queue_singles sent, from output index first on."""
+    got = check_frame_stream(bench, model, start, stop, bench.outputs[first:])
+    before, inside, after = model.gate(start, stop)
+    assert len(inside) == 3 * LINKS and not before and not after
+    assert bench.counters() == [0, 0, 0, len(inside)], f"counters {bench.counters()}, model {[0, 0, 0, len(inside)]}"
+    assert len(bench.close_events) == 2 and bench.open_levels[-1] == 0
+    return got
+
+
 def load(bench, model, lanes):
     for lane, items in enumerate(lanes):
         for kind, time, tag in items:
@@ -483,11 +493,7 @@ async def test_last_item_inside_frame(dut):
     await bench.run(20)
     queue_singles(bench, model, base + 60100, 2000, base + 80000)
     await bench.drain()
-    check_frame_stream(bench, model, start, stop, bench.outputs[first:])
-    before, inside, after = model.gate(start, stop)
-    assert len(inside) == 3 * LINKS and not before and not after
-    assert bench.counters() == [0, 0, 0, len(inside)], f"counters {bench.counters()}"
-    assert len(bench.close_events) == 2 and bench.open_levels[-1] == 0
+    check_second_frame(bench, model, start, stop, first)
 
 
 @cocotb.test()
@@ -714,11 +720,7 @@ async def quiet_past_half_range(bench, quiet):
     await bench.step()
     queue_singles(bench, model, now + 42000, 5000, now + 70000, tag_base=8000)
     await bench.drain()
-    got = check_frame_stream(bench, model, start, stop, bench.outputs[first:])
-    before, inside, after = model.gate(start, stop)
-    assert len(inside) == 3 * LINKS and not before and not after
-    assert bench.counters() == [0, 0, 0, len(inside)], f"counters {bench.counters()}, model {[0, 0, 0, len(inside)]}"
-    assert len(bench.close_events) == 2 and bench.open_levels[-1] == 0
+    got = check_second_frame(bench, model, start, stop, first)
     bench.log.info("second frame merged %d singles, %d of them from the quiet lanes", len(got),
                    sum(1 for single in got if single[1] in quiet))
 
