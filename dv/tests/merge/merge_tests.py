@@ -741,3 +741,149 @@ async def test_quiet_lanes_past_half_range(dut):
     await bench.start()
     bench.log.info("every lane quiet while the time steps past half the range")
     await quiet_past_half_range(bench, quiet=set(range(LINKS)))
+
+
+# Lane moves of 2^47 LSB or more in one item
+JUMP = (1 << 47) + (1 << 44)
+FAR_JUMP = (1 << 47) + (1 << 45)
+JUMP_END = FAR_JUMP + 60000
+
+
+def jump_lanes(base):
+    """Lane streams after a floor at base. Lanes 0 mod 4 move their floor JUMP LSB past their last single, lanes
+    3 mod 4 send a single FAR_JUMP LSB past their last one, lanes 1 mod 4 keep many singles near base and step by
+    2^46 LSB at most, and lanes 2 mod 4 step by 2^44 LSB. Every lane ends with a floor at base + JUMP_END."""
+    lanes = []
+    for lane in range(LINKS):
+        role = lane % 4
+        if role == 0:
+            times = [(ITEM_SINGLE, 2000), (ITEM_SINGLE, 6000), (ITEM_MARKER, JUMP), (ITEM_SINGLE, JUMP + 100),
+                     (ITEM_SINGLE, JUMP + 5000)]
+        elif role == 1:
+            times = [(ITEM_SINGLE, 3000 + 2000 * index) for index in range(8)]
+            for step in (1 << 46, (1 << 47) - (1 << 44), JUMP + 2000):
+                times += [(ITEM_MARKER, step), (ITEM_SINGLE, step)]
+        elif role == 2:
+            times = [(ITEM_SINGLE, 4000)]
+            for step in range(1, 10):
+                times += [(ITEM_MARKER, step << 44), (ITEM_SINGLE, (step << 44) + 50)]
+        else:
+            times = [(ITEM_SINGLE, 2500), (ITEM_SINGLE, FAR_JUMP + 10)]
+        items = [(kind, base + offset + (lane if kind == ITEM_SINGLE else 0), lane * 100 + index)
+                 for index, (kind, offset) in enumerate(times)]
+        items.append((ITEM_MARKER, base + JUMP_END, 0))
+        lanes.append(items)
+    return lanes
+
+
+async def floor_jump_round(bench, stop_offset, hold):
+    """Merge jump_lanes in a frame from base + 1000 to base + stop_offset. With hold the output is held until every
+    lane has queued its whole stream; without it lanes 1 mod 4 send their singles only once the other lanes have
+    queued theirs. Return the singles merged and those the model places after the stop."""
+    base = 0x0000_4000_0000
+    start, stop = base + 1000, base + stop_offset
+    model = await arm_at_floor(bench, base, start, stop)
+    lanes = jump_lanes(base)
+    waiting = [lane for lane in range(LINKS) if lane % 4 == 1 and not hold]
+    load(bench, model, [[] if lane in waiting else items for lane, items in enumerate(lanes)])
+
+    # Queue every lane behind a held output, or hold the merge floor at base on the waiting lanes
+    ready = bench.ready_rate
+    if hold:
+        bench.ready_rate = 0.0
+    await bench.run(200)
+    assert all(not bench.queues[lane] for lane in range(LINKS)), "lanes did not queue their streams in 200 cycles"
+    if hold:
+        assert not bench.outputs, "merge emitted with its output held"
+        bench.log.info("every lane queued behind the held output, releasing it")
+    else:
+        assert not any(o[1] == ITEM_SINGLE for o in bench.outputs), "a single left below the floor of lanes 1 mod 4"
+        bench.log.info("lanes 1 mod 4 held the merge at base, sending their singles")
+
+    # Release the output or send the waiting lanes
+    bench.ready_rate = ready
+    load(bench, model, [items if lane in waiting else [] for lane, items in enumerate(lanes)])
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], (
+        f"counters {bench.counters()}, model {[len(before), len(after), 0, len(inside)]}")
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    return got, after
+
+
+@cocotb.test()
+async def test_floor_jump_past_half_range(dut):
+    """Lane floors and singles that move 2^47 LSB or more past the lane's last item merge in time order in a frame
+    longer than 2^47 LSB, while other lanes still hold singles near the old time."""
+    bench = MergeBench(dut, seed=42, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    got, after = await floor_jump_round(bench, JUMP_END - 10000, hold=False)
+    assert not after, f"{len(after)} singles after the stop"
+    far = sum(1 for single in got if ((single[0] - got[0][0]) & TIME_MASK) > (1 << 47))
+    assert far, "no single merged 2^47 LSB or more after the first"
+    bench.log.info("%d singles merged in time order, %d of them past 2^47 LSB from the first", len(got), far)
+
+
+@cocotb.test()
+async def test_floor_jump_with_output_held(dut):
+    """As test_floor_jump_past_half_range, with every lane queued behind a held output, so the lane heads that
+    have jumped meet the old singles of the other lanes in the tree."""
+    bench = MergeBench(dut, seed=43, ready_rate=0.7, valid_rate=0.8)
+    await bench.start()
+    got, after = await floor_jump_round(bench, JUMP_END - 10000, hold=True)
+    assert not after, f"{len(after)} singles after the stop"
+    bench.log.info("%d singles merged in time order after the held output", len(got))
+
+
+@cocotb.test()
+async def test_floor_jump_after_short_frame(dut):
+    """With the output held, singles near the old time inside a short frame all pass before a lane head that has
+    moved 2^47 LSB or more closes it, and the singles after the jump count in AFTER_STOP."""
+    bench = MergeBench(dut, seed=44, ready_rate=0.7, valid_rate=0.8)
+    await bench.start()
+    got, after = await floor_jump_round(bench, 20000, hold=True)
+    assert after, "no single after the stop"
+    bench.log.info("%d singles inside the frame, %d after its stop", len(got), len(after))
+
+
+@cocotb.test()
+async def test_frame_jumped_past_half_range(dut):
+    """A frame armed 2^46 LSB ahead of the merge floor, which every lane then passes in one move of 2^47 LSB or more
+    behind a held output, opens and closes at once, and the next frame merges normally."""
+    bench = MergeBench(dut, seed=45, ready_rate=0.7, valid_rate=0.8)
+    await bench.start()
+    base = 0x0000_5000_0000
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    await bench.drain()
+
+    # Arm a frame between the floor and its jump
+    start, stop = base + (1 << 46), base + (1 << 46) + 20000
+    model = MergeModel(base)
+    bench.log.info("arm a frame 2^46 LSB ahead of the floor and move every lane 2^47 + 2^44 LSB at once")
+    bench.arm(start, stop)
+    await bench.run(4)
+    bench.ready_rate = 0.0
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base + JUMP + 10 * lane)
+        for index in range(2):
+            t = base + JUMP + 1000 + 100 * index + lane
+            bench.push(lane, ITEM_SINGLE, t, lane * 10 + index)
+            model.single(lane, t, lane * 10 + index)
+        bench.push(lane, ITEM_MARKER, base + JUMP + 5000)
+    await bench.run(100)
+    bench.ready_rate = 0.7
+    await bench.drain()
+    check_jumped_frame(bench, model, start, stop, "frame passed in one move")
+
+    # Run a frame after the jump
+    first = len(bench.outputs)
+    model = MergeModel(base + JUMP + 5000)
+    start, stop = base + JUMP + 10000, base + JUMP + 30000
+    bench.arm(start, stop)
+    await bench.step()
+    queue_singles(bench, model, base + JUMP + 12000, 4000, base + JUMP + 40000, tag_base=500)
+    await bench.drain()
+    got = check_second_frame(bench, model, start, stop, first)
+    bench.log.info("frame after the jump merged %d singles", len(got))
