@@ -7,6 +7,7 @@ import random
 import numpy as np
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import scenario as sc
 from env import Env, watchdog
@@ -19,7 +20,8 @@ from top_support import (ALL_LINKS, DUMP_CYCLES, ENABLE_GAPS, EnableWatch, FRAME
                          PRIME_ENTRY, PROBE, PROBE_ENTRY, PortWatch, RAMP_SINGLES, RAMP_STEP, frame_records, full_check,
                          point_and_line, probe_single, quiet_links, ramp_packets, reenable_rounds, settle,
                          stepped_bench_up, with_cycles)
-from top_support import arm_next, finish_frame, quiet_across_steps
+from top_support import (STEPPED_LEAD, arm_ahead, arm_next, every_link_inside, finish_frame, quiet_across_steps,
+                         step_time_base)
 
 # Arm lead after a link enable
 SHORT_LEAD = 64
@@ -519,3 +521,116 @@ async def test_quiet_lanes_across_time_steps(dut):
     env = Env(dut, seed=89)
     await watchdog(quiet_across_steps(env, build_bench(env), 89, range(LINKS)), 90000,
                    "test_quiet_lanes_across_time_steps")
+
+
+# Lane item of bx_merge: kind, time, link, crystal, energy from the top bit down
+ITEM_BITS = 2 + 48 + 5 + 18 + 10
+ITEM_TIME_SHIFT = 5 + 18 + 10
+HALF_RANGE = 1 << 47
+
+# Pair rate of the frame whose engines back up behind the stalled memories
+HELD_PAIR_RATE = 30e6
+
+
+class MergeLaneWatch:
+    """Watch the lane inputs and the output of bx_merge: the largest time move between two items a lane hands the
+    merge, and the longest run of cycles in which the output is valid and not taken."""
+
+    def __init__(self, env):
+        self.env = env
+        scope = env.dut.dut.u_merge
+        self.lane_valid, self.lane_ready, self.lane_item = scope.lane_valid_i, scope.lane_ready_o, scope.lane_item_i
+        self.out_valid, self.out_ready = scope.out_valid_o, scope.out_ready_i
+        self.last = [None] * env.links
+        self.largest = [0] * env.links
+        self.hold = 0
+        self.longest_hold = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        item_mask = (1 << ITEM_BITS) - 1
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            await ReadOnly()
+            taken = int(self.lane_valid.value) & int(self.lane_ready.value)
+            if taken:
+                items = int(self.lane_item.value)
+                for lane in range(self.env.links):
+                    if not taken >> lane & 1:
+                        continue
+                    time = (items >> (ITEM_BITS * lane) & item_mask) >> ITEM_TIME_SHIFT & TIME_MASK
+                    if self.last[lane] is not None:
+                        self.largest[lane] = max(self.largest[lane], (time - self.last[lane]) & TIME_MASK)
+                    self.last[lane] = time
+            if int(self.out_valid.value) and not int(self.out_ready.value):
+                self.hold += 1
+                self.longest_hold = max(self.longest_hold, self.hold)
+            else:
+                self.hold = 0
+
+    def stop(self):
+        self.task.cancel()
+
+
+async def held_across_steps(env, bench, seed, frame_cycles=700):
+    """Run a frame of dense pairs with both memories stalled from its arm, so the engines back up and hold the
+    merge output, then step the time base forward by 2^47 + 2^44 LSB with the memories still stalled and every
+    link sending heartbeats only. Release the memories and check that frame, and a frame armed after the steps,
+    against the model."""
+    rng = np.random.default_rng(seed)
+    check = sc.Checker(env.log)
+    await bench.bring_up()
+    cpl = bench.scanner.crystals_per_link
+    done_limit = 20000 + 2 * stats.dump_beats(env.links, cpl)
+    watch = MergeLaneWatch(env)
+
+    # Stall the memories and run the frame's traffic
+    env.stall_memory(True)
+    frame = await arm_ahead(bench, rng, point_and_line(bench, rng, pair_rate=HELD_PAIR_RATE, pre=0, post=0),
+                            STEPPED_LEAD, frame_cycles)
+    await env.wait_until(env.links_idle, 20000, "end of the frame's traffic")
+    env.log.info("frame traffic sent by cycle %d, merge output held for %d cycles so far", env.cycle,
+                 watch.longest_hold)
+
+    # Step the time base behind the stalled memories
+    held_from = env.cycle - watch.hold
+    await step_time_base(bench, [], check)
+    held = watch.hold
+    env.log.info("steps done at cycle %d, merge output held for the last %d cycles, largest lane moves %s",
+                 env.cycle, held, [hex(move) for move in watch.largest])
+    check.true(f"merge output not held through the steps (held {held} cycles up to cycle {env.cycle}, steps from "
+               f"cycle {held_from})", held > 0 and env.cycle - held <= held_from)
+
+    # Release the memories and finish the frame
+    env.stall_memory(False)
+    await finish_frame(bench, frame, done_limit + frame_cycles + 20000)
+    sub, prediction, stage, _ = await full_check(bench, frame)
+    check.errors += [f"held frame: {e}" for e in sub.errors]
+    jumped = [lane for lane, move in enumerate(watch.largest) if move >= HALF_RANGE]
+    env.log.info("held frame: %d singles merged, %d prompt pairs, lanes %s moved 2^47 LSB or more in one item",
+                 stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], jumped)
+    check.true(f"no lane moved 2^47 LSB or more in one item (largest moves {[hex(m) for m in watch.largest]})",
+               jumped)
+
+    # Run a frame after the steps on cleared histograms
+    bench.zero_histograms()
+    frame = await arm_ahead(bench, rng, point_and_line(bench, rng), STEPPED_LEAD, 3000)
+    await finish_frame(bench, frame, done_limit + 4000)
+    sub, prediction, stage, links = await full_check(bench, frame)
+    check.errors += [f"frame after the steps: {e}" for e in sub.errors]
+    every_link_inside(check, "frame after the steps", prediction, env.links)
+    for link in range(env.links):
+        check.eq(f"link {link} TIME_ERRORS", links[link][lk.TIME_ERRORS], 0)
+    env.log.info("frame after the steps: %d singles merged, %d mismatches in all", stage[IDX["MERGED"]],
+                 len(check.errors))
+    watch.stop()
+    check.finish()
+
+
+@cocotb.test()
+async def test_held_lanes_across_time_steps(dut):
+    """As test_quiet_lanes_across_time_steps, with the merge output held behind stalled memories from a frame of
+    dense pairs until the time base has stepped, so the lane floors reach the merge 2^47 + 2^44 LSB past their
+    last items."""
+    env = Env(dut, seed=95)
+    await watchdog(held_across_steps(env, build_bench(env), 95), 90000, "test_held_lanes_across_time_steps")
