@@ -311,6 +311,16 @@ Features and error cases
    * - Both input floors moved 2^47 LSB or more past the last record marker with the record output held (known issue)
      - none
      - ``lor_tests.py::test_floor_through_record_stall``
+   * - Lane floors and singles that reach the merge 2^47 LSB or more past the lane's last item, while other lanes
+       still hold singles near the old time, in a frame longer than 2^47 LSB and in a short one, with the output
+       flowing and held (known issue)
+     - none
+     - ``merge_tests.py::test_floor_jump_past_half_range``, ``merge_tests.py::test_floor_jump_with_output_held``,
+       ``merge_tests.py::test_floor_jump_after_short_frame``
+   * - A frame armed 2^46 LSB ahead of the merge floor that every lane passes in one move of 2^47 + 2^44 LSB behind
+       a held output, then a normal frame (known issue)
+     - none
+     - ``merge_tests.py::test_frame_jumped_past_half_range``
    * - Backpressure and stalls
      - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,
@@ -881,7 +891,7 @@ The 3 tests of ``top_reorder_tests.py`` cover late singles and reorder overflow.
 Merge and frame gate
 --------------------
 
-The 10 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
+The 11 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
 ``BEFORE_START`` and ``AFTER_STOP``, are checked by ``top_stats_tests.py::test_per_crystal_dump``, and a frame armed
 with no link enabled is also run by ``top_control_tests.py::test_config_write_meets_frame_done`` and
 ``top_calib_tests.py::test_swap_lead_limit``.
@@ -938,6 +948,12 @@ with no link enabled is also run by ``top_control_tests.py::test_config_write_me
    * - ``test_quiet_lanes_across_time_steps``
      - The same steps with no link sending a single while the time base steps.
      - Time extension, Link watchdog, Merge and frame gate, Frames
+   * - ``test_held_lanes_across_time_steps``
+     - The same steps with no link sending a single, made while both memories are stalled from the arm of a frame
+       of dense pairs, so the engines back up and the merge output stays held until the steps are done. Every lane
+       must hand the merge an item 2^47 LSB or more past its last one, and the frame and the next one must equal the
+       model (known issue).
+     - Link watchdog, Merge and frame gate, Frames
 
 The enable changes of the two re-enable tests are placed in the model as Link receive and time extension describes.
 
@@ -945,12 +961,12 @@ The enable changes of the two re-enable tests are placed in the model as Link re
 because within that rule the merge floor cannot lead the time base by more than the calibration offset. The model
 predicts its frames from the merge floor and the last item taken before each arm.
 
-In the two step tests each step is made while every link is between packets, because the time check of a word
+In the three step tests each step is made while every link is between packets, because the time check of a word
 uses the time base of a later cycle than its handshake. Each module then sends heartbeats at the new time base, and
 a single follows its link's first heartbeat by about 100 cycles, so ``R`` comes from that heartbeat and not from the
 stalled lane. Because nothing limits how long a module may send heartbeats only, a lane's last single before the steps
-and its first one after them can be more than 2^47 LSB apart. Both tests also run on the shallow 4-link build
-(Configuration ranges) and at 24 links.
+and its first one after them can be more than 2^47 LSB apart. The quiet lane tests also run on the shallow 4-link
+build (Configuration ranges) and at 24 links.
 
 ``test_arm_lead_after_enable`` holds the time base still, because at the steady rate of 325.5 LSB per cycle every item
 that can pass the gate before the enabled lane's first floor lags the time base of the arm by more than 1023 LSB, so

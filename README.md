@@ -107,7 +107,7 @@ Simulation, proofs and CI:
 | Top-level tests, link receive and time extension, 4 links | 27 of 27 pass: packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
 | Top-level tests, calibration and bank swap, 4 links | 18 of 18 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
-| Top-level tests, merge and frame gate, 4 links | 10 of 10 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, and one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, each checked against the model with assertions on; the two time base step tests also pass at 24 links and on the shallow 4-link build | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
+| Top-level tests, merge and frame gate, 4 links | 10 of 11 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, and one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, each checked against the model with assertions on; the two time base step tests also pass at 24 links and on the shallow 4-link build. The same steps made while the merge output is held behind stalled memories (`test_held_lanes_across_time_steps`) are a listed known issue | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
 | Top-level tests, window engines, 4 links | 11 of 11 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, and sector tables with their rows at or above the link count, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
 | Top-level tests, LOR and TOF binning, 4 links | 7 of 7 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, span tables with every ring difference, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
 | Top-level tests, histogram cache and its master, 4 links | 14 of 14 pass: back-to-back increments, saturation while MSHRs merge, the limit of 32 MSHRs, two frames on one base, memory stalls, bases above 4 GiB, error responses, reads behind write-backs, frame done after the last write response, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
@@ -267,3 +267,4 @@ macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
 | In the prompt engine, openers still undecided when markers move the floor 2^47 LSB or more past them while the output is held read as open again. They take later singles and overflow, so their pairs are lost | The same forward step of the time base is legal input. The window-closed flags and the overflow test of bx_coinc compare each stored opener with the floor in serial order. `coinc_tests.py::test_group_open_through_output_stall` shows it (14 pairs and 3 overflows where the model gives 17 pairs and none), and `MarkerFloorRises` fires there. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In the delayed engine, copies still undecided when markers move the floor 2^47 LSB or more past them while the output is held read as open. They keep their place in the delay line until the full original buffer issues them, so copies of later singles are dropped | The same forward step of the time base is legal input. The line decides one copy a cycle against the floor in serial order, so copies not decided before the floor has moved 2^47 LSB past them stay undecided. `delay_tests.py::test_copies_through_floor_steps` shows it at a 64-entry line (5 copies dropped where the model drops none). The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In bx_lor, after both input floors move 2^47 LSB or more past the last record marker while the record output is held, no record marker carries the merged floor | The same forward step of the time base is legal input. The merge sends a marker only when the merged floor follows the last marker sent in serial order, so it reads the step as backwards. `lor_tests.py::test_floor_through_record_stall` shows it. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
+| In bx_merge, a lane floor or single that reaches the merge 2^47 LSB or more past the lane's last item leaves ahead of older singles still held by other lanes, so the frame closes early and those singles are neither merged nor counted | The same forward step of the time base is legal input, and a held merge output, or a lane waiting on the floor of another, lets it reach the merge in one item. The tree orders the lane heads in serial order and reads such an item as earlier than the old singles, and `LaneOrdered` of bx_merge_lane fires on it. `merge_tests.py::test_floor_jump_past_half_range`, `test_floor_jump_with_output_held` and `test_floor_jump_after_short_frame` show it at 4 and 24 links (at 4 links in a build without assertions, 3 singles in the frame where the model gives 27 and none counted by the gate), `test_frame_jumped_past_half_range`, in which every lane moves at once, fails on the assertion alone, and `top_merge_tests.py::test_held_lanes_across_time_steps` shows it in bx_top. The compare needs the age of the lane head times bounded in the synthesized logic, which has not been done |
