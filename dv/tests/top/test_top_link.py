@@ -20,6 +20,7 @@ PARTS = parts_of(MODULE, [
         "test_watchdog_exit_and_reset_load",
         "test_bad_header_with_tlast",
         "test_epoch_before_reference",
+        "test_stalled_lane_reloads_reference",
     ],
     [
         "test_epoch_rollover_in_window",
@@ -32,6 +33,7 @@ PARTS = parts_of(MODULE, [
         "test_enable_reloads_lane_times",
         "test_energy_rejects_across_disable",
         "test_epoch_in_second_half",
+        "test_epoch_taken_while_stalled",
     ],
     [
         "test_reenable_counters",
@@ -43,6 +45,7 @@ PARTS = parts_of(MODULE, [
         "test_rejected_items_keep_reference",
         "test_stall_kept_by_rejected_items",
         "test_epoch_beside_boundary",
+        "test_stall_kept_past_half_range",
     ],
 ], KNOWN_ISSUES)
 

@@ -1770,7 +1770,7 @@ async def test_stall_kept_by_rejected_items(dut):
                  before[lk.WATCHDOG])
         check.eq("LINK_STALLED with the link sending", await env.read(regs.LINK_STALLED), 0)
 
-        # Quiet the link for the receive model, which has no stall
+        # Quiet the link before the comparison with the receive model
         await quiet_link(env, link)
         await env.wait_cycles(12)
         after = await env.link_counters(link)
@@ -1778,6 +1778,189 @@ async def test_stall_kept_by_rejected_items(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_stall_kept_by_rejected_items")
+
+
+# Watchdog limit of the stall tests, and a time base step past half the stamp range, so that a stamp extended from
+# the last time accepted before the stall lands 2^35 - 2^20 LSB off
+STALL_LIMIT = 40000
+STALL_JUMP = (1 << 40) + (1 << 35) + (1 << 20)
+
+
+async def stall_then_step(env, check, link, steps):
+    """Stall a quiet link, then step the time base by each of steps with every link quiet, letting the other links
+    send heartbeats after each step. Return the time base at which the stall was read and the count of words the
+    link had sent by then."""
+    await quiet_link(env, link)
+    await stall_link(env, link)
+    seen, index = env.timebase.now, len(env.sent[link])
+    env.log.info("link %d stalled by cycle %d at time base 0x%012x", link, env.cycle, seen & TIME_MASK)
+
+    # Step with every link quiet, so no packet meets a step
+    for step in steps:
+        await quiet_links(env)
+        await env.wait_cycles(40)
+        env.jump_timebase(step)
+        env.log.info("time base stepped by 0x%x LSB to 0x%012x at cycle %d", step, env.timebase.now & TIME_MASK,
+                     env.cycle)
+        for other in range(env.links):
+            env.auto_heartbeat[other] = other != link
+        env.wake_lanes()
+        await env.wait_cycles(300)
+    check.eq(f"LINK_STALLED of link {link} after the time base steps", await env.read(regs.LINK_STALLED) >> link & 1,
+             1)
+    return seen, index
+
+
+def stalled_replay(env, link, seen, index):
+    """Replay a link through the receive model, told at the time base seen, after index words, that the lane is
+    stalled. Return the model, N before the stall and the times of the singles accepted after it."""
+    model = lk.LinkRx(link, CRYSTALS, STALL_LIMIT, env.reset_timebase)
+    sent = env.sent[link]
+    for word, last, timebase in sent[:index]:
+        model.feed(word, last, timebase & TIME_MASK)
+    stale = model.newest
+    model.watch(seen)
+    accepted = []
+    for word, last, timebase in sent[index:]:
+        accepted += [item.time for item in model.feed(word, last, timebase & TIME_MASK)
+                     if isinstance(item, lk.RxSingle)]
+    return model, stale, accepted
+
+
+def near_singles(bench, link, now, first_local):
+    """Three singles of link calibrated to 2,000 to 1,000 LSB behind now."""
+    return [own_single(bench, link, first_local + n, now - 2000 + 500 * n) for n in range(3)]
+
+
+def check_stale_extension(check, what, entries, reference, now):
+    for entry in entries:
+        check.true(f"{what}: single 0x{entry[2] & STAMP_MASK:x} passes the time check from R 0x{reference:x}",
+                   distance(extend(entry[2] & STAMP_MASK, reference), now) > STALL_LIMIT)
+
+
+async def check_stall_release(check, env, link, before, seen, index, entries, expected):
+    """Check that the singles end the stall, then let heartbeats release them and compare the counters with the
+    receive model, which must accept the singles at their sent times."""
+    check.eq("LINK_STALLED after the singles", await env.read(regs.LINK_STALLED) >> link & 1, 0)
+    await resume_then_quiet(env, link)
+    after = await env.link_counters(link)
+    model, _, accepted = stalled_replay(env, link, seen, index)
+    env.log.info("link %d moves after the stall %s, model accepted %s", link,
+                 {n: m for n, m in zip(lk.LINK_COUNTER_NAMES, moves(after, before)) if m},
+                 [hex(t) for t in accepted])
+    check.eq("times of the singles accepted by the model", accepted, [entry[2] & TIME_MASK for entry in entries])
+    compare_receive(check, "after the stall", link, after, model)
+    heartbeats = sum(1 for _, last, _ in env.sent[link][index:] if last) - expected["PACKETS"]
+    check_moves(check, "stalled lane", link, after, before,
+                {**expected, "PACKETS": expected["PACKETS"] + heartbeats, "RELEASED": len(accepted)})
+
+
+@cocotb.test()
+async def test_stalled_lane_reloads_reference(dut):
+    """Time extension and Link watchdog: link 1 stalls and the time base steps by 2^40 + 2^35 + 2^20 LSB. A single of
+    another link and a single ahead of the time check leave the lane stalled. Then a packet of three singles 2,000
+    to 1,000 LSB behind the time base is taken. The first is accepted in a stalled cycle, extended from R loaded
+    from the time base, and ends the stall, and the others extend from it. Extended from the time last accepted
+    before the stall, each would land 2^35 - 2^20 LSB off and fail the time check. The counters equal the receive
+    model."""
+    env = Env(dut, seed=404)
+    link = 1
+
+    async def body():
+        bench, check, _ = await bench_up(env, 404, sc.Config(watchdog_limit=STALL_LIMIT))
+        cpl = bench.scanner.crystals_per_link
+        seen, index = await stall_then_step(env, check, link, [STALL_JUMP])
+        before = await env.link_counters(link)
+
+        # Send the rejected items, which leave the lane stalled
+        now = env.timebase.now
+        foreign = ((link + 1) * cpl + 5, 420, now & STAMP_MASK)
+        await send(env, link, lk.singles_packet(env.next_sequence(link), [foreign]),
+                   lk.singles_packet(env.next_sequence(link), [own_single(bench, link, 8, now + 4 * STALL_LIMIT)]))
+        check.eq("LINK_STALLED after the rejected items", await env.read(regs.LINK_STALLED) >> link & 1, 1)
+
+        # Send three singles that pass the time check only from the reloaded R
+        now = env.timebase.now
+        entries = near_singles(bench, link, now, 9)
+        model, stale, _ = stalled_replay(env, link, seen, index)
+        check.true("receive model stalled before the singles", model.stalled)
+        check_stale_extension(check, "stale R", entries, stale, now)
+        await send(env, link, lk.singles_packet(env.next_sequence(link), entries))
+
+        await check_stall_release(check, env, link, before, seen, index, entries,
+                                  {"PACKETS": 3, "SINGLES": 5, "RANGE_ERRORS": 1, "TIME_ERRORS": 1})
+        check.finish()
+
+    await watchdog(body(), 40000, "test_stalled_lane_reloads_reference")
+
+
+@cocotb.test()
+async def test_epoch_taken_while_stalled(dut):
+    """Time extension and Link watchdog: link 2 stalls and the time base steps by 2^40 + 2^35 + 2^20 LSB. The link
+    sends an epoch packet naming the epoch of the time base before the step and, right behind it, three singles 2,000
+    to 1,000 LSB behind the time base. The epoch packet moves R in the cycle it is taken and leaves the lane stalled,
+    so R is loaded from the time base again before the singles, which pass the time check and end the stall. Extended
+    from R as the epoch packet or the time accepted before the stall left it, each would fail. The counters equal the
+    receive model."""
+    env = Env(dut, seed=405)
+    link = 2
+
+    async def body():
+        bench, check, _ = await bench_up(env, 405, sc.Config(watchdog_limit=STALL_LIMIT))
+        seen, index = await stall_then_step(env, check, link, [STALL_JUMP])
+        before = await env.link_counters(link)
+
+        # Require the singles to fail from R kept or moved by the epoch packet
+        now = env.timebase.now
+        entries = near_singles(bench, link, now, 12)
+        model, stale, _ = stalled_replay(env, link, seen, index)
+        epoch = (stale >> 36) & lk.EPOCH_MASK
+        moved = lk.epoch_reference(epoch, now & TIME_MASK)
+        env.log.info("epoch 0x%x against the time base 0x%012x moves R to 0x%012x", epoch, now & TIME_MASK, moved)
+        check.true("receive model stalled before the epoch packet", model.stalled)
+        check_stale_extension(check, "stale R", entries, stale, now)
+        check_stale_extension(check, "R moved by the epoch packet", entries, moved, now)
+
+        # Send the epoch packet and the singles back to back
+        await send(env, link, lk.epoch_packet(env.next_sequence(link), epoch),
+                   lk.singles_packet(env.next_sequence(link), entries))
+
+        await check_stall_release(check, env, link, before, seen, index, entries, {"PACKETS": 2, "SINGLES": 3})
+        check.finish()
+
+    await watchdog(body(), 40000, "test_epoch_taken_while_stalled")
+
+
+@cocotb.test()
+async def test_stall_kept_past_half_range(dut):
+    """Link watchdog and Time extension: link 3 stalls, and the time base steps by 2^46 LSB and then by
+    2^46 + 2^40 + 2^35 + 2^20 LSB, so that the time base minus N modulo 2^48 passes 2^47, where no stall would be
+    entered. The lane stays stalled until an accepted single, with R following the time base, so three singles 2,000
+    to 1,000 LSB behind the time base pass the time check and end the stall. A lane that left the stall, or kept R,
+    would fail all three. The counters equal the receive model told of the stall when LINK_STALLED showed it."""
+    env = Env(dut, seed=406)
+    link = 3
+
+    async def body():
+        bench, check, _ = await bench_up(env, 406, sc.Config(watchdog_limit=STALL_LIMIT))
+        seen, index = await stall_then_step(env, check, link, [1 << 46, (1 << 46) + STALL_JUMP])
+        before = await env.link_counters(link)
+
+        # Require a lag past half the time range and singles that fail from the stale R
+        now = env.timebase.now
+        entries = near_singles(bench, link, now, 15)
+        model, stale, _ = stalled_replay(env, link, seen, index)
+        lag = (now - stale) & TIME_MASK
+        env.log.info("time base 0x%012x, N 0x%012x, lag 0x%x", now & TIME_MASK, stale, lag)
+        check.true(f"lag 0x{lag:x} not past 2^47", lag >= 1 << 47)
+        check.true("receive model stalled before the singles", model.stalled)
+        check_stale_extension(check, "stale R", entries, stale, now)
+        await send(env, link, lk.singles_packet(env.next_sequence(link), entries))
+
+        await check_stall_release(check, env, link, before, seen, index, entries, {"PACKETS": 1, "SINGLES": 3})
+        check.finish()
+
+    await watchdog(body(), 40000, "test_stall_kept_past_half_range")
 
 
 @cocotb.test()
