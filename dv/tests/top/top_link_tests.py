@@ -492,6 +492,15 @@ async def test_epoch_in_second_half(dut):
     await watchdog(body(), 40000, "test_epoch_in_second_half")
 
 
+async def bench_before(env, seed, boundary):
+    """Bring the block up and wait for the time base to come within 900,000 LSB of a boundary. Return the bench, the
+    random generator, a frame start 600,000 LSB before the boundary and the clusters of directed singles."""
+    bench, _, rng = await bench_up(env, seed)
+    start = boundary - 600_000
+    await env.wait_until(lambda: env.timebase.now >= start - 300_000, 40000, "time base short of the frame")
+    return bench, rng, start, Clusters(bench)
+
+
 @cocotb.test()
 async def test_epoch_beside_boundary(dut):
     """An epoch rollover inside an open window: links 0 and 1 send the epoch packet of the next epoch 8 and 4 cycles
@@ -504,10 +513,7 @@ async def test_epoch_beside_boundary(dut):
     frame_cycles = 4000
 
     async def body():
-        bench, _, rng = await bench_up(env, 612)
-        start = boundary - 600_000
-        await env.wait_until(lambda: env.timebase.now >= start - 300_000, 40000, "time base short of the frame")
-        clusters = Clusters(bench)
+        bench, rng, start, clusters = await bench_before(env, 612, boundary)
         marked = {}
 
         def make(frame, first, cut):
@@ -575,10 +581,7 @@ async def test_epoch_before_reference(dut):
     frame_cycles = 4000
 
     async def body():
-        bench, _, rng = await bench_up(env, 613)
-        start = boundary - 600_000
-        await env.wait_until(lambda: env.timebase.now >= start - 300_000, 40000, "time base short of the frame")
-        clusters = Clusters(bench)
+        bench, rng, start, clusters = await bench_before(env, 613, boundary)
         hand = {}
 
         def make(frame, first, cut):
