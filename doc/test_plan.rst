@@ -202,7 +202,8 @@ Features and error cases
        ``reorder_tests.py::test_saturated_backpressure``, ``reorder_tests.py::test_late_behind_newest``
    * - Watchdog stall and recovery
      - ``bx_link_rx_watchdog.CoverWatchdogStall``, ``bx_link_rx_watchdog.CoverStalledMarker``, ``bx_link_rx_watchdog.CoverStallRecovery``
-     - ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``top_link_tests.py::test_link_silent_frame``
+     - ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``top_link_tests.py::test_link_silent_frame``,
+       ``top_link_tests.py::test_stalled_lane_reloads_reference``, ``top_link_tests.py::test_stall_kept_past_half_range``
    * - A synthetic heartbeat due in the cycle a single leaves the time extension stage, the packet sent 0 to 23
        cycles after the lane reports the stall, with the output always ready and with holds of up to three cycles
      - none
@@ -338,7 +339,7 @@ and as ``<file>::<test>`` elsewhere.
      - Run by
      - Sections of the specification
    * - Link receive and time extension
-     - 24
+     - 30
      - ``top_link_tests.py``
      - ``test_top_link.py``
      - Link format, Receive checks, Time extension, Link watchdog
@@ -560,7 +561,7 @@ on the bench's memory map in ``scenario.py``, which the model package does not i
 Link receive and time extension
 -------------------------------
 
-The 27 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
+The 30 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
 and the link watchdog.
 
 .. list-table::
@@ -690,6 +691,22 @@ and the link watchdog.
        packet. None of them ends the stall or counts in ``WATCHDOG``, ``LINK_WATCHDOG`` stays clear, and a heartbeat at
        the time base then ends the stall.
      - Link watchdog, Receive checks
+   * - ``test_stalled_lane_reloads_reference``
+     - Link 1 stalled while the time base steps by 2^40 + 2^35 + 2^20 LSB. A single of another link and one failing
+       the time check leave the lane stalled. Three singles a few thousand LSB behind the time base then pass the
+       time check, the first extended from ``R`` loaded from the time base, and end the stall. Extended from the last
+       time accepted before the stall, each would fail.
+     - Time extension, Link watchdog
+   * - ``test_epoch_taken_while_stalled``
+     - The same step on link 2, then an epoch packet naming the epoch before the step and, right behind it, three
+       singles near the time base. The epoch packet does not end the stall, so ``R`` is loaded from the time base
+       again and the singles pass the time check.
+     - Time extension, Link watchdog
+   * - ``test_stall_kept_past_half_range``
+     - Link 3 stalled while the time base steps by 2^46 LSB and then by 2^46 + 2^40 + 2^35 + 2^20 LSB, so that the
+       time base is more than 2^47 past ``N``. The lane stays stalled with ``R`` following the time base, and three
+       singles near the time base pass the time check and end the stall.
+     - Link watchdog, Time extension
    * - ``test_enable_reloads_lane_times``
      - Link 3 enabled again after the time base has jumped by 2^40 + 2^20 LSB while it was disabled. The lane does not
        stall, its first packet passes the time check, and of two singles 8,000 LSB either side of the reloaded ``T -
@@ -710,6 +727,10 @@ and the link watchdog.
 The receive counters of ``test_enable_resync_cases``, ``test_disable_with_full_receive_buffer``,
 ``test_energy_rejects_across_disable`` and ``test_time_check_boundaries`` are predicted by the link model of ``dv/model/link.py`` from the words the testbench
 sent. The boundary test holds the time base, so every time check and the watchdog compare with one known value.
+
+The link model applies the stall rule at each word it is given, with the time base the word was sent with. A quiet
+link sends no word while its lane enters the stall, so the three stall tests also give the model the time base at
+which ``LINK_STALLED`` first read set. The model must accept their singles at the times they were sent with.
 
 The three epoch tests insert their epoch packets and singles into the planned traffic of a link and number the
 packets after them again. Each replays the link through the link model to check that every epoch packet moves ``R``

@@ -104,7 +104,7 @@ Simulation, proofs and CI:
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Top-level tests, link receive and time extension, 4 links | 27 of 27 pass: packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
+| Top-level tests, link receive and time extension, 4 links | 30 of 30 pass: packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, stalled lanes that take `R` from the time base after steps of more than 2^35 LSB, also behind an epoch packet and with the lag past 2^47, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
 | Top-level tests, calibration and bank swap, 4 links | 18 of 18 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
 | Top-level tests, merge and frame gate, 4 links | 10 of 10 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, and one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, each checked against the model with assertions on; the two time base step tests also pass at 24 links and on the shallow 4-link build | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
