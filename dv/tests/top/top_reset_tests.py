@@ -377,7 +377,11 @@ async def test_reset_load_cycle(dut):
         # Compare every link with the models, taking T from the last cycle of reset
         for link, entries in enumerate(tables):
             model = lk.LinkRx(link, bench.scanner.crystals_per_link, limit, loaded)
-            early = lk.LinkRx(link, bench.scanner.crystals_per_link, limit, before)
+
+            # Load only R of the early model from the cycle before. With N from there too, its lane would stall at
+            # once and take R from the time base.
+            early = lk.LinkRx(link, bench.scanner.crystals_per_link, limit, loaded)
+            early.reference = before & TIME_MASK
             for word, tlast, timebase in env.sent[link]:
                 model.feed(word, tlast, timebase)
                 early.feed(word, tlast, timebase)
