@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import link as lk
-from .timebase import STAMP_BITS, TIME_MASK
+from .stream import LATE_MARGIN
+from .timebase import STAMP_BITS, STAMP_MASK, TIME_MASK
 
 SPEED_MM_PER_LSB = 0.299792458 * 8  # light travels 2.398 mm per 8 ps
 DISORDER = 8000
@@ -125,14 +126,16 @@ class ModuleModel:
 
     Every single gets a delivery time up to DISORDER after its stamp. Every cut_cycles the module sends the
     singles delivered since the last cut in delivery order (up to 30 per packet), or a heartbeat at the cut time
-    when there are none, and an epoch packet first when the cut crosses a 2^36 boundary.
+    when there are none, and an epoch packet first when the cut crosses a 2^36 boundary. epochs, when given, is an
+    EpochTraffic whose packets go out at a cut after that epoch packet and before the singles.
     """
 
-    def __init__(self, scanner, rng, cut_cycles=48, disorder=DISORDER):
+    def __init__(self, scanner, rng, cut_cycles=48, disorder=DISORDER, epochs=None):
         self.scanner = scanner
         self.rng = rng
         self.cut_cycles = cut_cycles
         self.disorder = disorder
+        self.epochs = epochs
         self.sequence = [int(rng.integers(0, 1 << 16)) for _ in range(scanner.links)]
 
     def next_sequence(self, link):
@@ -170,6 +173,9 @@ class ModuleModel:
                 if (tb >> STAMP_BITS) != (prev_tb >> STAMP_BITS):
                     words = lk.epoch_packet(self.next_sequence(link), (tb >> STAMP_BITS) & 0xFFF)
                     plan.add(cycle, self._maybe(corrupt, link, words, "epoch"))
+                if self.epochs is not None:
+                    for words in self.epochs.packets(link, cycle, tb, prev_tb, lambda: self.next_sequence(link)):
+                        plan.add(cycle, words)
                 batch = []
                 while pos < len(delivered) and delivered[pos][0] <= tb:
                     batch.append(delivered[pos][2])
@@ -192,3 +198,103 @@ class ModuleModel:
             return words
         replaced = corrupt(link, words, kind)
         return words if replaced is None else replaced
+
+
+# Offsets of the epochs an inserted epoch packet names, from the epoch of the time base at its cut
+EPOCH_NAMES = {"current": 0, "next": 1, "previous": -1}
+# LSB kept between an inserted single and the time check limit. The receiver judges payload word i up to 32
+# cycles after the trailer, while the model uses the trailer's time base, and a packet can leave some cycles after
+# its cut.
+CHECK_MARGIN = 40000
+# LSB between the largest time offset and the newest single's lead over the time base, below which a near single
+# may meet a lane floor
+NEAR_SLACK = 3100
+# LSB of the heartbeat promise kept clear of the time base by near singles
+NEAR_LEAD = 1000
+# Chance that a cut next to a 2^36 boundary carries an epoch packet
+BOUNDARY_RATE = 0.8
+# Cuts on one link between two inserts, and cuts of a plan before the first, so the lane has traffic of its own
+# behind every insert
+INSERT_SPACING = 3
+
+
+@dataclass
+class EpochInsert:
+    link: int
+    cycle: int
+    timebase: int      # unbounded time base of the cut
+    name: str
+    epoch: int
+    header: int        # header word of the epoch packet
+    singles: list      # (kind, stamp) in payload order
+
+
+class EpochTraffic:
+    """Epoch packets at random cuts of a plan, each followed by a singles packet and a heartbeat.
+
+    An insert names the current, next or previous epoch of the time base at its cut. Its singles lie on both sides
+    of the time base up to the time check limit: near ones within HORIZON behind it, far ones between HORIZON plus
+    the reorder's late margin and the limit (the reorder drops them as late), and misses past the limit on either
+    side, which fail the time check. The heartbeat carries the previous cut's time base, so it sets R again before
+    the cut's own singles and keeps the promise to them. Cuts from earliest on and outside the avoided time base
+    ranges are used, and the inserts of each link stay INSERT_SPACING cuts apart.
+    """
+
+    def __init__(self, rng, scanner, horizon, watchdog_limit, rate, earliest=0, avoid=()):
+        self.rng = rng
+        self.scanner = scanner
+        self.horizon = horizon
+        self.watchdog_limit = watchdog_limit
+        self.rate = rate
+        self.earliest = earliest
+        self.avoid = list(avoid)
+        self.inserts = []
+        self.cuts = {}
+        self.last_insert = {}
+
+    def bands(self, timebase, cut):
+        """Stamp ranges (low, high) of each kind of single around the time base of a cut, None when empty."""
+        limit, horizon = self.watchdog_limit, self.horizon
+        near = (timebase - min(horizon - NEAR_SLACK, limit - CHECK_MARGIN), timebase - NEAR_LEAD)
+
+        # Keep far singles behind the oldest newest time the lane can hold after two cuts of its own traffic
+        far = (timebase - limit + CHECK_MARGIN, timebase - horizon - LATE_MARGIN - 4 * cut - 12000)
+        behind = (timebase - limit - 60000, timebase - limit - 14000)
+        ahead = (timebase + limit + 60000, timebase + limit + 120000)
+        return {kind: band if band[0] <= band[1] else None
+                for kind, band in (("near", near), ("far", far), ("behind", behind), ("ahead", ahead))}
+
+    def packets(self, link, cycle, timebase, previous, sequence):
+        """Return the packets to send on link at the cut of cycle, each numbered by sequence()."""
+        count = self.cuts[link] = self.cuts.get(link, 0) + 1
+        if count <= INSERT_SPACING or count - self.last_insert.get(link, 0) < INSERT_SPACING:
+            return []
+        if timebase < self.earliest or any(low <= timebase <= high for low, high in self.avoid):
+            return []
+        cut = timebase - previous
+        beside = (previous >> STAMP_BITS) != ((timebase + cut) >> STAMP_BITS)
+        if self.rng.random() >= (BOUNDARY_RATE if beside else self.rate):
+            return []
+        self.last_insert[link] = count
+
+        # Name an epoch next to that of the time base
+        name = self.rng.choice(sorted(EPOCH_NAMES))
+        epoch = ((timebase >> STAMP_BITS) + EPOCH_NAMES[name]) & lk.EPOCH_MASK
+
+        # Draw the singles, far ones first so that a near one sets N last
+        bands = self.bands(timebase, cut)
+        kinds = [kind for kind, weight in (("near", 3), ("far", 2), ("behind", 1), ("ahead", 1)) if bands[kind]
+                 for _ in range(weight)]
+        drawn = [self.rng.choice(kinds) for _ in range(self.rng.randrange(1, 7))]
+        drawn = sorted(drawn, key=lambda kind: kind != "far")
+        locals_ = self.scanner.rings * self.scanner.columns
+        singles, entries = [], []
+        for kind in drawn:
+            stamp = self.rng.randint(*bands[kind])
+            crystal = link * self.scanner.crystals_per_link + self.rng.randrange(locals_)
+            singles.append((kind, stamp))
+            entries.append((crystal, self.rng.randrange(380, 460), stamp & STAMP_MASK))
+
+        epoch_words = lk.epoch_packet(sequence(), epoch)
+        self.inserts.append(EpochInsert(link, cycle, timebase, name, epoch, epoch_words[0][0], singles))
+        return [epoch_words, lk.singles_packet(sequence(), entries), lk.heartbeat_packet(sequence(), previous)]

@@ -302,8 +302,12 @@ class Bench:
         """Raw stamp that calibrates to cal_time (the model's active bank)."""
         return cal_time - self.calib[link][local].time_offset
 
+    def epoch_traffic(self):
+        """Epoch packets to mix into the next plan (a stimulus.EpochTraffic), or None."""
+        return None
+
     def plan(self, events, rng, first_cycle, last_cycle, corrupt=None, links=None, forced=None):
-        module = stimulus.ModuleModel(self.scanner, rng)
+        module = stimulus.ModuleModel(self.scanner, rng, epochs=self.epoch_traffic())
         module.sequence = self.env.sequence
         plans = module.plan(events, self.env.timebase_of_cycle, first_cycle, last_cycle, link_list=links,
                             corrupt=corrupt, forced=forced)
