@@ -16,9 +16,10 @@ import runner  # noqa: E402
 from top_parts import BUILD_NAME, check, marked, run_one  # noqa: E402
 
 # Seeds fixed before the first run, kept when one fails. From 7 on they draw HORIZON and WATCHDOG_LIMIT over their
-# whole ranges and are checked by invariants instead of the model, and the last three also draw the settings of
-# list-mode loss, histogram saturation and delay-line drops.
-SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152, 211, 223, 227)
+# whole ranges and are checked by invariants instead of the model, and the next three also draw the settings of
+# list-mode loss, histogram saturation and delay-line drops. The last four add epoch packets at random cuts and are
+# compared with the model exactly.
+SEEDS = (3, 17, 29, 41, 58, 76, 7, 64, 93, 121, 133, 152, 211, 223, 227, 1404, 1409, 1413, 1425)
 
 # Seeds of each kind that change the block between frames, run in make test. The other seeds of these kinds run in
 # make random-long, because all 66 take about 24 minutes of worker time. Seed 311 wraps the prompt histogram at 2^40,
@@ -148,6 +149,30 @@ def test_stress_keeps_other_draws(monkeypatch):
         print(f"seed {seed}: {', '.join(changed)} changed by the {regime} regime")
         allowed = {"horizon", "watchdog_limit", "full_range", "notes", "regime"} | random_tests.REGIME_FIELDS[regime]
         assert set(changed) <= allowed, f"seed {seed}: {sorted(set(changed) - allowed)} changed"
+
+
+def test_epoch_keeps_other_draws(monkeypatch):
+    """An epoch seed draws every setting but the time base as it would without epoch packets, and no other seed
+    draws them."""
+    from dataclasses import asdict
+
+    import top_random_tests as random_tests
+
+    assert set(random_tests.EPOCH_SEEDS) <= set(SEEDS), "an epoch seed is not run"
+    others = SEEDS + sum((kind_seeds(kind) for kind in CHANGE_SEEDS), ()) + random_tests.LONG_SEEDS
+    drawn = [seed for seed in others if seed not in random_tests.EPOCH_SEEDS and random_tests.draw_settings(seed).epochs]
+    assert not drawn, f"seeds {drawn} draw epoch packets"
+    epochs = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.EPOCH_SEEDS}
+    monkeypatch.setattr(random_tests, "EPOCH_SEEDS", ())
+    allowed = {"timebase", "epochs", "epoch_place", "epoch_rate", "jump_frame", "jump_offset", "epoch_boundary",
+               "boundary_lead"}
+    for seed, settings in epochs.items():
+        plain = asdict(random_tests.draw_settings(seed))
+        changed = sorted(name for name in settings if settings[name] != plain[name])
+        print(f"seed {seed}: {settings['epoch_place']}, {', '.join(changed)} changed by the epoch packets")
+        assert set(changed) <= allowed, f"seed {seed}: {sorted(set(changed) - allowed)} changed"
+    places = {settings["epoch_place"] for settings in epochs.values()}
+    assert places == set(random_tests.EPOCH_PLACES), f"no epoch seed is placed {set(random_tests.EPOCH_PLACES) - places}"
 
 
 def test_invariant_rules():

@@ -17,7 +17,7 @@ from model import build, coinc, lmode, lor, pipeline, regs, stats, stimulus, str
 from model import link as lk
 from model.calib import CalibEntry
 from model.checks import CRYSTALS_PER_LINK, delayed_by_crystal, histogram_counters, watchdog_bounds
-from model.timebase import TIME_MASK
+from model.timebase import STAMP_BITS, TIME_MASK
 from top_support import corruptor, frame_records, full_check
 
 IDX = pipeline.STAGE
@@ -58,6 +58,11 @@ HOST_SEEDS = (1103, 1117, 1122, 1138, 1141, 1156, 1169, 1173, 1188, 1194, 1207, 
 # Host seeds with one frame armed while every link is disabled, which opens and closes at once, fixed before their
 # first run
 IDLE_SEEDS = (1301, 1318, 1325, 1342, 1359, 1366)
+# Plain seeds that also send epoch packets at random cuts, with singles up to the time check limit behind them,
+# picked by their draws before their first run so that together they place the time base in each half of an epoch,
+# across a boundary and through a jump into a second half
+EPOCH_SEEDS = (1404, 1409, 1413, 1425)
+EPOCH_PLACES = ("first half", "second half", "boundary", "jump")
 WIDE_FRAMES = (2, 4)
 LONG_FRAMES = (5, 8)
 # Memory slots of 4 GiB that the wide seeds move the histograms, the dump, the ring and the buffers into
@@ -159,6 +164,13 @@ class Draw:
     ring_plan: list = field(default_factory=list)
     bad_writes: list = field(default_factory=list)
     locked_writes: list = field(default_factory=list)
+    epochs: bool = False
+    epoch_place: str = ""
+    epoch_rate: float = 0.0
+    jump_frame: int = -1
+    jump_offset: int = 0
+    epoch_boundary: int = 0
+    boundary_lead: int = 0
 
 
 def log_uniform(rng, low, high):
@@ -322,7 +334,36 @@ def draw_settings(seed):
         draw_regime(draw, STRESS_SEEDS[seed])
     if seed in WIDE_SEEDS + DENSE_SEEDS + LONG_SEEDS + EDGE_SEEDS + HOST_SEEDS + IDLE_SEEDS:
         draw_wide(draw, locals_, offsets, map_rings, offsets_span)
+    if seed in EPOCH_SEEDS:
+        draw_epochs(draw)
     return draw
+
+
+def draw_epochs(draw):
+    """Place the time base in an epoch, before a boundary or before a jump into a second half, and draw how often a
+    cut carries an epoch packet, from a generator of its own."""
+    rng = random.Random(draw.seed + 110_000)
+    draw.epochs = True
+    draw.epoch_rate = rng.uniform(0.03, 0.08)
+    place = draw.epoch_place = rng.choice(EPOCH_PLACES)
+    epoch = rng.randrange(1 << 12) << STAMP_BITS
+    half = 1 << (STAMP_BITS - 1)
+
+    # Start short of the boundary by more than the bring-up can take, and place it in the first frame
+    run = 1 << 28
+    if place == "boundary":
+        draw.epoch_boundary = epoch or 1 << 48
+        draw.boundary_lead = 900 * 326 + rng.randrange(draw.frame_cycles[0] * 326)
+        draw.timebase = draw.epoch_boundary - draw.boundary_lead - bring_up_bound(draw) * 326
+
+    # Keep the whole run inside its half, which it leaves only by a jump
+    elif place == "second half":
+        draw.timebase = epoch + half + rng.randrange(half - run)
+    else:
+        draw.timebase = epoch + rng.randrange(half - run)
+    if place == "jump":
+        draw.jump_frame = rng.randrange(draw.frames)
+        draw.jump_offset = log_uniform(rng, 1 << 20, 1 << 34)
 
 
 def draw_regime(draw, regime):
@@ -372,6 +413,12 @@ def draw_regime(draw, regime):
         # Keep the backlog of the burst, about 360,000 LSB, inside the time check, and the lanes past the disorder
         draw.watchdog_limit = log_uniform(rng, 450000, WATCHDOG_LIMIT_MAX)
         draw.horizon = log_uniform(rng, 16000, HORIZON_MAX)
+
+
+def bring_up_bound(draw):
+    """Cycles that the reset, the programming of the tables and the swap frame can take at most."""
+    dump = stats.dump_beats(LINKS, CRYSTALS_PER_LINK)
+    return int(1.3 * (dump * slow_factor(draw) + 110 * draw.rings * draw.columns)) + 3000
 
 
 def extend(values, count, make):
@@ -757,6 +804,22 @@ class RandomBench(sc.Bench):
         self.hist_writes_seen = 0
         self.link_errors_seen = 0
         self.arm_refused = False
+        self.epoch_traffics = []
+        self.epoch_earliest = 0
+
+    def epoch_traffic(self):
+        """Epoch inserts of a seed that draws them. The time check limit behind the first cut stays clear of the
+        bring-up swap, and the frame's own swap start is avoided from 100,000 LSB before it until its late check can
+        no longer meet a single that passes the time check."""
+        draw = self.draw
+        if not draw.epochs:
+            return None
+        limit = self.settings.watchdog_limit
+        avoid = [] if self.swap_time is None else [(self.swap_time - 100_000, self.swap_time + limit + 100_000)]
+        traffic = stimulus.EpochTraffic(random.Random(draw.seed + 120_000 + len(self.epoch_traffics)), self.scanner,
+                                        self.settings.horizon, limit, draw.epoch_rate, self.epoch_earliest, avoid)
+        self.epoch_traffics.append(traffic)
+        return traffic
 
     def histogram_bytes(self):
         g = self.settings.geometry
@@ -1324,6 +1387,103 @@ def set_error_responses(env, draw, index):
                      100 * hist_rate, 100 * lmode_rate)
 
 
+async def jump_into_second_half(env, draw):
+    """Step the time base forward into the second half of an epoch while no link is inside a packet, then let every
+    lane take a heartbeat at the new time base. Each lane stalls until that heartbeat."""
+    for link in range(LINKS):
+        env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 2000,
+                         "links quiet before the jump", step=1)
+
+    # Wait out the acceptance of the last heartbeats, which the time base of their own cycles must judge
+    await env.wait_cycles(8)
+    now = env.timebase.now
+    target = (now >> STAMP_BITS << STAMP_BITS) + (1 << (STAMP_BITS - 1)) + draw.jump_offset
+    if target <= now:
+        target += 1 << STAMP_BITS
+    env.jump_timebase(target - now)
+    for link in range(LINKS):
+        env.auto_heartbeat[link] = True
+    env.wake_lanes()
+    env.log.info("time base jumped by 0x%x LSB from 0x%012x to 0x%012x at cycle %d", target - now, now & TIME_MASK,
+                 target & TIME_MASK, env.cycle)
+    await env.wait_cycles(200)
+
+
+def far_singles(bench, link):
+    """Singles sent on link in the far band of an epoch insert, each of which the reorder may drop as late."""
+    return sum(kind == "far" for traffic in bench.epoch_traffics for insert in traffic.inserts
+               if insert.link == link for kind, _ in insert.singles)
+
+
+def epoch_replay(bench):
+    """Replay every link through the receive model and count its epoch packets by branch of the rule, the singles
+    accepted from the singles packet after each, and the time errors."""
+    branches = dict(kept=0, following=0, otherwise=0)
+    accepted = time_errors = 0
+    for link in range(LINKS):
+        sent = bench.env.sent[link]
+        if not sent:
+            continue
+        receiver = lk.LinkRx(link, CRYSTALS_PER_LINK, bench.settings.watchdog_limit, sent[0][2])
+        packet, after_epoch = [], False
+        for word, last, timebase in sent:
+            if not receiver.words and not receiver.discarding:
+                packet = []
+            packet.append(word)
+            reference, good = receiver.reference, receiver.counters[lk.PACKETS]
+            items = receiver.feed(word, last, timebase & TIME_MASK)
+            if receiver.counters[lk.PACKETS] == good:
+                continue
+            kind = (packet[0] >> 40) & 0xFF
+            if kind == lk.TYPE_EPOCH:
+                ahead = ((packet[1] & lk.EPOCH_MASK) - (reference >> STAMP_BITS)) & lk.EPOCH_MASK
+                branches["kept" if not ahead else "following" if ahead < lk.EPOCH_HALF else "otherwise"] += 1
+                after_epoch = True
+            else:
+                if kind == lk.TYPE_SINGLES and after_epoch:
+                    accepted += sum(isinstance(item, lk.RxSingle) for item in items)
+                after_epoch = False
+        time_errors += receiver.counters[lk.TIME_ERRORS]
+    return branches, accepted, time_errors
+
+
+def check_epochs(check, bench):
+    """Log what the epoch inserts reached, and fail a seed that sent none or sent one too late for its margins."""
+    env, draw = bench.env, bench.draw
+    inserts = [insert for traffic in bench.epoch_traffics for insert in traffic.inserts]
+    names = {name: sum(insert.name == name for insert in inserts) for name in stimulus.EPOCH_NAMES}
+    halves = [sum((insert.timebase >> (STAMP_BITS - 1)) & 1 == half for insert in inserts) for half in (0, 1)]
+    beside = sum(insert.timebase % (1 << STAMP_BITS) < 100_000 or -insert.timebase % (1 << STAMP_BITS) < 100_000
+                 for insert in inserts)
+    kinds = {}
+    for insert in inserts:
+        for kind, _ in insert.singles:
+            kinds[kind] = kinds.get(kind, 0) + 1
+    env.log.info("seed %d (%s): %d epoch inserts, by name %s, %d and %d in the first and second halves, %d within "
+                 "100,000 LSB of a boundary, singles by kind %s", draw.seed, draw.epoch_place, len(inserts), names,
+                 halves[0], halves[1], beside, dict(sorted(kinds.items())))
+    branches, accepted, time_errors = epoch_replay(bench)
+    env.log.info("seed %d: model epoch packets by branch %s, %d singles accepted from the packets after them, %d "
+                 "time errors", draw.seed, branches, accepted, time_errors)
+    check.true(f"seed {draw.seed} drew epoch inserts but sent none", inserts)
+    if draw.epoch_place == "jump":
+        check.true(f"seed {draw.seed} sent no epoch insert after its jump into a second half", halves[1])
+    if draw.epoch_place == "boundary":
+        check.true(f"seed {draw.seed} sent no epoch insert within 100,000 LSB of its boundary", beside)
+
+    # Find how long after its cut each insert left
+    latest = 0
+    for insert in inserts:
+        sent = next((timebase for word, last, timebase in env.sent[insert.link] if word == insert.header and not last),
+                    None)
+        if check.true(f"link {insert.link}: epoch insert of cycle {insert.cycle} never sent", sent is not None):
+            latest = max(latest, sent - insert.timebase)
+    env.log.info("seed %d: epoch inserts left up to %d LSB after their cuts", draw.seed, latest)
+    check.true(f"an epoch insert left {latest} LSB after its cut, past the margin of its singles",
+               latest < stimulus.CHECK_MARGIN - 48 * 326)
+
+
 def slow_factor(draw):
     return 1 / (1 - max(draw.ready_busy, draw.lmode_busy) / 100)
 
@@ -1358,6 +1518,12 @@ async def run_seed(dut, seed):
         configure_memory(env, draw)
         await bench.bring_up()
         env.log.info("bring-up done at cycle %d after %.0f s", env.cycle, time.monotonic() - wall)
+        bench.epoch_earliest = env.timebase.now + draw.watchdog_limit
+        if draw.epoch_boundary:
+            wait = draw.epoch_boundary - draw.boundary_lead
+            await env.wait_until(lambda: env.timebase.now >= wait, bring_up_bound(draw), "time base short of the boundary")
+            env.log.info("waited until cycle %d to arm the first frame %d LSB before the boundary", env.cycle,
+                         draw.boundary_lead)
         watch = invariants.CounterWatch(env, LINKS)
         if draw.full_range:
             await watch.rebase()
@@ -1370,6 +1536,8 @@ async def run_seed(dut, seed):
         if draw.wide:
             bench.enable_watch = top_support.EnableWatch(env, bench.link_enable)
         for index in range(draw.frames):
+            if index == draw.jump_frame:
+                await jump_into_second_half(env, draw)
             if index:
                 await bench.reprogram(index)
                 if draw.wide:
@@ -1463,9 +1631,17 @@ async def run_seed(dut, seed):
             if swap:
                 bench.swap_done()
             for l in range(LINKS):
-                for name in ("LATE_SINGLES", "OVERFLOWS"):
-                    check.eq(f"link {l} {name}", links[l][lk.LINK_COUNTER_NAMES.index(name)], 0)
+                check.eq(f"link {l} OVERFLOWS", links[l][lk.OVERFLOWS], 0)
+                late = links[l][lk.LATE_SINGLES]
+                if draw.epochs:
+                    far = far_singles(bench, l)
+                    env.log.info("link %d: %d late singles of %d far epoch singles", l, late, far)
+                    check.true(f"link {l} LATE_SINGLES {late} above its {far} far epoch singles", late <= far)
+                else:
+                    check.eq(f"link {l} LATE_SINGLES", late, 0)
             await env.write(regs.INT_STATUS, regs.IRQ_ALL & ~regs.IRQ_FRAME_DONE)
+        if draw.epochs:
+            check_epochs(check, bench)
         if draw.full_range:
             env.log.info("seed %d: %d events written over %d frames", seed, binned, draw.frames)
             check_regimes(check, env, draw, stages)
@@ -2010,3 +2186,27 @@ async def test_random_seed_1359(dut):
 async def test_random_seed_1366(dut):
     """Random settings with one frame armed while every link is disabled, and host checks, of seed 1366."""
     await run_seed(dut, 1366)
+
+
+@cocotb.test()
+async def test_random_seed_1404(dut):
+    """Random settings with epoch packets at random cuts in the second half of an epoch, of seed 1404."""
+    await run_seed(dut, 1404)
+
+
+@cocotb.test()
+async def test_random_seed_1409(dut):
+    """Random settings with epoch packets at random cuts in the first half of an epoch, of seed 1409."""
+    await run_seed(dut, 1409)
+
+
+@cocotb.test()
+async def test_random_seed_1413(dut):
+    """Random settings with epoch packets at random cuts across an epoch boundary, of seed 1413."""
+    await run_seed(dut, 1413)
+
+
+@cocotb.test()
+async def test_random_seed_1425(dut):
+    """Random settings with epoch packets at random cuts before and after a jump into the second half of an epoch, of seed 1425."""
+    await run_seed(dut, 1425)
