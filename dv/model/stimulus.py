@@ -206,10 +206,9 @@ EPOCH_NAMES = {"current": 0, "next": 1, "previous": -1}
 # cycles after the trailer, while the model uses the trailer's time base, and a packet can leave some cycles after
 # its cut.
 CHECK_MARGIN = 40000
-# LSB between the largest time offset and the newest single's lead over the time base, below which a near single
-# may meet a lane floor
+# LSB by which a near single stays above the newest single less HORIZON: two time offsets of 1,024 and some spare
 NEAR_SLACK = 3100
-# LSB of the heartbeat promise kept clear of the time base by near singles
+# LSB by which a near single stays behind the time base
 NEAR_LEAD = 1000
 # Chance that a cut next to a 2^36 boundary carries an epoch packet
 BOUNDARY_RATE = 0.8
@@ -257,7 +256,7 @@ class EpochTraffic:
         limit, horizon = self.watchdog_limit, self.horizon
         near = (timebase - min(horizon - NEAR_SLACK, limit - CHECK_MARGIN), timebase - NEAR_LEAD)
 
-        # Keep far singles behind the oldest newest time the lane can hold after two cuts of its own traffic
+        # Keep far singles late even when the lane's newest time is four cuts old
         far = (timebase - limit + CHECK_MARGIN, timebase - horizon - LATE_MARGIN - 4 * cut - 12000)
         behind = (timebase - limit - 60000, timebase - limit - 14000)
         ahead = (timebase + limit + 60000, timebase + limit + 120000)

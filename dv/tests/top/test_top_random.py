@@ -160,7 +160,8 @@ def test_epoch_keeps_other_draws(monkeypatch):
 
     assert set(random_tests.EPOCH_SEEDS) <= set(SEEDS), "an epoch seed is not run"
     others = SEEDS + sum((kind_seeds(kind) for kind in CHANGE_SEEDS), ()) + random_tests.LONG_SEEDS
-    drawn = [seed for seed in others if seed not in random_tests.EPOCH_SEEDS and random_tests.draw_settings(seed).epochs]
+    drawn = [seed for seed in others
+             if seed not in random_tests.EPOCH_SEEDS and random_tests.draw_settings(seed).epochs]
     assert not drawn, f"seeds {drawn} draw epoch packets"
     epochs = {seed: asdict(random_tests.draw_settings(seed)) for seed in random_tests.EPOCH_SEEDS}
     monkeypatch.setattr(random_tests, "EPOCH_SEEDS", ())
@@ -172,7 +173,8 @@ def test_epoch_keeps_other_draws(monkeypatch):
         print(f"seed {seed}: {settings['epoch_place']}, {', '.join(changed)} changed by the epoch packets")
         assert set(changed) <= allowed, f"seed {seed}: {sorted(set(changed) - allowed)} changed"
     places = {settings["epoch_place"] for settings in epochs.values()}
-    assert places == set(random_tests.EPOCH_PLACES), f"no epoch seed is placed {set(random_tests.EPOCH_PLACES) - places}"
+    missing = set(random_tests.EPOCH_PLACES) - places
+    assert not missing, f"no epoch seed is placed {sorted(missing)}"
 
 
 def test_invariant_rules():

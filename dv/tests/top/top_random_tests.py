@@ -1521,7 +1521,8 @@ async def run_seed(dut, seed):
         bench.epoch_earliest = env.timebase.now + draw.watchdog_limit
         if draw.epoch_boundary:
             wait = draw.epoch_boundary - draw.boundary_lead
-            await env.wait_until(lambda: env.timebase.now >= wait, bring_up_bound(draw), "time base short of the boundary")
+            await env.wait_until(lambda: env.timebase.now >= wait, bring_up_bound(draw),
+                                 "time base short of the boundary")
             env.log.info("waited until cycle %d to arm the first frame %d LSB before the boundary", env.cycle,
                          draw.boundary_lead)
         watch = invariants.CounterWatch(env, LINKS)
@@ -2208,5 +2209,6 @@ async def test_random_seed_1413(dut):
 
 @cocotb.test()
 async def test_random_seed_1425(dut):
-    """Random settings with epoch packets at random cuts before and after a jump into the second half of an epoch, of seed 1425."""
+    """Random settings with epoch packets at random cuts before and after a jump into the second half of an epoch,
+    of seed 1425."""
     await run_seed(dut, 1425)
