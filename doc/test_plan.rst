@@ -1742,8 +1742,8 @@ time base step tests of Merge and frame gate on it.
 Random tests
 ============
 
-``dv/tests/top/test_top_random.py`` runs fifteen fixed seeds at four links, and six of the seeds that change the block
-between frames (see Changes between frames). Each seed draws every run-time setting (window, delay, both policies,
+``dv/tests/top/test_top_random.py`` runs nineteen fixed seeds at four links, and six of the seeds that change the
+block between frames (see Changes between frames). Each seed draws every run-time setting (window, delay, both policies,
 the sector table, TOF binning, calibration, geometry, ring and buffer sizes) and the memory's latency and
 backpressure. Seeds 3, 17, 29, 41, 58 and 76 draw ``HORIZON`` and ``WATCHDOG_LIMIT`` from narrower ranges
 than the registers allow, because outside them singles arrive late or lanes stall at moments the model cannot predict.
@@ -1819,11 +1819,64 @@ Seed   HORIZON   WATCHDOG_LIMIT   What the draw reaches
 227    209,610   463,738          burst of 1,309 singles in 115,005 LSB, 69 delay-line drops (67 to 74 bound)
 ====== ========= ================ ========================================================================
 
+Epoch packets
+-------------
+
+Seeds 1404, 1409, 1413 and 1425 are model-checked seeds that also send epoch packets at random packet cuts. They draw
+them from generators of their own, so every other setting stays as the seed draws it, and no other seed sends them
+(``test_epoch_keeps_other_draws``). At a chosen cut the link sends an epoch packet that names the current, next or
+previous epoch of the time base, then a singles packet of one to six singles, and then a heartbeat at the time base of
+the cut before. The heartbeat sets ``R`` again, so a wrong ``R`` never reaches the cut's own singles. A cut next to a
+2^36 boundary is chosen on 80% of the links, and any other cut on 3% to 8%. Each link keeps three cuts between two
+inserts. Each single is drawn from one of four bands around the time base ``t`` of its cut:
+
+====== =================================================================== ==============================
+Band   Raw stamp                                                           Outcome when ``R`` is right
+====== =================================================================== ==============================
+Near   ``t - min(HORIZON - 3100, WATCHDOG_LIMIT - 40000)`` to ``t - 1000`` merged
+Far    ``t - WATCHDOG_LIMIT + 40000`` to ``t - HORIZON - 134496``          accepted, then dropped as late
+Behind 14,000 to 60,000 LSB beyond ``WATCHDOG_LIMIT`` behind ``t``         time error
+Ahead  60,000 to 120,000 LSB beyond ``WATCHDOG_LIMIT`` ahead of ``t``      time error
+====== =================================================================== ==============================
+
+No single passes the time check ahead of the time base, because the time base must lead every raw stamp. The far band
+lies more than the reorder's 60,000 LSB late margin behind a newest time four cuts old. The 40,000 LSB margin covers
+the 32 payload cycles by which the receiver's time base can lead that of the trailer, which the model uses, and a seed
+fails when an insert leaves more than 75 cycles after its cut. Inserts begin one ``WATCHDOG_LIMIT`` after bring-up and
+keep clear of a frame's own swap start, from 100,000 LSB before it to ``WATCHDOG_LIMIT`` plus 100,000 LSB after it,
+so no single that passes the time check meets the late check of a swap.
+
+The seeds place the time base in these ways:
+
+* Seed 1404 runs in the second half of an epoch and seed 1409 in the first half.
+* Seed 1413 starts short of a boundary. After bring-up the testbench waits until the boundary is a drawn lead ahead,
+  so that it falls in the first frame, and 8 inserts come within 100,000 LSB of it.
+* Seed 1425 starts in a first half, and the time base jumps into the second half of its epoch before the second frame.
+  The jump is made while no link is inside a packet, so every lane stalls once until its next heartbeat and
+  ``LINK_WATCHDOG`` is expected in that frame.
+
+They are compared with the model exactly, and a link's ``LATE_SINGLES`` must not exceed its far singles. A seed fails
+when it sends no insert, when a jump seed sends none after its jump, or when a boundary seed sends none within
+100,000 LSB of its boundary. Each seed replays every link through the receive model and logs its epoch packets by
+branch of the rule (with the epoch packets that the module sends at a boundary), the singles accepted from the singles
+packet after each, and the time errors. The table gives what ``make test`` reached.
+
+==== =========== ======= ========== =========== ======================== ================ =========== ============
+Seed Time base   Inserts ``R`` kept ``E << 36`` ``(E << 36) + 2^36 - 1`` Singles accepted Time errors Late singles
+==== =========== ======= ========== =========== ======================== ================ =========== ============
+1404 second half 15      8          4           3                        23               21          7
+1409 first half  64      22         19          23                       108              94          37
+1413 boundary    25      9          11          9                        42               49          16
+1425 jump        58      20         16          22                       77               127         0
+==== =========== ======= ========== =========== ======================== ================ =========== ============
+
+Seed 1425 has no far band, because its ``HORIZON`` (118,248) lies above its ``WATCHDOG_LIMIT`` (89,392).
+
 Changes between frames
 ----------------------
 
 The seeds of the table below run two to four frames (five to eight for the long seeds) and change the block between
-them. They draw their extra settings from generators of their own, so the fifteen seeds above draw as before. They
+them. They draw their extra settings from generators of their own, so the seeds above draw as before. They
 keep ``HORIZON`` and ``WATCHDOG_LIMIT`` as the model-checked seeds draw them and are compared with the model exactly.
 A link whose enable changed is compared from reset with each change at the cycle of its write handshake, and its
 ``RELEASED`` may fall short by the singles a lane flush can catch.

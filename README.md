@@ -116,7 +116,7 @@ Simulation, proofs and CI:
 | Top-level tests, registers, frames and interrupt, 4 links | 16 of 16 pass: reset values, SLVERR cases, register ranges, table access, the configuration lock, W1C and `irq_o`, host writes timed to the cycle of a block event, and back-to-back frames with random host requests, each checked against the model | `make test` (`dv/tests/top/test_top_control.py`) |
 | Top-level tests, resets, 4 links | 8 of 8 pass: the initialization sweep, the first access after reset, a reset pulse shorter than a cycle, resets in traffic, in the dump and in a frame close, and `R`, `N` and `T` loaded from the last cycle of reset, each checked against the model | `make test` (`dv/tests/top/test_top_reset.py`) |
 | Port protocol checks, 4 links | the AXI4 rules of both masters (valid held until ready, payload stable while waiting, at most 16 beats for list mode and 1 for the histogram, no 4 KiB crossing, `WLAST` on the last beat so every burst carries `AWLEN` + 1 beats) and the AXI4-Lite rules of the host port are checked in every cycle of every top-level test, and 9 of 9 faults planted at the ports of a copy of the 4-link design are caught, each by its own rule | `make test` (`dv/tests/common/test_protocol_checks.py`) |
-| Constrained-random tests, 4 links | 21 of 21 seeds pass: 15 fixed seeds, of which 6 compare with the model exactly and 9 draw `HORIZON` and `WATCHDOG_LIMIT` over wide ranges and are checked by timing-free invariants (seeds 211, 223 and 227 reach list-mode loss of 24 events, histogram saturation of 59 and 29 increments and delay-line drops of 69, and seeds 17 and 58 lose 5 and 56 list-mode records), and 6 seeds that change settings, tables, rings, bases and link enables between frames (wide 311 and 322, dense 702, edge 934, host 1194, idle 1342), compared with the model exactly, seed 934 losing 109 list-mode records | `make test` (`dv/tests/top/test_top_random.py`) |
+| Constrained-random tests, 4 links | 25 of 25 seeds pass: 19 fixed seeds, of which 6 compare with the model exactly, 4 more (1404, 1409, 1413 and 1425) add 162 epoch packets at random cuts that take all three branches of the epoch rule and compare with the model exactly, and 9 draw `HORIZON` and `WATCHDOG_LIMIT` over wide ranges and are checked by timing-free invariants (seeds 211, 223 and 227 reach list-mode loss of 24 events, histogram saturation of 59 and 29 increments and delay-line drops of 69, and seeds 17 and 58 lose 5 and 56 list-mode records), and 6 seeds that change settings, tables, rings, bases and link enables between frames (wide 311 and 322, dense 702, edge 934, host 1194, idle 1342), compared with the model exactly, seed 934 losing 109 list-mode records | `make test` (`dv/tests/top/test_top_random.py`) |
 | Constrained-random changes between frames, 4 links | 64 of 64 pass: the other 60 seeds that change the block between frames (wide 22, dense 11, edge 11, host 11, idle 5) and the long seeds 601, 613, 627 and 638, each compared with the model exactly; list-mode loss in seeds 446 (1 record), 779 (29), 1122 (3), 1212 (1), 601 (5) and 627 (15), and no seed reaches histogram saturation or delay-line drops | `make random-long` |
 | Configuration ranges | 4 builds (5, 4, 13 and 24 links, 256 to 8,192 crystals per link, window depth 4 to 32, 1 to 41 TOF bins, delay depth 64 to 1,024) pass a phantom frame against the model | `make test` (`dv/tests/top/test_top_ranges.py`) |
 | Singles, 24 links, 40,000 cycles in one frame | 291.0 M singles/s into the window engines (11.66 to 13.21 M/s per link, Poisson), tready never low, every loss, overflow, late and watchdog counter zero, merged singles, dump, list mode and histograms equal to the model | `make test` (`test_top24.py`, test_sustained_singles_24) |
