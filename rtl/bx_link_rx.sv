@@ -160,20 +160,21 @@ module bx_link_rx
   logic     stall_enter;
 
   bx_link_rx_watchdog u_watchdog (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .timebase_i    (timebase_q),
-      .limit_i       (limit_q),
-      .synth_offset_i(synth_offset_q),
-      .load_i        (load),
-      .accept_i      (accept),
-      .newest_i      (newest),
-      .push_ready_i  (push_ready),
-      .synth_due_o   (synth_due),
-      .synth_take_o  (synth_take),
-      .synth_time_o  (synth_time),
-      .stalled_o     (stalled),
-      .stall_enter_o (stall_enter)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .timebase_i      (timebase_q),
+      .limit_i         (limit_q),
+      .negative_limit_i(negative_limit_q),
+      .synth_offset_i  (synth_offset_q),
+      .load_i          (load),
+      .accept_i        (accept),
+      .newest_i        (newest),
+      .push_ready_i    (push_ready),
+      .synth_due_o     (synth_due),
+      .synth_take_o    (synth_take),
+      .synth_time_o    (synth_time),
+      .stalled_o       (stalled),
+      .stall_enter_o   (stall_enter)
   );
 
   // A synthetic heartbeat takes the output slot and holds the pipeline for one cycle

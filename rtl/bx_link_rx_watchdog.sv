@@ -11,6 +11,7 @@ module bx_link_rx_watchdog
     // Time base and settings, registered
     input bx_time_t               timebase_i,
     input logic     [LIMIT_W-1:0] limit_i,
+    input logic     [  LIMIT_W:0] negative_limit_i,
     input bx_time_t               synth_offset_i,
 
     input logic     load_i,
@@ -42,13 +43,22 @@ module bx_link_rx_watchdog
 
   // Age the newest time over two stages
   assign newest_change = load_i || accept_i;
-  assign age_over = !age_q[TIME_W-1] &&
-      ((age_q[TIME_W-2:LIMIT_W] != '0) || (age_q[LIMIT_W-1:0] > limit_i));
+
+  // Compare the distance either way with the limit
+  // A forward step near 2^47 makes N look ahead of the time base, and N never leads it by more than the limit.
+  always_comb begin
+    if (age_q[TIME_W-1]) begin
+      age_over = !((&age_q[TIME_W-2:LIMIT_W]) && ({1'b0, age_q[LIMIT_W-1:0]} >= negative_limit_i));
+    end else begin
+      age_over = (age_q[TIME_W-2:LIMIT_W] != '0) || (age_q[LIMIT_W-1:0] > limit_i);
+    end
+  end
+
   assign stall_enter = age_valid_q && !newest_change && age_over && !stalled_q;
 
   // Offer a heartbeat every SYNTH_INTERVAL cycles while stalled
-  assign synth_due = stalled_q && (synth_timer_q == '0);
-  assign synth_take = synth_due && push_ready_i;
+  assign synth_due   = stalled_q && (synth_timer_q == '0);
+  assign synth_take  = synth_due && push_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,9 +96,13 @@ module bx_link_rx_watchdog
   // Recompute the stall and the heartbeat slots from the inputs
   logic        quiet_q;
   bx_time_t    watched_age_q;
+  bx_time_t    watched_distance;
   logic        expected_stalled_q;
   logic        heartbeat_taken_q;
   int unsigned since_heartbeat_q;
+
+  // Take the distance either way round
+  assign watched_distance = watched_age_q[TIME_W-1] ? -watched_age_q : watched_age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,7 +114,7 @@ module bx_link_rx_watchdog
       watched_age_q <= timebase_i - newest_i;
       if (load_i || accept_i) begin
         expected_stalled_q <= 1'b0;
-      end else if (quiet_q && !watched_age_q[TIME_W-1] && (watched_age_q > TIME_W'(limit_i))) begin
+      end else if (quiet_q && (watched_distance > TIME_W'(limit_i))) begin
         expected_stalled_q <= 1'b1;
       end
     end
