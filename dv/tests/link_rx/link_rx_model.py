@@ -230,8 +230,7 @@ class LinkRxModel:
     # Watchdog
 
     def watchdog(self, timebase):
-        age = (timebase - self.newest) & MASK48
-        if not self.stalled and self.limit < age < HALF48:
+        if not self.stalled and too_far(self.newest, timebase, self.limit):
             self.stalled = True
             self.counters[WATCHDOG] += 1
         if self.stalled:

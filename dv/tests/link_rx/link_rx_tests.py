@@ -952,3 +952,106 @@ async def test_epoch_while_stalled(dut):
     counters = bench.read_counters()
     assert counters[RANGE_ERRORS] == 30, f"RANGE_ERRORS {counters[RANGE_ERRORS]}, expected 30"
     assert counters[WATCHDOG] == 2, f"WATCHDOG {counters[WATCHDOG]}, expected 2"
+
+
+# Time base steps near half the time range
+
+async def step_past_half_range(dut, seed, with_epoch):
+    """Accept a single at 2^30 with the time base held at 2^30 + 1,000, step the time base forward by 2^47 - 500
+    LSB, then send singles just behind the new time base, after an epoch packet of it when asked."""
+    newest = 1 << 30
+    bench = LinkRxBench(dut, seed=seed, timebase=newest + 1_000)
+    bench.timebase_step = 0
+    await bench.start()
+    sent = []
+
+    # Accept the single that sets R and N
+    bench.send(singles_sent(bench, [newest], sent))
+    await bench.drain()
+    assert bench.model.newest == newest and not bench.stalled_cycles, "single at 2^30 not taken cleanly"
+
+    # Step the time base, then let it run on
+    bench.timebase = (bench.timebase + (1 << 47) - 500) & MASK48
+    bench.timebase_step = 325
+    dut._log.info("cycle %d: time base steps to %#x, %#x past N", bench.cycle, bench.timebase,
+                  (bench.timebase - newest) & MASK48)
+    await bench.run(10)
+
+    # Send the singles, behind an epoch packet of the new time base in the variant
+    if with_epoch:
+        epoch = (bench.timebase >> 36) & 0xFFF
+        dut._log.info("cycle %d: epoch packet %#x", bench.cycle, epoch)
+        bench.send(bench.epoch_packet(epoch))
+    bench.send(singles_behind(bench, 4, sent))
+    await bench.drain()
+
+    bench.check_outputs(bench.model.items, allow_synthetic=True)
+    bench.check_counters()
+    bench.check_events()
+    check_true_times(bench, sent)
+    counters = bench.read_counters()
+    assert counters[WATCHDOG] == 1, f"WATCHDOG {counters[WATCHDOG]}, expected 1"
+    assert not int(dut.stalled.value) and not bench.model.stalled, "lane still stalled after the singles"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_step_past_half_range(dut):
+    """A forward step of the time base by 2^47 - 500 LSB leaves N looking 2^47 - 500 LSB ahead of it. The lane
+    stalls, R follows the time base and the singles sent after the step keep their times."""
+    await step_past_half_range(dut, 33, with_epoch=False)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_step_past_half_range_epoch(dut):
+    """As test_step_past_half_range, with an epoch packet of the new time base ahead of the singles, taken while the
+    lane is stalled."""
+    await step_past_half_range(dut, 34, with_epoch=True)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_lag_edges_either_way(dut):
+    """With the time base held, N exactly WATCHDOG_LIMIT ahead of it keeps the lane running and one LSB more stalls
+    it, and N exactly 2^47 behind it stalls the lane."""
+    limit = 40_000
+    timebase = 0x0BCD_0000_0000
+    bench = LinkRxBench(dut, seed=35, timebase=timebase, limit=limit)
+    bench.timebase_step = 0
+    await bench.start()
+    sent = []
+
+    def set_limit(value):
+        bench.limit = bench.model.limit = value
+        dut.watchdog_limit.value = value
+
+    # Put N on the limit ahead of the time base
+    bench.send(singles_sent(bench, [timebase + limit], sent))
+    await bench.drain()
+    assert bench.model.newest == timebase + limit
+    assert not bench.stalled_cycles, f"lane stalled with N on the limit, cycles {bench.stalled_cycles[:3]}"
+
+    # Lower the limit by one LSB
+    dut._log.info("cycle %d: limit lowered to %d", bench.cycle, limit - 1)
+    set_limit(limit - 1)
+    await bench.run(20)
+    assert bench.model.stalled and int(dut.stalled.value), "lane not stalled with N one LSB past the limit ahead"
+
+    # End the stall from the time base, then step it exactly 2^47
+    set_limit(limit)
+    await bench.run(4)
+    bench.send(singles_sent(bench, [timebase - 1_000], sent))
+    await bench.drain()
+    assert not bench.model.stalled and not int(dut.stalled.value), "single did not end the stall"
+    bench.timebase = (bench.timebase + (1 << 47)) & MASK48
+    dut._log.info("cycle %d: time base steps 2^47 past N", bench.cycle)
+    await bench.run(20)
+    assert bench.model.stalled and int(dut.stalled.value), "lane not stalled with N 2^47 behind"
+
+    # Resume from the new time base
+    bench.send(singles_sent(bench, [bench.timebase - 2_000], sent))
+    await bench.drain()
+    bench.check_outputs(bench.model.items, allow_synthetic=True)
+    bench.check_counters()
+    bench.check_events()
+    check_true_times(bench, sent)
+    counters = bench.read_counters()
+    assert counters[WATCHDOG] == 2, f"WATCHDOG {counters[WATCHDOG]}, expected 2"

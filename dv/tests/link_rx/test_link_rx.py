@@ -37,6 +37,9 @@ TESTS = [
     "test_epoch_repeated",
     "test_epoch_between_heartbeats",
     "test_epoch_while_stalled",
+    "test_step_past_half_range",
+    "test_step_past_half_range_epoch",
+    "test_lag_edges_either_way",
 ]
 
 
