@@ -177,8 +177,7 @@ class LinkRx:
     def watch(self, timebase):
         """Apply the stall rule at one time base, and load R from it while the lane is stalled."""
         timebase &= TIME_MASK
-        lag = (timebase - self.newest) & TIME_MASK
-        if not self.stalled and self.watchdog_limit < lag < TIME_MOD // 2:
+        if not self.stalled and distance(timebase, self.newest) > self.watchdog_limit:
             self.stalled = True
         if self.stalled:
             self.reference = timebase

@@ -578,12 +578,26 @@ def test_lane_inside_limit_keeps_reference():
     assert r.stalled and r.reference == old + STALL_LIMIT + 1
 
 
-def test_lane_not_stalled_behind_newest():
-    # A time base that went back leaves N ahead of it, which is no stall
+def test_lane_stalled_with_newest_ahead():
+    # N on the limit ahead of the time base keeps the lane running, and one LSB more stalls it
     old = (7 << 36) + 100
     r = stalled_rx(old)
-    r.watch(old - (1 << 40))
+    r.watch(old - STALL_LIMIT)
     assert not r.stalled and r.reference == old
+    r.watch(old - STALL_LIMIT - 1)
+    assert r.stalled and r.reference == old - STALL_LIMIT - 1
+
+
+def test_step_near_half_range_stalls():
+    # A forward step of 2^47 - 500 with N 1,000 behind makes N look ahead, and the singles after it keep their times
+    old = (7 << 36) + 100
+    r = stalled_rx(old)
+    now = (old + 1000 + (1 << 47) - 500) & TIME_MASK
+    r.watch(now)
+    assert r.stalled
+    out = feed(r, _singles(2, [now - 300, now - 200]), timebase=now)
+    assert [o.time for o in out] == [now - 300, now - 200]
+    assert not r.stalled and r.counters[lk.TIME_ERRORS] == 0
 
 
 def test_rejected_items_keep_stall():
