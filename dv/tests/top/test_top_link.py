@@ -28,6 +28,7 @@ PARTS = parts_of(MODULE, [
         "test_link_silent_frame",
         "test_time_check_boundaries",
         "test_watchdog_meets_accept",
+        "test_step_near_half_range_stalls_lane",
         "test_link_stalled_register",
         "test_enable_reloads_lane_times",
         "test_energy_rejects_across_disable",

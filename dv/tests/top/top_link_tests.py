@@ -2014,3 +2014,94 @@ async def test_energy_rejects_across_disable(dut):
         check.finish()
 
     await watchdog(body(), 100000, "test_energy_rejects_across_disable")
+
+
+@cocotb.test()
+async def test_step_near_half_range_stalls_lane(dut):
+    """Link watchdog: links 1 and 2 each take a single 1,000 LSB behind the time base, and with every link quiet the
+    time base steps forward so that it runs 2^47 + 500 LSB past the later of the two N. N then looks less than
+    2^47 - 500 LSB ahead, so both lanes stall and load R from the time base. Link 1 sends three singles 2,000 to 1,000 LSB behind the new time
+    base, and link 2 sends the same after an epoch packet of the new time base. Every single keeps its sent time, as
+    the receive model applies the watchdog rule both ways. A lane that did not stall would extend them from the stale
+    R, or from the end of the epoch that the epoch packet gives it, and count them in TIME_ERRORS."""
+    env = Env(dut, seed=407)
+    links = (1, 2)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 407)
+        limit = bench.cfg.watchdog_limit
+
+        # Anchor R and N on both links with every link quiet
+        await quiet_links(env)
+        before = {link: await env.link_counters(link) for link in links}
+        marks = {link: len(env.sent[link]) for link in links}
+        anchors = {}
+        for link in links:
+            anchors[link] = own_single(bench, link, 8, env.timebase.now - 1000)
+            await send(env, link, lk.singles_packet(env.next_sequence(link), [anchors[link]]))
+        stale = {link: receive_model(env, link, limit).newest for link in links}
+
+        # Step the time base forward to 2^47 + 500 LSB past the later N
+        step = (1 << 47) + 500 - min((env.timebase.now - stale[link]) & TIME_MASK for link in links)
+        check.true(f"step 0x{step:x} is forward", 0 < step < 1 << 47)
+        env.jump_timebase(step)
+        now = env.timebase.now
+        env.log.info("time base stepped by 0x%x LSB to 0x%012x at cycle %d, N 0x%012x and 0x%012x", step,
+                     now & TIME_MASK, env.cycle, stale[links[0]], stale[links[1]])
+        for link in links:
+            lag = (now - stale[link]) & TIME_MASK
+            check.true(f"link {link}: lag 0x{lag:x} at least 2^47 and short of 2^48 - WATCHDOG_LIMIT",
+                       1 << 47 <= lag < (1 << 48) - limit)
+        for other in range(env.links):
+            env.auto_heartbeat[other] = other not in links
+        env.wake_lanes()
+        await env.wait_cycles(40)
+        stalled = await env.read(regs.LINK_STALLED)
+        for link in links:
+            check.eq(f"LINK_STALLED of link {link} after the step", stalled >> link & 1, 1)
+
+        # Require singles that fail the time check from the stale R and from R moved by the epoch packet
+        now = env.timebase.now
+        entries = {link: [own_single(bench, link, 9 + n, now - 2000 + 500 * n) for n in range(3)] for link in links}
+        epoch = (now >> 36) & lk.EPOCH_MASK
+        moved = lk.epoch_reference(epoch, stale[links[1]])
+        env.log.info("epoch 0x%x moves the stale R of link %d to 0x%012x", epoch, links[1], moved)
+        for link in links:
+            for entry in entries[link]:
+                check.true(f"link {link}: single fails the time check from the stale R",
+                           distance(extend(entry[2] & STAMP_MASK, stale[link]), now) > limit)
+        for entry in entries[links[1]]:
+            check.true(f"link {links[1]}: single fails the time check from R moved by the epoch packet",
+                       distance(extend(entry[2] & STAMP_MASK, moved), now) > limit)
+
+        # Send the singles, behind the epoch packet on the second link
+        await send(env, links[0], lk.singles_packet(env.next_sequence(links[0]), entries[links[0]]))
+        await send(env, links[1], lk.epoch_packet(env.next_sequence(links[1]), epoch),
+                   lk.singles_packet(env.next_sequence(links[1]), entries[links[1]]))
+        stalled = await env.read(regs.LINK_STALLED)
+        for link in links:
+            check.eq(f"LINK_STALLED of link {link} after its singles", stalled >> link & 1, 0)
+
+        # Let heartbeats release the singles, then compare with the receive model
+        await resume_links(env)
+        await quiet_links(env)
+        await env.wait_cycles(12)
+        for link, packets in zip(links, (2, 3)):
+            after = await env.link_counters(link)
+            model = lk.LinkRx(link, bench.scanner.crystals_per_link, limit, env.reset_timebase)
+            accepted = []
+            for index, (word, last, timebase) in enumerate(env.sent[link]):
+                items = model.feed(word, last, timebase & TIME_MASK)
+                if index >= marks[link]:
+                    accepted += [item.time for item in items if isinstance(item, lk.RxSingle)]
+            sent = [entry[2] & TIME_MASK for entry in [anchors[link]] + entries[link]]
+            check.eq(f"link {link}: times the receive model accepts", accepted, sent)
+            compare_receive(check, f"link {link} after the step", link, after, model)
+            heartbeats = sum(1 for _, last, _ in env.sent[link][marks[link]:] if last) - packets
+            env.log.info("link %d moves over the test %s", link,
+                         {n: m for n, m in zip(lk.LINK_COUNTER_NAMES, moves(after, before[link])) if m})
+            check_moves(check, f"link {link} over the test", link, after, before[link],
+                        {"PACKETS": packets + heartbeats, "SINGLES": 4, "WATCHDOG": 1, "RELEASED": 4})
+        check.finish()
+
+    await watchdog(body(), 40000, "test_step_near_half_range_stalls_lane")
