@@ -224,10 +224,13 @@ Link watchdog
 
 Each enabled link keeps its newest received time ``N``: the extended time of its last accepted single or heartbeat, or
 the time base at reset and link enable. The watchdog tests ``N`` and never the lane floor, because a healthy lane's
-floor also lags while the merge waits for another link. A lane enters the stalled state when ``(timebase - N) mod 2^48``
-exceeds ``WATCHDOG_LIMIT`` and is below 2^47, and stays stalled until an accepted single or heartbeat. On entering the
-stall the lane counts ``WATCHDOG`` and raises the ``LINK_WATCHDOG``
-interrupt source. While stalled, the lane sets ``R`` to the time base, and at least every 16 cycles it gives its reorder
+floor also lags while the merge waits for another link. A lane enters the stalled state when the modular distance
+``|sext48(timebase - N)|`` exceeds ``WATCHDOG_LIMIT``, and stays stalled until an accepted single or heartbeat. The
+distance is taken both ways because ``N`` never leads the time base by more than ``WATCHDOG_LIMIT``. A forward step of
+the time base that leaves it 2^47 or more past ``N`` makes ``N`` look ahead, and the lane stalls by the same rule. On
+entering the stall the lane counts ``WATCHDOG`` and raises the ``LINK_WATCHDOG`` interrupt source.
+
+While stalled, the lane sets ``R`` to the time base, and at least every 16 cycles it gives its reorder
 buffer a heartbeat at ``timebase - WATCHDOG_LIMIT + HORIZON``, so held singles leave first and the lane floor follows
 ``timebase - WATCHDOG_LIMIT``. Every accepted single or heartbeat ends the stall, also one that leaves ``N`` more than
 ``WATCHDOG_LIMIT`` behind the time base. Such a lane enters the stalled state again by the rule of Time base sampling,
@@ -257,7 +260,7 @@ Gate edge stamp                                the cycle in which ``gate_i`` fir
 
 A single or heartbeat in payload word ``i`` is judged in cycle ``k + 5 + i`` and, when it passes the range and time
 checks, is accepted and moves ``R`` and ``N`` at the end of that cycle. A lane enters the stalled state in cycle ``c``
-when the time base of cycle ``c - 2`` is more than ``WATCHDOG_LIMIT`` past ``N`` (as Link watchdog defines it) and no
+when the time base of cycle ``c - 2`` is further than ``WATCHDOG_LIMIT`` from ``N`` (by the distance of Link watchdog) and no
 single or heartbeat is accepted in cycle ``c - 1`` or ``c``. ``LINK_STALLED`` holds the stall from cycle ``c + 1``, and
 ``WATCHDOG`` and ``INT_STATUS.LINK_WATCHDOG`` from cycle ``c + 2``. The lane leaves the stalled state in the cycle after
 an acceptance.
