@@ -208,11 +208,11 @@ Time extension
 
 Each lane keeps a 48-bit reference ``R``. A stamp ``s`` extends to ``t = R + sext36((s - R) mod 2^36)``, the value
 congruent to ``s`` modulo 2^36 nearest to ``R`` (a distance of exactly 2^35 extends downwards). An accepted single or
-heartbeat sets ``R`` to its extended time. An epoch packet with value ``E`` moves ``R`` to the nearest time whose bits
-47:36 equal ``E``: ``R`` is kept when its bits 47:36 already equal ``E``, becomes ``E << 36`` when ``E`` follows them
-(``(E - R[47:36]) mod 2^12`` is nonzero and below 2^11), and becomes ``(E << 36) + 2^36 - 1`` otherwise. ``R`` is loaded
-from the time base at reset, at link enable and while the lane is stalled. In a stalled cycle in which a single or
-heartbeat is accepted or an epoch packet is taken, ``R`` moves by these rules and is not loaded from the time base.
+heartbeat sets ``R`` to its extended time. An epoch packet with value ``E`` moves ``R`` into epoch ``E``. ``R`` is kept
+when its bits 47:36 already equal ``E``, becomes ``E << 36`` when ``E`` follows them (``(E - R[47:36]) mod 2^12`` is
+nonzero and below 2^11), and becomes ``(E << 36) + 2^36 - 1`` otherwise. ``R`` is loaded from the time base at reset,
+at link enable and in every stalled cycle. In a stalled cycle in which a single or heartbeat is accepted or an epoch
+packet is taken, ``R`` moves by these rules and is not loaded from the time base. Time base sampling gives the cycles.
 
 An extended time is too far from the time base when its modular distance ``|sext48(t - timebase)|`` exceeds
 ``WATCHDOG_LIMIT``. Such a single or heartbeat is dropped, counted as a time error, and does not move ``R``.
@@ -230,11 +230,16 @@ distance is taken both ways because ``N`` never leads the time base by more than
 the time base that leaves it 2^47 or more past ``N`` makes ``N`` look ahead, and the lane stalls by the same rule. On
 entering the stall the lane counts ``WATCHDOG`` and raises the ``LINK_WATCHDOG`` interrupt source.
 
-While stalled, the lane sets ``R`` to the time base, and at least every 16 cycles it gives its reorder
-buffer a heartbeat at ``timebase - WATCHDOG_LIMIT + HORIZON``, so held singles leave first and the lane floor follows
+While stalled, the lane sets ``R`` to the time base, and every 16 cycles it gives its reorder buffer a synthetic
+heartbeat at ``timebase - WATCHDOG_LIMIT + HORIZON``, so held singles leave first and the lane floor follows
 ``timebase - WATCHDOG_LIMIT``. Every accepted single or heartbeat ends the stall, also one that leaves ``N`` more than
 ``WATCHDOG_LIMIT`` behind the time base. Such a lane enters the stalled state again by the rule of Time base sampling,
-at the earliest two cycles after the acceptance, and counts ``WATCHDOG`` and raises ``LINK_WATCHDOG`` once more. A
+at the earliest two cycles after the acceptance, and counts ``WATCHDOG`` and raises ``LINK_WATCHDOG`` once more.
+
+A link disable also ends the stall, and a disabled link never stalls. When a ``LINK_ENABLE`` write with its handshake
+in cycle ``H`` disables a stalled link, ``LINK_STALLED`` clears in cycle ``H + 3``. After the link is enabled again,
+``N`` holds the time base of the enable, and a link left quiet stalls once the time base is further than
+``WATCHDOG_LIMIT`` from it. That is a new stall, so it counts ``WATCHDOG`` and raises ``LINK_WATCHDOG`` again. A
 disabled link has an infinite floor and never holds up the merge.
 
 Time base sampling
@@ -247,10 +252,11 @@ of a word among the packet's payload words, starting at 0.
 ============================================== ==========================================================
 Use                                            Time base of cycle
 ============================================== ==========================================================
-Time check and extension of payload word ``i`` ``k + 2 + i``
+Time check of payload word ``i``               ``k + 2 + i``
 ``CALIB_LATE`` check of payload word ``i``     ``k + 4 + i``
 Lane stall entry in cycle ``c``                ``c - 2``
 ``R`` set in a stalled cycle ``c``             ``c - 1``
+Synthetic heartbeat given in cycle ``g``       ``g - 2``
 ``R`` and ``N`` at link enable                 the ``LINK_ENABLE`` write handshake
 ``T`` at link enable                           two cycles after the ``LINK_ENABLE`` write handshake
 Frame arm ``lead``                             the ``CONTROL`` write handshake
@@ -259,11 +265,18 @@ Gate edge stamp                                the cycle in which ``gate_i`` fir
 ============================================== ==========================================================
 
 A single or heartbeat in payload word ``i`` is judged in cycle ``k + 5 + i`` and, when it passes the range and time
-checks, is accepted and moves ``R`` and ``N`` at the end of that cycle. A lane enters the stalled state in cycle ``c``
-when the time base of cycle ``c - 2`` is further than ``WATCHDOG_LIMIT`` from ``N`` (by the distance of Link watchdog) and no
-single or heartbeat is accepted in cycle ``c - 1`` or ``c``. ``LINK_STALLED`` holds the stall from cycle ``c + 1``, and
-``WATCHDOG`` and ``INT_STATUS.LINK_WATCHDOG`` from cycle ``c + 2``. The lane leaves the stalled state in the cycle after
-an acceptance.
+checks, is accepted and moves ``R`` and ``N`` at the end of that cycle. An epoch packet is taken in cycle ``k + 5`` and
+moves ``R`` at the end of that cycle. A single extends from ``R`` as it stands in the cycle in which it is judged. In a
+lane stalled in cycle ``k + 4 + i``, that is the time base of cycle ``k + 3 + i``, or the value that an epoch packet
+taken in cycle ``k + 4 + i`` gave ``R``. The time check still uses the time base of cycle ``k + 2 + i``.
+
+A lane enters the stalled state in cycle ``c`` when the time base of cycle ``c - 2`` is further than
+``WATCHDOG_LIMIT`` from ``N`` (by the distance of Link watchdog) and no single or heartbeat is accepted in cycle
+``c - 1`` or ``c``. Its stalled cycles start with cycle ``c + 1``, in which ``LINK_STALLED`` first shows the stall,
+and ``WATCHDOG`` and ``INT_STATUS.LINK_WATCHDOG`` show it from cycle ``c + 2``. The lane leaves the stalled state in the
+cycle after an acceptance. The first synthetic heartbeat is given in cycle ``c + 1`` and each later one 16
+cycles after the one before, later when the lane is held. A synthetic heartbeat takes the lane in the cycle it is
+given, as an accepted heartbeat would.
 
 A single or heartbeat in payload word ``i`` that fails the time check is counted in ``TIME_ERRORS`` in cycle
 ``k + 6 + i``, and a single in payload word ``i`` dropped by the late check is counted in ``CALIB_LATE`` in cycle
