@@ -203,6 +203,11 @@ Features and error cases
    * - Watchdog stall and recovery
      - ``bx_link_rx_watchdog.CoverWatchdogStall``, ``bx_link_rx_watchdog.CoverStalledMarker``, ``bx_link_rx_watchdog.CoverStallRecovery``
      - ``link_rx_tests.py::test_silent_link_watchdog_resume``, ``top_link_tests.py::test_link_silent_frame``
+   * - A forward step of the time base that leaves it 2^47 or more past ``N``, with singles and with an epoch packet
+       after it, and ``N`` on the limit and one LSB past it ahead of a held time base
+     - ``bx_link_rx_watchdog.CoverStallNewestAhead``
+     - ``link_rx_tests.py::test_step_past_half_range``, ``link_rx_tests.py::test_step_past_half_range_epoch``,
+       ``link_rx_tests.py::test_lag_edges_either_way``, ``top_link_tests.py::test_step_near_half_range_stalls_lane``
    * - A synthetic heartbeat due in the cycle a single leaves the time extension stage, the packet sent 0 to 23
        cycles after the lane reports the stall, with the output always ready and with holds of up to three cycles
      - none

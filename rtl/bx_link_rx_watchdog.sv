@@ -144,6 +144,8 @@ module bx_link_rx_watchdog
   // Cover points
   CoverWatchdogStall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stall_enter);
+  CoverStallNewestAhead :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stall_enter && age_q[TIME_W-1]);
   CoverStalledMarker :
   cover property (@(posedge clk_i) disable iff (!rst_ni) synth_take);
   CoverStallRecovery :
