@@ -577,11 +577,24 @@ def test_lane_inside_limit_keeps_reference():
     assert r.stalled and r.reference == LAST_ACCEPTED + STALL_LIMIT + 1
 
 
-def test_lane_not_stalled_behind_newest():
-    # A time base that went back leaves N ahead of it, which is no stall
+def test_lane_stalled_with_newest_ahead():
+    # N on the limit ahead of the time base keeps the lane running, and one LSB more stalls it
     r = stalled_rx()
-    r.watch(LAST_ACCEPTED - (1 << 40))
+    r.watch(LAST_ACCEPTED - STALL_LIMIT)
     assert not r.stalled and r.reference == LAST_ACCEPTED
+    r.watch(LAST_ACCEPTED - STALL_LIMIT - 1)
+    assert r.stalled and r.reference == LAST_ACCEPTED - STALL_LIMIT - 1
+
+
+def test_step_near_half_range_stalls():
+    # A forward step of 2^47 - 500 with N 1,000 behind makes N look ahead, and the singles after it keep their times
+    r = stalled_rx()
+    now = (LAST_ACCEPTED + 1000 + (1 << 47) - 500) & TIME_MASK
+    r.watch(now)
+    assert r.stalled
+    out = feed(r, _singles(2, [now - 300, now - 200]), timebase=now)
+    assert [o.time for o in out] == [now - 300, now - 200]
+    assert not r.stalled and r.counters[lk.TIME_ERRORS] == 0
 
 
 def test_rejected_items_keep_stall():
