@@ -161,7 +161,7 @@ def delayed_by_crystal(bench, event, swap_time):
     return stimulus.Event(raw, event.crystal, event.energy)
 
 
-# The model has no stall state and no cycles, so the entry cycle comes from the stall rule.
+# The model gives no cycles, so the entry cycle comes from the stall rule.
 def crossing_cycle(env, newest, limit):
     """First cycle in which the time base presented is more than limit past the newest time of a lane."""
     cycle = env.cycle

@@ -3,7 +3,7 @@
 import zlib
 from dataclasses import dataclass, field
 
-from .timebase import STAMP_BITS, STAMP_MASK, STAMP_MOD, TIME_MASK, distance, extend
+from .timebase import STAMP_BITS, STAMP_MASK, STAMP_MOD, TIME_MASK, TIME_MOD, distance, extend
 
 SYNC = 0xB0C5
 TYPE_SINGLES = 1
@@ -116,6 +116,12 @@ class LinkRx:
     When feed() is given the cycle of each word, every payload word gets its acceptance cycle, and cut, when set,
     is the last cycle in which a payload word is still accepted before a disable. A later payload word of a good
     packet is discarded without counting. hold delays every acceptance by that many cycles.
+
+    The stall rule is applied at every word fed, with the time base that word was sent with, and while the lane is
+    stalled R follows that time base. An epoch packet taken while stalled moves R only until the next word. The ports
+    do not show the cycle of a stall entry inside a packet, nor when a word waiting in a full receive buffer is
+    judged, so there R can differ from the lane's by WATCHDOG_LIMIT plus the time base's advance over the wait. That
+    changes the extension only of a stamp within this distance of half the stamp range from R.
     """
 
     def __init__(self, link, crystals_per_link, watchdog_limit, timebase):
@@ -124,6 +130,7 @@ class LinkRx:
         self.watchdog_limit = watchdog_limit
         self.reference = timebase & TIME_MASK
         self.newest = timebase & TIME_MASK
+        self.stalled = False
         self.expected = None
         self.counters = [0] * 16
         self.words = []
@@ -150,6 +157,7 @@ class LinkRx:
     def disable(self):
         """Drop the open packet without counting, as a link disable does."""
         self.enabled = False
+        self.stalled = False
         self.words = []
         self.last_accept = None
         self.seen_while_disabled = False
@@ -158,6 +166,7 @@ class LinkRx:
     def enable(self, timebase):
         """Enable the link, reloading R and N from the time base."""
         self.enabled = True
+        self.stalled = False
         self.reference = self.newest = timebase & TIME_MASK
         self.expected = None
 
@@ -165,11 +174,21 @@ class LinkRx:
         if self.seen_while_disabled:
             self.discarding = not self.last_while_disabled
 
+    def watch(self, timebase):
+        """Apply the stall rule at one time base, and load R from it while the lane is stalled."""
+        timebase &= TIME_MASK
+        lag = (timebase - self.newest) & TIME_MASK
+        if not self.stalled and self.watchdog_limit < lag < TIME_MOD // 2:
+            self.stalled = True
+        if self.stalled:
+            self.reference = timebase
+
     def feed(self, word, last, timebase, cycle=None):
         if not self.enabled:
             self.seen_while_disabled = True
             self.last_while_disabled = bool(last)
             return []
+        self.watch(timebase)
         if self.discarding:
             if last:
                 self.discarding = False
@@ -236,7 +255,7 @@ class LinkRx:
         elif ptype == TYPE_HEARTBEAT:
             time = words[1] & TIME_MASK
             if self._kept(accepts[0]) and self._time_ok(time, timebase):
-                self.reference = self.newest = time
+                self._accept(time)
                 out.append(RxHeartbeat(time, accepts[0]))
         else:
             self._count(SINGLES, count)
@@ -251,10 +270,14 @@ class LinkRx:
                 time = extend(stamp, self.reference)
                 if not self._time_ok(time, timebase):
                     continue
-                self.reference = self.newest = time
+                self._accept(time)
                 out.append(RxSingle(time, crystal, energy, self.link, self.arrival, accept))
                 self.arrival += 1
         return out
+
+    def _accept(self, time):
+        self.reference = self.newest = time
+        self.stalled = False
 
     def _time_ok(self, time, timebase):
         if distance(time, timebase) > self.watchdog_limit:

@@ -117,10 +117,11 @@ def test_range_and_time_errors():
 
 
 def test_epoch_sets_reference():
-    r = rx(timebase=(5 << 36) - 100)
-    feed(r, lk.epoch_packet(1, 6))
+    now = (6 << 36) - 1000
+    r = rx(timebase=now - 1000)
+    feed(r, lk.epoch_packet(1, 6), timebase=now)
     assert r.reference == 6 << 36
-    out = feed(r, lk.singles_packet(2, [(1, 1, (1 << 36) - 50)]), timebase=(6 << 36))
+    out = feed(r, lk.singles_packet(2, [(1, 1, (1 << 36) - 50)]), timebase=now)
     assert out[0].time == (6 << 36) - 50
 
 
@@ -545,6 +546,77 @@ def test_enable_reloads_reference():
     assert r.reference == now and r.newest == now
     out = feed(r, _singles(2, [now - 200]), timebase=now)
     assert [o.time for o in out] == [now - 200]
+
+
+# Stall reload of R
+STALL_LIMIT = 40000
+JUMP = (1 << 40) + (1 << 35) + (1 << 20)
+
+
+def stalled_rx(old):
+    r = rx(limit=STALL_LIMIT, timebase=old)
+    feed(r, _singles(1, [old]), timebase=old)
+    return r
+
+
+def test_stalled_lane_follows_time_base():
+    # A single after a jump of more than 2^35 extends from the time base, not from the last single
+    old = (7 << 36) + 100
+    r = stalled_rx(old)
+    now = old + JUMP
+    out = feed(r, _singles(2, [now - 300, now - 200]), timebase=now)
+    assert [o.time for o in out] == [now - 300, now - 200]
+    assert not r.stalled and r.reference == now - 200 and r.counters[lk.TIME_ERRORS] == 0
+
+
+def test_lane_inside_limit_keeps_reference():
+    old = (7 << 36) + 100
+    r = stalled_rx(old)
+    r.watch(old + STALL_LIMIT)
+    assert not r.stalled and r.reference == old
+    r.watch(old + STALL_LIMIT + 1)
+    assert r.stalled and r.reference == old + STALL_LIMIT + 1
+
+
+def test_lane_not_stalled_behind_newest():
+    # A time base that went back leaves N ahead of it, which is no stall
+    old = (7 << 36) + 100
+    r = stalled_rx(old)
+    r.watch(old - (1 << 40))
+    assert not r.stalled and r.reference == old
+
+
+def test_rejected_items_keep_stall():
+    old = (7 << 36) + 100
+    r = stalled_rx(old)
+    now = old + JUMP
+    other = lk.singles_packet(2, [(C + 3, 400, now & 0xFFFFFFFFF)])
+    ahead = _singles(3, [now + 4 * STALL_LIMIT])
+    assert feed(r, other + ahead, timebase=now) == []
+    assert r.stalled and r.counters[lk.RANGE_ERRORS] == 1 and r.counters[lk.TIME_ERRORS] == 1
+    assert [o.time for o in feed(r, _singles(4, [now - 500]), timebase=now)] == [now - 500]
+
+
+def test_epoch_while_stalled_lasts_one_packet():
+    # The epoch of the old time moves R, and the next word loads it from the time base again
+    old = (7 << 36) + 100
+    r = stalled_rx(old)
+    now = old + JUMP
+    feed(r, lk.epoch_packet(2, old >> 36), timebase=now)
+    assert r.stalled and r.reference == lk.epoch_reference(old >> 36, now & TIME_MASK)
+    out = feed(r, _singles(3, [now - 400]), timebase=now + 700)
+    assert [o.time for o in out] == [now - 400]
+    assert r.counters[lk.TIME_ERRORS] == 0
+
+
+def test_disable_and_enable_end_stall():
+    old = (7 << 36) + 100
+    r = stalled_rx(old)
+    r.watch(old + JUMP)
+    assert r.stalled
+    r.disable()
+    r.enable(old + JUMP)
+    assert not r.stalled and r.reference == old + JUMP
 
 
 # Lane flush and reload
