@@ -3,7 +3,7 @@
 import zlib
 from dataclasses import dataclass, field
 
-from .timebase import STAMP_BITS, STAMP_MASK, STAMP_MOD, TIME_MASK, TIME_MOD, distance, extend
+from .timebase import STAMP_BITS, STAMP_MASK, STAMP_MOD, TIME_MASK, distance, extend
 
 SYNC = 0xB0C5
 TYPE_SINGLES = 1
@@ -177,8 +177,7 @@ class LinkRx:
     def watch(self, timebase):
         """Apply the stall rule at one time base, and load R from it while the lane is stalled."""
         timebase &= TIME_MASK
-        lag = (timebase - self.newest) & TIME_MASK
-        if not self.stalled and self.watchdog_limit < lag < TIME_MOD // 2:
+        if not self.stalled and distance(timebase, self.newest) > self.watchdog_limit:
             self.stalled = True
         if self.stalled:
             self.reference = timebase

@@ -578,12 +578,23 @@ def test_lane_inside_limit_keeps_reference():
     assert r.stalled and r.reference == old + STALL_LIMIT + 1
 
 
-def test_lane_not_stalled_behind_newest():
-    # A time base that went back leaves N ahead of it, which is no stall
+def test_lane_not_stalled_within_limit_behind_newest():
     old = (7 << 36) + 100
     r = stalled_rx(old)
-    r.watch(old - (1 << 40))
+    r.watch(old - STALL_LIMIT)
     assert not r.stalled and r.reference == old
+
+
+def test_lane_stalls_past_half_the_range():
+    # A step of 2^47 - 500 puts N more than 2^47 behind the time base, which still stalls the lane
+    old = (7 << 36) + 100
+    r = stalled_rx(old)
+    now = old + (1 << 47) - 500 + 3000
+    r.watch(now)
+    assert r.stalled and r.reference == now & TIME_MASK
+    out = feed(r, _singles(2, [now - 400]), timebase=now)
+    assert [o.time for o in out] == [(now - 400) & TIME_MASK]
+    assert not r.stalled and r.counters[lk.TIME_ERRORS] == 0
 
 
 def test_rejected_items_keep_stall():
