@@ -5,7 +5,7 @@ Borax-CP test plan
 Borax-CP is verified in simulation by one cocotb testbench for each unit and by the top-level testbench at four links,
 both checked against the reference model or an independent model in the test. A second top-level build at 24 links
 runs the rated load and the customer's three targets, four more builds cover the ranges of the build
-configuration, and a shallow 4-link build repeats the time base step tests. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
+configuration, and a shallow 4-link build repeats the two merge tests that step the time base. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
 are checked in every test.
 
 The top-level testbench places bx_top in ``dv/tests/top/tb_top.sv``, which adds the port protocol checkers. ``Env``
@@ -392,6 +392,11 @@ and as ``<file>::<test>`` elsewhere.
      - ``top_reset_tests.py``
      - ``test_top_reset.py``
      - Reset
+   * - Time base steps
+     - 12
+     - ``top_timebase_tests.py``
+     - ``test_top_timebase.py``
+     - Ports, Time extension, Link watchdog, Bank selection, Frames, List mode
 
 Every wrapper runs each of its tests in its own simulator invocation and folder of one 4-link build named ``top``,
 which the random seeds share, so the bench is built once for all areas (``top_parts.py``). A wrapper splits its tests
@@ -1559,6 +1564,57 @@ base of the reset. A reset in a link packet and in a host write is run by
 
 ``test_reset_loads_reference`` jumps the time base three cycles after ``rst_n`` falls, and its receive counters are
 predicted by the link model of ``dv/model/link.py`` from the words the testbench sent.
+
+Time base steps
+---------------
+
+The 12 tests of ``top_timebase_tests.py`` step the time base forward in one cycle by 2^46, 2^47 - 2^21 and
+2^47 - 500 LSB. Each step size is taken in the four states of the table, one test each, named
+``test_step_<size>_<state>`` with the size ``2_46``, ``2_47_less_2_21`` or ``2_47_less_500``. The modules' clocks
+follow the step, so the first packets after it are an epoch packet of the new time and then singles or a heartbeat
+stamped from the new time base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - State
+     - Stimulus at the step
+     - Sections
+   * - ``between_frames``
+     - No frame armed, and singles on every link at 6 M/s each.
+     - Time extension, Link watchdog
+   * - ``in_frame``
+     - An open frame of 2,400 cycles with the phantom's singles and pairs and list mode written. The step comes
+       about 1,170 cycles into the frame, and the frame closes at the first floor after it.
+     - Link watchdog, Frames, List mode
+   * - ``swap_pending``
+     - A frame of 1,500 cycles armed with ``CONTROL.SWAP`` and new tables in the shadow bank, stepped about 270
+       cycles before its start. The step takes the time base past the start and the stop, so the frame opens and
+       closes at once with no single inside, and the swap completes with ``SWAP_DONE`` raised.
+     - Bank selection, Frames
+   * - ``gates``
+     - As ``in_frame``, with a gate edge every 97 cycles and one in each of the cycles before, at and after the
+       step.
+     - Frames, List mode
+
+Every test then checks these results:
+
+* ``LINK_STALLED`` reads every link stalled 6 cycles after the step and none once the traffic is over, and
+  ``WATCHDOG`` counts exactly one stall per link.
+* The per-link counters equal the model, and the model takes at least two singles per link after the step.
+* The stepped frame, where there is one, and a frame of 2,000 cycles armed after the step with singles on every link
+  each pass the frame check. With the gates toggling, the frame after the step also holds gate edges.
+
+Each step is taken 24 cycles after a packet cut of the module model, with no word on any link from 14 cycles before
+the step, because the time check of a word uses the time base of a later cycle than its handshake. Every lane has
+then stalled and given its reorder buffer a synthetic heartbeat before the first word sent after the step is
+judged. A word accepted before that heartbeat would end the stall with ``T`` still at the old time, and after a step
+of 2^47 - 500 LSB every new time would then read as before ``T``.
+
+The tests expect a lane to stall when ``|sext48(timebase - N)|`` exceeds ``WATCHDOG_LIMIT``, which the link model
+uses and which also holds after a step of 2^47 - 500 LSB. The four tests of that step fail on the block and are
+listed in the Known issues table of the README.
 
 Rules without an exact top-level check
 --------------------------------------
