@@ -377,7 +377,10 @@ async def test_reset_load_cycle(dut):
         # Compare every link with the models, taking T from the last cycle of reset
         for link, entries in enumerate(tables):
             model = lk.LinkRx(link, bench.scanner.crystals_per_link, limit, loaded)
+
+            # Take only R from the cycle before, because N from it would stall the lane and reload R
             early = lk.LinkRx(link, bench.scanner.crystals_per_link, limit, before)
+            early.newest = loaded & TIME_MASK
             for word, tlast, timebase in env.sent[link]:
                 model.feed(word, tlast, timebase)
                 early.feed(word, tlast, timebase)
