@@ -490,7 +490,7 @@ Review of the time extension and the port budgets
 The epoch packet rule and the stalled cycle rule of Time extension were later reviewed together with Time base
 sampling, Link watchdog and Receive checks, and so were the unit port budgets of the README. The review used the
 specification, the README and this table, and not the RTL, the tests, the models or the synthesis scripts. Each row
-gives a case worked through those documents, and none of them has a fix or a test yet.
+gives a case worked through those documents. Rows E1 to E5 were fixed after the review, and rows P1 to P3 are not.
 
 .. list-table::
    :header-rows: 1
@@ -514,8 +514,10 @@ gives a case worked through those documents, and none of them has a fix or a tes
        0, and the loss lasts until ``(timebase - N) mod 2^48`` falls below 2^47 again, about 2^47 LSB (18.8 minutes)
        later. A heartbeat would end it at once, but the link format does not require one.
      - major
-     - none yet
-     - none yet
+     - The lane stalls when ``|sext48(timebase - N)|`` exceeds ``WATCHDOG_LIMIT``, so ``N`` that looks ahead after such
+       a step stalls it and ``R`` follows the time base (Link watchdog).
+     - ``dv/tests/link_rx`` test_step_past_half_range, test_step_past_half_range_epoch, test_lag_edges_either_way;
+       ``top_link_tests.py::test_step_near_half_range_stalls_lane``; ``top_timebase_tests.py``
    * - E2
      - A lane is stalled. A packet with one single has its trailer handshake in cycle k, and the time base steps
        forward from ``T`` to ``T`` + 2^40 between cycles k + 2 and k + 3. The single is stamped ``T`` - 100. Time base
@@ -527,8 +529,11 @@ gives a case worked through those documents, and none of them has a fix or a tes
        an epoch packet in a stalled lane is extended against the ``R`` the epoch packet set. The cycle in which an
        epoch packet is taken is not given either, although the stalled cycle rule depends on it.
      - minor
-     - none yet
-     - none yet
+     - Time base sampling gives the time check of word ``i`` the time base of cycle ``k + 2 + i`` and its extension the
+       ``R`` of its judging cycle, which a stalled lane loads from the time base of cycle ``k + 3 + i``, and gives the
+       cycle in which an epoch packet is taken.
+     - specification text only; ``top_link_tests.py::test_stalled_lane_reloads_reference`` and
+       ``test_epoch_taken_while_stalled`` show the reload, not the cycle
    * - E3
      - ``WATCHDOG_LIMIT`` is 250,000 and ``HORIZON`` 10,240. A lane is stalled, and its link resumes with a single
        stamped 250,000 LSB behind the time base of cycle k + 2. It passes the time check and is accepted in cycle
@@ -538,8 +543,9 @@ gives a case worked through those documents, and none of them has a fix or a tes
        "at least every 16 cycles", and the table of Time base sampling has no row for them, so a testbench cannot
        tell which outcome is right.
      - minor
-     - none yet
-     - none yet
+     - Time base sampling gives a synthetic heartbeat given in cycle ``g`` the time base of cycle ``g - 2``, the first
+       in cycle ``c + 1`` and each later one 16 cycles after the one before.
+     - specification text only; ``link_rx_tests.py::test_synthetic_heartbeat_meets_item`` runs the heartbeat slots
    * - E4
      - Link 0 is quiet for longer than ``WATCHDOG_LIMIT`` and enters the stalled state, so ``WATCHDOG`` is 1 and bit
        0 of ``LINK_STALLED`` is set. The link is then disabled and enabled again and stays quiet. Link watchdog keeps
@@ -548,8 +554,9 @@ gives a case worked through those documents, and none of them has a fix or a tes
        ``WATCHDOG_LIMIT`` later and counts ``WATCHDOG`` 2. The specification does not say whether a disable or an
        enable ends the stall, or what ``LINK_STALLED`` shows while the link is disabled.
      - minor
-     - none yet
-     - none yet
+     - Link watchdog states that a disable ends the stall and clears ``LINK_STALLED`` in cycle ``H + 3``, and that a
+       quiet link enabled again stalls as a new stall.
+     - specification text only, written from the RTL
    * - E5
      - ``R`` is 2^35 and an epoch packet carries ``E`` = 2^11. Time extension first says that ``R`` moves to the
        nearest time whose bits 47:36 equal ``E``, which is 2^47, 2^47 - 2^35 ahead. The rule that follows gives
@@ -557,8 +564,9 @@ gives a case worked through those documents, and none of them has a fix or a tes
        model written from the first sentence and one written from the rule differ whenever ``E`` is 2^11 from the
        epoch of ``R`` and ``R[35:0]`` is 2^35 or more.
      - minor
-     - none yet
-     - none yet
+     - Time extension says that the epoch packet moves ``R`` into epoch ``E`` by the exact rule, without the claim of
+       nearest.
+     - specification text only
    * - P1
      - Two unit layouts that each meet their budgets do not bound the path between them, because the wire between
        the two unit pins at the top belongs to neither. In the placed 4-link bx_top the path from ``lane_floor_o`` of
