@@ -8,7 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "coinc"))
 
 import delay_model  # noqa: E402
 from delay_model import (CLASS_DELAYED, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN,  # noqa: E402
-                         ITEM_SINGLE, Pause, reference, time_before)
+                         ITEM_SINGLE, FrameLine, Pause, reference)
 from engine_bench import EngineBench, Stimulus  # noqa: E402
 
 STIMULUS = Stimulus(delay_model)
@@ -68,16 +68,19 @@ class Bench(EngineBench):
     def check_floor(self, outputs, restart=()):
         """Markers lie inside frames, never fall within a frame and never pass a later pair."""
         inside = False
+        line = None
         last_marker = None
         last_pair = None
         for position, output in enumerate(outputs):
             kind = output["kind"]
             if position in restart:
+                line = FrameLine(output["event_time"])
                 last_marker = None
                 last_pair = None
             if kind == ITEM_OPEN:
                 assert not inside, "frame open inside a frame"
                 inside = True
+                line = FrameLine(output["event_time"])
                 last_marker = None
                 last_pair = None
             elif kind == ITEM_CLOSE:
@@ -85,16 +88,16 @@ class Bench(EngineBench):
                 inside = False
             elif kind == ITEM_MARKER:
                 assert inside, "marker outside a frame"
-                floor = output["event_time"]
+                floor = line.place(output["event_time"])
                 if last_marker is not None:
-                    assert not time_before(floor, last_marker), "output floor fell"
+                    assert floor >= last_marker, "output floor fell"
                 last_marker = floor
             else:
                 assert inside, "pair outside a frame"
-                time = output["event_time"]
+                time = line.place(output["event_time"])
                 if last_marker is not None:
-                    assert not time_before(time, last_marker), (
-                        f"pair at {time} below the earlier floor {last_marker}")
+                    assert time >= last_marker, (
+                        f"pair at {output['event_time']:#x} {last_marker - time} LSB below the earlier floor")
                 if last_pair is not None:
-                    assert not time_before(time, last_pair), "pair event times fell"
+                    assert time >= last_pair, "pair event times fell"
                 last_pair = time

@@ -4,7 +4,8 @@ from bisect import bisect_left, bisect_right
 from collections import deque
 from dataclasses import dataclass
 
-TIME_MASK = (1 << 48) - 1
+TIME_MOD = 1 << 48
+TIME_MASK = TIME_MOD - 1
 HALF_RANGE = 1 << 47
 
 ITEM_SINGLE = 0
@@ -42,16 +43,30 @@ class Pause:
     cycles: int
 
 
-def time_before(a, b):
-    """True when a precedes b in serial-number order."""
-    difference = (b - a) & TIME_MASK
-    return difference != 0 and difference < HALF_RANGE
-
-
 def beyond(opener, later, window):
     """True when later lies after the window [opener, opener + window]."""
     difference = (later - opener) & TIME_MASK
     return window < difference < HALF_RANGE
+
+
+def sext48(value):
+    value &= TIME_MASK
+    return value - TIME_MOD if value >> 47 else value
+
+
+# Place each item of a frame by its serial distance from the item before it, and never compare two stored times
+# directly. A frame can run far past 2^47 LSB, while neighbours in the time-ordered stream stay within 2^47 LSB.
+class FrameLine:
+    """Positions of a frame's items on one unbounded line, from the frame start at 0."""
+
+    def __init__(self, start):
+        self.time = start
+        self.position = 0
+
+    def place(self, time):
+        self.position += sext48(time - self.time)
+        self.time = time
+        return self.position
 
 
 def default_acceptance():
@@ -97,34 +112,26 @@ def decide(copy, partners, policy, table, depth, counts):
 
 
 class Frame:
-    """Originals and kept copies of one frame, with times unwrapped from the first single."""
+    """Originals and kept copies of one frame, with their positions on the frame's line."""
 
-    def __init__(self):
-        self.base = None
+    def __init__(self, start):
+        self.line = FrameLine(start)
         self.originals = []
-        self.relative = []
+        self.positions = []
         self.copies = []
 
-    def unwrap(self, time):
-        return (time - self.base) & TIME_MASK
-
     def add(self, single):
-        if self.base is None:
-            self.base = single.time
         self.originals.append(single)
-        self.relative.append(self.unwrap(single.time))
+        self.positions.append(self.line.place(single.time))
 
-    def received(self, copy_time, window):
+    def received(self, copy_position, window):
         """Number of originals so far with 0 <= u - t' <= window."""
-        return len(self.partners(copy_time, window))
+        return len(self.partners(copy_position, window))
 
-    def partners(self, copy_time, window):
+    def partners(self, copy_position, window):
         """Originals u with 0 <= u - t' <= window, in stream order."""
-        start = self.unwrap(copy_time)
-        if start >= HALF_RANGE:
-            return []
-        low = bisect_left(self.relative, start)
-        high = bisect_right(self.relative, start + window)
+        low = bisect_left(self.positions, copy_position)
+        high = bisect_right(self.positions, copy_position + window)
         return self.originals[low:high]
 
 
@@ -204,32 +211,31 @@ def reference(items, window, delay, policy, table, depth, line_depth, cycles=Non
         kind, single = item.kind, item.single
         if kind == ITEM_OPEN:
             events.append(("open", single.time))
-            frame = Frame()
+            frame = Frame(single.time)
             line.clear()
             floor = None
         elif kind == ITEM_CLOSE:
             if frame is not None:
-                for copy in frame.copies:
-                    partners = frame.partners(copy.time, window)
+                for copy, position in frame.copies:
+                    partners = frame.partners(position, window)
                     for pair in decide(copy, partners, policy, table, depth, counts):
                         events.append(("pair",) + pair)
             events.append(("close", single.time))
             frame = None
             line.clear()
-        elif kind == ITEM_MARKER:
-            floor = single.time
+        elif kind == ITEM_MARKER and frame is not None:
+            floor = frame.line.place(single.time)
         elif kind == ITEM_SINGLE and frame is not None:
             line.leave_before(cycle)
             frame.add(single)
             if line.full():
                 counts["DELAY_LINE_DROPS"] += 1
             else:
-                copy = delayed_copy(single, delay)
+                copy = (delayed_copy(single, delay), frame.positions[-1] + delay)
                 line.copies.append(copy)
                 frame.copies.append(copy)
-            floor = single.time
+            floor = frame.positions[-1]
         if frame is not None and floor is not None:
-            line.decide(cycle, lambda copy: beyond(copy.time, floor, window)
-                        or frame.received(copy.time, window) >= depth)
+            line.decide(cycle, lambda copy: floor - copy[1] > window or frame.received(copy[1], window) >= depth)
     counts["PAIRS"] = sum(1 for event in events if event[0] == "pair")
     return events, counts
