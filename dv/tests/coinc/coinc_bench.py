@@ -1,7 +1,7 @@
 """Checks and stimulus for the prompt coincidence engine testbench."""
 
 import coinc_model
-from coinc_model import ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, reference, time_before
+from coinc_model import ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, FrameLine, reference
 from engine_bench import EngineBench, Stimulus
 
 STIMULUS = Stimulus(coinc_model)
@@ -54,24 +54,29 @@ class Bench(EngineBench):
     def check_floor(self, outputs, restart=()):
         """Markers lie inside frames, never fall within a frame and never pass a later pair."""
         inside = False
+        line = None
         last_marker = None
         for position, output in enumerate(outputs):
             kind = output["kind"]
             if position in restart:
+                line = FrameLine(output["event_time"])
                 last_marker = None
             if kind == ITEM_OPEN:
                 assert not inside, "frame open inside a frame"
                 inside = True
+                line = FrameLine(output["event_time"])
                 last_marker = None
             elif kind == ITEM_CLOSE:
                 assert inside, "frame close outside a frame"
                 inside = False
             elif kind == ITEM_MARKER:
                 assert inside, "marker outside a frame"
-                floor = output["event_time"]
+                floor = line.place(output["event_time"])
                 if last_marker is not None:
-                    assert not time_before(floor, last_marker), "output floor fell"
+                    assert floor >= last_marker, "output floor fell"
                 last_marker = floor
-            elif last_marker is not None:
-                assert not time_before(output["event_time"], last_marker), (
-                    f"pair at {output['event_time']} below the earlier floor {last_marker}")
+            elif line is not None:
+                time = line.place(output["event_time"])
+                if last_marker is not None:
+                    assert time >= last_marker, (
+                        f"pair at {output['event_time']:#x} {last_marker - time} LSB below the earlier floor")

@@ -2,7 +2,8 @@
 
 from dataclasses import dataclass
 
-TIME_MASK = (1 << 48) - 1
+TIME_MOD = 1 << 48
+TIME_MASK = TIME_MOD - 1
 HALF_RANGE = 1 << 47
 
 ITEM_SINGLE = 0
@@ -32,10 +33,24 @@ class Item:
     single: Single
 
 
-def time_before(a, b):
-    """True when a precedes b in serial-number order."""
-    difference = (b - a) & TIME_MASK
-    return difference != 0 and difference < HALF_RANGE
+def sext48(value):
+    value &= TIME_MASK
+    return value - TIME_MOD if value >> 47 else value
+
+
+# Place each item of a frame by its serial distance from the item before it, and never compare two stored times
+# directly. A frame can run far past 2^47 LSB, while neighbours in the time-ordered stream stay within 2^47 LSB.
+class FrameLine:
+    """Positions of a frame's items on one unbounded line, from the frame start at 0."""
+
+    def __init__(self, start):
+        self.time = start
+        self.position = 0
+
+    def place(self, time):
+        self.position += sext48(time - self.time)
+        self.time = time
+        return self.position
 
 
 def default_acceptance():
@@ -48,13 +63,19 @@ def sectors_accepted(table, a, b):
     return bool((table[low] >> high) & 1)
 
 
-def group_singles(singles, window, policy, table, depth):
-    """Return (pairs, counters) for the singles of one frame in stream order."""
+def group_singles(singles, window, policy, table, depth, positions=None):
+    """Return (pairs, counters) for the singles of one frame in stream order.
+
+    positions holds the singles' places on the frame's line, by default on a line from the first single.
+    """
     pairs = []
     counts = dict.fromkeys(COUNTER_NAMES, 0)
+    if positions is None:
+        line = FrameLine(singles[0].time if singles else 0)
+        positions = [line.place(single.time) for single in singles]
     for index, opener in enumerate(singles):
-        partners = [later for later in singles[index + 1:]
-                    if ((later.time - opener.time) & TIME_MASK) <= window]
+        partners = [later for later, position in zip(singles[index + 1:], positions[index + 1:])
+                    if position - positions[index] <= window]
         k = len(partners)
         if k == 0:
             continue
@@ -93,29 +114,38 @@ def reference(items, window, policy, table, depth):
     events = []
     counts = dict.fromkeys(COUNTER_NAMES, 0)
     singles = []
-    last_time = None
+    positions = []
+    line = None
+    last = None
 
     def flush():
-        pairs, frame_counts = group_singles(singles, window, policy, table, depth)
+        pairs, frame_counts = group_singles(singles, window, policy, table, depth, positions)
         events.extend(("pair", opener, partner) for opener, partner in pairs)
         for name in COUNTER_NAMES:
             counts[name] += frame_counts[name]
         singles.clear()
+        positions.clear()
 
     for item in items:
         if item.kind in (ITEM_SINGLE, ITEM_MARKER):
-            if last_time is not None:
-                assert not time_before(item.single.time, last_time), "stimulus out of order"
-            last_time = item.single.time
+            if line is None:
+                line = FrameLine(item.single.time)
+            position = line.place(item.single.time)
+            assert last is None or position >= last, "stimulus out of order"
+            last = position
         if item.kind == ITEM_SINGLE:
             singles.append(item.single)
+            positions.append(position)
         elif item.kind == ITEM_OPEN:
             flush()
             events.append(("open", item))
-            last_time = None
+            line = FrameLine(item.single.time)
+            last = None
         elif item.kind == ITEM_CLOSE:
             flush()
             events.append(("close", item))
+            line = None
+            last = None
     flush()
     return events, counts
 
@@ -129,13 +159,14 @@ def settled_markers(items, window, depth):
     """
     frames = []
     markers = None
+    line = None
     floor = None
     held = []
     last_sent = None
 
     def send():
         nonlocal last_sent
-        output_floor = held[0].time if held else floor
+        output_floor = held[0][0].time if held else floor
         if markers is None or output_floor is None:
             return
         if not markers or output_floor != last_sent:
@@ -144,14 +175,18 @@ def settled_markers(items, window, depth):
 
     for item in items:
         if item.kind in (ITEM_SINGLE, ITEM_MARKER):
+            if line is None:
+                line = FrameLine(item.single.time)
             floor = item.single.time
-            held[:] = [s for s in held if not window < ((floor - s.time) & TIME_MASK) < HALF_RANGE]
+            position = line.place(floor)
+            held[:] = [(s, p) for s, p in held if position - p <= window]
             if item.kind == ITEM_SINGLE:
-                held.append(item.single)
+                held.append((item.single, position))
                 assert len(held) < depth, "settled floors do not model an overflow"
             send()
         elif item.kind == ITEM_OPEN:
             held.clear()
+            line = FrameLine(item.single.time)
             floor = None
             markers = []
             frames.append(markers)
@@ -159,5 +194,6 @@ def settled_markers(items, window, depth):
         elif item.kind == ITEM_CLOSE:
             held.clear()
             send()
+            line = None
             markers = None
     return frames
