@@ -327,6 +327,66 @@ async def test_frame_after_half_range_pause(dut):
     bench.check(items)
 
 
+def stepped_segment(rng, time, count, mean_gap):
+    """Singles with exponential gaps after time and a marker before one in ten; return the items and last time."""
+    items = []
+    for _ in range(count):
+        time += int(rng.expovariate(1.0 / mean_gap))
+        if rng.random() < 0.1:
+            items.append(marker_item(time))
+        items.append(single_item(make_single(rng, time)))
+    return items, time
+
+
+@cocotb.test()
+async def test_frame_past_half_range(dut):
+    """A frame that starts at 2^47 + 12,345 and lasts 1.25 * 2^47 LSB, so its times wrap past 2^48. The input floor
+    steps forward twice by 5 * 2^44 LSB, each time while a group of three is open. Groups more than 2^47 LSB after
+    the first single pair as the model gives."""
+    bench = Bench(dut, 191)
+    await bench.start()
+    rng = random.Random(192)
+    window = 500
+    bench.configure(window=window, policy=POLICY_TAKE_ALL, table=default_acceptance())
+    start = HALF_RANGE + 12_345
+    step = 5 << 44
+
+    # Fill the first stretch and leave a group open at the first step
+    items = [frame_item(ITEM_OPEN, start)]
+    segment, time = stepped_segment(rng, start + 100, 150, 280)
+    items += segment
+    group = [make_single(rng, time + 1000 + 150 * n, link=4 + n) for n in range(3)]
+    items += [single_item(single) for single in group]
+    time = group[-1].time
+
+    # Step the floor while the group is open, then fill the second stretch
+    time += step
+    items.append(marker_item(time))
+    segment, time = stepped_segment(rng, time, 150, 280)
+    items += segment
+
+    # Leave a second group open, then step again and fill the last stretch
+    second = [make_single(rng, time + 1000 + 200 * n, link=8 + n) for n in range(3)]
+    items += [single_item(single) for single in second]
+    time = second[-1].time + step
+    items.append(marker_item(time))
+    segment, time = stepped_segment(rng, time, 150, 280)
+    items += segment
+    items += [marker_item(time + window + 1), frame_item(ITEM_CLOSE, time + window + 10)]
+    dut._log.info("frame from %#x to %#x, %d items", start, (time + window + 10) & TIME_MASK, len(items))
+
+    # Compare with the model and require pairs late in the frame
+    await bench.run(items, ready_prob=0.7, idle_prob=0.1)
+    counts = bench.check(items)
+    pairs = [(o["first"], o["second"]) for o in bench.outputs if o["kind"] == ITEM_SINGLE]
+    late = [pair for pair in pairs if ((pair[0].time - start) & TIME_MASK) >= HALF_RANGE]
+    dut._log.info("%d pairs, %d of them opened 2^47 LSB or more after the start", counts["PAIRS"], len(late))
+    for opener, *partners in (group, second):
+        missing = [partner for partner in partners if (opener, partner) not in pairs]
+        assert not missing, f"group at {opener.time:#x} open across a step lost its pairs with {missing}"
+    assert len(late) > 20, f"weak stimulus: {len(late)} pairs late in the frame"
+
+
 @cocotb.test()
 async def test_frame_open_close(dut):
     """Empty frames, marker-only frames, open windows at close, and counter clear."""

@@ -258,6 +258,67 @@ async def test_frame_after_half_range_pause(dut):
     bench.check(items)
 
 
+def stepped_segment(rng, time, count, mean_gap):
+    """Singles with exponential gaps after time and a marker before one in ten; return the items and last time."""
+    items = []
+    for _ in range(count):
+        time += int(rng.expovariate(1.0 / mean_gap))
+        if rng.random() < 0.1:
+            items.append(marker_item(time))
+        items.append(single_item(make_single(rng, time)))
+    return items, time
+
+
+@cocotb.test()
+async def test_frame_past_half_range(dut):
+    """A frame that starts at 2^47 + 12,345 and lasts 1.25 * 2^47 LSB, so its times wrap past 2^48. The input floor
+    steps forward twice by 5 * 2^44 LSB, each time while a copy waits for its window. Copies of singles more than
+    2^47 LSB after the first one find their partners as the model gives."""
+    bench = Bench(dut, 211)
+    await bench.start()
+    rng = random.Random(212)
+    window, delay = 300, 4_000
+    bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL, table=ALL_ACCEPTED)
+    start = HALF_RANGE + 12_345
+    step = 5 << 44
+
+    # Fill the first stretch and leave one copy waiting for its window at the first step
+    items = [frame_item(ITEM_OPEN, start)]
+    segment, time = stepped_segment(rng, start + 100, 150, 300)
+    items += segment
+    waiting = make_single(rng, time + 200, link=1)
+    partner = make_single(rng, waiting.time + delay + 100, link=2)
+    items += [single_item(waiting), single_item(partner)]
+    time = partner.time
+
+    # Step the floor while the copy is open, then fill the second stretch
+    time += step
+    items.append(marker_item(time))
+    segment, time = stepped_segment(rng, time, 150, 300)
+    items += segment
+
+    # Leave a second copy waiting, then step again and fill the last stretch
+    second = make_single(rng, time + 200, link=3)
+    follower = make_single(rng, second.time + delay + 250, link=4)
+    items += [single_item(second), single_item(follower)]
+    time = follower.time + step
+    items.append(marker_item(time))
+    segment, time = stepped_segment(rng, time, 150, 300)
+    items += segment
+    items += [marker_item(time + delay + window + 1), frame_item(ITEM_CLOSE, time + delay + window + 10)]
+    dut._log.info("frame from %#x to %#x, %d items", start, (time + delay + window + 10) & TIME_MASK, len(items))
+
+    # Compare with the model and require pairs late in the frame
+    await bench.run(items, ready_prob=0.7, idle_prob=0.1)
+    counts = bench.check(items)
+    pairs = pairs_of(bench.outputs)
+    late = [pair for pair in pairs if ((pair[0].time - delay - start) & TIME_MASK) >= HALF_RANGE]
+    dut._log.info("%d pairs, %d of them from singles 2^47 LSB or more after the start", counts["PAIRS"], len(late))
+    for copy, later in ((copy_of(waiting, delay), partner), (copy_of(second, delay), follower)):
+        assert (copy, later) in pairs, f"copy at {copy.time:#x} open across a step lost its partner"
+    assert len(late) > 20, f"weak stimulus: {len(late)} pairs late in the frame"
+
+
 @cocotb.test()
 async def test_backpressure_stall(dut):
     """Long output stalls while copies are pending: no deadlock, and floors move in a stall."""

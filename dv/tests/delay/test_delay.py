@@ -41,6 +41,7 @@ DEFAULT_TESTS = [
     "test_rated_rate",
     "test_floor_tracking",
     "test_frame_after_half_range_pause",
+    "test_frame_past_half_range",
 ]
 
 # Known issues: test name -> the defect that makes it fail
