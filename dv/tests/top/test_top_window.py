@@ -9,8 +9,12 @@ MODULE = "top_window_tests"
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {}
 
-# Parts of about equal serial run time, the longest first
+# Parts of about equal serial run time, the longest first. The frame past 2^47 LSB writes 1.1 million time tags
+# over 2.3 million cycles, so it runs alone.
 PARTS = parts_of(MODULE, [
+    [
+        "test_frame_past_half_range",
+    ],
     [
         "test_group_depth_policies",
         "test_policies_sectors_and_delay",
@@ -38,5 +42,11 @@ class TestTopWindowPart1:
 
 class TestTopWindowPart2:
     @pytest.mark.parametrize("name", PARTS[1])
+    def test_top_window(self, name):
+        check(name, *run_one(name, MODULE, "window"))
+
+
+class TestTopWindowPart3:
+    @pytest.mark.parametrize("name", PARTS[2])
     def test_top_window(self, name):
         check(name, *run_one(name, MODULE, "window"))

@@ -14,7 +14,7 @@ from model import link as lk
 from model.checks import ENGINE_NAMES, decide, expected_engines, spec_drop
 from model.timebase import TimeBase
 from top_support import Clusters, IDX, bench_up, frame_records, full_check, point_and_line
-from top_support import HIST_MSHRS, arm_next, finish_frame
+from top_support import HIST_MSHRS, arm_next, finish_frame, jump_quiet
 from top_support import ALL_LINKS, Directed, LINKS, frame_check, give_plain_calibration
 
 
@@ -875,3 +875,110 @@ async def test_sector_rows_above_links(dut):
         check.finish()
 
     await watchdog(body(), 80000, "test_sector_rows_above_links")
+
+
+# Two forward steps of the time base inside one frame, each below 2^47 LSB and together past it
+FRAME_STEP = (1 << 46) + (1 << 40)
+# Time base run while list mode writes the tags of both steps, at up to ten cycles a tag
+STEP_MARGIN = 4_000_000_000
+# Buffers of 262,144 records, so the two ring slots stay clear of the histograms
+TAG_BUFFER_BYTES = 1 << 22
+STRETCH_LSB = 2_500_000
+QUIET_POLL = 4096
+
+
+async def quiet_step(env, lsb):
+    """Step the time base with every link quiet, and keep the links quiet until list mode has written the time tags
+    the step makes due. Return the list-mode writes issued meanwhile."""
+    for link in range(env.links):
+        env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 2000,
+                         "links quiet")
+    await env.wait_cycles(100)
+    env.jump_timebase(lsb)
+    env.log.info("time base stepped by 0x%x LSB at cycle %d", lsb, env.cycle)
+
+    # Hold the heartbeats until list mode is quiet, because packets that wait behind the tags fail the time check
+    first = env.lmode.writes
+    polls = quiet = 0
+    while quiet < 2:
+        before = env.lmode.writes
+        await env.wait_cycles(QUIET_POLL)
+        polls += 1
+        quiet = quiet + 1 if env.lmode.writes == before else 0
+        if polls % 100 == 0:
+            env.log.info("cycle %d: %d list-mode writes since the step", env.cycle, env.lmode.writes - first)
+    env.log.info("list mode quiet from cycle %d, %d writes since the step", env.cycle - 2 * QUIET_POLL,
+                 env.lmode.writes - first)
+
+    # Resume the heartbeats
+    for link in range(env.links):
+        env.auto_heartbeat[link] = True
+    env.wake_lanes()
+    await env.wait_cycles(400)
+    return env.lmode.writes - first
+
+
+async def send_stretch(bench, rng, length):
+    """Send point and line traffic from 20,000 LSB ahead of the time base for length LSB; return its events."""
+    env = bench.env
+    begin = env.timebase.now + 20000
+    events, _ = bench.phantom(rng, begin, begin + length, 12e6, 2e6)
+    last = env.cycle + int((begin + length - env.timebase.now) / 325.5) + 600
+    bench.plan(events, rng, env.cycle + 2, last)
+    await env.wait_until(env.links_idle, last - env.cycle + 2000, "end of the stretch")
+    env.log.info("%d events sent by cycle %d, time base 0x%012x", len(events), env.cycle,
+                 env.timebase.now & sc.TIME_MASK)
+    return events
+
+
+@cocotb.test()
+async def test_frame_past_half_range(dut):
+    """Frames: a frame can be longer than 2^47 LSB. Inside one frame of 2^47 + 2^41 LSB and 4,000,000,000 LSB more,
+    the time base steps forward twice by 2^46 + 2^40 LSB with the links quiet, and point and line traffic runs before,
+    between and after the steps. Prompt and delayed pairs of singles more than 2^47 LSB after the start are found as
+    the model gives, and the frame, with its 1.14 million time tags, equals the model."""
+    env = Env(dut, seed=505)
+
+    async def body():
+        bench, check, rng = await bench_up(env, 505, sc.Config(ring_size=2, buffer_length=TAG_BUFFER_BYTES))
+
+        # Arm the frame
+        start = env.timebase_of_cycle(env.cycle + 900)
+        stop = start + 2 * FRAME_STEP + STEP_MARGIN
+        number = await arm_next(bench, start, stop)
+        frame = sc.stream.Frame(start, stop, number)
+        tags = (frame.length - 1) // lmode.TAG_PERIOD
+        env.log.info("frame %d of 0x%x LSB armed, %d time tags due", number, frame.length, tags)
+
+        # Send a stretch of traffic before, between and after the steps
+        events = await send_stretch(bench, rng, STRETCH_LSB)
+        for step in range(2):
+            writes = await quiet_step(env, FRAME_STEP)
+            env.log.info("step %d: %d list-mode writes, time base 0x%x LSB past the start", step + 1, writes,
+                         env.timebase.now - start)
+            events += await send_stretch(bench, rng, STRETCH_LSB)
+        bench.last_events = events
+
+        # Bring the time base to shortly before the stop and close the frame
+        remaining = stop - 300_000 - env.timebase.now
+        check.true(f"time base only 0x{remaining:x} LSB before the stop after the steps", remaining > 0)
+        await jump_quiet(env, max(remaining, 0))
+        await finish_frame(bench, frame, 60000)
+
+        # Compare the frame with the model
+        sub, prediction, _, _ = await full_check(bench, frame)
+        check.errors += sub.errors
+        late = [single for single in prediction.inside if single.time - start >= 1 << 47]
+        prompt = [p for p in prediction.prompt_pairs if p.event_time - start >= 1 << 47]
+        delayed = [p for p in prediction.delayed_pairs if p.event_time - start >= 1 << 47]
+        written = sum(1 for r in frame_records(bench, frame) if lmode.record_type(r) == lmode.TIME_TAG)
+        env.log.info("%d singles, %d prompt and %d delayed pairs 2^47 LSB or more after the start, %d time tags",
+                     len(late), len(prompt), len(delayed), written)
+        check.true(f"model has only {len(late)} singles late in the frame", len(late) >= 200)
+        check.true(f"model has only {len(prompt)} prompt pairs late in the frame", len(prompt) >= 50)
+        check.true(f"model has only {len(delayed)} delayed pairs late in the frame", len(delayed) >= 5)
+        check.eq("time tags written", written, tags)
+        check.finish()
+
+    await watchdog(body(), 8_000_000, "test_frame_past_half_range")
