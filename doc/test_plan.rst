@@ -284,6 +284,11 @@ Features and error cases
    * - First marker of a frame armed more than 2^47 LSB after the previous one
      - ``bx_engine_tail.CoverFirstMarkerBehind``
      - ``coinc_tests.py::test_frame_after_half_range_pause``, ``delay_tests.py::test_frame_after_half_range_pause``
+   * - A frame longer than 2^47 LSB whose floor steps forward while prompt groups and delayed copies are open, and
+       pairs of singles more than 2^47 LSB after the start
+     - none
+     - ``coinc_tests.py::test_frame_past_half_range``, ``delay_tests.py::test_frame_past_half_range``,
+       ``top_window_tests.py::test_frame_past_half_range``
    * - A lane, or every lane, sending heartbeats only while the time advances 2^47 + 2^44 LSB, then singles on
        every lane in a new frame
      - ``bx_merge_tree.CoverLaneTimeAged``
@@ -960,7 +965,7 @@ ramp single and close at that floor.
 Window engines
 --------------
 
-The 11 tests of ``top_window_tests.py`` cover the prompt and delayed window engines, their policies and the sector
+The 12 tests of ``top_window_tests.py`` cover the prompt and delayed window engines, their policies and the sector
 table. A window group overflow is also reached by ``top_reorder_tests.py::test_late_singles_and_reorder_overflow``
 and by ``test_top_ranges.py::test_range_build``, and a full delay line by ``test_delay_line_full`` and the range
 builds ``min5`` and ``ends4`` (Configuration ranges).
@@ -1008,6 +1013,13 @@ builds ``min5`` and ``ends4`` (Configuration ranges).
        partners inside the frame, and prompt and delayed windows still open at the stop. The gate counters and the
        counters of both engines equal a count from the placed singles.
      - Frames, Coincidence engines
+   * - ``test_frame_past_half_range``
+     - A frame of 2^47 + 2^41 + 4,000,000,000 LSB, in which the time base steps forward twice by 2^46 + 2^40 LSB
+       with the links quiet and then to shortly before the stop. Point and line traffic before, between and after
+       the steps gives prompt and delayed pairs more than 2^47 LSB after the start, and the frame with its 1,143,524
+       time tags equals the model. The links stay quiet after each step until list mode has written the tags,
+       because packets held behind the tags would fail the time check.
+     - Frames, Coincidence engines, Records
    * - ``test_delay_line_full``
      - A burst of 1,064 singles 100 LSB apart with ``DELAY`` at 125,000 LSB and the smallest window. The first 1,024
        copies are kept, the rest and the copies of two partners of the first copy are dropped and counted in
