@@ -1666,9 +1666,9 @@ then stalled and given its reorder buffer a synthetic heartbeat before the first
 judged. A word accepted before that heartbeat would end the stall with ``T`` still at the old time, and after a step
 of 2^47 - 500 LSB every new time would then read as before ``T``.
 
-The tests expect a lane to stall when ``|sext48(timebase - N)|`` exceeds ``WATCHDOG_LIMIT``, which the link model
-uses and which also holds after a step of 2^47 - 500 LSB. The four tests of that step fail on the block and are
-listed in the Known issues table of the README.
+The tests expect a lane to stall when ``|sext48(timebase - N)|`` exceeds ``WATCHDOG_LIMIT``, as Link watchdog
+states, which also holds after a step of 2^47 - 500 LSB. ``test_step_2_47_less_500_swap_pending`` fails on the block
+and is listed in the Known issues table of the README.
 
 Rules without an exact top-level check
 --------------------------------------

@@ -7,14 +7,11 @@ from top_parts import check, parts_of, run_one
 MODULE = "top_timebase_tests"
 
 # Known issues: test name -> the defect that makes it fail
-NO_STALL_PAST_HALF = ("no lane stalls when the step leaves (timebase - N) mod 2^48 at 2^47 or more (design review "
-                      "row E1), so singles fail the time check or are late and the next frame never finishes")
+SWAP_PAST_HALF = ("after a step of 2^47 - 500 LSB with a bank swap pending, the frame after the step has more pairs "
+                  "than the model gives; cause not yet found")
 
 KNOWN_ISSUES = {
-    "test_step_2_47_less_500_between_frames": NO_STALL_PAST_HALF,
-    "test_step_2_47_less_500_in_frame": NO_STALL_PAST_HALF,
-    "test_step_2_47_less_500_swap_pending": NO_STALL_PAST_HALF,
-    "test_step_2_47_less_500_gates": NO_STALL_PAST_HALF,
+    "test_step_2_47_less_500_swap_pending": SWAP_PAST_HALF,
 }
 
 # Parts of about equal serial run time
