@@ -265,7 +265,7 @@ macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
 | `RELEASED` of a link disabled and enabled again may fall short of the model by the singles a lane FIFO flush can catch | the flush depends on timing the ports do not show; every other counter of the link must match the model exactly |
 | The loss totals past 2^24 - 1 and the descriptor index wrap at 2^32 are tested at the top level from values loaded into the list-mode flops through the simulator (`top_lmode_tests.py::test_loss_totals_saturate` and `test_descriptor_index_wrap`), not reached by counting | 2^24 lost events or 2^32 buffers take far too long to simulate; the values are loaded where nothing is in flight, and the count itself is run to 2^24 in the unit bench by `make lmode-long`. A fault in how the block reaches those states by counting would not be seen |
 | At window depth 4 (the `SHALLOW` layout build) the engines do not keep up with rated load: in the unit benches the prompt engine stalled 2,495 cycles over 1,502 items at one single per cycle, and the delayed engine 5,823 of 9,931 cycles at 0.75 per cycle | the specification gives no throughput below the default depth; the depth is a build parameter, and the default build ships |
-| In bx_reorder, a single waiting on the held output while heartbeats move the newest time 2^47 LSB or more past it keeps the lane floor at its own time, so the singles sent after the stall are counted late and lost | The time base may step forward by any amount (Time extension), so a total step of 2^47 LSB or more while the output is held is legal input. The floor advance compares the floor with the threshold in serial order and reads such a step as backwards. `reorder_tests.py::test_single_held_through_stall` shows it, and `FloorNotAheadOfNewest` fires there. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
+| In bx_reorder, a single waiting on the held output while heartbeats move the newest time 2^47 LSB or more past it keeps the lane floor at its own time, so the singles sent after the stall are counted late and lost | The time base must only never step backwards (Ports), and its forward steps add up, so a total step of 2^47 LSB or more while the output is held is legal input. The floor advance compares the floor with the threshold in serial order and reads such a step as backwards. `reorder_tests.py::test_single_held_through_stall` shows it, and `FloorNotAheadOfNewest` fires there. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In the prompt engine, openers still undecided when markers move the floor 2^47 LSB or more past them while the output is held read as open again. They take later singles and overflow, so their pairs are lost | The same forward step of the time base is legal input. The window-closed flags and the overflow test of bx_coinc compare each stored opener with the floor in serial order. `coinc_tests.py::test_group_open_through_output_stall` shows it (14 pairs and 3 overflows where the model gives 17 pairs and none), and `MarkerFloorRises` fires there. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In the delayed engine, copies still undecided when markers move the floor 2^47 LSB or more past them while the output is held read as open. They keep their place in the delay line until the full original buffer issues them, so copies of later singles are dropped | The same forward step of the time base is legal input. The line decides one copy a cycle against the floor in serial order, so copies not decided before the floor has moved 2^47 LSB past them stay undecided. `delay_tests.py::test_copies_through_floor_steps` shows it at a 64-entry line (5 copies dropped where the model drops none). The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In bx_lor, after both input floors move 2^47 LSB or more past the last record marker while the record output is held, no record marker carries the merged floor | The same forward step of the time base is legal input. The merge sends a marker only when the merged floor follows the last marker sent in serial order, so it reads the step as backwards. `lor_tests.py::test_floor_through_record_stall` shows it. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
