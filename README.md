@@ -270,4 +270,4 @@ macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
 | In the delayed engine, copies still undecided when markers move the floor 2^47 LSB or more past them while the output is held read as open. They keep their place in the delay line until the full original buffer issues them, so copies of later singles are dropped | The same forward step of the time base is legal input. The line decides one copy a cycle against the floor in serial order, so copies not decided before the floor has moved 2^47 LSB past them stay undecided. `delay_tests.py::test_copies_through_floor_steps` shows it at a 64-entry line (5 copies dropped where the model drops none). The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In bx_lor, after both input floors move 2^47 LSB or more past the last record marker while the record output is held, no record marker carries the merged floor | The same forward step of the time base is legal input. The merge sends a marker only when the merged floor follows the last marker sent in serial order, so it reads the step as backwards. `lor_tests.py::test_floor_through_record_stall` shows it. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In bx_merge, a lane floor or single that reaches the merge 2^47 LSB or more past the lane's last item leaves ahead of older singles still held by other lanes, so the frame closes early and those singles are neither merged nor counted | The same forward step of the time base is legal input, and a held merge output, or a lane waiting on the floor of another, lets it reach the merge in one item. The tree orders the lane heads in serial order and reads such an item as earlier than the old singles, and `LaneOrdered` of bx_merge_lane fires on it. `merge_tests.py::test_floor_jump_past_half_range`, `test_floor_jump_with_output_held` and `test_floor_jump_after_short_frame` show it at 4 and 24 links (at 4 links in a build without assertions, 3 singles in the frame where the model gives 27 and none counted by the gate), `test_frame_jumped_past_half_range`, in which every lane moves at once, fails on the assertion alone, and `top_merge_tests.py::test_held_lanes_across_time_steps` shows it in bx_top. The compare needs the age of the lane head times bounded in the synthesized logic, which has not been done |
-| The unit port budgets add up to the period less the clock uncertainty and leave no share for the wire between two unit pins in bx_top, nor for the skew between the clock trees of two units (the unit layouts put their flops 187 to 388 ps after their clock pins) | Each unit layout bounds only its own side of a path between units. The wire between the pins is seen only in the placed 4-link bx_top of `make top-timing` (47 ps between bx_reorder and bx_calib), and the skew only once the whole block has one clock tree, which no run here builds. A share for either would change the budget of every unit port and void every unit layout |
+| The unit port budgets add up to the period less the clock uncertainty and leave no share for the wire between two unit pins in bx_top, nor for the skew between the clock trees of two units (the unit layouts put their flops 191 to 362 ps after their clock pins) | Each unit layout bounds only its own side of a path between units. The wire between the pins is seen only in the placed 4-link bx_top of `make top-timing` (47 ps between bx_reorder and bx_calib), and the skew only once the whole block has one clock tree, which no run here builds. A share for either would change the budget of every unit port and void every unit layout |
