@@ -165,43 +165,29 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (release candidate 1e2c0e7) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints, and 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps from the port to the lane). Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC (705 failing endpoints, 59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route | `make top-timing` |
 | Gate level, 4-link netlist of the earlier candidate 75dea04 (not run again on the candidate): 523,818 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 74 minutes (synthesis 29, timing 5, the four runs 40) beside the full synthesis and other test builds | `make gates` |
 
-Units are laid out one at a time, so every unit port carries a budget for the part of the cycle that the unit on the
-other side of it may use. The output maximum delay of a driving port and the input maximum delay of the port it drives
-add up to the period less the clock uncertainty (2,604 - 20 = 2,584 ps), so the layouts of two units together bound
-every path between them. Where glue logic of bx_top sits between the two ports, they add up to 2,584 ps plus the
-glue's share. The minimum delays are 20 ps on every input and -20 ps on every output. The budgets are a table by unit
-in `syn/port_delays.tcl`, which prints the ports that take a budget other than their unit's default. `syn/synth.sh`
-times every unit against them, and `make pnr` times every layout against them again from the unit's own clock tree
-after clock tree synthesis (`syn/clock_latency.tcl`).
+### Port budgets
+
+Because you lay out the units one at a time, every unit port carries a budget for the part of the cycle that the
+unit on the other side may use. The output maximum delay of a driving port and the input maximum delay of the port it
+drives add up to 2,584 ps (the 2,604 ps period less 20 ps of clock uncertainty) plus the share of any glue of bx_top
+between them. The minimum delays are 20 ps on inputs and -20 ps on outputs. `syn/port_delays.tcl` holds the budgets
+by unit and prints the ports that differ from their unit's default. `syn/synth.sh` times against them, and so does
+`make pnr` from the unit's clock tree after clock tree synthesis (`syn/clock_latency.tcl`).
 
 | Boundary | Driver output maximum | Receiver input maximum | Ports |
 |---|---|---|---|
 | Block port | 780 ps | 780 ps | the ports of bx_top and the unit ports wired straight to them (`link_req_i`, `link_rsp_o`, `timebase_i`, `gate_i`, `lite_req_i`, `lite_rsp_o`, `irq_o`, and `axi_req_o` and `axi_rsp_i` of bx_hist and bx_lmode) |
 | Between units | 1,292 ps | 1,292 ps | every other port, the default |
-| Registered in the driver | 1,984 ps | 600 ps | `rst_ni` of every unit (driven by a reset synchronizer copy in bx_top), `settings_o` and `frame_ctl_o` of bx_ctrl, `lane_floor_o` of bx_reorder, `record_item_o` of bx_lor and `dump_beat_valid_o` of bx_stats |
-| Lane handshake through the AND gates of bx_top | 1,500 ps | 1,184 ps | `lane_ready_o` of bx_merge, `out_valid_o` of bx_reorder and `lane_room_o` of bx_stats into `lane_valid_i` of bx_merge, `out_ready_i` of bx_reorder and `lane_ready_i` of bx_stats, with 100 ps for the glue |
+| Registered in the driver | 1,984 ps | 600 ps | `rst_ni` of every unit, `settings_o` and `frame_ctl_o` of bx_ctrl, `lane_floor_o` of bx_reorder, `record_item_o` of bx_lor and `dump_beat_valid_o` of bx_stats |
+| Lane handshake through the AND gates of bx_top | 1,500 ps | 1,184 ps | `lane_ready_o` of bx_merge, `out_valid_o` of bx_reorder and `lane_room_o` of bx_stats into `lane_valid_i` of bx_merge, `out_ready_i` of bx_reorder and `lane_ready_i` of bx_stats |
 | Lane valid to bx_stats | 1,500 ps | 1,084 ps | `out_valid_o` of bx_reorder into `lane_valid_i` of bx_stats |
 | Lane ready through bx_reorder | 800 ps | 1,784 ps | `in_ready_o` of bx_reorder into `out_ready_i` of bx_calib |
-| Link events through the OR of bx_top | 1,292 ps | 1,392 ps | `error_event_o` and `watchdog_event_o` of bx_link_rx into `link_error_i` and `link_watchdog_i` of bx_ctrl, with 100 ps for the glue |
+| Link events through the OR of bx_top | 1,292 ps | 1,392 ps | `error_event_o` and `watchdog_event_o` of bx_link_rx into `link_error_i` and `link_watchdog_i` of bx_ctrl |
 
-Apart from `rst_ni`, a boundary is registered where its driving port comes straight from a flop and half the period left
-a path of the receiving unit with less than 400 ps of slack before placement. The flop's side keeps 600 ps rather than
-less, because clock to output reaches 260 ps before placement (`frame_ctl_o` of bx_ctrl).
-
-The lane ready is combinational across three units. Each unit's share of the chain below is timed as a port-to-port
-or port-to-flop path in that unit's own synthesis, and every share fits with at least 300 ps of slack before placement.
-The other combinational port-to-port paths stay inside one unit and are listed in each unit's `timing_wc_ports.txt`.
-
-| Chain segment | Input maximum, path, output maximum | Slack at WC before placement |
-|---|---|---|
-| bx_merge `rst_ni` to `lane_ready_o` | 600 + 184 + 1,500 ps | +300 ps |
-| bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 163 + 1,500 ps | +321 ps |
-| bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 223 + 800 ps | +377 ps |
-| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,050 ps with setup | +370 ps |
-| bx_calib `out_ready_i` to its output slice | 1,784 ps and 351 ps with setup | +469 ps |
-
-Glue logic in bx_top belongs to no unit and is timed only on the whole block. Its share is what the unit budgets
-beside it leave:
+A boundary other than `rst_ni` is registered when its driving port comes straight from a flop and the default budgets
+left the receiving unit less than 400 ps of slack before placement. The driver keeps 600 ps because clock to output
+reaches 260 ps before placement (`frame_ctl_o` of bx_ctrl). Glue logic in bx_top belongs to no unit, is timed only on
+the whole block, and has these shares:
 
 | Glue | Share |
 |---|---|
@@ -211,10 +197,21 @@ beside it leave:
 | Reset synchronizer copy to `rst_ni` of its unit | 600 ps |
 | Settings, frame control and counters wiring between bx_ctrl, bx_stats and the other units | wires only |
 
-Each unit was synthesized alone at its layout build (the build `make pnr` lays it out at) and timed against these
-budgets, from the RTL of commit f43e65d. A unit past 40,000 cells at the default build is laid out at a reduced build.
-`SMALL` is 4 links, and `SHALLOW` is 4 links with window depth 4, delay depth 128 and a smaller histogram cache (4 sets
-and 8 MSHRs for bx_hist). Setup is given after the buffering step, and no path fails in any unit:
+The lane ready is combinational through bx_merge, bx_reorder and bx_calib, and each unit times its segment in its own
+synthesis. Every other combinational port-to-port path stays inside one unit (its `timing_wc_ports.txt`).
+
+| Chain segment | Input maximum, path, output maximum | Slack at WC before placement |
+|---|---|---|
+| bx_merge `rst_ni` to `lane_ready_o` | 600 + 184 + 1,500 ps | +300 ps |
+| bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 163 + 1,500 ps | +321 ps |
+| bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 223 + 800 ps | +377 ps |
+| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,050 ps with setup | +370 ps |
+| bx_calib `out_ready_i` to its output slice | 1,784 ps and 351 ps with setup | +469 ps |
+
+Each unit was synthesized alone (`syn/synth.sh UNIT BUILD`) at its layout build from the RTL of commit f43e65d and
+timed against these budgets, with setup given after buffering. A unit past 40,000 cells at the default build takes a
+reduced build. `SMALL` has 4 links, and `SHALLOW` has 4 links, window depth 4, delay depth 128 and a smaller histogram
+cache (4 sets and 8 MSHRs in bx_hist).
 
 | Unit | Build | Cells | Macros | Setup at WC | Worst path |
 |---|---|---|---|---|---|
@@ -230,11 +227,11 @@ and 8 MSHRs for bx_hist). Setup is given after the buffering step, and no path f
 | bx_merge | SMALL | 17,680 | 8 | +300 ps | `rst_ni` to `lane_ready_o` (port to port, 184 ps) |
 | bx_stats | SMALL | 37,103 | 16 | +424 ps | `lane_item_i` to the `elapsed_q` flops of a lane bank (19 cells) |
 
-All figures come from `syn/synth.sh UNIT BUILD`. The only net of more than 64 sinks in any of these netlists is
-`rst_ni` (1,807 sinks in bx_ctrl). The default build of the six units laid out at a reduced build was not synthesized
-again with these budgets. With 780 ps on every port and the RTL of the commit before the candidate, it had 46,362 cells
-in bx_ctrl, 52,926 in bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,611 and 48
-macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
+No path fails in any unit, and the only net of more than 64 sinks is `rst_ni` (1,807 sinks in bx_ctrl). The six
+reduced units were not synthesized at the default build with these budgets. With 780 ps on every port and the RTL of
+the commit before the candidate, their default builds had no failing path and 46,362 cells in bx_ctrl, 52,926 in
+bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,611 and 48 macros in bx_merge, and
+191,393 and 96 macros in bx_stats.
 
 ## Known issues
 
