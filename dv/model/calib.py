@@ -43,6 +43,11 @@ class CalibBanks:
     S and that arrives within RISK_LSB of the model's completion is reported as timing dependent. After completion
     a raw time before S is late until the time base is 2 * WATCHDOG_LIMIT past S or the next swap is armed. A swap
     that completes once the time base has been that far past S leaves the check off.
+
+    While the lane is stalled, T also takes a synthetic heartbeat at each word the lane receives, placed at the time
+    base that word was sent with. The block gives its own from other cycles, so its completion can come a few cycles
+    earlier or later. That changes no single, because a stalled lane reaches S only with the time base
+    WATCHDOG_LIMIT past S. A raw time before S then fails the time check, or arrives after the late check expired.
     """
 
     RISK_LSB = 200 * 326
@@ -110,6 +115,10 @@ class CalibBanks:
             self.newest = time
         if self.swap_time is not None and not precedes((self.newest - self.horizon) & TIME_MASK, self.swap_time):
             self.complete_swap(timebase)
+
+    def stall(self, timebase):
+        """Take the synthetic heartbeat of a stalled lane, at timebase - WATCHDOG_LIMIT + HORIZON."""
+        self.observe(timebase - self.watchdog_limit + self.horizon, timebase)
 
     def entry(self, local, raw_time):
         """Return the entry used for a single of raw time raw_time, or None when undefined (no late check)."""

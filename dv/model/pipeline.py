@@ -179,6 +179,13 @@ class LinkModel:
             self.banks.word(index)
             if not self.enabled and self.banks.swap_time is not None:
                 self.banks.complete_swap(timebase)
+
+        # Move T with the synthetic heartbeats of a stalled lane, which can complete a pending swap
+        if self.enabled:
+            self.rx.watch(timebase)
+            if self.rx.stalled:
+                self.banks.stall(timebase)
+
         for item in self.rx.feed(word, last, timebase & TIME_MASK, cycle):
             reach = None if item.cycle is None else item.cycle + REORDER_DELAY
             if isinstance(item, RxHeartbeat):

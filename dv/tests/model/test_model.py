@@ -407,6 +407,44 @@ def test_bank_swap_modular_expiry():
     assert banks.select(0, late, late) == (banks.active[0], False)
 
 
+def test_stalled_lane_completes_swap_after_step():
+    # After a step of 2^47 - 500 LSB every new time reads as before T, so only the stall's synthetic heartbeats
+    # can carry T past S
+    settings = pipeline.Settings()
+    old, new = calib.CalibEntry(time_offset=1), calib.CalibEntry(time_offset=2)
+    banks = calib.CalibBanks(settings.horizon, settings.watchdog_limit)
+    banks.active[0] = old
+    start = 1 << 40
+    swap_time = start + 90000
+    banks.schedule_swap(swap_time, 0, {0: new})
+    model = pipeline.LinkModel(settings, 0, banks, start)
+    sent = 0
+
+    def send(words, timebase):
+        nonlocal sent
+        for word, last in words:
+            model.feed(word, last, timebase, index=sent)
+            sent += 1
+
+    # Arm the swap with a heartbeat before the step
+    send(lk.heartbeat_packet(0, start + 2000), start + 10000)
+    assert banks.swap_time == swap_time and banks.completions == 0
+
+    # Step past S and send a single from the new time base
+    stepped = start + 20000 + (1 << 47) - 500
+    assert not precedes(stepped, swap_time) and not precedes(stepped - settings.watchdog_limit, swap_time)
+    send(lk.singles_packet(1, [(0, 500, stepped)]), stepped)
+    assert banks.swap_time is None and banks.completions == 1
+    assert model.singles[-1].time48 == (stepped + 2) & TIME_MASK
+
+    # Take the new bank once the time base is 2^47 past S, where raw times read as before S
+    later = stepped + 200000
+    assert precedes(later & TIME_MASK, swap_time)
+    send(lk.singles_packet(2, [(0, 500, later)]), later)
+    assert model.rx.counters[lk.CALIB_LATE] == 0
+    assert model.singles[-1].time48 == (later + 2) & TIME_MASK
+
+
 # Reorder capacity
 def test_lane_overflow_and_late():
     lane = [_s(1000 + i, 0, arrival=i) for i in range(40)]
