@@ -1667,8 +1667,11 @@ judged. A word accepted before that heartbeat would end the stall with ``T`` sti
 of 2^47 - 500 LSB every new time would then read as before ``T``.
 
 The tests expect a lane to stall when ``|sext48(timebase - N)|`` exceeds ``WATCHDOG_LIMIT``, as Link watchdog
-states, which also holds after a step of 2^47 - 500 LSB. ``test_step_2_47_less_500_swap_pending`` fails on the block
-and is listed in the Known issues table of the README.
+states, which also holds after a step of 2^47 - 500 LSB. After that step every new time is more than 2^47 past
+``T`` and reads as before it, so with a swap pending only the synthetic heartbeats of the stall carry the lane floor
+past ``S`` and complete the swap. The model takes a synthetic heartbeat into ``T`` at every word a stalled lane
+receives. The frame after the step then uses the new bank, although its raw times are more than 2^47 past ``S`` and
+read as before it.
 
 Rules without an exact top-level check
 --------------------------------------

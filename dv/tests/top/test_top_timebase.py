@@ -7,12 +7,7 @@ from top_parts import check, parts_of, run_one
 MODULE = "top_timebase_tests"
 
 # Known issues: test name -> the defect that makes it fail
-SWAP_PAST_HALF = ("after a step of 2^47 - 500 LSB with a bank swap pending, the frame after the step has more pairs "
-                  "than the model gives; cause not yet found")
-
-KNOWN_ISSUES = {
-    "test_step_2_47_less_500_swap_pending": SWAP_PAST_HALF,
-}
+KNOWN_ISSUES = {}
 
 # Parts of about equal serial run time
 PARTS = parts_of(MODULE, [

@@ -108,7 +108,7 @@ Simulation, proofs and CI:
 | Top-level tests, calibration and bank swap, 4 links | 18 of 18 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
 | Top-level tests, merge and frame gate, 4 links | 10 of 11 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, and one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, each checked against the model with assertions on; the two time base step tests also pass at 24 links and on the shallow 4-link build. The same steps made while the merge output is held behind stalled memories (`test_held_lanes_across_time_steps`) are a listed known issue | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
-| Top-level tests, time base steps, 4 links | 11 of 12 pass: forward steps of the time base by 2^46, 2^47 - 2^21 and 2^47 - 500 LSB in one cycle, between frames, in an open frame, with a bank swap pending and with the gate inputs toggling, each with one stall per lane, singles taken again after the step, and the stepped frame and the next one equal to the model; the step of 2^47 - 500 LSB with a bank swap pending fails (Known issues) | `make test` (`dv/tests/top/test_top_timebase.py`) |
+| Top-level tests, time base steps, 4 links | 12 of 12 pass: forward steps of the time base by 2^46, 2^47 - 2^21 and 2^47 - 500 LSB in one cycle, between frames, in an open frame, with a bank swap pending and with the gate inputs toggling, each with one stall per lane, singles taken again after the step, and the stepped frame and the next one equal to the model | `make test` (`dv/tests/top/test_top_timebase.py`) |
 | Top-level tests, window engines, 4 links | 11 of 11 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, and sector tables with their rows at or above the link count, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
 | Top-level tests, LOR and TOF binning, 4 links | 7 of 7 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, span tables with every ring difference, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
 | Top-level tests, histogram cache and its master, 4 links | 14 of 14 pass: back-to-back increments, saturation while MSHRs merge, the limit of 32 MSHRs, two frames on one base, memory stalls, bases above 4 GiB, error responses, reads behind write-backs, frame done after the last write response, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
@@ -241,7 +241,6 @@ macros in bx_merge and 191,393 and 96 macros in bx_stats, and no failing path.
 
 | Issue | Reason |
 |---|---|
-| `top_timebase_tests.py::test_step_2_47_less_500_swap_pending` fails: after a forward step of the time base by 2^47 - 500 LSB with a calibration bank swap pending, the frame after the step counts 43 prompt groups and 5 delayed pairs where the model gives 42 and 3 | The three other states of the same step pass, and so do the steps of 2^46 and 2^47 - 2^21 LSB with a swap pending, so the cause lies in how the swap is placed after the step, in the block or in the model. It has not been traced; the test is listed in `KNOWN_ISSUES` of `test_top_timebase.py` |
 | `test_randoms_24` fails its 3-sigma check on 2 of 276 sector pairs (0-15: 22 delayed pairs against 10.2 expected, z 3.67; 3-18: 23 against 11.9, z 3.21), against 0.90 pairs expected beyond 3 sigma by chance | the seed was fixed before the first run, the total count is at z -0.12, the chi-square of the 276 pairs is 257.0 (points 209.1 and 354.3) and list mode equals the model, and the ten times longer frame of `make randoms` has no pair beyond 3 sigma and a mean z of -0.25 at sector difference 15, so this is taken as a chance exceedance; the test is listed in `KNOWN_ISSUES` of `test_top24.py` |
 | The randoms statistic measures S from the same frame's dump, so the shared-single variance term partly cancels: the per-pair sigma is about 1.7% too wide (the chi-square averages about 271 rather than 276) and the total's sigma about 17% too wide | the variance E(1 + 2W(S_a + S_b)) is kept as the test has always used it; a 30% bias in the nine pairs of one sector difference is caught by `make randoms` (10.25 against the bound 4.09) but not by the CI length (2.49) |
 | The randoms target is measured at 198 M singles/s with a 0.5 ns window, not at 288 M/s | at 288 M/s the narrowest window gives about 80 M coincidences/s, twice the rated load the test must stay within |
