@@ -490,7 +490,7 @@ Review of the time extension and the port budgets
 The epoch packet rule and the stalled cycle rule of Time extension were later reviewed together with Time base
 sampling, Link watchdog and Receive checks, and so were the unit port budgets of the README. The review used the
 specification, the README and this table, and not the RTL, the tests, the models or the synthesis scripts. Each row
-gives a case worked through those documents. Rows E1 to E5 were fixed after the review, and rows P1 to P3 are not.
+gives a case worked through those documents. Rows E1 to E5 and P2 were fixed after the review, and rows P1 and P3 are not.
 
 .. list-table::
    :header-rows: 1
@@ -584,8 +584,8 @@ gives a case worked through those documents. Rows E1 to E5 were fixed after the 
        clock uncertainty off, and the unit table also gives +370 ps, so the two port-to-flop rows either hide the
        uncertainty in the path or leave it out of the slack. Both are still above 300 ps.
      - minor
-     - none yet
-     - none yet
+     - The README gives the two paths with setup as 1,030 ps and 330 ps, as the synthesis timing report has them.
+     - ``syn/synth.sh bx_reorder DEFAULT`` and ``syn/synth.sh bx_calib DEFAULT``
    * - P3
      - Known issues of the README give bx_calib 1,804 ps (2,584 - 780) of the path from the lane floor of bx_reorder.
        The budget table makes ``lane_floor_o`` a registered boundary with 600 ps on the receiving input, which leaves

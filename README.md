@@ -207,8 +207,8 @@ synthesis. Every other combinational port-to-port path stays inside one unit (it
 | bx_merge `rst_ni` to `lane_ready_o` | 600 + 184 + 1,500 ps | +300 ps |
 | bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 163 + 1,500 ps | +321 ps |
 | bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 223 + 800 ps | +377 ps |
-| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,050 ps with setup | +370 ps |
-| bx_calib `out_ready_i` to its output slice | 1,784 ps and 351 ps with setup | +469 ps |
+| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,030 ps with setup | +370 ps |
+| bx_calib `out_ready_i` to its output slice | 1,784 ps and 330 ps with setup | +469 ps |
 
 Each unit was synthesized alone (`syn/synth.sh UNIT BUILD`) at its layout build from the RTL of commit f43e65d and
 timed against these budgets, with setup given after buffering. A unit past 40,000 cells at the default build takes a
