@@ -575,8 +575,9 @@ gives a case worked through those documents. Rows E1 to E5 and P2 were fixed aft
        and fails by 47 ps. The block ports are the same case, where Known issues of the README gives 539 to 637 ps of
        wire from the ``timebase_i`` pins to the lanes.
      - major
-     - none yet
-     - none yet
+     - None. A share for the wire would change every unit budget and void every unit layout, so the README lists
+       the wire and the skew between units under Known issues.
+     - ``make top-timing`` times the wire in the placed 4-link bx_top
    * - P2
      - The lane ready chain table gives bx_reorder ``out_ready_i`` to its counter flops as 1,184 ps in and 1,050 ps
        with setup at +370 ps, and bx_calib ``out_ready_i`` to its output slice as 1,784 ps and 351 ps at +469 ps.
