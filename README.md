@@ -158,11 +158,12 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 |---|---|---|
 | Full 24-link bx_top, hierarchical synthesis (earlier candidate 75dea04, not run again on the candidate, whose 24 bx_link_rx time stages differ) | 1,774,990 cells including 616 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 54 fakeregfile_64x64), 196,878 flops, 1,848,442 um2 with the macros; 1 h 46 min and 5.3 GB in Yosys, then 28 minutes of timing | `make synth` |
 | Full 24-link bx_top, setup at WC before placement (earlier candidate 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
-| Layout, bx_link_rx at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 8,959 cells, 2 macros, 1,750 um2; setup +765 ps at WC and +1,008 ps at BC, hold +40 ps at WC and +12 ps at BC; clock latency at the flops 195 to 219 ps; 18 minutes on 4 cores, 4.1 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_link_rx at the default build (commit 1422f49, the candidate with the watchdog distance taken both ways) | every net routed, no router DRC violation; 9,170 cells, 2 macros, 1,775 um2; setup +671 ps at WC (`enable_i` to `link_rsp_o`, port to port) and +962 ps at BC, hold +35 ps at WC and +11 ps at BC; clock latency at the flops 200 to 220 ps; 50 minutes beside other layouts, of which detailed routing took 5 minutes on 6 cores and peaked at 4.8 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
 | Layout, bx_reorder at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 29,713 cells, 4,026 um2; setup +197 ps at WC (`out_ready_i` to the `counters_o` flops, on the lane ready chain) and +440 ps at BC, hold +49 ps at WC and +18 ps at BC; clock latency at the flops 252 to 277 ps; 64 minutes on 2 and then 3 cores beside the whole-block placement, detailed routing peaked at 10.2 GB | `make pnr` (`syn/pnr.sh bx_reorder DEFAULT`) |
 | Layout, bx_coinc at the shallow build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 14,234 cells, 1,900 um2; setup +509 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +608 ps at BC, hold +39 ps at WC and +18 ps at BC; clock latency at the flops 191 to 217 ps; 18 minutes on 6 cores, 6.2 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | Layout, bx_lmode at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 33,082 cells, 8 macros, 5,737 um2; setup +291 ps at WC (`axi_rsp_i` to `dump_beat_ready_o`, port to port) and +408 ps at BC, hold +50 ps at WC and +17 ps at BC; clock latency at the flops 344 to 362 ps; 56 minutes on 2 and then 4 cores beside the whole-block placement, detailed routing peaked at 11.6 GB | `make pnr` (`syn/pnr.sh bx_lmode DEFAULT`) |
 | Layout, bx_delay at the shallow build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 21,134 cells, 4 macros, 4,345 um2; setup +515 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +593 ps at BC, hold +53 ps at WC and +14 ps at BC; clock latency at the flops 256 to 278 ps; 58 minutes beside other layouts' placement, of which detailed routing took 28 minutes on 6 cores and peaked at 8.6 GB | `make pnr` (`syn/pnr.sh bx_delay SHALLOW`) |
+| Layout, bx_merge at the 4-link build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 20,606 cells, 8 macros, 3,630 um2; setup +123 ps at WC (`rst_ni` to `lane_ready_o`, port to port, on the lane ready chain) and +289 ps at BC, hold +50 ps at WC and +18 ps at BC; clock latency at the flops 271 to 291 ps; 82 minutes, most of it queued behind another layout's detailed route, of which its own detailed routing took 21 minutes on 6 cores and peaked at 8.3 GB | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 1e2c0e7) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
 | 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (release candidate 1e2c0e7) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints, and 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps from the port to the lane). Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC (705 failing endpoints, 59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route | `make top-timing` |
 | Gate level, 4-link netlist (release candidate 1e2c0e7): 524,134 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 52 minutes (synthesis 24, timing 4, the four runs 23, of which 21 for the Verilator build at 4.7 GB) on 8 cores at a load average of about 15 | `make gates` |
