@@ -1,6 +1,7 @@
 # Layout sign-off report
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(BX_SYN_DIR)/cell_count.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [get_clocks clk]
 
@@ -15,24 +16,14 @@ set report_file $::env(REPORTS_DIR)/layout.txt
 set report [open $report_file w]
 puts $report "design $::env(DESIGN_NAME) build $::env(BX_CFG)"
 
-# Count cells and macros, leaving out fill and tap cells
-set block [ord::get_db_block]
-set cells 0
-set macros 0
-foreach instance [$block getInsts] {
-  set master [$instance getMaster]
-  if {[$master isBlock]} {
-    incr macros
-  } elseif {![$master isFiller] && [$master getType] ni {CORE_WELLTAP ENDCAP}} {
-    incr cells
-  }
-}
+# Count cells and macros
+lassign [bx_cell_count] cells macros
 puts $report [format "cells %d macros %d" $cells $macros]
 puts $report [format "area %.0f um2" [expr {[rsz::design_area] * 1e12}]]
 
 # Count signal nets that have pins but no routed wire
 set unrouted 0
-foreach net [$block getNets] {
+foreach net [[ord::get_db_block] getNets] {
   if {[$net getSigType] ne "SIGNAL" || [$net isSpecial]} {
     continue
   }

@@ -1,6 +1,7 @@
 # Timing between units after placement
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(BX_SYN_DIR)/cell_count.tcl
 load_design 3_4_place_resized.odb 2_floorplan.sdc
 
 # Add the reset checks back, repair_design has buffered the reset nets
@@ -144,18 +145,8 @@ set report [open $report_file w]
 close [open $detail_file w]
 puts $report "design $top build $::env(BX_CFG)"
 
-# Count cells and macros, leaving out tap cells
-set block [ord::get_db_block]
-set cell_count 0
-set macro_count 0
-foreach instance [$block getInsts] {
-  set master [$instance getMaster]
-  if {[$master isBlock]} {
-    incr macro_count
-  } elseif {![$master isFiller] && [$master getType] ni {CORE_WELLTAP ENDCAP}} {
-    incr cell_count
-  }
-}
+# Count cells and macros
+lassign [bx_cell_count] cell_count macro_count
 puts $report "cells $cell_count macros $macro_count"
 puts $report "clock ideal, no clock tree, placement parasitics"
 puts $report "hold not repaired yet, the flow repairs it after clock tree synthesis"
