@@ -119,10 +119,16 @@ endif
 # and lower the utilization so that the macros and their halos fill about two thirds of the core.
 # Skip the timing repair of the floorplan step. Unplaced, each reset copy drives up to 1,806 pins with no buffer and
 # 29,468 endpoints fail, which sizing alone cannot fix, while repair_design buffers these nets after placement.
+# Place each lane's bx_calib table as the unit layout does, with lanes 0 to 2 along the bottom edge and lane 3 above
+# lane 1, because the macro placer spreads the tables over the die and lengthens the path from the lane floor to the
+# table enables. Bring timebase_i in at the foot of the lane 1 logic strip. Each time base bit reaches every lane
+# through a chain of placement buffers, and the bx_reorder budget leaves that wire no room.
 ifeq ($(DESIGN_NAME),bx_top)
   export CORE_UTILIZATION = 30
   export MACRO_PLACE_HALO = 10 10
   export REMOVE_ABC_BUFFERS = 1
+  export IO_CONSTRAINTS = $(BX_SYN_DIR)/top_pins.tcl
+  export MACRO_PLACEMENT_TCL = $(BX_SYN_DIR)/top_macros.tcl
 endif
 
 export NUM_CORES ?= $(shell nproc)
