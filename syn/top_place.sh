@@ -99,6 +99,12 @@ sections=(
   "^failing endpoints between units setup at WC [0-9]+$"
   "^failing endpoints between units hold at WC [0-9]+$"
   "^failing endpoints between units hold at BC [0-9]+$"
+  "^setup at WC inside units$"
+  "^hold at WC inside units$"
+  "^hold at BC inside units$"
+  "^failing endpoints inside units setup at WC [0-9]+$"
+  "^failing endpoints inside units hold at WC [0-9]+$"
+  "^failing endpoints inside units hold at BC [0-9]+$"
   "^end of report$"
 )
 if [[ ! -s $reports/top_timing.txt ]]; then

@@ -44,6 +44,27 @@ proc unit_of_pin {name} {
   return [unit_of_cell [string range $name 0 [expr {$slash - 1}]]]
 }
 
+# Name the hierarchical instance of a pin's cell
+# A kept module ends at the last slash, and a module that synthesis flattened leaves its path in the cell name, up to
+# the last dot.
+proc instance_of_pin {name} {
+  set slash [string last / $name]
+  if {$slash < 0} {
+    return port
+  }
+  set cell [string map {\\ {}} [string range $name 0 [expr {$slash - 1}]]]
+  set slash [string last / $cell]
+  set parent [expr {$slash < 0 ? "" : [string range $cell 0 [expr {$slash - 1}]]}]
+  set leaf [string range $cell [expr {$slash + 1}] end]
+  if {[regexp {^(.*)\.[^.]*$} $leaf -> prefix]} {
+    set parent [expr {$parent eq "" ? $prefix : "$parent/$prefix"}]
+  }
+  if {$parent eq ""} {
+    return $::env(DESIGN_NAME)
+  }
+  return $parent
+}
+
 # Split the delay of one path between the units it crosses
 # A net or placement buffer between two units counts as the wire between them. The check at the end (setup, hold,
 # recovery, removal or the output delay) is given on its own.
@@ -56,6 +77,8 @@ proc path_shares {path_end} {
   set cells {}
   set margin ""
   set input_delay ""
+  set cell_delay 0.0
+  set wire_delay 0.0
   foreach line [split $text "\n"] {
     if {[regexp {data arrival time} $line]} {
       set arrived 1
@@ -73,7 +96,13 @@ proc path_shares {path_end} {
     }
     if {[regexp {^\s*(-?[0-9.]+)\s+-?[0-9.]+\s+[\^v]\s+(\S+)\s+\(} $line -> delay pin]} {
       set slash [string last / $pin]
-      lappend cells [expr {$slash < 0 ? $pin : [string range $pin 0 [expr {$slash - 1}]]}]
+      set cell [expr {$slash < 0 ? $pin : [string range $pin 0 [expr {$slash - 1}]]}]
+      if {[llength $cells] > 0 && [lindex $cells end] eq $cell} {
+        set cell_delay [expr {$cell_delay + $delay}]
+      } else {
+        set wire_delay [expr {$wire_delay + $delay}]
+      }
+      lappend cells $cell
       lappend owners [unit_of_pin $pin]
       lappend delays $delay
     }
@@ -133,7 +162,8 @@ proc path_shares {path_end} {
   if {$margin ne ""} {
     lappend parts [format "%s %.0f" {*}$margin]
   }
-  return [list [join $parts ", "] $text]
+  set split [format "cells %.0f, wire %.0f" $cell_delay $wire_delay]
+  return [list [join $parts ", "] $text $split]
 }
 
 # Set the report format for the path shares
@@ -209,7 +239,7 @@ puts "top_timing: units $units, glue $glue with [llength $glue_pins] cell output
 # finds the paths that leave a unit through glue and come back to it.
 proc take_paths {path_ends check corner detail} {
   upvar pair_slack pair_slack pair_count pair_count pair_failing pair_failing pair_shares pair_shares \
-    pair_example pair_example failing_ends failing_ends clock_ports clock_ports
+    pair_split pair_split pair_example pair_example failing_ends failing_ends clock_ports clock_ports
   set worse {}
   foreach path_end $path_ends {
     set path [$path_end path]
@@ -236,7 +266,7 @@ proc take_paths {path_ends check corner detail} {
     }
   }
   dict for {key path_end} $worse {
-    lassign [path_shares $path_end] pair_shares($key) text
+    lassign [path_shares $path_end] pair_shares($key) text pair_split($key)
     puts $detail "$check at $corner, [join $key { -> }]\n$text"
   }
 }
@@ -247,6 +277,7 @@ foreach {check min_max corner} $checks {
   array unset pair_count
   array unset pair_failing
   array unset pair_shares
+  array unset pair_split
   array unset pair_example
   array unset failing_ends
   set start_time [clock seconds]
@@ -297,12 +328,77 @@ foreach {check min_max corner} $checks {
     puts $report [format "%-8s %-9d %-7d %s" [ps $pair_slack($key)] $pair_count($key) $pair_failing($key) \
       [join $key " -> "]]
     puts $report [format "%-26s %s" "" $pair_shares($key)]
+    puts $report [format "%-26s %s" "" $pair_split($key)]
     puts $report [format "%-26s e.g. %s" "" $pair_example($key)]
   }
   if {[llength $order] == 0} {
     puts $report "no path between units"
   }
   puts $report "failing endpoints between units $check at $corner [array size failing_ends]"
+
+  # Group the failing endpoints whose worst path stays in one unit by the instances at both ends
+  # An endpoint can fail both here and between units, and the worst slack of the design can lie on such a path.
+  array unset inside_slack
+  array unset inside_count
+  array unset inside_path
+  array unset inside_example
+  set failing [find_timing_paths -path_delay $min_max -corner $corner -slack_max 0 -group_path_count $path_limit \
+                 -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end $failing {
+    set end [get_full_name [$path_end pin]]
+    set path [$path_end path]
+    set start [get_full_name [[$path start_path] pin]]
+    if {$start in $clock_ports} {
+      set start [get_full_name [lindex [$path pins] end-1]]
+    }
+    set unit [unit_of_pin $end]
+    if {[unit_of_pin $start] ne $unit || $unit in $glue_units || $unit eq "port"} {
+      continue
+    }
+    set through_glue 0
+    foreach pin [$path pins] {
+      if {[unit_of_pin [get_full_name $pin]] in $glue_units} {
+        set through_glue 1
+        break
+      }
+    }
+    if {$through_glue} {
+      continue
+    }
+    set key [list [instance_of_pin $start] [instance_of_pin $end]]
+    set slack [$path_end slack]
+    if {![info exists inside_count($key)]} {
+      set inside_count($key) 0
+    }
+    incr inside_count($key)
+    if {![info exists inside_slack($key)] || $slack < $inside_slack($key)} {
+      set inside_slack($key) $slack
+      set inside_path($key) $path_end
+      set inside_example($key) "$start -> $end"
+    }
+  }
+  set order {}
+  foreach key [array names inside_slack] {
+    lappend order [list $inside_slack($key) $key]
+  }
+  puts "top_timing: $check at $corner, [llength $order] groups of failing endpoints inside units"
+  puts $report "\n$check at $corner inside units"
+  puts $report [format "%-8s %-7s %s" slack_ps failing "start instance -> end instance, then the delay in each unit in ps"]
+  set inside_total 0
+  foreach entry [lsort -real -index 0 $order] {
+    set key [lindex $entry 1]
+    lassign [path_shares $inside_path($key)] shares text split
+    puts $detail "$check at $corner inside units, [join $key { -> }]\n$text"
+    puts $report [format "%-8s %-7d %s" [ps $inside_slack($key)] $inside_count($key) [join $key " -> "]]
+    puts $report [format "%-16s %s" "" $shares]
+    puts $report [format "%-16s %s" "" $split]
+    puts $report [format "%-16s e.g. %s" "" $inside_example($key)]
+    incr inside_total $inside_count($key)
+  }
+  if {[llength $order] == 0} {
+    puts $report "no failing endpoint inside units"
+  }
+  puts $report "failing endpoints inside units $check at $corner $inside_total"
 }
 close $detail
 puts $report "\nend of report"
