@@ -490,7 +490,7 @@ Review of the time extension and the port budgets
 The epoch packet rule and the stalled cycle rule of Time extension were later reviewed together with Time base
 sampling, Link watchdog and Receive checks, and so were the unit port budgets of the README. The review used the
 specification, the README and this table, and not the RTL, the tests, the models or the synthesis scripts. Each row
-gives a case worked through those documents. Rows E1 to E5 and P2 were fixed after the review, and rows P1 and P3 are not.
+gives a case worked through those documents. Rows E1 to E5, P2 and P3 were fixed after the review, and row P1 is not.
 
 .. list-table::
    :header-rows: 1
@@ -594,8 +594,8 @@ gives a case worked through those documents. Rows E1 to E5 and P2 were fixed aft
        cycle belong to neither unit. If it is timed at 600 ps, Known issues understate the bx_calib share. The README
        lists only the driving ports of the registered boundaries, so it cannot tell which.
      - minor
-     - none yet
-     - none yet
+     - The bx_calib input is timed at 600 ps, and the README now gives bx_calib 1,984 ps of the path.
+     - ``syn/port_delays.tcl`` (``lane_floor_i`` of bx_calib)
 
 The epoch rule was also worked through with ``E`` equal to the epoch of ``R``, one after it and one before it, with
 ``R`` and the module's clock early, in the middle and late in their epochs, and with singles stamped up to
