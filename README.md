@@ -150,8 +150,8 @@ with `SYNTHESIS` defined) differs from the earlier candidate 75dea04 in the time
 ports are timed against the budgets described below the table, so no unit layout of 75dea04 counts for it. From the
 candidate on, `rtl/` changes only to fix a failing test, a data corruption or a hang, and each such commit names the
 layouts and synthesis figures it voids. One such change has been made: commit 1422f49 stalls a lane when the time
-base is further than `WATCHDOG_LIMIT` from `N` in either direction, which loses singles otherwise. It changes bx_link_rx
-only, so it voids the bx_link_rx layout, which has been run again, and the 4-link and 24-link synthesis and gate-level
+base is further than `WATCHDOG_LIMIT` from `N` in either direction, to keep the singles after a forward step of the
+time base near 2^47 LSB. It changes bx_link_rx only, so it voids the bx_link_rx layout, which has been run again, and the 4-link and 24-link synthesis and gate-level
 rows, which are of earlier commits and say so. A layout counts for the candidate when its unit's source as synthesized,
 `bx_pkg` and the common cells it instantiates are unchanged since the layout ran and the layout was timed against the
 budgets of `syn/port_delays.tcl`. The synthesis timing report times the netlist as synthesized, then again after it
