@@ -167,6 +167,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Layout, bx_lmode at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 33,082 cells, 8 macros, 5,737 um2; setup +291 ps at WC (`axi_rsp_i` to `dump_beat_ready_o`, port to port) and +408 ps at BC, hold +50 ps at WC and +17 ps at BC; clock latency at the flops 344 to 362 ps; 56 minutes on 2 and then 4 cores beside the whole-block placement, detailed routing peaked at 11.6 GB | `make pnr` (`syn/pnr.sh bx_lmode DEFAULT`) |
 | Layout, bx_delay at the shallow build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 21,134 cells, 4 macros, 4,345 um2; setup +515 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +593 ps at BC, hold +53 ps at WC and +14 ps at BC; clock latency at the flops 256 to 278 ps; 58 minutes beside other layouts' placement, of which detailed routing took 28 minutes on 6 cores and peaked at 8.6 GB | `make pnr` (`syn/pnr.sh bx_delay SHALLOW`) |
 | Layout, bx_merge at the 4-link build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 20,606 cells, 8 macros, 3,630 um2; setup +123 ps at WC (`rst_ni` to `lane_ready_o`, port to port, on the lane ready chain) and +289 ps at BC, hold +50 ps at WC and +18 ps at BC; clock latency at the flops 271 to 291 ps; 82 minutes, most of it queued behind another layout's detailed route, of which its own detailed routing took 21 minutes on 6 cores and peaked at 8.3 GB | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
+| Layout, bx_lor at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 34,269 cells, 10 macros, 33,114 um2; setup +360 ps at WC (`rst_ni` to `delayed_ready_o`, port to port) and +509 ps at BC, hold +50 ps at WC and +12 ps at BC; clock latency at the flops 445 to 489 ps; 2 h in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 23 minutes on 6 cores and peaked at 20.6 GB | `make pnr` (`syn/pnr.sh bx_lor DEFAULT`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 1e2c0e7) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
 | 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (release candidate 1e2c0e7, first run) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints. 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib, or 2,398 ps of cells and 364 ps of wire), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps of placement buffers and wire from the port to the lane). The other 21 lie inside bx_delay, from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps, 2,661 ps of cells and 104 ps of wire). The worst endpoint is a lane 0 table macro `ce_in`, reached from `swap_time_q` inside bx_calib (2,467 ps of cells and 355 ps of wire), and 16 lane 0 table enables fail both this way and from the lane floor. Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC on 705 endpoints. 59 of them lie between units (worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge), and 646 lie inside bx_hist, bx_link_rx, bx_lor and bx_lmode, every one at a macro input (worst -19 ps). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route. The endpoints inside units were named by timing the same placement again with the current report (`syn/top_place.sh bx_top SMALL timing`). The second run on 1e2c0e7, with each lane's table placed as in the bx_calib layout and `timebase_i` at the foot of the lane 1 logic strip, was stopped after 65 minutes, 30 of them in global placement, when free memory fell below 1.5 GB beside the bx_lor detailed route (19.7 GB), so it gave no figure | `make top-timing` |
 | Gate level, 4-link netlist (release candidate 1e2c0e7): 524,134 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 52 minutes (synthesis 24, timing 4, the four runs 23, of which 21 for the Verilator build at 4.7 GB) on 8 cores at a load average of about 15 | `make gates` |
@@ -271,4 +272,4 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | In the delayed engine, copies still undecided when markers move the floor 2^47 LSB or more past them while the output is held read as open. They keep their place in the delay line until the full original buffer issues them, so copies of later singles are dropped | The same forward step of the time base is legal input. The line decides one copy a cycle against the floor in serial order, so copies not decided before the floor has moved 2^47 LSB past them stay undecided. `delay_tests.py::test_copies_through_floor_steps` shows it at a 64-entry line (5 copies dropped where the model drops none). The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In bx_lor, after both input floors move 2^47 LSB or more past the last record marker while the record output is held, no record marker carries the merged floor | The same forward step of the time base is legal input. The merge sends a marker only when the merged floor follows the last marker sent in serial order, so it reads the step as backwards. `lor_tests.py::test_floor_through_record_stall` shows it. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
 | In bx_merge, a lane floor or single that reaches the merge 2^47 LSB or more past the lane's last item leaves ahead of older singles still held by other lanes, so the frame closes early and those singles are neither merged nor counted | The same forward step of the time base is legal input, and a held merge output, or a lane waiting on the floor of another, lets it reach the merge in one item. The tree orders the lane heads in serial order and reads such an item as earlier than the old singles, and `LaneOrdered` of bx_merge_lane fires on it. `merge_tests.py::test_floor_jump_past_half_range`, `test_floor_jump_with_output_held` and `test_floor_jump_after_short_frame` show it at 4 and 24 links (at 4 links in a build without assertions, 3 singles in the frame where the model gives 27 and none counted by the gate), `test_frame_jumped_past_half_range`, in which every lane moves at once, fails on the assertion alone, and `top_merge_tests.py::test_held_lanes_across_time_steps` shows it in bx_top. The compare needs the age of the lane head times bounded in the synthesized logic, which has not been done |
-| The unit port budgets add up to the period less the clock uncertainty and leave no share for the wire between two unit pins in bx_top, nor for the skew between the clock trees of two units (the unit layouts put their flops 191 to 362 ps after their clock pins) | Each unit layout bounds only its own side of a path between units. The wire between the pins is seen only in the placed 4-link bx_top of `make top-timing` (47 ps between bx_reorder and bx_calib), and the skew only once the whole block has one clock tree, which no run here builds. A share for either would change the budget of every unit port and void every unit layout |
+| The unit port budgets add up to the period less the clock uncertainty and leave no share for the wire between two unit pins in bx_top, nor for the skew between the clock trees of two units (the unit layouts put their flops 191 to 489 ps after their clock pins) | Each unit layout bounds only its own side of a path between units. The wire between the pins is seen only in the placed 4-link bx_top of `make top-timing` (47 ps between bx_reorder and bx_calib), and the skew only once the whole block has one clock tree, which no run here builds. A share for either would change the budget of every unit port and void every unit layout |
