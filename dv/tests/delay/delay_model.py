@@ -1,8 +1,15 @@
 """Reference model of the delayed coincidence engine, from the interface specification."""
 
+import sys
 from bisect import bisect_left, bisect_right
 from collections import deque
 from dataclasses import dataclass
+from pathlib import Path
+
+# Take the frame placement shared with the prompt engine's model
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "coinc"))
+
+from coinc_model import FrameLine  # noqa: E402
 
 TIME_MOD = 1 << 48
 TIME_MASK = TIME_MOD - 1
@@ -47,26 +54,6 @@ def beyond(opener, later, window):
     """True when later lies after the window [opener, opener + window]."""
     difference = (later - opener) & TIME_MASK
     return window < difference < HALF_RANGE
-
-
-def sext48(value):
-    value &= TIME_MASK
-    return value - TIME_MOD if value >> 47 else value
-
-
-# Place each item of a frame by its serial distance from the item before it, and never compare two stored times
-# directly. A frame can run far past 2^47 LSB, while neighbours in the time-ordered stream stay within 2^47 LSB.
-class FrameLine:
-    """Positions of a frame's items on one unbounded line, from the frame start at 0."""
-
-    def __init__(self, start):
-        self.time = start
-        self.position = 0
-
-    def place(self, time):
-        self.position += sext48(time - self.time)
-        self.time = time
-        return self.position
 
 
 def default_acceptance():
