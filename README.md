@@ -129,10 +129,10 @@ Simulation, proofs and CI:
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
 | Randoms chi-square, 24 links | 257.0 over the 276 sector pairs, between the 0.1% and 99.9% points (209.1 and 354.3); mean z by sector difference within +-0.95 | `make test` (`test_top24.py`, test_randoms_24_chi_square) |
 | Randoms, 24 links, 800,000 cycles (2.08 ms), seed 59 | 38,989 delayed pairs of different sectors against 39,284 expected (142 per sector pair), total at z -1.27; 0 pairs beyond 3 sigma (0.71 by chance), 5 beyond 2 sigma (12.0 by chance); chi-square 243.9 (points 209.1 and 354.3); largest mean z by sector difference +2.60 times the root of its pairs (difference 18, bound 4.09), difference 15 at -0.25; list mode equal to the model | `make randoms` |
-| Unit and top-level tests | 443 pass and 5 listed known issues, in 10.6 minutes with 6 test workers on 8 cores, coverage on, every 4-link top-level test on one shared build, beside a layout's detailed route | `make test` |
+| Unit and top-level tests | 476 pass and 14 listed known issues, in 20.7 minutes with 6 test workers on 8 cores, coverage on, every 4-link top-level test on one shared build, beside a layout's detailed route | `make test` |
 | Mutants | 57 rows: 49 killed, 2 equivalent (M40 and M54, with their reasons), 1 waived with its reason, and 5 gone after their lines were rewritten, each replaced by a new row | `make mutants` |
-| Coverage | lines 99.7%, branches 99.0%, 162 of 162 cover points hit | `make test coverage` |
-| CI | 12.3 minutes on 8 cores from a clean clone with an empty HOME and the default 6 test and mutant workers, beside a layout's detailed route (lint 1.0 minutes, elab 0.9, formal 4.8 and tests 10.6 side by side, then mutants 1.7 and coverage 0.1); not measured on an idle machine | `.ci/run` (`make ci`) |
+| Coverage | lines 99.7%, branches 99.0%, 163 of 163 cover points hit | `make test coverage` |
+| CI | 23.4 minutes on 8 cores from a clean clone with an empty HOME and the default 6 test and mutant workers, beside a layout's detailed route (lint 1.5 minutes, elab 1.3, formal 6.9 and tests 20.7 side by side, then mutants 2.7 and coverage 0.1); not measured on an idle machine | `.ci/run` (`make ci`) |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through 2-entry lane FIFOs, tree and gate, 4 links, lane enables constant | proved unbounded (k-induction, depth 2, bitwuzla, 17 s, 35 s and 68 s); bounded 10 cycles without the helper invariants | `make formal` (`merge/tree`, `merge/fifo_tree`, `merge/full`, `merge/bmc`, `merge/tree_bmc`) |
 | Merge lane flush, lane enables changing, 4 links | conservation and lane order through the tree proved unbounded (k-induction, 12 s); `bx_merge` with its 32-entry lane FIFOs, key order and node order once settled and lane promises bounded 12 cycles (136 s), and 15 cycles in 18 minutes (not run since the node order checks were added) | `make formal` (`merge/flush_tree`, `merge/flush`), `make formal-long` |
