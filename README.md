@@ -109,7 +109,7 @@ Simulation, proofs and CI:
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
 | Top-level tests, merge and frame gate, 4 links | 10 of 11 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, and one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, each checked against the model with assertions on; the two time base step tests also pass at 24 links and on the shallow 4-link build. The same steps made while the merge output is held behind stalled memories (`test_held_lanes_across_time_steps`) are a listed known issue | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
 | Top-level tests, time base steps, 4 links | 12 of 12 pass: forward steps of the time base by 2^46, 2^47 - 2^21 and 2^47 - 500 LSB in one cycle, between frames, in an open frame, with a bank swap pending and with the gate inputs toggling, each with one stall per lane, singles taken again after the step, and the stepped frame and the next one equal to the model | `make test` (`dv/tests/top/test_top_timebase.py`) |
-| Top-level tests, window engines, 4 links | 12 of 12 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, and sector tables with their rows at or above the link count, a frame longer than 2^47 LSB with forward steps of the time base inside it, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
+| Top-level tests, window engines, 4 links | 12 of 12 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, sector tables with their rows at or above the link count, and a frame longer than 2^47 LSB with forward steps of the time base inside it, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
 | Top-level tests, LOR and TOF binning, 4 links | 7 of 7 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, span tables with every ring difference, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
 | Top-level tests, histogram cache and its master, 4 links | 14 of 14 pass: back-to-back increments, saturation while MSHRs merge, the limit of 32 MSHRs, two frames on one base, memory stalls, bases above 4 GiB, error responses, reads behind write-backs, frame done after the last write response, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
 | Top-level tests, list mode and the host ring, 4 links | 31 of 31 pass: time and gate tags, dropped gate edges, descriptor ownership and ignored bits, descriptor reads that hold the input, idle completion, full, held and moved rings, read errors and stray beats, loss records, their room and their totals, and the descriptor index across 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_lmode.py`) |
