@@ -169,6 +169,7 @@ has buffered every net of more than 64 sinks and run `repair_design`, without pl
 | Layout, bx_merge at the 4-link build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 20,606 cells, 8 macros, 3,630 um2; setup +123 ps at WC (`rst_ni` to `lane_ready_o`, port to port, on the lane ready chain) and +289 ps at BC, hold +50 ps at WC and +18 ps at BC; clock latency at the flops 271 to 291 ps; 82 minutes, most of it queued behind another layout's detailed route, of which its own detailed routing took 21 minutes on 6 cores and peaked at 8.3 GB | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
 | Layout, bx_lor at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 34,269 cells, 10 macros, 33,114 um2; setup +360 ps at WC (`rst_ni` to `delayed_ready_o`, port to port) and +509 ps at BC, hold +50 ps at WC and +12 ps at BC; clock latency at the flops 445 to 489 ps; 2 h in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 23 minutes on 6 cores and peaked at 20.6 GB | `make pnr` (`syn/pnr.sh bx_lor DEFAULT`) |
 | Layout, bx_hist at the shallow build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 35,821 cells, 12 macros, 6,271 um2; setup +805 ps at WC (the `lookup_line_q` flops to the MSHR line flops) and +1,058 ps at BC, hold +48 ps at WC and +17 ps at BC; clock latency at the flops 342 to 383 ps; 2 h 27 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 24 minutes on 6 cores and peaked at 12.8 GB | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
+| Layout, bx_ctrl at the 4-link build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 24,370 cells, 2,641 um2; setup +158 ps at WC (the recovery of `rst_ni` at the register flops; +284 ps between flops and ports, the `frame_start` flops to `frame_ctl_o`) and +457 ps at BC, hold +36 ps at WC and +14 ps at BC; clock latency at the flops 292 to 377 ps; 2 h 53 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 20 minutes on 6 cores and peaked at 16.7 GB | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 1e2c0e7) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
 | 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (release candidate 1e2c0e7, first run) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints. 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib, or 2,398 ps of cells and 364 ps of wire), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps of placement buffers and wire from the port to the lane). The other 21 lie inside bx_delay, from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps, 2,661 ps of cells and 104 ps of wire). The worst endpoint is a lane 0 table macro `ce_in`, reached from `swap_time_q` inside bx_calib (2,467 ps of cells and 355 ps of wire), and 16 lane 0 table enables fail both this way and from the lane floor. Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC on 705 endpoints. 59 of them lie between units (worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge), and 646 lie inside bx_hist, bx_link_rx, bx_lor and bx_lmode, every one at a macro input (worst -19 ps). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route. The endpoints inside units were named by timing the same placement again with the current report (`syn/top_place.sh bx_top SMALL timing`). The second run on 1e2c0e7, with each lane's table placed as in the bx_calib layout and `timebase_i` at the foot of the lane 1 logic strip, was stopped after 65 minutes, 30 of them in global placement, when free memory fell below 1.5 GB beside the bx_lor detailed route (19.7 GB), so it gave no figure | `make top-timing` |
 | Gate level, 4-link netlist (release candidate 1e2c0e7): 524,134 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 52 minutes (synthesis 24, timing 4, the four runs 23, of which 21 for the Verilator build at 4.7 GB) on 8 cores at a load average of about 15 | `make gates` |
@@ -256,7 +257,7 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
-| `make pnr` has passed on the release candidate, with the port budgets, for bx_link_rx, bx_merge, bx_reorder, bx_lor, bx_lmode and, at the shallow build, bx_coinc, bx_delay and bx_hist, so release 1.0 is not marked. bx_calib, bx_ctrl and bx_stats have no layout against the budgets | Every unit was synthesized and timed against the budgets at its layout build with no failing path (`syn/synth.sh`, table above). The layouts of 75dea04 (bx_ctrl at the 4-link build among them) passed against the former budget of 780 ps on every port, which did not bound the paths between units, and count no longer. Detailed routes run one at a time (bx_lor needed 20.6 GB on 6 cores, and bx_ctrl 14.4 GB on 3 cores on earlier RTL). bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
+| `make pnr` has passed on the release candidate, with the port budgets, for bx_link_rx, bx_lor, bx_lmode, bx_reorder, at the 4-link build for bx_ctrl and bx_merge, and at the shallow build for bx_coinc, bx_delay and bx_hist, so release 1.0 is not marked. bx_calib and bx_stats have no layout against the budgets | Every unit was synthesized and timed against the budgets at its layout build with no failing path (`syn/synth.sh`, table above). Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB on 6 cores. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the table macro `ce_in` pins of bx_calib fail setup at WC by up to 288 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`, first run) | From the lane floor of bx_reorder, bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,984 ps that its 600 ps input budget on the registered lane floor leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In lane 0 the worst path starts inside bx_calib at `swap_time_q` (-288 ps, 355 ps of it wire). In that run the flow's macro placer spread the table macros that the unit layout places by hand, and the path is 23 cells deep at synthesis. `make top-timing` now places each lane's table as the unit layout does (`syn/top_macros.tcl`), but the second run was stopped before timing for lack of memory, so the effect is not measured |
 | The placed 4-link bx_top (`make top-timing`, first run) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib paths above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside bx_delay fail from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps). Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | The wire from the `timebase_i` pins to those lanes took 454 to 637 ps inside the block, mostly placement buffers at about 1 ps per um, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for. `make top-timing` now brings the pins in at the foot of the lane 1 logic strip, about 400 um from the far lanes (`syn/top_pins.tcl`), which the stopped second run did not measure. The bx_delay path is 2,661 ps of cells at the 4-link build's delay depth of 1,024, which the bx_delay layout at the shallow build (depth 128) does not cover, and the whole-block run makes no setup repair. The run has no hold repair either, which the flow makes after clock tree synthesis, and the macros need 50 ps of hold where the port budget assumes 20 ps |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
