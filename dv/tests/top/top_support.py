@@ -286,8 +286,8 @@ async def read_entry(env, link, local):
     return high << 32 | low
 
 
-async def jump_quiet(env, lsb):
-    """Jump the time base with every link quiet, so no packet is checked against it across the jump."""
+async def silence_and_jump(env, lsb):
+    """Stop the heartbeats, wait until every link is quiet, and jump the time base; the links stay quiet."""
     for link in range(env.links):
         env.auto_heartbeat[link] = False
     await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 2000,
@@ -295,9 +295,18 @@ async def jump_quiet(env, lsb):
     await env.wait_cycles(100)
     env.jump_timebase(lsb)
     env.log.info("time base jumped by 0x%x LSB at cycle %d", lsb, env.cycle)
+
+
+def resume_heartbeats(env):
     for link in range(env.links):
         env.auto_heartbeat[link] = True
     env.wake_lanes()
+
+
+async def jump_quiet(env, lsb):
+    """Jump the time base with every link quiet, so no packet is checked against it across the jump."""
+    await silence_and_jump(env, lsb)
+    resume_heartbeats(env)
     await env.wait_cycles(400)
 
 

@@ -14,7 +14,7 @@ from model import link as lk
 from model.checks import ENGINE_NAMES, decide, expected_engines, spec_drop
 from model.timebase import TimeBase
 from top_support import Clusters, IDX, bench_up, frame_records, full_check, point_and_line
-from top_support import HIST_MSHRS, arm_next, finish_frame, jump_quiet
+from top_support import HIST_MSHRS, arm_next, finish_frame, jump_quiet, resume_heartbeats, silence_and_jump
 from top_support import ALL_LINKS, Directed, LINKS, frame_check, give_plain_calibration
 
 
@@ -890,13 +890,7 @@ QUIET_POLL = 4096
 async def quiet_step(env, lsb):
     """Step the time base with every link quiet, and keep the links quiet until list mode has written the time tags
     the step makes due. Return the list-mode writes issued meanwhile."""
-    for link in range(env.links):
-        env.auto_heartbeat[link] = False
-    await env.wait_until(lambda: all(lane.ptr >= len(lane.words) and not lane.valid for lane in env.lanes), 2000,
-                         "links quiet")
-    await env.wait_cycles(100)
-    env.jump_timebase(lsb)
-    env.log.info("time base stepped by 0x%x LSB at cycle %d", lsb, env.cycle)
+    await silence_and_jump(env, lsb)
 
     # Hold the heartbeats until list mode is quiet, because packets that wait behind the tags fail the time check
     first = env.lmode.writes
@@ -911,10 +905,7 @@ async def quiet_step(env, lsb):
     env.log.info("list mode quiet from cycle %d, %d writes since the step", env.cycle - 2 * QUIET_POLL,
                  env.lmode.writes - first)
 
-    # Resume the heartbeats
-    for link in range(env.links):
-        env.auto_heartbeat[link] = True
-    env.wake_lanes()
+    resume_heartbeats(env)
     await env.wait_cycles(400)
     return env.lmode.writes - first
 
