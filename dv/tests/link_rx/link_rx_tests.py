@@ -795,6 +795,18 @@ def check_true_times(bench, sent):
     assert time_errors == 0, f"TIME_ERRORS {time_errors}, expected 0"
 
 
+def check_stalled_run(bench, sent, watchdog):
+    """Check outputs, counters and events with the model, the true times of the singles sent and the stall count;
+    return the counters."""
+    bench.check_outputs(bench.model.items, allow_synthetic=True)
+    bench.check_counters()
+    bench.check_events()
+    check_true_times(bench, sent)
+    counters = bench.read_counters()
+    assert counters[WATCHDOG] == watchdog, f"WATCHDOG {counters[WATCHDOG]}, expected {watchdog}"
+    return counters
+
+
 async def run_epoch_cases(dut, bench, sent, cases):
     """Run the cases, check the true times of the singles sent, and expect no time error or error event."""
     counters = await run_cases(dut, bench, cases)
@@ -931,15 +943,10 @@ async def test_epoch_while_stalled(dut):
         await bench.step()
     await bench.run(3 * limit // bench.timebase_step)
 
-    bench.check_outputs(bench.model.items, allow_synthetic=True)
-    bench.check_counters()
-    bench.check_events()
+    counters = check_stalled_run(bench, sent, 2)
     assert single_right_after_epoch(leaving, stalled=True), \
         "no single left time extension in the cycle after an epoch of the stalled lane"
-    check_true_times(bench, sent)
-    counters = bench.read_counters()
     assert counters[RANGE_ERRORS] == 30, f"RANGE_ERRORS {counters[RANGE_ERRORS]}, expected 30"
-    assert counters[WATCHDOG] == 2, f"WATCHDOG {counters[WATCHDOG]}, expected 2"
 
 
 # Time base steps near half the time range
@@ -973,12 +980,7 @@ async def step_past_half_range(dut, seed, with_epoch):
     bench.send(singles_behind(bench, 4, sent))
     await bench.drain()
 
-    bench.check_outputs(bench.model.items, allow_synthetic=True)
-    bench.check_counters()
-    bench.check_events()
-    check_true_times(bench, sent)
-    counters = bench.read_counters()
-    assert counters[WATCHDOG] == 1, f"WATCHDOG {counters[WATCHDOG]}, expected 1"
+    check_stalled_run(bench, sent, 1)
     assert not int(dut.stalled.value) and not bench.model.stalled, "lane still stalled after the singles"
 
 
@@ -1037,9 +1039,4 @@ async def test_lag_edges_either_way(dut):
     # Resume from the new time base
     bench.send(singles_sent(bench, [bench.timebase - 2_000], sent))
     await bench.drain()
-    bench.check_outputs(bench.model.items, allow_synthetic=True)
-    bench.check_counters()
-    bench.check_events()
-    check_true_times(bench, sent)
-    counters = bench.read_counters()
-    assert counters[WATCHDOG] == 2, f"WATCHDOG {counters[WATCHDOG]}, expected 2"
+    check_stalled_run(bench, sent, 2)
