@@ -7,7 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import coinc_model
 from coinc_bench import (Bench, frame_item, make_single, marker_item, poisson_frame,
-                         single_item)
+                         single_item, stepped_segment)
 from coinc_model import (HALF_RANGE, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS,
                          POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, Single,
                          default_acceptance, settled_markers)
@@ -327,17 +327,6 @@ async def test_frame_after_half_range_pause(dut):
     await bench.clear_counters()
     await bench.run(items, ready_prob=0.6, idle_prob=0.2)
     bench.check(items)
-
-
-def stepped_segment(rng, time, count, mean_gap):
-    """Singles with exponential gaps after time and a marker before one in ten; return the items and last time."""
-    items = []
-    for _ in range(count):
-        time += int(rng.expovariate(1.0 / mean_gap))
-        if rng.random() < 0.1:
-            items.append(marker_item(time))
-        items.append(single_item(make_single(rng, time)))
-    return items, time
 
 
 @cocotb.test()

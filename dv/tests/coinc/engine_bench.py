@@ -79,6 +79,16 @@ class Stimulus:
         items.append(self.frame_item(ITEM_CLOSE, time + 2000))
         return items, time + 4000
 
+    def stepped_segment(self, rng, time, count, mean_gap):
+        """Singles with exponential gaps after time and a marker before one in ten; return the items and last time."""
+        items = []
+        for _ in range(count):
+            time += int(rng.expovariate(1.0 / mean_gap))
+            if rng.random() < 0.1:
+                items.append(self.marker_item(time))
+            items.append(self.single_item(self.make_single(rng, time)))
+        return items, time
+
 
 class EngineBench:
     """Drives the input stream, randomizes output ready and records every output item."""

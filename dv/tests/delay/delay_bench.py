@@ -17,6 +17,7 @@ single_item = STIMULUS.single_item
 marker_item = STIMULUS.marker_item
 frame_item = STIMULUS.frame_item
 poisson_frame = STIMULUS.poisson_frame
+stepped_segment = STIMULUS.stepped_segment
 
 
 class Bench(EngineBench):
