@@ -49,7 +49,7 @@ module bx_lor_merge
   logic          candidate_valid_q;
   bx_time_t      candidate_q;
   logic          last_valid_q;
-  bx_time_t      last_marker_q;
+  logic          moved_q;
   logic          out_valid_q;
   bx_pair_item_t out_item_q;
 
@@ -69,7 +69,38 @@ module bx_lor_merge
   assign delayed_known = delayed_pair || delayed_marker || delayed_known_q;
   assign prompt_bound = (prompt_pair || prompt_marker) ? prompt_item_i.event_time : prompt_floor_q;
   assign delayed_bound = (delayed_pair || delayed_marker) ? delayed_item_i.event_time : delayed_floor_q;
-  assign delayed_first = time_before(delayed_bound, prompt_bound);
+
+  // Order the bounds
+  // Inside a frame the floors stay less than 2^47 apart and each bound lies less than 2^47 after its own floor. A
+  // bound 2^47 or more after the earlier floor is therefore the later one, and otherwise the two bounds are less than
+  // 2^47 apart and compare in serial order, however long either head has been held.
+  logic     delayed_lags;
+  bx_time_t prompt_lead;
+  bx_time_t delayed_lead;
+  logic     prompt_far;
+  logic     delayed_far;
+  logic     bounds_ordered;
+
+  assign delayed_lags = !time_before(prompt_floor_q, delayed_floor_q);
+  assign prompt_lead = prompt_bound - delayed_floor_q;
+  assign delayed_lead = delayed_bound - prompt_floor_q;
+  assign prompt_far = prompt_lead[TIME_W-1];
+  assign delayed_far = delayed_lead[TIME_W-1];
+  assign bounds_ordered = time_before(delayed_bound, prompt_bound);
+  assign delayed_first = delayed_lags ? (prompt_far || bounds_ordered) : (!delayed_far && bounds_ordered);
+
+  // Hold a far marker
+  // A marker 2^47 or more after the other input's floor waits until that floor moves up, which keeps the floors less
+  // than 2^47 apart. The other input's items all precede the marker, so they still pass.
+  logic prompt_marker_held;
+  logic delayed_marker_held;
+  logic prompt_marker_taken;
+  logic delayed_marker_taken;
+
+  assign prompt_marker_held = in_frame_q && !delayed_infinite && delayed_lags && prompt_far;
+  assign delayed_marker_held = in_frame_q && !prompt_infinite && !delayed_lags && delayed_far;
+  assign prompt_marker_taken = prompt_marker && !prompt_marker_held;
+  assign delayed_marker_taken = delayed_marker && !delayed_marker_held;
 
   // Choose the output
   logic emit_free;
@@ -87,13 +118,25 @@ module bx_lor_merge
       (delayed_infinite || (delayed_known && !delayed_first));
   assign delayed_go = emit_free && !hold_pairs_i && delayed_pair && !prompt_go &&
       (prompt_infinite || (prompt_known && delayed_first));
-  assign marker_moved = !last_valid_q || time_before(last_marker_q, candidate_q);
+  assign marker_moved = !last_valid_q || moved_q;
   assign marker_go = emit_free && in_frame_q && candidate_valid_q && marker_moved &&
       !open_go && !close_go && !prompt_go && !delayed_go;
 
   // Pop the inputs
-  assign prompt_ready_o = prompt_go || open_go || close_go || prompt_marker;
-  assign delayed_ready_o = delayed_go || open_go || close_go || delayed_marker;
+  assign prompt_ready_o = prompt_go || open_go || close_go || prompt_marker_taken;
+  assign delayed_ready_o = delayed_go || open_go || close_go || delayed_marker_taken;
+
+  // Choose the merged floor
+  // The merged floor only moves forwards, and by less than 2^48 in a cycle, so any change of it is a move. The change
+  // is flagged in the cycle it happens, so a floor that runs far past the last marker while the output is held still
+  // reads as moved. Both bounds are compared ahead of the choice to keep the compare off the order path.
+  logic     candidate_delayed;
+  bx_time_t candidate_next;
+  logic     candidate_changes;
+
+  assign candidate_delayed = prompt_infinite || (!delayed_infinite && delayed_first);
+  assign candidate_next = candidate_delayed ? delayed_bound : prompt_bound;
+  assign candidate_changes = candidate_delayed ? (delayed_bound != candidate_q) : (prompt_bound != candidate_q);
 
   // Build the output item
   bx_pair_item_t next_item;
@@ -127,7 +170,7 @@ module bx_lor_merge
       candidate_valid_q <= 1'b0;
       candidate_q <= '0;
       last_valid_q <= 1'b0;
-      last_marker_q <= '0;
+      moved_q <= 1'b0;
     end else begin
       if (open_go) begin
         in_frame_q <= 1'b1;
@@ -135,16 +178,20 @@ module bx_lor_merge
         in_frame_q <= 1'b0;
       end
 
+      // Start both floors at the frame open
+      // Every item of the frame is at or after the open, so the floors can be ordered before either input has one.
       if (open_go) begin
         prompt_known_q <= 1'b0;
-      end else if (prompt_go || prompt_marker) begin
+        prompt_floor_q <= prompt_item_i.event_time;
+      end else if (prompt_go || prompt_marker_taken) begin
         prompt_known_q <= 1'b1;
         prompt_floor_q <= prompt_item_i.event_time;
       end
 
       if (open_go) begin
         delayed_known_q <= 1'b0;
-      end else if (delayed_go || delayed_marker) begin
+        delayed_floor_q <= prompt_item_i.event_time;
+      end else if (delayed_go || delayed_marker_taken) begin
         delayed_known_q <= 1'b1;
         delayed_floor_q <= delayed_item_i.event_time;
       end
@@ -153,17 +200,18 @@ module bx_lor_merge
       candidate_valid_q <= in_frame_q && !open_go && !close_go &&
           (prompt_known || prompt_infinite) && (delayed_known || delayed_infinite) &&
           !(prompt_infinite && delayed_infinite);
-      if (prompt_infinite || (!delayed_infinite && delayed_first)) begin
-        candidate_q <= delayed_bound;
-      end else begin
-        candidate_q <= prompt_bound;
-      end
+      candidate_q <= candidate_next;
 
       if (open_go) begin
         last_valid_q <= 1'b0;
       end else if (marker_go) begin
-        last_valid_q  <= 1'b1;
-        last_marker_q <= candidate_q;
+        last_valid_q <= 1'b1;
+      end
+
+      if (marker_go) begin
+        moved_q <= candidate_changes;
+      end else begin
+        moved_q <= moved_q || candidate_changes;
       end
     end
   end
@@ -198,10 +246,9 @@ module bx_lor_merge
   ));
 
   // Track the frames and markers seen on the output
-  logic     frame_open_q;
-  logic     marker_seen_q;
-  bx_time_t marker_time_q;
-  logic     output_taken;
+  logic frame_open_q;
+  logic marker_seen_q;
+  logic output_taken;
 
   assign output_taken = out_valid_o && out_ready_i;
 
@@ -209,7 +256,6 @@ module bx_lor_merge
     if (!rst_ni) begin
       frame_open_q  <= 1'b0;
       marker_seen_q <= 1'b0;
-      marker_time_q <= '0;
     end else if (output_taken) begin
       if (out_item_o.kind == ITEM_OPEN) begin
         frame_open_q  <= 1'b1;
@@ -218,7 +264,63 @@ module bx_lor_merge
         frame_open_q <= 1'b0;
       end else if (out_item_o.kind == ITEM_MARKER) begin
         marker_seen_q <= 1'b1;
-        marker_time_q <= out_item_o.event_time;
+      end
+    end
+  end
+
+  // Unwrap the times of the frame
+  // The order checks count time in 64 bits from the frame open, adding each input step in serial order, so a time
+  // held far behind the newest one still compares correctly.
+  typedef logic [63:0] wide_time_t;
+
+  function automatic wide_time_t unwrap(wide_time_t base, bx_time_t stamp);
+    bx_time_t step;
+    step = stamp - base[TIME_W-1:0];
+    return base + wide_time_t'(step);
+  endfunction
+
+  wide_time_t prompt_wide_q;
+  wide_time_t delayed_wide_q;
+  wide_time_t merged_wide_q;
+  wide_time_t out_wide_q;
+  wide_time_t marker_wide_q;
+  wide_time_t prompt_reach;
+  wide_time_t delayed_reach;
+  wide_time_t merged_reach;
+
+  assign prompt_reach = (prompt_pair || prompt_marker) ? unwrap(prompt_wide_q, prompt_item_i.event_time) :
+      prompt_wide_q;
+  assign delayed_reach = (delayed_pair || delayed_marker) ? unwrap(delayed_wide_q, delayed_item_i.event_time) :
+      delayed_wide_q;
+  assign merged_reach = (prompt_infinite || (!delayed_infinite && (delayed_reach < prompt_reach))) ? delayed_reach :
+      prompt_reach;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prompt_wide_q  <= '0;
+      delayed_wide_q <= '0;
+      merged_wide_q  <= '0;
+      out_wide_q     <= '0;
+      marker_wide_q  <= '0;
+    end else begin
+      if (open_go) begin
+        prompt_wide_q  <= wide_time_t'(prompt_item_i.event_time);
+        delayed_wide_q <= wide_time_t'(prompt_item_i.event_time);
+      end else begin
+        if (prompt_go || prompt_marker_taken) begin
+          prompt_wide_q <= prompt_reach;
+        end
+        if (delayed_go || delayed_marker_taken) begin
+          delayed_wide_q <= delayed_reach;
+        end
+      end
+      merged_wide_q <= merged_reach;
+
+      if (any_go) begin
+        out_wide_q <= prompt_go ? prompt_reach : (delayed_go ? delayed_reach : merged_wide_q);
+      end
+      if (output_taken && (out_item_o.kind == ITEM_MARKER)) begin
+        marker_wide_q <= out_wide_q;
       end
     end
   end
@@ -231,14 +333,23 @@ module bx_lor_merge
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_pairs_i |-> !(prompt_valid_i && prompt_ready_o && (prompt_item_i.kind == ITEM_SINGLE)) &&
       !(delayed_valid_i && delayed_ready_o && (delayed_item_i.kind == ITEM_SINGLE)));
+  InputsInOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_frame_q |-> !((prompt_go || prompt_marker_taken) && time_before(prompt_item_i.event_time, prompt_floor_q)) &&
+      !((delayed_go || delayed_marker_taken) && time_before(delayed_item_i.event_time, delayed_floor_q)));
+  PairsInOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prompt_go && !delayed_infinite |-> prompt_reach <= delayed_reach) and
+      (delayed_go && !prompt_infinite |-> delayed_reach < prompt_reach));
+  MarkerCarriesFloor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      marker_go |-> candidate_q == merged_wide_q[TIME_W-1:0]);
   MarkersInFrame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && (out_item_o.kind == ITEM_MARKER) |-> frame_open_q);
   MarkersRise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      output_taken && (out_item_o.kind == ITEM_MARKER) && marker_seen_q |-> time_before(
-      marker_time_q, out_item_o.event_time
-  ));
+      output_taken && (out_item_o.kind == ITEM_MARKER) && marker_seen_q |-> marker_wide_q < out_wide_q);
 
   // Cover points
   CoverDelayedFirst :
@@ -247,6 +358,8 @@ module bx_lor_merge
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold_pairs_i && prompt_pair);
   CoverFrameClose :
   cover property (@(posedge clk_i) disable iff (!rst_ni) close_go);
+  CoverMarkerHeld :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) prompt_marker_held || delayed_marker_held);
 `endif
 
 endmodule
