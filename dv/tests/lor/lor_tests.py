@@ -731,3 +731,46 @@ async def test_floor_through_record_stall(dut):
     prompt.append(Item(KIND_CLOSE, (start + 2000 + 4 * step) % TIME_MOD))
     delayed.append(Item(KIND_CLOSE, (start + 2000 + 4 * step) % TIME_MOD))
     await run_frame(bench, geo, prompt, delayed, start, "floor through record stall", skip=len(prompt) - 1)
+
+
+def pair_item(rng, time, window=200):
+    """A pair at the given event time on random crystals, its second single up to window LSB later."""
+    local_bits = CRYSTALS.bit_length() - 1
+    crystal_first = rng.randrange(LINKS << local_bits)
+    crystal_second = rng.randrange(LINKS << local_bits)
+    first = Single(time % TIME_MOD, crystal_first, rng.getrandbits(10), crystal_first >> local_bits)
+    second = Single((time + rng.randint(0, window)) % TIME_MOD, crystal_second, rng.getrandbits(10),
+                    crystal_second >> local_bits)
+    return Item(KIND_SINGLE, time % TIME_MOD, first, second)
+
+
+def held_head_streams(rng, start, step):
+    """Two frame streams: one sends 60 pairs near the start, which wait behind a held record output, while the other
+    steps its floor 4 * step past them in markers. Both then send pairs after the steps."""
+    close = Item(KIND_CLOSE, (start + 4 * step + 2000) % TIME_MOD)
+    held = [Item(KIND_OPEN, start)] + [pair_item(rng, start + 10 + n) for n in range(60)]
+    held += [Item(KIND_MARKER, (start + 2 * step) % TIME_MOD), Item(KIND_MARKER, (start + 4 * step + 40) % TIME_MOD)]
+    held += [pair_item(rng, start + 4 * step + 50 + 3 * n) for n in range(20)]
+    moving = [Item(KIND_OPEN, start), Item(KIND_MARKER, start + 5)]
+    moving += [Item(KIND_MARKER, (start + k * step + 7) % TIME_MOD) for k in range(1, 5)]
+    moving += [pair_item(rng, start + 4 * step + 45 + 3 * n) for n in range(20)]
+    return held + [close], moving + [close]
+
+
+@cocotb.test()
+async def test_head_through_record_stall(dut):
+    """A pair waits at one input behind the held record output while the other input's floor steps 5 * 2^45 LSB past
+    it, first on the prompt input and then on the delayed one, and every pair then leaves in time order."""
+    bench, geo = await loaded_bench(dut, 122)
+    rng = bench.rng
+    step = 5 << 43
+    for held_input in ("prompt", "delayed"):
+        start = rng.getrandbits(48)
+        held, moving = held_head_streams(rng, start, step)
+        prompt, delayed = (held, moving) if held_input == "prompt" else (moving, held)
+        release = bench.cycle + 400
+        bench.record_ready = lambda cycle, release=release: cycle >= release
+        bench.log.info("%s pairs held until cycle %d while the other floor steps to %#x", held_input, release,
+                       (start + 4 * step + 7) % TIME_MOD)
+        await run_frame(bench, geo, prompt, delayed, start, f"{held_input} head held")
+        assert bench.cycle > release, f"{held_input} head held: frame closed before the record output was released"

@@ -25,14 +25,10 @@ SOURCES = [
 
 TESTS = ["test_tables", "test_random_geometry", "test_tof_edges", "test_interleave", "test_backpressure",
          "test_reset_mid_traffic", "test_throughput", "test_clear_cut", "test_plane_wrap",
-         "test_floor_through_record_stall"]
+         "test_floor_through_record_stall", "test_head_through_record_stall"]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_floor_through_record_stall": "the merged floor reads as earlier than the last record marker once it has "
-                                       "moved 2^47 LSB or more past it with the record output held, so no marker "
-                                       "carries it",
-}
+KNOWN_ISSUES = {}
 
 # Builds: 24 links of 256 crystals, and the smallest link count with the largest crystal map
 BUILDS = {"l24_c256": (24, 256), "l4_c8192": (4, 8192)}
