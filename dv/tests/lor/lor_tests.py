@@ -733,6 +733,19 @@ async def test_floor_through_record_stall(dut):
     await run_frame(bench, geo, prompt, delayed, start, "floor through record stall", skip=len(prompt) - 1)
 
 
+async def keeping_bench(dut, seed):
+    """Start a bench on a random geometry whose ring-difference table and radial bins keep nearly every pair, so
+    the order checks see most of them."""
+    bench = Bench(dut, seed)
+    await bench.start()
+    geo = random_geometry(bench.rng)
+    geo.ring_diff = [1 << 31] * 512
+    geo.radial_bins = geo.transaxial_count - 1
+    bench.set_geometry(geo)
+    await bench.load_tables(geo)
+    return bench, geo
+
+
 def pair_item(rng, time, window=200):
     """A pair at the given event time on random crystals, its second single up to window LSB later."""
     local_bits = CRYSTALS.bit_length() - 1
@@ -761,7 +774,7 @@ def held_head_streams(rng, start, step):
 async def test_head_through_record_stall(dut):
     """A pair waits at one input behind the held record output while the other input's floor steps 5 * 2^45 LSB past
     it, first on the prompt input and then on the delayed one, and every pair then leaves in time order."""
-    bench, geo = await loaded_bench(dut, 122)
+    bench, geo = await keeping_bench(dut, 122)
     rng = bench.rng
     step = 5 << 43
     for held_input in ("prompt", "delayed"):
@@ -774,3 +787,51 @@ async def test_head_through_record_stall(dut):
                        (start + 4 * step + 7) % TIME_MOD)
         await run_frame(bench, geo, prompt, delayed, start, f"{held_input} head held")
         assert bench.cycle > release, f"{held_input} head held: frame closed before the record output was released"
+
+
+def stepped_streams(rng, start, jumps, count):
+    """Two frame streams on one timeline that jumps forward at a few points. Between two jumps the pairs come from
+    both inputs or from one of them, while the other sends markers only. Both inputs send a marker at every jump, so
+    no step of either stream is longer than a jump and a few hundred LSB."""
+    prompt = [Item(KIND_OPEN, start)]
+    delayed = [Item(KIND_OPEN, start)]
+    time = start
+    for segment in range(len(jumps) + 1):
+        busy = rng.choice([(prompt, delayed), (prompt,), (delayed,)])
+        for _ in range(count):
+            time += rng.randint(0, 4)
+            stream = rng.choice(busy)
+            if rng.random() < 0.2:
+                stream.append(Item(KIND_MARKER, time % TIME_MOD))
+            if len(busy) == 1 and rng.random() < 0.3:
+                quiet = delayed if stream is prompt else prompt
+                quiet.append(Item(KIND_MARKER, time % TIME_MOD))
+            stream.append(pair_item(rng, time))
+        if segment < len(jumps):
+            time += jumps[segment]
+            prompt.append(Item(KIND_MARKER, time % TIME_MOD))
+            delayed.append(Item(KIND_MARKER, (time + rng.randint(0, 20)) % TIME_MOD))
+            time += 20
+    close = Item(KIND_CLOSE, (time + 1000) % TIME_MOD)
+    return prompt + [close], delayed + [close]
+
+
+@cocotb.test()
+async def test_steps_with_record_stalls(dut):
+    """Both inputs step forward by up to 2^47 - 2^21 LSB at a time, adding up to more than 2^47, while the record
+    output stalls for long stretches, and the pairs and markers stay in time order."""
+    bench, geo = await keeping_bench(dut, 133)
+    rng = bench.rng
+    jump_sets = [[(1 << 47) - (1 << 21), 1 << 45], [1 << 46, 1 << 46, 1 << 45], [1 << 45, (1 << 47) - (1 << 21)],
+                 [3 << 45, 3 << 44, 1 << 44]]
+    for round_index, jumps in enumerate(jump_sets * 2):
+        start = rng.getrandbits(48)
+        prompt, delayed = stepped_streams(rng, start, jumps, 40)
+        stall = rng.choice([150, 250, 400])
+        bench.record_ready = lambda cycle, stall=stall: (cycle // stall) % 3 == 2 and rng.random() < 0.7
+        bench.bin_ready = lambda cycle: rng.random() < 0.8
+        bench.prompt_rate = rng.choice([1.0, 0.5])
+        bench.delayed_rate = rng.choice([1.0, 0.5])
+        bench.log.info("round %d: jumps %s, record output ready a third of every %d cycles", round_index,
+                       [hex(jump) for jump in jumps], 3 * stall)
+        await run_frame(bench, geo, prompt, delayed, start, f"stepped round {round_index}")

@@ -25,7 +25,8 @@ SOURCES = [
 
 TESTS = ["test_tables", "test_random_geometry", "test_tof_edges", "test_interleave", "test_backpressure",
          "test_reset_mid_traffic", "test_throughput", "test_clear_cut", "test_plane_wrap",
-         "test_floor_through_record_stall", "test_head_through_record_stall"]
+         "test_floor_through_record_stall", "test_head_through_record_stall",
+         "test_steps_with_record_stalls"]
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {}
