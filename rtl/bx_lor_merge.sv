@@ -71,9 +71,8 @@ module bx_lor_merge
   assign delayed_bound = (delayed_pair || delayed_marker) ? delayed_item_i.event_time : delayed_floor_q;
 
   // Order the bounds
-  // Inside a frame the floors stay less than 2^47 apart and each bound lies less than 2^47 after its own floor. A
-  // bound 2^47 or more after the earlier floor is therefore the later one, and otherwise the two bounds are less than
-  // 2^47 apart and compare in serial order, however long either head has been held.
+  // Each bound lies less than 2^47 after its own floor, and the floors stay less than 2^47 apart in a frame. A bound
+  // 2^47 or more past the earlier floor is then the later one, and any other two bounds compare in serial order.
   logic     delayed_lags;
   bx_time_t prompt_lead;
   bx_time_t delayed_lead;
@@ -90,8 +89,8 @@ module bx_lor_merge
   assign delayed_first = delayed_lags ? (prompt_far || bounds_ordered) : (!delayed_far && bounds_ordered);
 
   // Hold a far marker
-  // A marker 2^47 or more after the other input's floor waits until that floor moves up, which keeps the floors less
-  // than 2^47 apart. The other input's items all precede the marker, so they still pass.
+  // A marker 2^47 or more past the earlier floor waits until that floor moves up, to keep the floors less than 2^47
+  // apart. Every item of the other input precedes the marker and still passes.
   logic prompt_marker_held;
   logic delayed_marker_held;
   logic prompt_marker_taken;
@@ -127,15 +126,16 @@ module bx_lor_merge
   assign delayed_ready_o = delayed_go || open_go || close_go || delayed_marker_taken;
 
   // Choose the merged floor
-  // The merged floor only moves forwards, and by less than 2^48 in a cycle, so any change of it is a move. The change
-  // is flagged in the cycle it happens, so a floor that runs far past the last marker while the output is held still
-  // reads as moved. Both bounds are compared ahead of the choice to keep the compare off the order path.
+  // The merged floor only moves forwards, by less than 2^48 a cycle, so any change is a move. The move is flagged in
+  // its own cycle, because the floor can run 2^47 or more past the last marker while the output is held.
   logic     candidate_delayed;
   bx_time_t candidate_next;
   logic     candidate_changes;
 
   assign candidate_delayed = prompt_infinite || (!delayed_infinite && delayed_first);
   assign candidate_next = candidate_delayed ? delayed_bound : prompt_bound;
+
+  // Compare both bounds ahead of the choice, off the order path
   assign candidate_changes = candidate_delayed ? (delayed_bound != candidate_q) : (prompt_bound != candidate_q);
 
   // Build the output item
@@ -208,6 +208,7 @@ module bx_lor_merge
         last_valid_q <= 1'b1;
       end
 
+      // Flag a move since the last marker
       if (marker_go) begin
         moved_q <= candidate_changes;
       end else begin
@@ -269,8 +270,8 @@ module bx_lor_merge
   end
 
   // Unwrap the times of the frame
-  // The order checks count time in 64 bits from the frame open, adding each input step in serial order, so a time
-  // held far behind the newest one still compares correctly.
+  // The checks count time in 64 bits from the frame open and add each input step, so a time held far behind the
+  // newest one still compares right.
   typedef logic [63:0] wide_time_t;
 
   function automatic wide_time_t unwrap(wide_time_t base, bx_time_t stamp);
