@@ -64,6 +64,7 @@ module bx_calib
   logic     late_check_q;
   bx_time_t elapsed_q;
   logic     elapsed_valid_q;
+  logic     reached_q;
   logic     floor_reached;
   logic     swap_complete;
   logic     late_expired;
@@ -74,8 +75,10 @@ module bx_calib
 
   // End the late check only once the time base is past the swap time, because a lane floor ahead of the time base
   // can complete the swap before it.
-  assign late_expired = elapsed_valid_q && !elapsed_q[TIME_W-1] &&
-      ((elapsed_q[TIME_W-2:LIMIT_W+1] != '0) || (elapsed_q[LIMIT_W:0] >= double_limit_q));
+  // Remember that the time base has reached S, because one step can take it from below twice the limit to 2^47 or
+  // more past S, where bit 47 reads as before S. Each sample moves less than 2^47, so the first one past S is seen.
+  assign late_expired = elapsed_valid_q && (reached_q || !elapsed_q[TIME_W-1]) &&
+      ((elapsed_q[TIME_W-1:LIMIT_W+1] != '0) || (elapsed_q[LIMIT_W:0] >= double_limit_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,6 +88,7 @@ module bx_calib
       late_check_q <= 1'b0;
       elapsed_q <= '0;
       elapsed_valid_q <= 1'b0;
+      reached_q <= 1'b0;
     end else begin
       elapsed_q <= timebase_q - swap_time_q;
       elapsed_valid_q <= !swap_arm_i;
@@ -92,7 +96,11 @@ module bx_calib
         swap_time_q <= swap_time_i;
         pending_q <= 1'b1;
         late_check_q <= 1'b1;
+        reached_q <= 1'b0;
       end else begin
+        if (elapsed_valid_q && !elapsed_q[TIME_W-1]) begin
+          reached_q <= 1'b1;
+        end
         if (swap_complete) begin
           pending_q <= 1'b0;
           active_bank_q <= !active_bank_q;

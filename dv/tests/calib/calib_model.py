@@ -49,7 +49,11 @@ class Item:
 
 
 class CalibModel:
-    """Bank state, two table banks and the arithmetic of one lane."""
+    """Bank state, two table banks and the arithmetic of one lane.
+
+    The model orders times by their true distance. It follows the time base through its forward steps, each below
+    2^47, and places S, the lane floor and every single at the value nearest to the time base of that moment.
+    """
 
     def __init__(self, local_bits):
         self.local_bits = local_bits
@@ -64,6 +68,8 @@ class CalibModel:
         self.expired = False
         self.counters = [0, 0]
         self.items = []
+        self.timebase_true = None
+        self.timebase_last = 0
 
     # Host side
 
@@ -73,39 +79,51 @@ class CalibModel:
     def read(self, index):
         return self.banks[1 - self.active].get(index)
 
+    # True time
+
+    def true_time(self, time):
+        """Place a 48-bit time at the value nearest to the time base."""
+        return self.timebase_true + sext(time - self.timebase_last, 48)
+
     # Swap state
 
     def arm(self, swap_time):
-        self.swap_time = swap_time & MASK48
+        self.swap_time = self.true_time(swap_time)
         self.pending = True
         self.late_check = False
         self.expired = False
 
     def floor(self, lane_floor):
         # A check that expired while the swap was pending stays off
-        if self.pending and not precedes(lane_floor, self.swap_time):
+        if self.pending and self.true_time(lane_floor) >= self.swap_time:
             self.pending = False
             self.active ^= 1
             self.late_check = not self.expired
 
     def timebase(self, timebase, limit):
-        # A time base still before S is not past it, so only an elapsed time below 2^47 ends the check
-        elapsed = (timebase - self.swap_time) & MASK48
-        if (self.pending or self.late_check) and 2 * limit <= elapsed < HALF48:
+        timebase &= MASK48
+        if self.timebase_true is None:
+            self.timebase_true = timebase
+        else:
+            self.timebase_true += (timebase - self.timebase_last) & MASK48
+        self.timebase_last = timebase
+        # A time base still before S is not past it
+        elapsed = self.timebase_true - self.swap_time
+        if (self.pending or self.late_check) and elapsed >= 2 * limit:
             self.expired = True
             self.late_check = False
 
     # Singles
 
     def bank_of(self, time):
-        before = precedes(time, self.swap_time)
+        before = self.true_time(time) < self.swap_time
         return self.active ^ int(self.pending and not before)
 
     def item(self, item):
         if item.kind != ITEM_SINGLE:
             self.items.append(item)
             return
-        before = precedes(item.time, self.swap_time)
+        before = self.true_time(item.time) < self.swap_time
         if self.late_check and before:
             self.counters[CALIB_LATE] += 1
             return

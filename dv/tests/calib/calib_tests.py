@@ -568,3 +568,48 @@ async def test_floor_at_bank_selection(dut):
         bench.check_counters()
         banks = banks[::-1]
     dut._log.info("%d singles dropped in CALIB_LATE over %d rounds", late_total, len(rounds))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_late_check_step_past_expiry(dut):
+    """A step of the time base from less than twice the limit past S to 2^47 or more past it ends the late check,
+    and singles behind the new time base are kept, however bit 47 of their distance to S reads."""
+    limit = 100_000
+    bench = CalibBench(dut, seed=30, timebase=0x0E30_0000_0000, limit=limit)
+    await bench.start()
+    indices = random_indices(bench, 16)
+    await bench.load_banks(indices, bench.timebase + 1000)
+    rng = bench.rng
+
+    # Complete a swap and hold the time base just past S
+    swap_time = (bench.timebase + 5_000) & MASK48
+    await bench.arm(swap_time)
+    await bench.set_floor(swap_time)
+    bench.timebase_step = 0
+    await bench.run(6)
+    dut._log.info("cycle %d: swap complete, time base held %d LSB past S", bench.cycle,
+                  (bench.timebase - swap_time) & MASK48)
+    assert bench.model.late_check, "late check off before the step"
+    bench.inputs.append(bench.single(swap_time - 1, indices[0]))
+    await bench.settle()
+    assert bench.model.counters[CALIB_LATE] == 1
+
+    # Step by 2^47 - 1 in one cycle, then run on at the usual rate
+    for step in ((1 << 47) - 1, (1 << 46)):
+        dut._log.info("cycle %d: time base steps by %#x LSB", bench.cycle, step)
+        bench.timebase = (bench.timebase + step) & MASK48
+        await bench.run(6)
+        bench.timebase_step = 325
+        assert not bench.model.late_check, "model kept the late check past the step"
+        sent = 40
+        for _ in range(sent):
+            bench.inputs.append(bench.single(bench.timebase - rng.randrange(20_000), rng.choice(indices)))
+        while bench.inputs:
+            await bench.step()
+        await bench.run(20)
+        late = bench.read_counters()[CALIB_LATE]
+        dut._log.info("%d singles sent 2^47 or more past S, CALIB_LATE %d", sent, late)
+        bench.check_counters()
+        bench.check_outputs()
+        bench.timebase_step = 0
+    assert bench.model.counters[CALIB_LATE] == 1

@@ -23,6 +23,7 @@ TESTS = [
     "test_reset_mid_traffic",
     "test_swap_completed_after_expiry",
     "test_floor_at_bank_selection",
+    "test_late_check_step_past_expiry",
 ]
 
 # Known issues: test name -> the defect that makes it fail
