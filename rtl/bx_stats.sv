@@ -92,11 +92,12 @@ module bx_stats
 
   // Count each lane in its own bank
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
+    logic taken;
     logic counted;
     logic clear;
 
-    assign counted = lane_valid_i[lane] && lane_ready_i[lane] &&
-        (lane_item_i[lane].kind == ITEM_SINGLE) && counting_q && frame_ctl_i.frame_armed;
+    assign taken = lane_valid_i[lane] && lane_ready_i[lane];
+    assign counted = taken && (lane_item_i[lane].kind == ITEM_SINGLE) && counting_q && frame_ctl_i.frame_armed;
     assign clear = (state_q == STATE_INIT) ||
         (issue && (section_q == SECTION_CRYSTALS) && (link_q == LINK_INDEX_W'(lane)));
 
@@ -105,9 +106,11 @@ module bx_stats
     ) u_bank (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .in_step_i     (taken),
         .in_valid_i    (counted),
         .in_time_i     (lane_item_i[lane].single.timestamp),
         .in_local_i    (lane_item_i[lane].single.crystal[LOCAL_W-1:0]),
+        .restart_i     (arm_i),
         .frame_start_i (frame_ctl_i.frame_start),
         .frame_length_i(length_q),
         .hold_i        ((state_q == STATE_INIT) || (state_q == STATE_DUMP)),

@@ -18,10 +18,12 @@ module bx_stats_bank
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    input logic                   in_step_i,
     input logic                   in_valid_i,
     input bx_time_t               in_time_i,
     input logic     [LOCAL_W-1:0] in_local_i,
 
+    input logic     restart_i,
     input bx_time_t frame_start_i,
     input bx_time_t frame_length_i,
 
@@ -36,6 +38,7 @@ module bx_stats_bank
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // Take the elapsed time from the frame start
+  logic                   step_valid_q;
   logic                   elapsed_valid_q;
   bx_time_t               elapsed_q;
   logic     [LOCAL_W-1:0] elapsed_local_q;
@@ -43,20 +46,54 @@ module bx_stats_bank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      step_valid_q <= 1'b0;
       elapsed_valid_q <= 1'b0;
     end else begin
+      step_valid_q <= in_step_i;
       elapsed_valid_q <= in_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
+    if (in_step_i) begin
       elapsed_q <= in_time_i - frame_start_i;
+    end
+    if (in_valid_i) begin
       elapsed_local_q <= in_local_i;
     end
   end
 
-  assign in_frame = elapsed_valid_q && (elapsed_q < frame_length_i);
+  // Follow the lane through the frame
+  // The close-out can wait on the memories for as long as they like, so a lane can run 2^48 or more past the start
+  // before counting stops, where the elapsed time wraps to inside the frame again. Every item of the lane moves the
+  // state, and one item moves less than 2^47 past the one before, so each crossing of the start, of 2^47 past it and
+  // of the stop is seen.
+  logic started_q;
+  logic high_q;
+  logic passed_q;
+  logic started;
+  logic passed;
+
+  assign started = started_q || !elapsed_q[TIME_W-1];
+  assign passed = passed_q || (started && ((elapsed_q >= frame_length_i) || (high_q && !elapsed_q[TIME_W-1])));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      high_q <= 1'b0;
+      passed_q <= 1'b0;
+    end else if (restart_i) begin
+      started_q <= 1'b0;
+      high_q <= 1'b0;
+      passed_q <= 1'b0;
+    end else if (step_valid_q) begin
+      started_q <= started;
+      high_q <= high_q || (started_q && elapsed_q[TIME_W-1]);
+      passed_q <= passed;
+    end
+  end
+
+  assign in_frame = elapsed_valid_q && started && !passed;
 
   // Queue the increments inside the frame
   logic                     queue_ready;

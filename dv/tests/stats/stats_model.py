@@ -19,12 +19,14 @@ def pack_item(kind, time, link, crystal, energy=0):
 
 
 def inside(time, start, stop):
-    """A time is inside the frame when its elapsed time is below the frame length."""
-    return ((time - start) & TIME_MASK) < ((stop - start) & TIME_MASK)
+    """A true time is inside the frame when it is at or after the start and its elapsed time is below the frame
+    length. Times are whole numbers that never wrap, so a lane 2^48 past the start is not inside again."""
+    return 0 <= time - start < ((stop - start) & TIME_MASK)
 
 
 class StatsModel:
-    """Per-crystal counters counted inside the armed frame and cleared by the dump."""
+    """Per-crystal counters counted inside the armed frame and cleared by the dump. The bench gives true times, which
+    it masks to 48 bits only on the lane ports."""
 
     def __init__(self, links, crystals):
         self.links = links

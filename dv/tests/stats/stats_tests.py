@@ -141,32 +141,40 @@ class Env:
                     w_queue.pop(0)
 
     def lane_time(self, category):
+        """A true time of the category, relative to the true start (the stop follows it by the frame length)."""
         length = (self.stop - self.start) & TIME_MASK
+        stop = self.start + length
         if category == "inside":
-            return (self.start + self.rng.randrange(length)) & TIME_MASK
+            return self.start + self.rng.randrange(length)
         if category == "before":
-            return (self.start - 1 - self.rng.randrange(50_000)) & TIME_MASK
+            return self.start - 1 - self.rng.randrange(50_000)
         if category == "after":
-            return (self.stop + self.rng.randrange(50_000)) & TIME_MASK
-        edges = [self.start, self.start - 1, self.stop, self.stop - 1]
-        return self.rng.choice(edges) & TIME_MASK
+            return stop + self.rng.randrange(50_000)
+        return self.rng.choice([self.start, self.start - 1, stop, stop - 1])
 
     async def traffic(self, cycles, valid=0.5, ready=0.7, single=0.85):
-        """Random lane traffic with times before, inside, after and on the frame edges."""
+        """Random lane traffic with times before, inside, after and on the frame edges, in time order on each lane
+        as the reorder buffer releases it. A lane transfers only while the statistics leave it room, as the merge
+        does."""
         dut = self.dut
         categories = ["inside", "inside", "before", "after", "edge"]
+        schedule = [sorted(self.lane_time(self.rng.choice(categories)) for _ in range(cycles))
+                    for _ in range(self.links)]
         fired = 0
-        for _ in range(cycles):
+        for cycle in range(cycles):
+            await ReadOnly()
+            room = int(dut.u_stats.lane_room_o.value)
+            await Timer(1, unit="ns")
             valid_bits = ready_bits = item_word = 0
             for lane in range(self.links):
                 if self.rng.random() >= valid:
-                    ready_bits |= int(self.rng.random() < ready) << lane
+                    ready_bits |= int(self.rng.random() < ready and room >> lane & 1) << lane
                     continue
                 kind = ITEM_SINGLE if self.rng.random() < single else self.rng.choice(
                     [ITEM_MARKER, ITEM_OPEN, ITEM_CLOSE])
-                time = self.lane_time(self.rng.choice(categories))
+                time = schedule[lane][cycle]
                 local = self.rng.randrange(self.crystals)
-                is_ready = self.rng.random() < ready
+                is_ready = self.rng.random() < ready and bool(room >> lane & 1)
                 valid_bits |= 1 << lane
                 ready_bits |= int(is_ready) << lane
                 item_word |= pack_item(kind, time, lane, (lane << self.local_bits) | local,
@@ -512,3 +520,46 @@ async def test_frame_length_edges(dut):
         assert counted == 2 * env.links, f"model counted {counted}"
         await env.finish_frame()
         env.log.info("frame of %d LSB from %#x: %d singles counted and dumped", length, start, counted)
+
+
+@cocotb.test()
+async def test_lanes_past_wrap(dut):
+    """Lanes run 2^48 LSB and more past the start in steps below 2^47 before the close-out, as they can while the
+    memories hold the close-out. Singles whose elapsed time wraps to inside the frame again are not counted, for a
+    short frame and for the longest frame an arm can take."""
+    env = Env(dut, seed=31)
+    await env.start_env()
+    await env.wait_init(2 * env.crystals)
+    half = 1 << 47
+    frames = [(3_000_000, 200_000), ((1 << 48) - 70_000, (1 << 48) - (1 << 24) - 1024)]
+    for start, length in frames:
+        env.random_counters()
+        await env.arm(start, start + length)
+        stop = start + length
+
+        # Each lane walks from inside the frame to 2^48 past the start, singles on lanes 0 and 1 only at the points,
+        # markers in between on lanes 2 and 3
+        points = [start + 10, start + half - 7, stop + 5, start + half + 9, stop + half - 1,
+                  start + (1 << 48) - 3, start + (1 << 48) + 20, start + (1 << 48) + length // 2]
+        walk = sorted(set(points))
+        for position, time in enumerate(walk):
+            if position and time - walk[position - 1] >= half:
+                raise AssertionError(f"walk step {time - walk[position - 1]:#x} not below 2^47")
+        for position, time in enumerate(walk):
+            item_word = 0
+            for lane in range(env.links):
+                local = (5 * lane + 3 * position) % env.crystals
+                kind = ITEM_SINGLE if lane < 2 or position == 0 else ITEM_MARKER
+                item_word |= pack_item(kind, time, lane, (lane << env.local_bits) | local) << (ITEM_W * lane)
+                if kind == ITEM_SINGLE:
+                    env.model.single(lane, time, local)
+            dut.lane_valid.value = (1 << env.links) - 1
+            dut.lane_ready.value = (1 << env.links) - 1
+            dut.lane_item.value = item_word
+            await RisingEdge(dut.clk)
+        env.idle_lanes()
+        counted = sum(map(sum, env.model.counts))
+        env.log.info("frame of %#x LSB from %#x: %d of %d lane steps inside, model counts %d", length, start,
+                     sum(1 for time in walk if 0 <= time - start < length), len(walk), counted)
+        await env.finish_frame()
+        env.log.info("dump checked")

@@ -18,6 +18,7 @@ TESTS = [
     "test_dump_duration",
     "test_lane_hold",
     "test_frame_length_edges",
+    "test_lanes_past_wrap",
 ]
 
 STATS_SOURCES = [
