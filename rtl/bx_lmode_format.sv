@@ -158,7 +158,68 @@ module bx_lmode_format
     end
   end
 
-  assign latest_lost = drop_q && latest_armed_q && (latest_elapsed_q < frame_length_q);
+  // Follow the time base through the armed frame
+  // The stream can be held for as long as the memory likes, so the time base can run 2^47 or more past the start
+  // before the frame closes here, where the elapsed time of a stamp reads as before the start or wraps to inside.
+  // One step of the time base is below 2^47, so the cycle in which it passes the start and the stop is seen.
+  bx_time_t timebase_elapsed_q;
+  bx_time_t previous_elapsed_q;
+  logic     timebase_started_q;
+  logic     timebase_stopped_q;
+  logic     timebase_wrapped;
+  logic     timebase_started;
+  logic     timebase_stopped;
+
+  assign timebase_wrapped = timebase_elapsed_q < previous_elapsed_q;
+  assign timebase_started = timebase_started_q || timebase_wrapped;
+  assign timebase_stopped = timebase_stopped_q || (timebase_started &&
+      ((timebase_elapsed_q >= frame_length_q) || (timebase_started_q && timebase_wrapped)));
+
+  always_ff @(posedge clk_i) begin
+    timebase_elapsed_q <= timebase_i - frame_ctl_i.frame_start;
+    previous_elapsed_q <= timebase_elapsed_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timebase_started_q <= 1'b0;
+      timebase_stopped_q <= 1'b0;
+    end else if (arm_i) begin
+      timebase_started_q <= 1'b0;
+      timebase_stopped_q <= 1'b0;
+    end else begin
+      timebase_started_q <= timebase_started;
+      timebase_stopped_q <= timebase_stopped;
+    end
+  end
+
+  // Class the edges stamped at or after the stop
+  // Stamps in the FIFO never decrease, so such edges are its last entries. Count the entries ahead of them, each
+  // classed a cycle after its push, before which it cannot be the settled head.
+  logic                    push_q;
+  logic [GATE_COUNT_W-1:0] early_count_q;
+  logic                    latest_stopped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q <= 1'b0;
+      early_count_q <= '0;
+      latest_stopped_q <= 1'b0;
+    end else begin
+      push_q <= gate_push;
+      if (arm_i) begin
+        early_count_q <= gate_count - GATE_COUNT_W'(fifo_pop);
+      end else begin
+        early_count_q <= early_count_q - GATE_COUNT_W'(fifo_pop && (early_count_q != '0)) +
+            GATE_COUNT_W'(push_q && !timebase_stopped);
+      end
+      if (drop_q) begin
+        latest_stopped_q <= timebase_stopped;
+      end
+    end
+  end
+
+  assign latest_lost = drop_q && latest_armed_q && !timebase_stopped && (latest_elapsed_q < frame_length_q);
 
   // Update the report and the tail
   // A report taken in the cycle a lost edge is classed restarts with that edge alone.
@@ -223,6 +284,7 @@ module bx_lmode_format
   bx_time_t early_limit_q;
   logic     gate_serial_early;
   logic     gate_armed_early;
+  logic     gate_stopped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,10 +303,11 @@ module bx_lmode_format
   end
 
   assign gate_ready = gate_head_valid && gate_settled_q;
+  assign gate_stopped = fifo_head_valid ? (early_count_q == '0) : (!report_valid_q && latest_stopped_q);
   assign gate_serial_early = gate_elapsed_q[TIME_W-1] && (gate_elapsed_q[TIME_W-2:0] != '0);
   assign gate_armed_early = gate_elapsed_q >= early_limit_q;
-  assign gate_before_start = !gate_in_frame && (gate_serial_early || gate_armed_early);
-  assign gate_in_frame = gate_elapsed_q < frame_length_q;
+  assign gate_before_start = !gate_stopped && !gate_in_frame && (gate_serial_early || gate_armed_early);
+  assign gate_in_frame = !gate_stopped && (gate_elapsed_q < frame_length_q);
 
   // Time tag state
   bx_time_t        tag_elapsed_q;
@@ -487,6 +550,8 @@ module bx_lmode_format
       !(emit_tag && emit_gate) && !(take_item && (emit_tag || emit_gate)));
   GateCountRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_count <= GATE_COUNT_W'(GATE_DEPTH));
+  EarlyEdgesInFifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early_count_q <= gate_count);
   DropOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       gate_drop |-> gate_count == GATE_COUNT_W'(GATE_DEPTH) || dropped_valid);

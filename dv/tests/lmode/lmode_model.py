@@ -124,16 +124,22 @@ class Model:
     initial_levels: int = 0
     records: list = field(default_factory=list)
 
-    def run(self, items, frame, edges, armed_at=None):
+    def run(self, items, frame, edges, armed_at=None, start_true=None):
         """items: Item list; edges: (stamp, levels, changed) or (stamp, levels, changed, dropped) in stamp order,
         from reset on. An edge stamped from armed_at, the time base at the arm, up to the start is before the
-        start even when the start is 2^47 or more ahead."""
+        start even when the start is 2^47 or more ahead. With start_true, the edge stamps are true times that
+        never wrap and the frame starts at start_true, so a stamp 2^47 or more past the start is after the stop."""
         levels = self.initial_levels
         pending = []
         lead = None if armed_at is None else elapsed(frame.start, armed_at)
+
+        def stamp_elapsed(stamp):
+            return elapsed(stamp, frame.start) if start_true is None else stamp - start_true
+
         for stamp, edge_levels, changed, dropped in fold_dropped(edges, frame):
             early = lead is not None and 0 < elapsed(frame.start, stamp) <= lead
-            if precedes(stamp, frame.start) or early:
+            before = precedes(stamp, frame.start) if start_true is None else stamp < start_true
+            if before or early:
                 levels = edge_levels
             else:
                 pending.append((stamp, edge_levels, changed, dropped))
@@ -152,7 +158,7 @@ class Model:
                 tag_ok = tag_elapsed < length and (limit is None or tag_elapsed <= limit)
                 gate_ok = False
                 if pending:
-                    gate_elapsed = elapsed(pending[0][0], frame.start)
+                    gate_elapsed = stamp_elapsed(pending[0][0])
                     gate_ok = gate_elapsed < length and (limit is None or gate_elapsed <= limit)
                 if gate_ok and (not tag_ok or gate_elapsed < tag_elapsed):
                     stamp, edge_levels, changed, dropped = pending.pop(0)

@@ -1845,3 +1845,72 @@ async def test_gate_edges_between_frames_free(dut):
     assert field_of(state, 48, 4) == passed[-1][1], \
         f"first gate state record {state:032x}, levels after the edges passed {passed[-1][1]:x}"
     env.log.info("%d records, %d gate tags, lost %s in %d loss records", len(env.records), len(tags), lost, losses)
+
+
+@cocotb.test()
+async def test_gate_edges_after_long_hold(dut):
+    """While the stream waits inside the frame, the time base runs 2^47 and then 2^48 LSB past the start in steps
+    below 2^47. A gate edge stamped then is past the stop: it leaves the FIFO only after the frame close record
+    and is never written, although its elapsed time reads as before the start or inside the frame."""
+    env = Env(dut, seed=151, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    start = 21_000_000
+    frame = Frame(start=start, stop=start + 100_000, number=21)
+    await env.arm(frame)
+    fifo = dut.u_dut.u_format
+
+    def event(time):
+        return Item(ITEM_SINGLE, time, pair_class=time & 1, crystal_a=time & 0x3FFFF, crystal_b=3,
+                    energy_a=100, energy_b=200, tof=5, tof_bin=3)
+
+    edges = []
+    now = None
+
+    async def edge_at(time):
+        nonlocal now
+        now = time
+        env.timebase = time & TIME_MASK
+        levels = (env.levels + 1) & 0xF
+        edges.append((time, levels, levels ^ env.levels))
+        env.levels = levels
+        dut.timebase.value = env.timebase
+        dut.gate.value = levels
+        await ClockCycles(dut.clk, 12)
+        env.log.info("gate edge stamped %#x LSB past the start", time - start)
+
+    # Events up to 9,000 LSB into the frame, an edge at 30,000 and a marker that passes it
+    items = [Item(ITEM_OPEN, start)] + [event(start + offset) for offset in (1_000, 5_000, 9_000)]
+    await env.drive(items)
+    await edge_at(start + 30_000)
+    passing = [Item(ITEM_MARKER, start + 35_000)]
+    await env.drive(passing)
+    await ClockCycles(dut.clk, 20)
+    assert int(fifo.levels_q.value) == edges[0][1], "the stream has not passed the edge at 30,000"
+
+    # Step the time base 2^47 past the start and toggle; the edge must wait for the frame close
+    await edge_at(start + 35_001 + (1 << 47) - 1)
+    await ClockCycles(dut.clk, 20)
+    levels = int(fifo.levels_q.value)
+    env.log.info("gate levels at the stream position %x, before the edge %x", levels, edges[0][1])
+    assert levels == edges[0][1], "an edge stamped after the stop left the FIFO ahead of the frame close"
+
+    # Step again to 2^48 past the start, where the elapsed time reads inside the frame
+    now += (1 << 47) - 1
+    dut.timebase.value = now & TIME_MASK
+    await ClockCycles(dut.clk, 5)
+    await edge_at(start + (1 << 48) + 40_000)
+
+    # The rest of the frame
+    rest = [event(start + 50_000), event(start + 70_000), Item(ITEM_MARKER, start + 100_010),
+            Item(ITEM_CLOSE, frame.stop)]
+    await env.drive(rest)
+    await finish_frame(env)
+    items += passing + rest
+    expected = Model().run(items, frame, edges, start_true=start)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    gates = sum(1 for r in env.records if record_type(r) == REC_GATE_TAG)
+    env.log.info("%d records, %d gate tags, gate levels after the frame %x", len(env.records), gates,
+                 int(fifo.levels_q.value))
+    assert gates == 1 and losses == 0
+    assert int(fifo.levels_q.value) == env.levels, "gate levels after the frame miss the edges past its stop"

@@ -37,6 +37,7 @@ TESTS = [
     "test_gate_edge_after_early_open",
     "test_gate_edge_at_tag_time",
     "test_gate_edges_between_frames_free",
+    "test_gate_edges_after_long_hold",
 ]
 
 # Known issues: test name -> the defect that makes it fail
