@@ -613,3 +613,44 @@ async def test_late_check_step_past_expiry(dut):
         bench.check_outputs()
         bench.timebase_step = 0
     assert bench.model.counters[CALIB_LATE] == 1
+
+
+@cocotb.test(**TIMEOUT)
+async def test_bank_after_steps_while_pending(dut):
+    """Two steps of the time base on consecutive cycles take it 2^47 past S while the lane floor still precedes S.
+    Singles stamped after the steps follow S and take the new bank, although their distance to S reads as before it
+    in serial order."""
+    bench = CalibBench(dut, seed=31, timebase=0x0E40_0000_0000)
+    await bench.start()
+    rng = bench.rng
+
+    # Load both banks with one time offset each
+    indices = random_indices(bench, 16)
+    for index in indices:
+        bench.write_entry(index, pack_entry(OLD_OFFSET, 1024, 0, 0, 1023))
+    await bench.settle()
+    await bench.arm(bench.timebase + 1000)
+    await bench.set_floor(bench.timebase + 1000)
+    for index in indices:
+        bench.write_entry(index, pack_entry(NEW_OFFSET, 1024, 0, 0, 1023))
+    await bench.settle()
+
+    # Arm 40,000 LSB ahead with the floor behind the time base, then step twice
+    swap_time = (bench.timebase + 40_000) & MASK48
+    await bench.arm(swap_time)
+    for step in ((1 << 46) + (1 << 45), (1 << 46) + (1 << 45)):
+        bench.timebase = (bench.timebase + step) & MASK48
+        await bench.step()
+    await bench.run(4)
+    assert int(dut.swap_pending.value) == 1 and bench.model.pending, "swap completed with the floor behind S"
+    dut._log.info("cycle %d: time base %#x LSB past S, floor behind S", bench.cycle,
+                  (bench.timebase - swap_time) & MASK48)
+
+    sent = [bench.single(bench.timebase - rng.randrange(0, 20_000), rng.choice(indices), energy=512)
+            for _ in range(30)]
+    bench.inputs.extend(sent)
+    await bench.settle()
+    offsets = [signed48(item.time - single.time) for (_, item), single in zip(bench.outputs[-30:], sent)]
+    dut._log.info("%d singles out, %d with the new bank offset", len(offsets), offsets.count(NEW_OFFSET))
+    bench.check_outputs()
+    bench.check_counters()

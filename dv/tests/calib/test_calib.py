@@ -24,10 +24,15 @@ TESTS = [
     "test_swap_completed_after_expiry",
     "test_floor_at_bank_selection",
     "test_late_check_step_past_expiry",
+    "test_bank_after_steps_while_pending",
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_bank_after_steps_while_pending":
+        "bank selection compares a single's raw time with S in serial order, so a single stamped after steps that "
+        "take the time base 2^47 past S while the lane floor still precedes S takes the old bank",
+}
 
 
 @pytest.mark.parametrize("testcase", [
