@@ -19,8 +19,17 @@ import runner  # noqa: E402
 from model import build as bx_build  # noqa: E402
 from model import coinc, stream  # noqa: E402
 
-# Known issues: build name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+# Known issues: build or shallow case name -> the defect that makes it fail
+KNOWN_ISSUES = {
+    "test_held_frame_across_time_steps": "FloorNotAheadOfNewest of bx_reorder fires at the eighth step of 2^44 LSB "
+                                         "while singles of the frame wait behind the held histogram memory, and with "
+                                         "assertions off frame done does not come after the memory answers again "
+                                         "(STATUS stays ARMED and OPEN with MERGED 133 of 190)",
+    "test_held_frame_across_time_steps_sparse": "FloorNotAheadOfNewest of bx_reorder fires at the eighth step of "
+                                                "2^44 LSB, and with assertions off frame done does not come after the "
+                                                "memory answers again (STATUS stays ARMED and OPEN with MERGED 91 of "
+                                                "129)",
+}
 
 # Keep the C++ compile of each build to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -69,6 +78,20 @@ SHALLOW_CASES = ["test_quiet_lane_across_time_steps", "test_quiet_lanes_across_t
 @pytest.mark.parametrize("name", SHALLOW_CASES)
 def test_shallow_build(name):
     outcome, error = runner.run_top("top_shallow", "top_merge_tests", HERE, name, runner.BUILD / "top_shallow" / name,
+                                    "shallow", parameters={"SHALLOW_BUILD": 1},
+                                    no_coverage="the shallow build repeats RTL that the 4-link build covers",
+                                    extra_env={"BX_TOP_BUILD": "shallow"})
+    assert name in outcome, f"{name} did not run ({error})"
+    assert outcome[name] is None, f"{name} failed: {outcome[name]}"
+
+
+# Cases of the time base steps that also run on the shallow build
+SHALLOW_STEPS_CASES = ["test_held_frame_across_time_steps", "test_held_frame_across_time_steps_sparse"]
+
+
+@pytest.mark.parametrize("name", range_params(SHALLOW_STEPS_CASES))
+def test_shallow_steps(name):
+    outcome, error = runner.run_top("top_shallow", "top_steps_tests", HERE, name, runner.BUILD / "top_shallow" / name,
                                     "shallow", parameters={"SHALLOW_BUILD": 1},
                                     no_coverage="the shallow build repeats RTL that the 4-link build covers",
                                     extra_env={"BX_TOP_BUILD": "shallow"})

@@ -1426,3 +1426,224 @@ async def quiet_across_steps(env, bench, seed, quiet, frame_cycles=3000):
     env.log.info("frame after the steps: %d singles merged, %d prompt pairs, %d mismatches in all",
                  stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(check.errors))
     check.finish()
+
+
+# Frame held behind the histogram memory across the time base steps
+HELD_SPAN = 200_000
+HELD_PAIRS = (60, 110)
+HELD_TOF = 200
+EXTRA_SINGLES_PER_LSB = 1.5e-4
+HEARTBEAT_CYCLES = 37
+STEP_HOLD_CYCLES = 40
+RELEASE_READ_LATENCY = 20
+HELD_WATCHDOG_LIMIT = 100_000
+# A read taken while the memory is held is answered only at the release
+HELD_READ_LATENCY = 1 << 40
+
+
+class HistogramHold:
+    """Histogram memory that takes requests and gives no read data and no write response while held, so the
+    engines back up behind it."""
+
+    def __init__(self, env):
+        self.env = env
+        self.slave = env.hist
+
+    # Withhold the responses rather than the readies, because the bench drives the readies of both masters together
+    # and list mode must keep writing
+    def hold(self):
+        self.slave.latency = HELD_READ_LATENCY
+        self.slave.hold_responses = True
+        self.env.log.info("histogram memory held from cycle %d", self.env.cycle)
+
+    def release(self, latency=RELEASE_READ_LATENCY):
+        """Answer the reads taken during the hold latency cycles from now, each ID in its order, and the later
+        reads with the same latency."""
+        slave, cycle = self.slave, self.env.cycle
+        pending = sorted(slave.reads_pending, key=lambda entry: entry[0])
+        for n, entry in enumerate(pending):
+            entry[0] = cycle + latency + n
+            slave.last_ready[entry[1]] = entry[0]
+        slave.latency = latency
+        slave.hold_responses = False
+        self.env.log.info("histogram memory released at cycle %d with %d reads and %d write responses waiting",
+                          cycle, len(pending), len(slave.b_pending))
+
+
+def held_bench_config(scanner, **kwargs):
+    """Bench settings of the held frame: every pair of different sectors accepted, no LOR drop, a ring of 16."""
+    return sc.Config(scanner=scanner, radial_bins=scanner.transaxial_count - 1, tof_bins=5, invalid_deltas=(),
+                     link_enable=(1 << scanner.links) - 1, ring_size=16, watchdog_limit=HELD_WATCHDOG_LIMIT,
+                     **kwargs)
+
+
+def held_frame_traffic(bench, rng, frame, extra_link, pairs=HELD_PAIRS):
+    """Back-to-back pairs on random link pairs at random times inside the frame and extra singles on one link.
+    Return the events and the pairs as (opener time, lower crystal, higher crystal)."""
+    scanner = bench.scanner
+    cpl = scanner.crystals_per_link
+    locals_ = scanner.locals()
+    low, high = frame.start + 1000, frame.stop - 1000
+    events, pairs_sent = [], []
+
+    def add(link, time):
+        local = locals_[int(rng.integers(len(locals_)))]
+        events.append(stimulus.Event(bench.raw_for(link, local, time), link * cpl + local,
+                                     int(rng.integers(340, 521))))
+        return link * cpl + local
+
+    # Place each pair's singles within HELD_TOF of each other
+    for _ in range(int(rng.integers(pairs[0], pairs[1] + 1))):
+        first, second = (int(l) for l in rng.choice(scanner.links, 2, replace=False))
+        time = int(rng.integers(low, high))
+        tof = int(rng.integers(-HELD_TOF, HELD_TOF + 1))
+        a, b = add(first, time), add(second, time + tof)
+        pairs_sent.append((min(time, time + tof) & TIME_MASK, min(a, b), max(a, b)))
+
+    # Add the extra singles of one link
+    for time in np.sort(rng.integers(low, high, rng.poisson(EXTRA_SINGLES_PER_LSB * (high - low)))):
+        add(extra_link, int(time))
+    return events, pairs_sent
+
+
+async def arm_held_frame(bench, rng, make, lead, span, cut_cycles=HEARTBEAT_CYCLES, tail_cycles=600):
+    """Arm the bench's next frame span LSB long with its start lead LSB ahead of the time base at the CONTROL
+    write, plan the events that make(frame) returns with a packet or heartbeat every cut_cycles on every link, and
+    return the frame."""
+    env = bench.env
+    write = await write_cycles(env)
+    bench.released_at_arm = await bench.released()
+    bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+    number = bench.frame_number
+    bench.frame_number += 1
+
+    # Place the start from the CONTROL write, the sixth write of the arm
+    start = env.timebase_of_cycle(env.cycle + 6 * write) + lead
+    frame = stream.Frame(start, start + span, number)
+    await bench.arm(frame.start, frame.stop, number)
+    bench.marks = env.marks()
+    events = make(frame)
+    bench.last_events = events
+    last = env.cycle + int((frame.stop - env.timebase.now) / LSB_PER_CYCLE) + tail_cycles
+    plan_traffic(bench, rng, events, env.cycle + 2, last, {link: cut_cycles for link in range(env.links)})
+    env.log.info("frame %d armed at cycle %d with %d events, start %d LSB ahead of the time base", number,
+                 env.cycle, len(events), start - env.timebase.now)
+    return frame
+
+
+async def held_steps(bench, check):
+    """Step the time base TIME_STEPS times by TIME_STEP. Before each step the time base holds still for
+    STEP_HOLD_CYCLES with the heartbeats stopped, and after it the time base runs for STEP_CYCLES with every module
+    sending heartbeats."""
+    env = bench.env
+    before = [await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)]
+    for step in range(TIME_STEPS):
+        # Hold the time base until no word is on its way, because a word's time check takes a later time base
+        for link in range(env.links):
+            env.auto_heartbeat[link] = False
+        env.timebase.held = True
+        await env.wait_cycles(STEP_HOLD_CYCLES)
+        await env.wait_until(lambda: all(link_idle(env, l) for l in range(env.links)), 400, "links between packets",
+                             step=1)
+
+        # Step and run with heartbeats
+        env.timebase.held = False
+        env.jump_timebase(TIME_STEP)
+        stepped = env.cycle
+        resume_heartbeats(env)
+        await env.wait_cycles(STEP_CYCLES)
+        env.log.info("step %d of %d: time base 0x%012x at cycle %d after a step at cycle %d", step + 1, TIME_STEPS,
+                     env.timebase.now & TIME_MASK, env.cycle, stepped)
+
+    # Expect one stall a step on every link, which the first heartbeat after the step ends
+    after = [await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)]
+    check.eq("WATCHDOG moves across the steps", moves(after, before), [TIME_STEPS] * env.links)
+    check.eq("LINK_STALLED after the steps", await env.read(regs.LINK_STALLED), 0)
+
+
+def check_pairs_written(check, what, pairs_sent, records, expected_records):
+    """Every pair sent must be in list mode as an event of its opener's time, unless the model drops it too."""
+    def keys(rows):
+        return {(r["time"], r["crystal_a"], r["crystal_b"]) for r in map(lmode.decode, rows) if r["type"] == "event"}
+
+    seen, expected = keys(records), keys(expected_records)
+    dropped = [pair for pair in pairs_sent if pair not in expected]
+    missing = [pair for pair in pairs_sent if pair not in seen]
+    check.eq(f"{what}: pairs sent and missing from list mode", [f"0x{t:012x} {a}-{b}" for t, a, b in missing],
+             [f"0x{t:012x} {a}-{b}" for t, a, b in dropped])
+    check.log.info("%s: %d pairs sent, %d of them not in the model's records", what, len(pairs_sent), len(dropped))
+
+
+async def held_frame_across_steps(env, bench, seed, pairs=HELD_PAIRS, after_cycles=1500):
+    """Run a frame of pairs with the histogram memory held from its arm, so the engines fill and singles of the frame
+    wait in the lanes, step the time base forward by 2^47 + 2^44 LSB with the memory still held, then release it.
+    The frame and a frame armed after it must equal the model."""
+    rng = np.random.default_rng(seed)
+    check = sc.Checker(env.log)
+    await bench.bring_up()
+    env.timebase = SteppedTimeBase(env)
+    env.heartbeat_cycles = HEARTBEAT_CYCLES
+    cpl = bench.scanner.crystals_per_link
+    done_limit = 20000 + 2 * stats.dump_beats(env.links, cpl)
+    hold = HistogramHold(env)
+    extra_link = int(rng.integers(env.links))
+
+    # Arm with the histogram memory held and send the frame's traffic
+    sent = []
+
+    def traffic(frame):
+        events, pairs_sent = held_frame_traffic(bench, rng, frame, extra_link, pairs)
+        sent.extend(pairs_sent)
+        return events
+
+    hold.hold()
+    frame = await arm_held_frame(bench, rng, traffic, STEPPED_LEAD, HELD_SPAN)
+    events, pairs_sent = bench.last_events, sent
+    await env.wait_until(env.links_idle, 20000, "end of the frame's traffic")
+    env.log.info("frame %d: %d pairs and %d extra singles on link %d sent by cycle %d", frame.number,
+                 len(pairs_sent), len(events) - 2 * len(pairs_sent), extra_link, env.cycle)
+
+    # Step the time base with singles of the frame still waiting
+    merged = (await env.stage_counters())[IDX["MERGED"]]
+    env.log.info("MERGED %d of the %d singles sent inside the frame before the steps", merged, len(events))
+    check.true(f"no single of the frame waits in the lanes before the steps (MERGED {merged} of {len(events)})",
+               merged < len(events))
+    await held_steps(bench, check)
+    merged = (await env.stage_counters())[IDX["MERGED"]]
+    status = await env.read(regs.STATUS)
+    env.log.info("after the steps: MERGED %d, STATUS 0x%x", merged, status)
+    if 0 < merged < len(events):
+        check.eq(f"STATUS.OPEN with {len(events) - merged} singles of the frame not yet merged",
+                 status & regs.ST_OPEN, regs.ST_OPEN)
+
+    # Release the memory and finish the frame, with the counters logged when frame done does not come
+    hold.release()
+    try:
+        await finish_frame(bench, frame, done_limit + 20000)
+    except AssertionError as exc:
+        stage = await env.stage_counters()
+        counts = ", ".join(f"{name} {stage[IDX[name]]}" for name in
+                           ("MERGED", "BEFORE_START", "AFTER_STOP", "PROMPT_PAIRS", "DELAYED_PAIRS", "LOST_PROMPT"))
+        check.true(f"held frame: {exc} ({counts}, {len(events)} singles sent inside the frame)", False)
+        check.finish()
+    sub, prediction, stage, links = await full_check(bench, frame)
+    check.errors += [f"held frame: {e}" for e in sub.errors]
+    check_pairs_written(check, "held frame", pairs_sent, frame_records(bench, frame), prediction.records)
+    check.eq("held frame: singles inside the frame in the model", len(prediction.inside), len(events))
+    env.log.info("held frame: MERGED %d (model %d), PROMPT_PAIRS %d (model %d), DELAYED_PAIRS %d (model %d), "
+                 "TREADY_LOW %s", stage[IDX["MERGED"]], prediction.stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]],
+                 prediction.stage[IDX["PROMPT_PAIRS"]], stage[IDX["DELAYED_PAIRS"]],
+                 prediction.stage[IDX["DELAYED_PAIRS"]], [c[lk.TREADY_LOW] for c in links])
+
+    # Run a frame after the steps on cleared histograms
+    bench.zero_histograms()
+    # Take the point source alone, because the line source sits on a ring that a two-ring scanner lacks
+    frame = await arm_held_frame(bench, rng, lambda f: bench.phantom(rng, f.start, f.stop, points=[(0.0, 0.0, 1)])[0],
+                                 STEPPED_LEAD, int(after_cycles * LSB_PER_CYCLE))
+    await finish_frame(bench, frame, done_limit + after_cycles + 4000)
+    sub, prediction, stage, links = await full_check(bench, frame)
+    check.errors += [f"frame after the steps: {e}" for e in sub.errors]
+    every_link_inside(check, "frame after the steps", prediction, env.links)
+    env.log.info("frame after the steps: %d singles merged, %d prompt pairs, %d mismatches in all",
+                 stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(check.errors))
+    check.finish()
