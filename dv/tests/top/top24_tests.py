@@ -16,7 +16,7 @@ from model import coinc, lmode, pipeline, stimulus
 from model import link as lk
 from model.checks import check_true_pairs
 from model.timebase import TIME_MASK
-from top_support import full_check, frame_records, quiet_across_steps
+from top_support import full_check, frame_records, held_bench_config, held_frame_across_steps, quiet_across_steps
 
 IDX = pipeline.STAGE
 LINKS = 24
@@ -582,3 +582,16 @@ async def test_quiet_lanes_across_time_steps_24(dut):
     bench = sc.Bench(env, sc.Config(scanner=stimulus.Scanner(links=LINKS), link_enable=ALL_LINKS))
     await watchdog(quiet_across_steps(env, bench, 93, range(LINKS), STEPPED_FRAME_CYCLES), 250000,
                    "test_quiet_lanes_across_time_steps_24")
+
+
+@cocotb.test()
+async def test_held_frame_across_time_steps_24(dut):
+    """The histogram memory answers no request from the arm on, so the engines fill and singles of a frame of 60 to
+    110 pairs on random link pairs wait in the lanes. The time base then steps forward by 2^47 + 2^44 LSB in nine
+    steps of 2^44 with heartbeats on every link, and the memory answers again. The frame and the next one, with
+    singles on every link, equal the model."""
+    env = Env(dut, links=LINKS, seed=97)
+    # Keep two rings, so each histogram of 383 radial bins stays inside its own span
+    bench = sc.Bench(env, held_bench_config(stimulus.Scanner(links=LINKS, rings=2)))
+    await watchdog(held_frame_across_steps(env, bench, 97), 250000, "test_held_frame_across_time_steps_24")
+
