@@ -1470,11 +1470,10 @@ class HistogramHold:
                           cycle, len(pending), len(slave.b_pending))
 
 
-def held_bench_config(scanner, **kwargs):
+def held_bench_config(scanner):
     """Bench settings of the held frame: every pair of different sectors accepted, no LOR drop, a ring of 16."""
     return sc.Config(scanner=scanner, radial_bins=scanner.transaxial_count - 1, tof_bins=5, invalid_deltas=(),
-                     link_enable=(1 << scanner.links) - 1, ring_size=16, watchdog_limit=HELD_WATCHDOG_LIMIT,
-                     **kwargs)
+                     link_enable=(1 << scanner.links) - 1, ring_size=16, watchdog_limit=HELD_WATCHDOG_LIMIT)
 
 
 def held_frame_traffic(bench, rng, frame, extra_link, pairs=HELD_PAIRS):
