@@ -594,4 +594,3 @@ async def test_held_frame_across_time_steps_24(dut):
     # Keep two rings, so each histogram of 383 radial bins stays inside its own span
     bench = sc.Bench(env, held_bench_config(stimulus.Scanner(links=LINKS, rings=2)))
     await watchdog(held_frame_across_steps(env, bench, 97), 250000, "test_held_frame_across_time_steps_24")
-

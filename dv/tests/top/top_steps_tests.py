@@ -38,4 +38,3 @@ async def test_held_frame_across_time_steps_sparse(dut):
     env = Env(dut, seed=223)
     await watchdog(held_frame_across_steps(env, held_bench(env), 223, pairs=(30, 50)), 120000,
                    "test_held_frame_across_time_steps_sparse")
-
