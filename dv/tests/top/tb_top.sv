@@ -569,6 +569,10 @@ module tb_top #(
   // Tests set this variable through the simulator to hold off AW alone, and every other test leaves it low.
   logic lmode_aw_hold = 1'b0;
 
+  // Hold histogram addresses
+  // Tests set this variable through the simulator to hold AR and AW of the histogram master low.
+  logic hist_addr_hold = 1'b0;
+
   // Draw memory readies
   always_ff @(posedge clk) begin
     for (int i = 0; i < 6; i++) begin
@@ -576,9 +580,9 @@ module tb_top #(
     end
   end
 
-  assign m_axi_hist_awready = ready_draw[0] && !mem_stall;
+  assign m_axi_hist_awready = ready_draw[0] && !mem_stall && !hist_addr_hold;
   assign m_axi_hist_wready = ready_draw[1] && !mem_stall;
-  assign m_axi_hist_arready = ready_draw[2] && !mem_stall;
+  assign m_axi_hist_arready = ready_draw[2] && !mem_stall && !hist_addr_hold;
   assign m_axi_lmode_awready = ready_draw[3] && !mem_stall && !lmode_aw_hold;
   assign m_axi_lmode_wready = ready_draw[4] && !mem_stall;
   assign m_axi_lmode_arready = ready_draw[5] && !mem_stall;

@@ -1437,37 +1437,24 @@ HEARTBEAT_CYCLES = 37
 STEP_HOLD_CYCLES = 40
 RELEASE_READ_LATENCY = 20
 HELD_WATCHDOG_LIMIT = 100_000
-# A read taken while the memory is held is answered only at the release
-HELD_READ_LATENCY = 1 << 40
 
 
 class HistogramHold:
-    """Histogram memory that takes requests and gives no read data and no write response while held, so the
-    engines back up behind it."""
+    """Histogram memory that holds ARREADY and AWREADY low while held, so the engines back up behind it."""
 
     def __init__(self, env):
         self.env = env
         self.slave = env.hist
 
-    # Withhold the responses rather than the readies, because the bench drives the readies of both masters together
-    # and list mode must keep writing
     def hold(self):
-        self.slave.latency = HELD_READ_LATENCY
-        self.slave.hold_responses = True
+        self.env.dut.hist_addr_hold.value = 1
         self.env.log.info("histogram memory held from cycle %d", self.env.cycle)
 
     def release(self, latency=RELEASE_READ_LATENCY):
-        """Answer the reads taken during the hold latency cycles from now, each ID in its order, and the later
-        reads with the same latency."""
-        slave, cycle = self.slave, self.env.cycle
-        pending = sorted(slave.reads_pending, key=lambda entry: entry[0])
-        for n, entry in enumerate(pending):
-            entry[0] = cycle + latency + n
-            slave.last_ready[entry[1]] = entry[0]
-        slave.latency = latency
-        slave.hold_responses = False
-        self.env.log.info("histogram memory released at cycle %d with %d reads and %d write responses waiting",
-                          cycle, len(pending), len(slave.b_pending))
+        """Raise the address readies again and answer every read taken from now on latency cycles after it."""
+        self.slave.latency = latency
+        self.env.dut.hist_addr_hold.value = 0
+        self.env.log.info("histogram memory released at cycle %d", self.env.cycle)
 
 
 def held_bench_config(scanner):
