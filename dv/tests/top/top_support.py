@@ -1426,3 +1426,89 @@ async def quiet_across_steps(env, bench, seed, quiet, frame_cycles=3000):
     env.log.info("frame after the steps: %d singles merged, %d prompt pairs, %d mismatches in all",
                  stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(check.errors))
     check.finish()
+
+
+class ScheduledTimeBase(TimeBase):
+    """Scanner time base that holds still and steps forward in cycles given ahead, and runs at the rated speed in
+    every other cycle, so that the module clocks can be planned across the holds and steps."""
+
+    def __init__(self, env):
+        super().__init__()
+        self.doubled = env.timebase.doubled
+        self.env = env
+        self.holds = []
+        self.steps = {}
+
+    def hold(self, first, last):
+        """Hold the time base from cycle first through cycle last."""
+        self.holds.append((first, last))
+
+    def step(self, cycle, lsb):
+        """Step the time base forward by lsb in cycle, on top of its run in that cycle."""
+        self.steps[cycle] = self.steps.get(cycle, 0) + lsb
+
+    def held(self, cycle):
+        return any(first <= cycle <= last for first, last in self.holds)
+
+    def tick(self, clocks=1):
+        cycle = self.env.cycle
+        if not self.held(cycle):
+            self.doubled += TICKS_PER_CLOCK_X2 * clocks
+        self.doubled += 2 * self.steps.pop(cycle, 0)
+        if self.holds and self.holds[0][1] < cycle:
+            self.holds = [(first, last) for first, last in self.holds if last >= cycle]
+        return self.doubled >> 1
+
+    def at(self, cycle):
+        """Unbounded time base presented in a cycle from the current one on."""
+        now = self.env.cycle
+        held = sum(max(0, min(last, cycle) - max(first, now + 1) + 1) for first, last in self.holds)
+        stepped = sum(lsb for when, lsb in self.steps.items() if now < when <= cycle)
+        return (self.doubled + TICKS_PER_CLOCK_X2 * (cycle - now - held) + 2 * stepped) >> 1
+
+
+HOLD_KINDS = ("both", "hist", "lmode")
+
+
+class MemoryHold:
+    """Hold the memories behind bx_top for as long as a test likes.
+
+    Kind both holds every ready and response of both masters. Kind hist withholds the histogram read data and
+    write responses, so the MSHRs fill and the cache stops taking increments, and kind lmode holds the list-mode
+    write addresses and withholds its read data and write responses.
+    """
+
+    def __init__(self, env, kind):
+        assert kind in HOLD_KINDS, f"unknown memory hold {kind}"
+        self.env = env
+        self.kind = kind
+        self.busy = None
+        self.since = None
+
+    def start(self):
+        env = self.env
+        if self.kind == "both":
+            env.stall_memory(True)
+        else:
+            slave = env.hist if self.kind == "hist" else env.lmode
+            self.busy = slave.busy
+            slave.busy = 100
+            if self.kind == "lmode":
+                env.dut.lmode_aw_hold.value = 1
+        self.since = env.cycle
+        env.log.info("memory hold %s from cycle %d", self.kind, env.cycle)
+
+    def stop(self):
+        env = self.env
+        if self.since is None:
+            return
+        if self.kind == "both":
+            env.stall_memory(False)
+        else:
+            slave = env.hist if self.kind == "hist" else env.lmode
+            slave.busy = self.busy
+            if self.kind == "lmode":
+                env.dut.lmode_aw_hold.value = 0
+        env.log.info("memory hold %s released at cycle %d after %d cycles", self.kind, env.cycle,
+                     env.cycle - self.since)
+        self.since = None

@@ -1,0 +1,75 @@
+"""Constrained-random time base steps of bx_top at 4 links"""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+# the cocotb runner hands sys.path to the simulator as its PYTHONPATH
+for path in (ROOT / "dv" / "common", ROOT / "dv", HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import runner  # noqa: E402
+from top_parts import BUILD_NAME, check, marked, run_one  # noqa: E402
+
+MODULE = "top_stepsrandom_tests"
+HALF_RANGE = 1 << 47
+FULL_RANGE = 1 << 48
+
+# Known issues: seed -> the defect that makes it fail
+KNOWN_ISSUES = {}
+
+
+def seeds():
+    import top_stepsrandom_tests as steps_tests
+
+    return steps_tests.SEEDS
+
+
+def cocotb_name(seed):
+    return f"test_steps_seed_{seed}"
+
+
+@pytest.mark.parametrize("seed", marked(seeds(), KNOWN_ISSUES))
+def test_steps(seed):
+    name = cocotb_name(seed)
+    check(name, *run_one(name, MODULE, "steps", folder=runner.BUILD / BUILD_NAME / f"steps{seed}"))
+
+
+def test_step_draws():
+    """Every drawn step is forward, the steps of each frame or gap add up past 2^47, and past 2^48 in the wrap
+    seeds, and every frame is one the arm check accepts."""
+    import top_parts
+    import top_stepsrandom_tests as steps_tests
+
+    assert sorted(top_parts.cocotb_tests(MODULE)) == sorted(cocotb_name(seed) for seed in seeds()), \
+        "the cocotb tests differ from the seeds"
+    assert set(steps_tests.WRAP_SEEDS) <= set(seeds()), "a wrap seed is not run"
+    problems = []
+    for seed in seeds():
+        plan = steps_tests.draw(seed)
+        for line in steps_tests.describe(plan):
+            print(f"seed {seed}: {line}")
+        largest = 0
+        for index, episode in enumerate(plan.episodes):
+            what = f"seed {seed} episode {index}"
+            if not all(0 < step < HALF_RANGE for step in episode.steps):
+                problems.append(f"{what}: a step outside 1 to 2^47 - 1")
+            if not all(hold is None or 10 <= hold <= 200 for hold in episode.holds):
+                problems.append(f"{what}: a time base hold outside 10 to 200 cycles")
+            total = sum(episode.steps)
+            if episode.kind == "inside" and total > steps_tests.INSIDE_TOTAL_MAX:
+                problems.append(f"{what}: steps of 0x{total:x} LSB inside an open frame")
+            if episode.kind == "ahead" and total + (1 << 24) >= FULL_RANGE - (1 << 24):
+                problems.append(f"{what}: lead past the arm check's limit")
+            if episode.kind != "inside":
+                largest = max(largest, total)
+        if not any(episode.kind == "stop" for episode in plan.episodes):
+            problems.append(f"seed {seed}: no frame stops inside the steps")
+        bound = FULL_RANGE if seed in steps_tests.WRAP_SEEDS else HALF_RANGE
+        if largest <= bound:
+            problems.append(f"seed {seed}: largest total 0x{largest:x} LSB not past 0x{bound:x}")
+    assert not problems, "; ".join(problems)
