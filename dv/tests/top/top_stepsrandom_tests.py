@@ -108,11 +108,16 @@ def draw_episode(rand, kind, wrap):
                       single_rate=rand.choice((0.0, 1e6, 3e6)), run_single_rate=rand.choice((0.0, 0.3e6, 1e6)))
     if kind != "between" or rand.random() < 0.5:
         episode.memory = rand.choice(HOLD_KINDS + ("both",))
-        episode.hold_from_arm = kind != "between" and rand.random() < 0.7
-        episode.release_step = rand.randrange(len(steps) // 2, len(steps) + 1)
+        episode.hold_from_arm = kind != "between" and rand.random() < 0.8
+        episode.release_step = len(steps)
+        if rand.random() < 0.25:
+            episode.release_step = rand.randrange(len(steps) // 2, len(steps))
         episode.release_delay = rand.randint(0, 300)
-    if kind == "stop" and rand.random() < 0.2:
-        episode.memory = None
+    if kind == "stop":
+        # Fill the engines and lanes of most stop episodes, so that singles wait in the lanes through the steps
+        episode.pairs = rand.randint(40, 100)
+        if rand.random() < 0.2:
+            episode.memory = None
     episode.stop_fraction = rand.uniform(0.6, 1.3)
     return episode
 
@@ -125,7 +130,7 @@ def draw(seed):
 
     # Take a frame's stop inside the steps in every seed, and one other kind of step group
     others = ("inside", "ahead", "between")
-    kinds = ["stop", others[SEEDS.index(seed) % 3] if seed in SEEDS else rand.choice(others)]
+    kinds = ["stop", others[SEEDS.index(seed) % 3] if seed in SEEDS else rand.choice(others), "stop"]
     kinds.append(rand.choice(("stop", "between", "ahead", "inside")))
     rand.shuffle(kinds)
     plan.episodes = [draw_episode(rand, kind, wrap) for kind in kinds]
@@ -244,12 +249,14 @@ async def hold_memory(env, hold, start_cycle, stop_cycle):
     hold.stop()
 
 
-async def arm(bench, start, stop, watch):
+async def arm(bench, watch, lead, length):
+    """Arm the next frame with its start lead LSB ahead of the time base, lead counted from the first write."""
     env = bench.env
     await watch.rebase()
     bench.zero_histograms()
     bench.released_at_arm = await bench.released()
-    return await arm_frame(bench, start, stop)
+    start = env.timebase.now + lead
+    return await arm_frame(bench, start, start + length)
 
 
 async def run_episode(bench, rng, plan, episode, index, check, watch):
@@ -263,17 +270,16 @@ async def run_episode(bench, rng, plan, episode, index, check, watch):
 
     # Arm the frame, from which a hold of the memory can start
     if episode.kind != "between":
-        now = env.timebase.now
-        start = now + LEAD_LSB + int(120 * LSB_PER_CYCLE)
+        lead = LEAD_LSB + int(120 * LSB_PER_CYCLE)
+        length = frame_lsb
         if episode.kind == "ahead":
             runs = sum(max(run, cut) + (hold_cycles or 0) + cut for hold_cycles, run in
                        zip(episode.holds, episode.runs))
-            start += sum(episode.steps) + int(runs * LSB_PER_CYCLE)
-        stop = start + frame_lsb
+            lead += sum(episode.steps) + int(runs * LSB_PER_CYCLE)
         if episode.kind == "inside":
             runs = sum(max(run, cut) + cut for run in episode.runs)
-            stop += sum(episode.steps) + int(runs * LSB_PER_CYCLE)
-        frame = await arm(bench, start, stop, watch)
+            length += sum(episode.steps) + int(runs * LSB_PER_CYCLE)
+        frame = await arm(bench, watch, lead, length)
     if hold and episode.hold_from_arm:
         hold.start()
 
@@ -347,9 +353,8 @@ async def run_episode(bench, rng, plan, episode, index, check, watch):
 async def final_frame(bench, rng, plan, check, watch):
     """Arm a frame after every step with singles and pairs on every link."""
     env = bench.env
-    start = env.timebase.now + LEAD_LSB + int(120 * LSB_PER_CYCLE)
     frame_cycles = 2500
-    frame = await arm(bench, start, start + int(frame_cycles * LSB_PER_CYCLE), watch)
+    frame = await arm(bench, watch, LEAD_LSB + int(120 * LSB_PER_CYCLE), int(frame_cycles * LSB_PER_CYCLE))
     first = env.cycle + 2
     lead = int((frame.start - env.timebase.now) / LSB_PER_CYCLE)
     segment = Segment(env, plan.cut, first, [], [], [], lead=lead + frame_cycles, tail=400)
@@ -366,6 +371,9 @@ async def check_frame(bench, frame, watch, check, what, loss_allowed=False, ever
     """Compare the frame with the model exactly when the model can time every single, and otherwise check it by
     the timing-free rules. Return the singles the model merges."""
     env = bench.env
+
+    # Predict from every word sent up to the counter reads, which PACKETS is compared against
+    stage, links = await bench.read_counters()
     prediction = bench.predict(frame)
     if prediction.at_risk:
         env.log.info("%s: %d singles of timing-dependent fate, checked by the timing-free rules", what,
@@ -374,7 +382,6 @@ async def check_frame(bench, frame, watch, check, what, loss_allowed=False, ever
         records = invariants.frame_slice(bench.ring.records(), frame.number)
     else:
         sub = sc.Checker(env.log)
-        stage, links = await bench.read_counters()
         records = frame_records(bench, frame)
         lost = stage[IDX["LOST_PROMPT"]] + stage[IDX["LOST_DELAYED"]] + stage[IDX["LOST_OTHER"]]
         if lost:
