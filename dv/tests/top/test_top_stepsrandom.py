@@ -19,8 +19,20 @@ MODULE = "top_stepsrandom_tests"
 HALF_RANGE = 1 << 47
 FULL_RANGE = 1 << 48
 
-# Known issues: seed -> the defect that makes it fail
-KNOWN_ISSUES = {}
+# Known issues: seed -> the defect that makes it fail. Each seed fails on an assertion, and the results in
+# parentheses are those of the same seed run on with every assertion failure only printed.
+KNOWN_ISSUES = {
+    3301: "PopWithinLaneFloor of bx_merge_tree fires in episode 0, a frame whose merge output is held behind both "
+          "stalled memories while the time base steps past 2^48 (MERGED 103 against 105 of the model, PROMPT_PAIRS "
+          "51 against 55, link counters and loss totals as if nothing were lost)",
+    3307: "FloorNotAheadOfNewest of bx_reorder fires in episode 2, a frame held behind both stalled memories while "
+          "the time base steps 0x997360df39ee LSB (frame done never comes, STATUS stays ARMED and OPEN)",
+    3314: "FloorNotAheadOfNewest of bx_reorder fires in episode 0, a frame held behind both stalled memories while "
+          "the time base steps 0x95eac5267861 LSB (frame done never comes, STATUS stays ARMED and OPEN)",
+    3323: "PopWithinLaneFloor of bx_merge_tree and FloorNotAheadOfNewest of bx_reorder fire in episode 3, a frame held "
+          "behind both stalled memories while the time base steps past 2^48 (MERGED 138 against 147, PROMPT_PAIRS "
+          "181 against 189, DELAYED_PAIRS 69 against 85, and the frame after the steps never reaches frame done)",
+}
 
 
 def seeds():

@@ -12,11 +12,10 @@ import invariants
 import scenario as sc
 import top_random_tests as random_tests
 from env import Env, watchdog
-from model import lmode, regs, stats, stimulus, stream
-from model import link as lk
+from model import lmode, regs, stats, stimulus
 from model.timebase import TIME_MASK
 from top_support import (HOLD_KINDS, IDX, LINKS, LSB_PER_CYCLE, MemoryHold, ScheduledTimeBase, arm_frame,
-                         every_link_inside, frame_records, link_idle, wait_for_cycle)
+                         every_link_inside, frame_records, wait_for_cycle)
 
 HALF_RANGE = 1 << 47
 FULL_RANGE = 1 << 48
@@ -128,7 +127,7 @@ def draw(seed):
                 hist_latency=rand.choice((20, 60, 120)), ready_busy=rand.choice((0, 0, 10, 25)))
     wrap = seed in WRAP_SEEDS
 
-    # Take a frame's stop inside the steps in every seed, and one other kind of step group
+    # Draw two stop episodes in every seed, one other kind by seed, and one more of any kind
     others = ("inside", "ahead", "between")
     kinds = ["stop", others[SEEDS.index(seed) % 3] if seed in SEEDS else rand.choice(others), "stop"]
     kinds.append(rand.choice(("stop", "between", "ahead", "inside")))
