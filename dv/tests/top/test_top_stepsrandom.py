@@ -53,7 +53,8 @@ def test_steps(seed):
 
 def test_step_draws():
     """Every drawn step is forward, the steps of each frame or gap add up past 2^47, and past 2^48 in the wrap
-    seeds, and every frame is one the arm check accepts."""
+    seeds, every seed holds a frame's merge output behind the memories through 2^47 LSB of steps, and every frame
+    is one the arm check accepts."""
     import top_parts
     import top_stepsrandom_tests as steps_tests
 
@@ -79,8 +80,11 @@ def test_step_draws():
                 problems.append(f"{what}: lead past the arm check's limit")
             if episode.kind != "inside":
                 largest = max(largest, total)
-        if not any(episode.kind == "stop" for episode in plan.episodes):
-            problems.append(f"seed {seed}: no frame stops inside the steps")
+        held = [sum(episode.steps[:episode.release_step]) for episode in plan.episodes
+                if episode.kind == "stop" and episode.memory]
+        if not any(total >= HALF_RANGE for total in held):
+            problems.append(f"seed {seed}: no frame is held behind the memories while the time base steps 2^47 LSB "
+                            f"or more past its stop (held steps 0x{max(held, default=0):x} LSB)")
         bound = FULL_RANGE if seed in steps_tests.WRAP_SEEDS else HALF_RANGE
         if largest <= bound:
             problems.append(f"seed {seed}: largest total 0x{largest:x} LSB not past 0x{bound:x}")
