@@ -40,16 +40,16 @@ KNOWN_ISSUES = {
 }
 
 
-def cocotb_tests():
-    """The names of the cocotb tests in coinc_tests.py, in file order."""
-    tree = ast.parse((HERE / "coinc_tests.py").read_text())
+def cocotb_tests(module="coinc_tests"):
+    """The names of the cocotb tests in a test module, in file order."""
+    tree = ast.parse((HERE / f"{module}.py").read_text())
     return [node.name for node in tree.body if isinstance(node, ast.AsyncFunctionDef)
             and any("cocotb.test" in ast.unparse(decorator) for decorator in node.decorator_list)]
 
 
 def test_coinc():
     """Every test at the default window depth of 32, the known issues left to their own runs."""
-    unknown = set(KNOWN_ISSUES) - set(cocotb_tests())
+    unknown = set(KNOWN_ISSUES) - set(cocotb_tests()) - set(cocotb_tests("steps_tests"))
     assert not unknown, f"known issues of no test {sorted(unknown)}"
     run("coinc/depth32", "tb_coinc", SOURCES, "coinc_tests", HERE,
         parameters={"WINDOW_DEPTH": 32}, testcase=[name for name in cocotb_tests() if name not in KNOWN_ISSUES])
@@ -57,7 +57,7 @@ def test_coinc():
 
 @pytest.mark.parametrize("testcase", [
     pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
-    for name in sorted(KNOWN_ISSUES)])
+    for name in sorted(set(KNOWN_ISSUES) & set(cocotb_tests()))])
 def test_coinc_known_issue(testcase):
     """A known issue at the default window depth, in its own results folder."""
     folder = BUILD / "coinc" / f"depth32-{testcase}"
@@ -71,3 +71,15 @@ def test_coinc_small_depth(depth):
     """A window depth that is not a power of two."""
     run(f"coinc/depth{depth}", "tb_coinc", SOURCES, "coinc_tests", HERE,
         parameters={"WINDOW_DEPTH": depth}, testcase=SMALL_DEPTH_TESTS)
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name])) if name in KNOWN_ISSUES
+    else name for name in cocotb_tests("steps_tests")])
+@pytest.mark.parametrize("depth", [32, 4])
+def test_coinc_steps(depth, testcase):
+    """Floor steps with the output held, at the default and the smallest window depth, each in its own folder."""
+    folder = BUILD / "coinc" / f"depth{depth}-{testcase}"
+    folder.mkdir(parents=True, exist_ok=True)
+    run(f"coinc/depth{depth}", "tb_coinc", SOURCES, "steps_tests", HERE,
+        parameters={"WINDOW_DEPTH": depth}, testcase=[testcase], test_dir=folder)
