@@ -92,3 +92,15 @@ def test_delay_small_window():
     """A window depth of 5, which is not a power of two and overflows often."""
     run("delay/depth5", "tb_delay", SOURCES, "delay_tests", HERE,
         parameters={"WINDOW_DEPTH": 5, "DELAY_DEPTH": 1024}, testcase=SMALL_WINDOW_TESTS)
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
+    for n in ["test_steps_take_all", "test_steps_discard", "test_steps_highest", "test_steps_overflow"]])
+@pytest.mark.parametrize("depth", [32, 4])
+def test_delay_steps(depth, testcase):
+    """Floor steps with the output held, at the default and the smallest window depth, each in its own folder."""
+    folder = BUILD / "delay" / f"depth{depth}-{testcase}"
+    folder.mkdir(parents=True, exist_ok=True)
+    run(f"delay/depth{depth}", "tb_delay", SOURCES, "steps_tests", HERE,
+        parameters={"WINDOW_DEPTH": depth, "DELAY_DEPTH": 1024}, testcase=[testcase], test_dir=folder)
