@@ -6,6 +6,7 @@ from bisect import bisect_left
 import cocotb
 
 from coinc_bench import STIMULUS, Bench
+from coinc_model import reference
 from coinc_model import (HALF_RANGE, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS, POLICY_DISCARD,
                          POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, FrameLine)
 
@@ -135,6 +136,12 @@ def check_markers(outputs, frames, opener_position, offset=0, strict=True):
     return restart
 
 
+def log_pairs(bench, expected):
+    """Log the pairs and counters seen against the model's pair count."""
+    seen = sum(1 for output in bench.outputs if output["kind"] == ITEM_SINGLE)
+    bench.log.info("%d pairs seen, %d expected, counters %s", seen, expected, bench.counters())
+
+
 def random_table(rng):
     return [sum(1 << b for b in range(MAX_LINKS) if rng.random() < 0.8) for _ in range(MAX_LINKS)]
 
@@ -189,6 +196,8 @@ async def floor_steps(dut, seed, policy, frames=2, overflow=0.0, energies=None, 
     def opener(singles, output):
         return singles.get(output["first"])
 
+    expected, _ = reference(items, bench.window, bench.policy, bench.table, bench.depth)
+    log_pairs(bench, sum(1 for event in expected if event[0] == "pair"))
     restart = check_markers(bench.outputs, bodies, opener, strict=False)
     counts = bench.check(items, restart=restart)
     check_markers(bench.outputs, bodies, opener)

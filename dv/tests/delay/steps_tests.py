@@ -49,6 +49,8 @@ async def floor_steps(dut, seed, policy, frames=2, overflow=0.0, energies=None, 
         copy = output["first"]
         return singles.get(Single((copy.time - delay) & TIME_MASK, copy.link, copy.crystal, copy.energy))
 
+    expected, _ = bench.expected(items)
+    coinc_steps.log_pairs(bench, sum(1 for event in expected if event[0] == "pair"))
     restart = coinc_steps.check_markers(bench.outputs, bodies, opener, offset=delay, strict=False)
     counts = bench.check(items, restart=restart)
     coinc_steps.check_markers(bench.outputs, bodies, opener, offset=delay)

@@ -6,7 +6,7 @@ from pathlib import Path
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
-from runner import ROOT, run  # noqa: E402
+from runner import BUILD, ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [
@@ -56,3 +56,16 @@ def test_lor(testcase):
 @pytest.mark.parametrize("testcase", LARGE_TESTS)
 def test_lor_large_map(testcase):
     run_case("l4_c8192", testcase)
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
+    for n in ["test_steps_seed_1", "test_steps_seed_2", "test_steps_seed_3"]])
+def test_lor_steps(testcase):
+    """Floor steps with the record output held, each in its own results folder."""
+    links, crystals = BUILDS["l24_c256"]
+    folder = BUILD / "lor" / f"l24_c256-{testcase}"
+    folder.mkdir(parents=True, exist_ok=True)
+    run(build_name="lor/l24_c256", toplevel="tb_lor", sources=SOURCES, test_module="steps_tests", module_dir=HERE,
+        parameters={"LINKS": links, "CRYSTALS": crystals}, testcase=[testcase], test_dir=folder,
+        extra_env={"LOR_LINKS": str(links), "LOR_CRYSTALS": str(crystals)})
