@@ -32,10 +32,11 @@ KNOWN_ISSUES = {
     "test_floor_through_record_stall": "the merged floor reads as earlier than the last record marker once it has "
                                        "moved 2^47 LSB or more past it with the record output held, so no marker "
                                        "carries it",
-    "test_steps_seed_1": "a pair waiting at one input while the other input's floor moves 2^47 LSB or more past it "
-                         "with the record output held never leaves, so the inputs stop and the watchdog ends the run",
-    "test_steps_seed_2": "the merge stops after a step of 2^47 LSB or more past a waiting pair, as in test_steps_seed_1",
-    "test_steps_seed_3": "the merge stops after a step of 2^47 LSB or more past a waiting pair, as in test_steps_seed_1",
+    "test_steps_seed_1": "after one input's floor moves 2^47 LSB or more past a pair waiting at the other input with "
+                         "the record output held, the merge stops taking one input and the watchdog ends the run",
+    "test_steps_seed_2": "the merge stops taking the delayed input after a step past a waiting pair, as in "
+                         "test_steps_seed_1",
+    "test_steps_seed_3": "the merge stops taking one input after a step past a waiting pair, as in test_steps_seed_1",
 }
 
 # Builds: 24 links of 256 crystals, and the smallest link count with the largest crystal map
