@@ -6,9 +6,8 @@ from bisect import bisect_left
 import cocotb
 
 from coinc_bench import STIMULUS, Bench
-from coinc_model import reference
 from coinc_model import (HALF_RANGE, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, MAX_LINKS, POLICY_DISCARD,
-                         POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, FrameLine)
+                         POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, FrameLine, reference)
 
 SMALLEST_STEP = 1 << 40
 LARGEST_STEP = HALF_RANGE - 4096
@@ -57,9 +56,10 @@ def stepped_frame(stimulus, rng, start, depth, window, tail, blocks=3, overflow=
             if rng.random() < 0.6:
                 items.append(marker_item(time))
             else:
-                group = burst(stimulus, rng, time, rng.randint(1, min(3, depth - 1)), rng.randrange(window + 1), energies)
+                size = rng.randint(1, min(3, depth - 1))
+                group = burst(stimulus, rng, time, size, rng.randrange(window + 1), energies)
                 items += group
-                time = max(item.single.time for item in group)
+                time = group[-1].single.time
         spans.append((first, len(items) - 1))
     items.append(marker_item(time + tail))
     return items, stimulus.frame_item(ITEM_CLOSE, time + tail + 100), spans, time + tail

@@ -4,7 +4,8 @@ from bisect import bisect_left
 
 import cocotb
 
-from lor_model import DELAYED, KIND_CLOSE, KIND_MARKER, KIND_OPEN, KIND_SINGLE, PROMPT, TIME_MOD, Item, Single, bin_pair
+from lor_model import (DELAYED, KIND_CLOSE, KIND_MARKER, KIND_OPEN, KIND_SINGLE, PROMPT, TIME_MOD, Item, Single,
+                       bin_pair)
 from lor_tests import CRYSTALS, LINKS, loaded_bench
 
 HALF_RANGE = TIME_MOD >> 1
