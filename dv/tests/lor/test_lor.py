@@ -29,13 +29,7 @@ TESTS = ["test_tables", "test_random_geometry", "test_tof_edges", "test_interlea
          "test_steps_with_record_stalls"]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_steps_seed_1": "after one input's floor moves 2^47 LSB or more past a pair waiting at the other input with "
-                         "the record output held, the merge stops taking one input and the watchdog ends the run",
-    "test_steps_seed_2": "the merge stops taking the delayed input after a step past a waiting pair, as in "
-                         "test_steps_seed_1",
-    "test_steps_seed_3": "the merge stops taking one input after a step past a waiting pair, as in test_steps_seed_1",
-}
+KNOWN_ISSUES = {}
 
 # Builds: 24 links of 256 crystals, and the smallest link count with the largest crystal map
 BUILDS = {"l24_c256": (24, 256), "l4_c8192": (4, 8192)}
