@@ -82,6 +82,22 @@ module bx_coinc #(
   logic issue;
   logic issue_ready;
 
+  // Runs of openers
+  logic [COUNT_WIDTH-1:0] run_count_q;
+  bx_time_t run_close_q;
+  logic run_passed;
+  logic [COUNT_WIDTH-1:0] run_left;
+  logic run_close;
+  logic [DEPTH-1:0][COUNT_WIDTH-1:0] closed_sizes_q;
+  logic [INDEX_WIDTH-1:0] closed_read_q;
+  logic [INDEX_WIDTH-1:0] closed_write_q;
+  logic [COUNT_WIDTH-1:0] closed_runs_q;
+  logic [COUNT_WIDTH-1:0] closed_front;
+  logic closed_front_last;
+  logic head_run_closed;
+  logic issue_closed_run;
+  logic [COUNT_WIDTH-1:0] request_limit;
+
   // Output tail
   logic retire;
   logic in_frame;
@@ -172,8 +188,61 @@ module bx_coinc #(
     end else begin
       close_head_q <= floor_effective_valid && (pending_q >= COUNT_WIDTH'(1)) && head_beyond;
       close_next_q <= floor_effective_valid && (pending_q >= COUNT_WIDTH'(2)) && next_beyond;
-      overflow_q   <= all_pending_full && staged_single && !head_beyond;
+      overflow_q   <= all_pending_full && staged_single && !head_beyond && !run_passed && !head_run_closed;
       close_tag_q  <= decide_q;
+    end
+  end
+
+  // Close the open run once the floor passes its newest window
+  // Each opener of the open run was taken within W of the one before, so the floor compares on
+  // them span less than 2^47 LSB. Markers can move the floor any distance while the output holds
+  // closed openers back, so those are kept closed by their run, never compared again.
+  assign run_passed = floor_effective_valid && (run_count_q != '0) &&
+      time_before(run_close_q, floor_effective);
+  assign run_left = run_count_q - COUNT_WIDTH'(issue && !head_run_closed);
+  assign run_close = run_passed && (run_left != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_count_q <= '0;
+      run_close_q <= '0;
+    end else begin
+      run_count_q <= (run_passed ? '0 : run_left) + COUNT_WIDTH'(push);
+      if (push) begin
+        run_close_q <= staged_item.single.timestamp + TIME_W'(window_q);
+      end
+    end
+  end
+
+  // Queue the sizes of closed runs still pending
+  assign closed_front = closed_sizes_q[closed_read_q];
+  assign closed_front_last = (closed_front == COUNT_WIDTH'(1));
+  assign head_run_closed = (closed_runs_q != '0);
+  assign issue_closed_run = issue && head_run_closed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_read_q  <= '0;
+      closed_write_q <= '0;
+      closed_runs_q  <= '0;
+    end else begin
+      if (run_close) begin
+        closed_write_q <= next_index(closed_write_q);
+      end
+      if (issue_closed_run && closed_front_last) begin
+        closed_read_q <= next_index(closed_read_q);
+      end
+      closed_runs_q <= closed_runs_q + COUNT_WIDTH'(run_close) -
+          COUNT_WIDTH'(issue_closed_run && closed_front_last);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_close) begin
+      closed_sizes_q[closed_write_q] <= run_left;
+    end
+    if (issue_closed_run && !closed_front_last) begin
+      closed_sizes_q[closed_read_q] <= closed_front - 1'b1;
     end
   end
 
@@ -181,7 +250,7 @@ module bx_coinc #(
   // An overflow needs a full buffer of pending openers and the next single in_frame the
   // oldest window, so the oldest opener has at least DEPTH partners.
   assign head_fresh = (close_tag_q == decide_q);
-  assign head_closed = head_fresh ? close_head_q : close_next_q;
+  assign head_closed = head_run_closed || (head_fresh ? close_head_q : close_next_q);
   assign head_overflow = head_fresh && overflow_q && all_pending_full && staged_single;
   assign flush = staged_frame;
   assign issue = (pending_q != '0) && (head_closed || head_overflow || flush) && issue_ready;
@@ -198,6 +267,9 @@ module bx_coinc #(
     end
   end
 
+  // Compare a closed opener with the rest of its run only
+  assign request_limit = head_run_closed ? closed_front : pending_q;
+
   // Free the opener slot once its last pair has left
   assign pop = retire;
 
@@ -210,7 +282,8 @@ module bx_coinc #(
       .CFG          (CFG),
       .PAIR_CLASS   (CLASS_PROMPT),
       .SETTLE_CYCLES(0),
-      .COUNTERS     (5)
+      .COUNTERS     (5),
+      .MARKER_CHECK (1'b0)
   ) u_tail (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -223,7 +296,7 @@ module bx_coinc #(
       .req_opener_i   (entries[decide_q]),
       .req_base_i     (decide_q),
       .req_first_i    (COUNT_WIDTH'(1)),
-      .req_limit_i    (pending_q),
+      .req_limit_i    (request_limit),
       .req_overflow_i (head_overflow && !head_closed),
       .retire_o       (retire),
       .entries_i      (entries),
@@ -242,6 +315,16 @@ module bx_coinc #(
   );
 
 `ifndef SYNTHESIS
+  // Position of a closed run counted from the oldest
+  function automatic logic [INDEX_WIDTH-1:0] logical_run(logic [INDEX_WIDTH-1:0] slot);
+    logic [INDEX_WIDTH:0] offset;
+    offset = {1'b0, slot} - {1'b0, closed_read_q};
+    if (offset[INDEX_WIDTH]) begin
+      offset = offset + (INDEX_WIDTH + 1)'(DEPTH);
+    end
+    return offset[INDEX_WIDTH-1:0];
+  endfunction
+
   // Keep the singles taken and not yet decided, oldest first
   bx_single_t undecided[$];
   int unsigned window_held_q;
@@ -264,6 +347,49 @@ module bx_coinc #(
     end
   end
 
+  // Place the floors of a frame on an unbounded line
+  // The output floor jumps 2^47 LSB or more in one cycle when an opener held through a long output
+  // stall leaves, so the marker order is checked on the line and the tail's own check is off.
+  function automatic longint line_step(bx_time_t later, bx_time_t earlier);
+    bx_time_t difference;
+    difference = later - earlier;
+    return longint'(signed'(difference));
+  endfunction
+
+  longint input_line_q;
+  longint input_line;
+  longint entry_line_q[DEPTH];
+  longint output_line;
+  longint marker_line_q;
+  logic   marker_line_valid_q;
+
+  assign input_line = floor_known_q ? input_line_q + line_step(staged_item.single.timestamp, floor_q) : 0;
+  assign output_line = empty ? input_line_q : entry_line_q[head];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_line_q <= 0;
+      marker_line_q <= 0;
+      marker_line_valid_q <= 1'b0;
+    end else begin
+      if (push || staged_marker) begin
+        input_line_q <= input_line;
+      end
+      if (push) begin
+        entry_line_q[tail] <= input_line;
+      end
+      if (frame_write) begin
+        marker_line_valid_q <= 1'b0;
+      end else if (u_tail.marker_write) begin
+        marker_line_valid_q <= 1'b1;
+        marker_line_q <= output_line;
+      end
+    end
+  end
+
+  MarkerFloorRises :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_tail.marker_write && marker_line_valid_q |-> output_line >= marker_line_q);
   InputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && !in_ready_o |=> in_valid_i && $stable(
@@ -278,6 +404,22 @@ module bx_coinc #(
   SingleOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       staged_single && !staged_take |-> window_held_q == DEPTH);
+  // Count the pending openers of every run
+  int unsigned run_total;
+
+  always_comb begin
+    run_total = 32'(run_count_q);
+    for (int unsigned run = 0; run < DEPTH; run++) begin
+      if (32'(logical_run(INDEX_WIDTH'(run))) < 32'(closed_runs_q)) begin
+        run_total += 32'(closed_sizes_q[run]);
+      end
+    end
+  end
+
+  RunsCoverPending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_total == 32'(pending_q));
+  ClosedRunsNotEmpty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_run_closed |-> closed_front != '0);
   DecidePointerInside :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == used |-> decide_q == head);
   TailFollowsDecide :

@@ -5,6 +5,7 @@ module bx_engine_tail #(
     parameter bx_pkg::bx_class_e PAIR_CLASS = bx_pkg::CLASS_PROMPT,
     parameter int unsigned SETTLE_CYCLES = 0,
     parameter int unsigned COUNTERS = 6,
+    parameter bit MARKER_CHECK = 1'b1,
     localparam int unsigned DEPTH = CFG.window_depth,
     localparam int unsigned INDEX_WIDTH = bx_pkg::window_bits(CFG),
     localparam int unsigned COUNT_WIDTH = $clog2(CFG.window_depth + 1)
@@ -369,7 +370,7 @@ module bx_engine_tail #(
   ));
   MarkerFloorRises :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      marker_write && marker_sent_q && check_marker_recent |-> !time_before(
+      MARKER_CHECK && marker_write && marker_sent_q && check_marker_recent |-> !time_before(
       floor_i, marker_floor_q
   ));
   FloorRestartsAtOpen :
