@@ -188,15 +188,16 @@ module bx_coinc #(
     end else begin
       close_head_q <= floor_effective_valid && (pending_q >= COUNT_WIDTH'(1)) && head_beyond;
       close_next_q <= floor_effective_valid && (pending_q >= COUNT_WIDTH'(2)) && next_beyond;
-      overflow_q   <= all_pending_full && staged_single && !head_beyond && !run_passed && !head_run_closed;
+      overflow_q   <= all_pending_full && staged_single && !head_beyond && !run_passed &&
+          !head_run_closed;
       close_tag_q  <= decide_q;
     end
   end
 
   // Close the open run once the floor passes its newest window
-  // Each opener of the open run was taken within W of the one before, so the floor compares on
-  // them span less than 2^47 LSB. Markers can move the floor any distance while the output holds
-  // closed openers back, so those are kept closed by their run, never compared again.
+  // Each opener of the open run was taken within W of the one before, so the floor compares on it
+  // stay far below 2^47 LSB. Markers can move the floor any distance past a closed run while the
+  // output holds it back, so a closed opener is never compared with the floor again.
   assign run_passed = floor_effective_valid && (run_count_q != '0) &&
       time_before(run_close_q, floor_effective);
   assign run_left = run_count_q - COUNT_WIDTH'(issue && !head_run_closed);
@@ -268,6 +269,7 @@ module bx_coinc #(
   end
 
   // Compare a closed opener with the rest of its run only
+  // Singles taken after the run closed can lie any distance past its windows and read as inside.
   assign request_limit = head_run_closed ? closed_front : pending_q;
 
   // Free the opener slot once its last pair has left
@@ -349,7 +351,7 @@ module bx_coinc #(
 
   // Place the floors of a frame on an unbounded line
   // The output floor jumps 2^47 LSB or more in one cycle when an opener held through a long output
-  // stall leaves, so the marker order is checked on the line and the tail's own check is off.
+  // stall leaves, so the marker order is checked here on the line instead of in the tail.
   function automatic longint line_step(bx_time_t later, bx_time_t earlier);
     bx_time_t difference;
     difference = later - earlier;
@@ -390,6 +392,7 @@ module bx_coinc #(
   MarkerFloorRises :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_tail.marker_write && marker_line_valid_q |-> output_line >= marker_line_q);
+
   InputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && !in_ready_o |=> in_valid_i && $stable(
@@ -404,6 +407,7 @@ module bx_coinc #(
   SingleOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       staged_single && !staged_take |-> window_held_q == DEPTH);
+
   // Count the pending openers of every run
   int unsigned run_total;
 

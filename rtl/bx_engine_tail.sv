@@ -315,40 +315,51 @@ module bx_engine_tail #(
     end
   end
 
-  // Track the floor movement since the last marker was written
-  // The marker check skips the last marker once the floor has moved 2^46 LSB past it, because pairs or a held output
-  // can keep markers back while the floor moves 2^47 LSB or more, and the next marker then reads as earlier.
-  localparam bx_time_t CHECK_AGE_LIMIT = bx_time_t'(1) << (TIME_W - 2);
+  // Check the marker order in serial order
+  // An engine whose output floor can jump 2^47 LSB or more in one cycle clears MARKER_CHECK and
+  // checks the order on its own unbounded line.
+  if (MARKER_CHECK) begin : g_marker_check
+    // Track the floor movement since the last marker was written
+    // The marker check skips the last marker once the floor has moved 2^46 LSB past it, because pairs or a held output
+    // can keep markers back while the floor moves 2^47 LSB or more, and the next marker then reads as earlier.
+    localparam bx_time_t CHECK_AGE_LIMIT = bx_time_t'(1) << (TIME_W - 2);
 
-  logic     check_floor_valid_q;
-  bx_time_t check_floor_before_q;
-  bx_time_t check_floor_step;
-  bx_time_t check_marker_age_q;
-  bx_time_t check_marker_age;
-  logic     check_marker_recent;
+    logic     check_floor_valid_q;
+    bx_time_t check_floor_before_q;
+    bx_time_t check_floor_step;
+    bx_time_t check_marker_age_q;
+    bx_time_t check_marker_age;
+    logic     check_marker_recent;
 
-  // Add a forward step and saturate at the limit
-  function automatic bx_time_t check_grown(bx_time_t age, bx_time_t step);
-    if (step[TIME_W-1] || (age >= CHECK_AGE_LIMIT)) begin
-      return age;
+    // Add a forward step and saturate at the limit
+    function automatic bx_time_t check_grown(bx_time_t age, bx_time_t step);
+      if (step[TIME_W-1] || (age >= CHECK_AGE_LIMIT)) begin
+        return age;
+      end
+      return (age + step >= CHECK_AGE_LIMIT) ? CHECK_AGE_LIMIT : age + step;
+    endfunction
+
+    assign check_floor_step = (check_floor_valid_q && floor_valid_i) ? floor_i - check_floor_before_q : '0;
+    assign check_marker_age = check_grown(check_marker_age_q, check_floor_step);
+    assign check_marker_recent = check_marker_age < CHECK_AGE_LIMIT;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        check_floor_valid_q  <= 1'b0;
+        check_floor_before_q <= '0;
+        check_marker_age_q   <= '0;
+      end else begin
+        check_floor_valid_q  <= floor_valid_i;
+        check_floor_before_q <= floor_i;
+        check_marker_age_q   <= marker_write ? '0 : check_marker_age;
+      end
     end
-    return (age + step >= CHECK_AGE_LIMIT) ? CHECK_AGE_LIMIT : age + step;
-  endfunction
 
-  assign check_floor_step = (check_floor_valid_q && floor_valid_i) ? floor_i - check_floor_before_q : '0;
-  assign check_marker_age = check_grown(check_marker_age_q, check_floor_step);
-  assign check_marker_recent = check_marker_age < CHECK_AGE_LIMIT;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_floor_valid_q  <= 1'b0;
-      check_floor_before_q <= '0;
-      check_marker_age_q   <= '0;
-    end else begin
-      check_floor_valid_q  <= floor_valid_i;
-      check_floor_before_q <= floor_i;
-      check_marker_age_q   <= marker_write ? '0 : check_marker_age;
-    end
+    MarkerFloorRises :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        marker_write && marker_sent_q && check_marker_recent |-> !time_before(
+        floor_i, marker_floor_q
+    ));
   end
 
   OutputHeld :
@@ -367,11 +378,6 @@ module bx_engine_tail #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pair_valid |-> floor_valid_i && !time_before(
       pair_item.event_time, floor_i
-  ));
-  MarkerFloorRises :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      MARKER_CHECK && marker_write && marker_sent_q && check_marker_recent |-> !time_before(
-      floor_i, marker_floor_q
   ));
   FloorRestartsAtOpen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

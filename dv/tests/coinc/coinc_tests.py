@@ -716,3 +716,67 @@ async def test_group_open_through_output_stall(dut):
     counts = bench.check(items, restart=jumps)
     assert counts["MULTIPLES"] > 0 and counts["OVERFLOWS"] == 0, f"weak stimulus: {counts}"
     dut._log.info("%d pairs in %d groups, as the model gives", counts["PAIRS"], counts["GROUPS"])
+
+
+@cocotb.test()
+async def test_floor_step_just_under_half_range(dut):
+    """One marker steps the floor 2^47 - 1 LSB while an opener's window edge is the floor, so the floor lies
+    2^47 + W - 1 LSB past the opener. The opener is closed alone, and the pairs after it follow the model."""
+    window = 500
+    bench, rng, a, b = await take_all_pair(dut, 191, window)
+    opener = make_single(rng, 20_000, link=7)
+    edge = opener.time + window
+    step = edge + HALF_RANGE - 1
+    items = [frame_item(ITEM_OPEN, 9000), single_item(a), single_item(b), single_item(opener),
+             marker_item(edge), marker_item(step)]
+
+    # Pair singles past the step, more of them than the buffer holds
+    time = step
+    for n in range(bench.depth + 8):
+        time += 2000
+        items += [single_item(make_single(rng, time, link=n % 12)),
+                  single_item(make_single(rng, time + 200, link=12 + n % 12))]
+    items.append(frame_item(ITEM_CLOSE, time + 2000))
+    dut._log.info("floor at %#x, %#x LSB past the opener at %#x", step & TIME_MASK, step - opener.time, opener.time)
+    await bench.run(items)
+    counts = bench.check(items)
+    assert counts["PAIRS"] == bench.depth + 9 and counts["OVERFLOWS"] == 0, f"counts {counts}"
+    dut._log.info("%d pairs and no overflow, as the model gives", counts["PAIRS"])
+
+
+@cocotb.test()
+async def test_closed_openers_skip_later_singles(dut):
+    """Ten singles within one window are closed by a marker while the output is held, and markers then step the
+    floor 2^48 + 50 LSB past the first of them. Two singles taken before the output is released carry times
+    inside the old windows modulo 2^48, and are no partners of the old openers."""
+    window = 500
+    bench, rng, a, b = await take_all_pair(dut, 201, window)
+    group = [single_item(make_single(rng, 20_000 + 40 * n, link=5 + n)) for n in range(10)]
+    first = [frame_item(ITEM_OPEN, 9000), single_item(a), single_item(b)] + group
+    await bench.run(first)
+
+    # Hold the output while seven markers step the floor 2^48 + 50 LSB past the first opener
+    start = group[0].single.time
+    steps = [STALL_STEP] * 6 + [(1 << 48) + 50 - 6 * STALL_STEP]
+    stalled = []
+    position = start
+    for step in steps:
+        position += step
+        stalled.append(marker_item(position))
+    late = [make_single(rng, position + 100, link=20), make_single(rng, position + 250, link=21)]
+    stalled += [single_item(single) for single in late]
+    held_from = len(bench.outputs)
+    taken = await bench.run(stalled, stop_after=80, ready_pattern=lambda cycle: False)
+    assert taken == len(stalled), f"{taken} of {len(stalled)} items taken with the output held"
+    assert len(bench.outputs) == held_from, "an item left while the output was held"
+    dut._log.info("singles at %#x and %#x taken beside openers from %#x", late[0].time, late[1].time, start)
+
+    # Release the output and end the frame
+    rest = [marker_item(late[1].time + window + 1), frame_item(ITEM_CLOSE, late[1].time + 2000)]
+    await bench.run(rest)
+    items = first + stalled + rest
+    counts = bench.check(items)
+    pairs = [(o["first"], o["second"]) for o in bench.outputs if o["kind"] == ITEM_SINGLE]
+    assert (late[0], late[1]) in pairs, "the late singles were not paired"
+    assert counts["MULTIPLES"] == 8 and counts["OVERFLOWS"] == 0, f"counts {counts}"
+    dut._log.info("%d pairs in %d groups, as the model gives", counts["PAIRS"], counts["GROUPS"])
