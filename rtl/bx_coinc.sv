@@ -434,6 +434,10 @@ module bx_coinc #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) full && staged_single);
   CoverWindowOverflow :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue && head_overflow && !head_closed);
+  CoverClosedRunCut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue && head_run_closed && (closed_front < pending_q));
+  CoverClosedRunsQueued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) closed_runs_q >= COUNT_WIDTH'(2));
   CoverFrameFlush :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue && flush);
   CoverResetMidTraffic :

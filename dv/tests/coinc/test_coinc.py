@@ -30,14 +30,11 @@ SMALL_DEPTH_TESTS = [
     "test_backpressure_stall",
     "test_window_edge",
     "test_marker_on_window_edge",
+    "test_floor_step_just_under_half_range",
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_group_open_through_output_stall": "an opener whose window the floor passed while the output was held "
-                                            "reads as open again once the floor is 2^47 LSB or more past it, so "
-                                            "its group takes later singles and overflows",
-}
+KNOWN_ISSUES = {}
 
 
 def cocotb_tests():
