@@ -30,13 +30,11 @@ SMALL_DEPTH_TESTS = [
     "test_backpressure_stall",
     "test_window_edge",
     "test_marker_on_window_edge",
+    "test_floor_step_just_under_half_range",
 ]
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
-    "test_group_open_through_output_stall": "an opener whose window the floor passed while the output was held "
-                                            "reads as open again once the floor is 2^47 LSB or more past it, so "
-                                            "its group takes later singles and overflows",
     "test_steps_take_all": "MarkerFloorRises (bx_engine_tail.sv) fires once the floor has moved 2^47 LSB or more "
                            "past the last marker with the output held. With assertions off, groups open across the "
                            "steps lose pairs (7,967 pairs against 8,140 at depth 32, 121 against 122 at depth 4)",
