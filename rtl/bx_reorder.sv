@@ -28,12 +28,28 @@ module bx_reorder #(
   localparam int unsigned COUNTER_OVERFLOW = 1;
   localparam int unsigned COUNTER_RELEASED = 2;
   localparam bx_time_t FLOOR_AHEAD = {1'b0, {(TIME_W - 1) {1'b1}}};
+  localparam bx_time_t FLOOR_STEP = bx_time_t'(1) << (TIME_W - 2);
+  localparam logic [TIME_W:0] LAG_LIMIT = (TIME_W + 1)'(3) << (TIME_W - 2);
 
   // Modular order with the equality test beside the subtract
   function automatic logic precedes(bx_time_t a, bx_time_t b);
     bx_time_t diff;
     diff = b - a;
     return !diff[TIME_W-1] && (a != b);
+  endfunction
+
+  // Order of a held time a against a later time b that it never leads by HORIZON or more
+  function automatic logic behind(bx_time_t a, bx_time_t b);
+    bx_time_t diff;
+    diff = b - a;
+    return (diff != '0) && !(&diff[TIME_W-1:20]);
+  endfunction
+
+  // Order of an arriving time a that does not lead T against a held time b
+  function automatic logic below(bx_time_t a, bx_time_t b);
+    bx_time_t diff;
+    diff = b - a;
+    return (diff != '0) && (diff[TIME_W-1:TIME_W-3] == '0);
   endfunction
 
   // Lane enable and time loading
@@ -50,6 +66,9 @@ module bx_reorder #(
   logic                                   stage_single;
   logic                                   stage_beat;
   logic                                   stage_active;
+  logic                                   stage_leads;
+  logic                                   stage_due;
+  logic                                   lag_full;
   logic                                   stage_blocked;
   logic                                   stage_advance;
   logic                                   late;
@@ -64,6 +83,7 @@ module bx_reorder #(
   bx_single_t      [           DEPTH-1:0] shift_down;
   logic                                   full;
   logic                                   release_due;
+  logic                                   release_close;
   logic                                   pop;
   bx_single_t                             popped;
 
@@ -74,6 +94,11 @@ module bx_reorder #(
   logic                                   below_threshold;
   logic                                   transit_single;
   bx_time_t                               floor_q;
+  bx_time_t                               newest_lag;
+  logic        [                  TIME_W:0] lag_next;
+  logic                                   floor_behind;
+  logic                                   floor_far;
+  bx_time_t                               floor_next;
   bx_time_t                               sent_q;
   logic                                   sent_valid_q;
   logic                                   transit_next;
@@ -103,14 +128,29 @@ module bx_reorder #(
   assign full = used_q[DEPTH-1];
   assign out_free = !out_valid_q || out_ready_i;
 
+  // Distances of the floor behind T and its threshold
+  // Every held time lies between the floor and T, and the lag hold below keeps T less than 3 * 2^46 LSB past the
+  // floor, so these distances, and the orders that behind() and below() take from them, are exact.
+  assign newest_lag = newest_q - floor_q;
+  assign floor_behind = behind(floor_q, threshold_q);
+  assign floor_far = floor_behind && ((bx_time_t'(threshold_q - floor_q) >> (TIME_W - 2)) != '0);
+
+  // Place the arriving item against T
+  assign stage_leads = precedes(newest_q, stage_time);
+  assign stage_due = !stage_leads && below(stage_time, threshold_q);
+  assign lag_next = {1'b0, newest_lag} + {1'b0, stage_time - newest_q};
+  assign lag_full = stage_leads && (stage_single || stage_beat) && (lag_next >= LAG_LIMIT);
+
   // Judge a single against T - HORIZON as well as the floor, because the floor reaches a new threshold two cycles
   // after the item that moved T. A held single at or before it, or one on offer, still holds the floor below it.
   assign transit_single = out_valid_q && (out_item_q.kind == ITEM_SINGLE);
-  assign below_threshold = precedes(stage_time, threshold_q) && !ahead[0] && !transit_single;
-  assign late = stage_single && (precedes(stage_time, floor_q) || below_threshold);
+  assign below_threshold = below(stage_time, threshold_q) && !ahead[0] && !transit_single;
+  assign late = stage_single && !stage_leads && (below(stage_time, floor_q) || below_threshold);
 
-  // Hold a single that meets a full buffer while the output is busy
-  assign stage_blocked = stage_active && stage_single && full && !out_free;
+  // Hold a single that meets a full buffer while the output is busy or the floor is catching up
+  // Hold any item that would move T 3 * 2^46 LSB or more past the floor. Only a single held on the output or in the
+  // buffer keeps the floor that far back, and it holds the input until the output takes it.
+  assign stage_blocked = stage_active && ((stage_single && full && (!out_free || floor_far)) || lag_full);
   assign stage_advance = !stage_blocked;
   assign insert = stage_active && stage_single && !late && stage_advance;
   assign in_ready_o = !stage_blocked;
@@ -119,7 +159,7 @@ module bx_reorder #(
   always_comb begin
     ahead = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      ahead[i] = used_q[i] && !precedes(stage_time, entry_q[i].timestamp);
+      ahead[i] = used_q[i] && (stage_leads || !below(stage_time, entry_q[i].timestamp));
     end
   end
 
@@ -131,22 +171,22 @@ module bx_reorder #(
   // Newest time after this cycle's item
   // The late check is left out of the select to keep it off the threshold path. A late single never leads the
   // newest time, because the floor never does.
-  assign newer = stage_active && stage_advance && (stage_beat || stage_single) && precedes(
-      newest_q, stage_time
-  );
+  assign newer = stage_active && stage_advance && (stage_beat || stage_single) && stage_leads;
 
   // Release the oldest, or the incoming single when it is older still
-  assign release_due = used_q[0] && precedes(entry_q[0].timestamp, threshold_q);
-  assign pop = enabled_q && out_free && (release_due || (insert && full));
+  // While the floor lags 2^46 LSB or more, release only a single less than 2^46 LSB past it, because the floor moves
+  // to the released time and its consumers read a move of 2^47 LSB or more as a step back.
+  assign release_due = used_q[0] && behind(entry_q[0].timestamp, threshold_q);
+  assign release_close = (bx_time_t'(entry_q[0].timestamp - floor_q) >> (TIME_W - 2)) == '0;
+  assign pop = enabled_q && out_free && ((release_due && (!floor_far || release_close)) || (insert && full));
   assign popped = (insert && !ahead[0]) ? stage_item_q.single : entry_q[0];
 
   // Move the floor to the threshold only when nothing held or in transit is older
+  // A floor that lags 2^46 LSB or more moves 2^46 LSB a cycle instead, toward the threshold or the oldest held single.
   assign transit_next = pop || (out_valid_q && !out_ready_i && (out_item_q.kind == ITEM_SINGLE));
-  assign floor_advance = !release_due && !transit_next && precedes(
-      floor_q, threshold_q
-  ) && !(insert && precedes(
-      stage_time, threshold_q
-  ));
+  assign floor_advance = !transit_next && !(insert && stage_due) &&
+      (floor_far ? !(release_due && release_close) : (!release_due && floor_behind));
+  assign floor_next = floor_far ? floor_q + FLOOR_STEP : threshold_q;
   assign send_marker = enabled_q && out_free && !pop && (!sent_valid_q || (floor_q != sent_q));
 
   // Lane control state
@@ -203,7 +243,7 @@ module bx_reorder #(
         if (pop) begin
           floor_q <= popped.timestamp;
         end else if (floor_advance) begin
-          floor_q <= threshold_q;
+          floor_q <= floor_next;
         end
 
         // Remember the last time sent
@@ -283,78 +323,79 @@ module bx_reorder #(
   assign counters_o   = counter_q;
 
 `ifndef SYNTHESIS
-  // Last time sent downstream, for the order check
-  bx_time_t        check_last_q;
-  logic            check_last_valid_q;
-
   // Enable and horizon of the cycle before
   logic            check_enabled_before_q;
+  logic            check_seed_q;
   logic     [19:0] check_horizon_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_enabled_before_q <= 1'b0;
+      check_seed_q <= 1'b0;
       check_horizon_q <= '0;
     end else begin
       check_enabled_before_q <= enabled_q;
+      check_seed_q <= load;
       check_horizon_q <= horizon_i;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_last_valid_q <= 1'b0;
-      check_last_q <= '0;
-    end else if (load) begin
-      check_last_valid_q <= 1'b0;
-    end else if (out_valid_o && out_ready_i) begin
-      check_last_valid_q <= 1'b1;
-      check_last_q <= out_item_o.single.timestamp;
-    end
-  end
+  // Unwrapped times for the order checks
+  // T and the floor are followed through their own steps and every other time is unwrapped below T, because a held
+  // output lets T move 2^47 LSB or more past the times that the checks compare.
+  typedef logic [63:0] check_time_t;
+  localparam check_time_t CHECK_BASE = check_time_t'(1) << TIME_W;
 
-  // Track the floor movement since the item on offer and the last item taken were sent
-  // The order checks skip a stored time once the floor has moved 2^46 LSB past it, because a held output lets
-  // heartbeats carry the floor 2^47 LSB or more beyond the last item, and the next item then reads as earlier.
-  localparam bx_time_t CHECK_AGE_LIMIT = bx_time_t'(1) << (TIME_W - 2);
+  bx_time_t    check_newest_seen_q;
+  bx_time_t    check_floor_seen_q;
+  check_time_t check_newest_base_q;
+  check_time_t check_floor_base_q;
+  check_time_t check_newest;
+  check_time_t check_floor;
+  check_time_t check_out_q;
+  check_time_t check_last_q;
+  check_time_t check_sent_q;
+  logic        check_last_valid_q;
 
-  bx_time_t check_floor_before_q;
-  bx_time_t check_floor_step;
-  bx_time_t check_sent_age_q;
-  bx_time_t check_sent_age;
-  bx_time_t check_taken_age_q;
-  bx_time_t check_taken_age;
-  logic     check_sent_recent;
-  logic     check_last_recent;
-
-  // Add a forward step and saturate at the limit
-  function automatic bx_time_t check_grown(bx_time_t age, bx_time_t step);
-    if (step[TIME_W-1] || (age >= CHECK_AGE_LIMIT)) begin
-      return age;
-    end
-    return (age + step >= CHECK_AGE_LIMIT) ? CHECK_AGE_LIMIT : age + step;
+  // Unwrap a time that does not lead T
+  function automatic check_time_t check_unwrap(bx_time_t t);
+    return check_newest - check_time_t'(bx_time_t'(newest_q - t));
   endfunction
 
-  assign check_floor_step = check_enabled_before_q ? floor_q - check_floor_before_q : '0;
-  assign check_sent_age = check_grown(check_sent_age_q, check_floor_step);
-  assign check_taken_age = check_grown(check_taken_age_q, check_floor_step);
-  assign check_sent_recent = check_sent_age < CHECK_AGE_LIMIT;
-  assign check_last_recent = check_taken_age < CHECK_AGE_LIMIT;
+  // Seed both after a load and add each forward step
+  assign check_newest = check_seed_q ? CHECK_BASE + check_time_t'(newest_q) :
+      check_newest_base_q + check_time_t'(bx_time_t'(newest_q - check_newest_seen_q));
+  assign check_floor = check_seed_q ? check_unwrap(floor_q) :
+      check_floor_base_q + check_time_t'(bx_time_t'(floor_q - check_floor_seen_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_floor_before_q <= '0;
-      check_sent_age_q <= '0;
-      check_taken_age_q <= '0;
+      check_newest_seen_q <= '0;
+      check_floor_seen_q <= '0;
+      check_newest_base_q <= CHECK_BASE;
+      check_floor_base_q <= CHECK_BASE;
+      check_out_q <= '0;
+      check_last_q <= '0;
+      check_sent_q <= '0;
+      check_last_valid_q <= 1'b0;
     end else begin
-      check_floor_before_q <= floor_q;
-      check_sent_age_q <= (load || pop || send_marker) ? '0 : check_sent_age;
+      check_newest_seen_q <= newest_q;
+      check_floor_seen_q <= floor_q;
+      check_newest_base_q <= check_newest;
+      check_floor_base_q <= check_floor;
+
+      // Follow the item on offer and the last item sent
+      if (pop || send_marker) begin
+        check_out_q  <= check_unwrap(pop ? popped.timestamp : floor_q);
+        check_sent_q <= check_unwrap(pop ? popped.timestamp : floor_q);
+      end
+
+      // Last item taken downstream
       if (load) begin
-        check_taken_age_q <= '0;
+        check_last_valid_q <= 1'b0;
       end else if (out_valid_o && out_ready_i) begin
-        check_taken_age_q <= check_sent_age;
-      end else begin
-        check_taken_age_q <= check_taken_age;
+        check_last_valid_q <= 1'b1;
+        check_last_q <= check_out_q;
       end
     end
   end
@@ -368,20 +409,13 @@ module bx_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> !out_valid_o);
   OutputOrdered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && out_ready_i && check_last_valid_q && check_last_recent && !load |->
-      !precedes(
-      out_item_o.single.timestamp, check_last_q
-  ));
+      out_valid_o && out_ready_i && check_last_valid_q && !load |-> check_out_q >= check_last_q);
   FloorBelowHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && used_q[0] |-> !precedes(
-      entry_q[0].timestamp, floor_q
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enabled_q && used_q[0] |-> check_unwrap(entry_q[0].timestamp) >= check_floor);
   FloorBelowTransit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enabled_q && out_valid_q && (out_item_q.kind == ITEM_SINGLE) |->
-      !precedes(
-      out_item_q.single.timestamp, floor_q
-  ));
+      enabled_q && out_valid_q && (out_item_q.kind == ITEM_SINGLE) |-> check_out_q >= check_floor);
   FloorMonotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && $past(
       enabled_q
@@ -389,25 +423,23 @@ module bx_reorder #(
       floor_q, $past(floor_q)
   ));
   FloorNotAheadOfNewest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q |-> !precedes(
-      newest_q, floor_q
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q |-> check_floor <= check_newest);
+  FloorLagBounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enabled_q |-> check_newest - check_floor < check_time_t'(LAG_LIMIT));
   ThresholdFollowsNewest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && check_enabled_before_q |->
       threshold_q == newest_q - bx_time_t'(check_horizon_q));
   MarkerAtFloor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send_marker && check_sent_recent |-> !sent_valid_q || precedes(
-      sent_q, floor_q
-  ));
+      send_marker |-> !sent_valid_q || check_floor > check_sent_q);
 
   for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_sorted_check
     EntriesPacked :
     assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[i+1] |-> used_q[i]);
     EntriesSorted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && used_q[i+1] |-> !precedes(
-        entry_q[i+1].timestamp, entry_q[i].timestamp
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && used_q[i+1] |->
+        check_unwrap(entry_q[i+1].timestamp) >= check_unwrap(entry_q[i].timestamp));
   end
 
   // Cover points
@@ -421,6 +453,10 @@ module bx_reorder #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) load);
   CoverResetMidTraffic :
   cover property (@(posedge clk_i) rst_ni && out_valid_o ##1 !rst_ni);
+  CoverFloorStep :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && floor_advance && floor_far);
+  CoverLagHold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stage_active && lag_full);
 `endif
 
 endmodule

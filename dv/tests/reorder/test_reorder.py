@@ -25,10 +25,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_single_held_through_stall": "the floor stays at a single held on the output once heartbeats have moved "
-                                      "the newest time 2^47 LSB or more past it, so later singles are counted late",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", [
