@@ -68,12 +68,14 @@ class ReorderModel:
         self.overflows = 0
 
     def _key(self, t):
-        # Times near the lane stay within 2^47 of the floor, so the offset from it sorts them
-        return (t - self.floor) & TIME_MASK if not precedes(t, self.floor) else -((self.floor - t) & TIME_MASK)
+        # Held times and an arriving single lie within 2^47 of the newest time, so the signed offset from it sorts them
+        offset = (t - self.newest) & TIME_MASK
+        return offset - (1 << TIME_W) if offset >= HALF else offset
 
     def single(self, t, tag):
         t = wrap(t)
-        if precedes(t, self.floor):
+        # A single that leads the newest time is a forward step, never late even 2^47 LSB or more past the floor
+        if precedes(t, self.floor) and not precedes(self.newest, t):
             self.late.append(tag)
             return "late"
         entry = (self._key(t), self.order, t, tag)
@@ -103,5 +105,5 @@ class ReorderModel:
             _, _, t, tag = self.held.pop(0)
             self.released.append((t, tag))
         self.floor = later(self.floor, threshold)
-        # Re-key the held entries against the new floor
+        # Re-key the held entries against the new newest time
         self.held = sorted((self._key(t), order, t, tag) for _, order, t, tag in self.held)

@@ -563,3 +563,153 @@ async def test_single_held_through_stall(dut):
     bench.log.info("%d singles out, model releases %d, counters %s", len(got), len(model.released), bench.counters())
     check_against_model(bench, model)
     bench.check_stream(start)
+
+
+def unwrapped_floors(bench, since, start):
+    """Unwrap the lane floor of every cycle after since from its value start there, checking that each move is
+    forward and below 2^47 LSB."""
+    floors = {since: start}
+    assert bench.floors[since] == wrap(start), f"floor {bench.floors[since]:#x} in cycle {since}, expected {start:#x}"
+    for cycle in range(since + 1, bench.cycle + 1):
+        step = wrap(bench.floors[cycle] - bench.floors[cycle - 1])
+        assert step < HALF, (
+            f"cycle {cycle}: floor moved from {bench.floors[cycle - 1]:#x} to {bench.floors[cycle]:#x}, "
+            f"{step:#x} LSB, which reads as a step back")
+        floors[cycle] = floors[cycle - 1] + step
+    return floors
+
+
+def check_unwrapped(bench, floors, times):
+    """Check that no floor passed a single while it was held or on offer, with times the unwrapped single times
+    by tag, and that the singles left in the order of those times."""
+    out_cycle = {tag: cycle for cycle, kind, _, tag in bench.outputs if kind == ITEM_SINGLE and tag in times}
+    for cycle, kind, _, tag in bench.accepted:
+        if kind != ITEM_SINGLE or tag not in out_cycle:
+            continue
+        for c in range(max(cycle + 2, min(floors)), out_cycle[tag] + 1):
+            assert floors[c] <= times[tag], (
+                f"cycle {c}: lane floor {floors[c]:#x} passed single {tag} at {times[tag]:#x}")
+    sent = [tag for _, kind, _, tag in bench.outputs if kind == ITEM_SINGLE and tag in times]
+    assert sent == sorted(sent, key=lambda tag: times[tag]), f"singles out of time order: {sent}"
+
+
+async def hold_singles_through_steps(bench, model, beat, singles, steps):
+    """Hold the output, send singles that the first step releases, then step the newest time steps times by
+    STALL_STEP. Return the unwrapped last heartbeat and the cycle before the hold."""
+    since = bench.cycle
+    bench.ready_rate = 0.0
+    queue_items(bench, model, [(ITEM_SINGLE, t, tag) for t, tag in singles], held=True)
+    for _ in range(steps):
+        beat += STALL_STEP
+        queue_items(bench, model, [(ITEM_MARKER, beat, 0)])
+    await bench.run(60)
+    return beat, since
+
+
+@cocotb.test()
+async def test_buffer_held_through_stall(dut):
+    """Singles due in the buffer behind a held output, with the newest time moved 1.25 * 2^47 LSB past them, leave in
+    order once the output is free, and the floor follows them and then the threshold in moves below 2^47 LSB."""
+    bench, model, beat = await settled_lane(dut, 0x2000_0000_0000, seed=22)
+    times = {2: beat + 100, 3: beat + 200, 4: beat + 200, 5: beat + 300}
+    last, since = await hold_singles_through_steps(bench, model, beat, [(t, tag) for tag, t in times.items()], 4)
+    assert len(model.released) == 5, "stimulus error: the first heartbeat does not release every single"
+    bench.log.info("four singles held behind the output while the newest time moved to %#x", wrap(last))
+
+    # Release the output and let the floor catch up
+    bench.ready_rate = 1.0
+    await bench.run(20)
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    assert floors[bench.cycle] == last - HORIZON, (
+        f"floor {floors[bench.cycle]:#x} after the stall, expected {last - HORIZON:#x}")
+
+    # Singles after the stall
+    for n in range(1, 4):
+        times[10 + n] = last + 700 * n
+    items = [(ITEM_SINGLE, times[10 + n], 10 + n) for n in (2, 1, 3)]
+    last += 4 * HORIZON
+    items.append((ITEM_MARKER, last, 0))
+    queue_items(bench, model, items, held=True)
+    await bench.drain()
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    check_unwrapped(bench, floors, times)
+    got = check_against_model(bench, model)
+    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}, expected {last - HORIZON:#x}"
+    bench.log.info("%d singles released in order, floor followed in %d cycles", len(got), bench.cycle - since)
+
+
+@cocotb.test()
+async def test_single_sorted_after_stall(dut):
+    """Singles sent near the newest time after it moved 1.25 * 2^47 LSB past singles held in the buffer and on the
+    output are kept and sorted after them."""
+    bench, model, beat = await settled_lane(dut, 0x6FFF_FFFF_0000, seed=23)
+    times = {2: beat + 100, 3: beat + 200}
+    last, since = await hold_singles_through_steps(bench, model, beat, [(t, tag) for tag, t in times.items()], 4)
+
+    # Send singles with the output still held
+    times.update({5: last + 500, 6: last + 300, 7: last + 300})
+    queue_items(bench, model, [(ITEM_SINGLE, times[tag], tag) for tag in (5, 6, 7)], held=True)
+    await bench.run(20)
+    assert not model.late and bench.counters()[COUNTER_LATE] == 0, (
+        f"a single after the stall counted late: {bench.counters()}")
+
+    # Release the output and then the singles
+    bench.ready_rate = 1.0
+    last += 4 * HORIZON
+    queue_items(bench, model, [(ITEM_MARKER, last, 0)])
+    await bench.drain()
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    check_unwrapped(bench, floors, times)
+    got = check_against_model(bench, model)
+    assert [tag for _, tag in got][-5:] == [2, 3, 6, 7, 5], f"release order {got}"
+    bench.log.info("%d singles released in order across the stall", len(got))
+
+
+@cocotb.test()
+async def test_single_step_near_half_range(dut):
+    """A single that moves the newest time 2^47 - 100 LSB forward is kept and sorted after the singles held, although
+    it lies 2^47 LSB or more past the floor."""
+    bench, model, beat = await settled_lane(dut, 0x5000_0000_0000, seed=24)
+    since = bench.cycle
+    times = {2: beat - 2000, 3: beat - 1000, 4: beat + (1 << 47) - 100, 5: beat + (1 << 47) - 3000}
+    items = [(ITEM_SINGLE, times[tag], tag) for tag in (2, 3, 4, 5)]
+    last = times[4] + 4 * HORIZON
+    items.append((ITEM_MARKER, last, 0))
+    bench.log.info("singles at %#x and %#x, then one at %#x", times[2], times[3], wrap(times[4]))
+    queue_items(bench, model, items, held=True)
+    await bench.drain()
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    check_unwrapped(bench, floors, times)
+    got = check_against_model(bench, model)
+    assert [tag for _, tag in got] == [1, 2, 3, 5, 4], f"release order {got}"
+    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}, expected {last - HORIZON:#x}"
+
+
+@cocotb.test()
+async def test_input_held_at_lag_limit(dut):
+    """With a single held on the output, the lane takes no item that would move the newest time 3 * 2^46 LSB or more
+    past it, and once the output is free it takes the rest and releases every single the model gives."""
+    bench, model, beat = await settled_lane(dut, 0x1000_0000_0000, seed=25)
+    times = {2: beat + 100}
+    last, since = await hold_singles_through_steps(bench, model, beat, [(times[2], 2)], 7)
+    # Four heartbeats move the newest time and the fifth waits in the input stage
+    beats_taken = sum(1 for cycle, kind, _, _ in bench.accepted if kind == ITEM_MARKER and cycle > since)
+    assert beats_taken == 5, f"{beats_taken} heartbeats accepted under the held output, expected 5"
+    assert bench.in_ready_low > 0, "the input was never held"
+    bench.log.info("input held after 5 of 7 heartbeats, %d cycles with in_ready low", bench.in_ready_low)
+
+    # Release the output, then send singles after the last heartbeat
+    bench.ready_rate = 1.0
+    await bench.run(20)
+    for n in range(1, 4):
+        times[10 + n] = last + 900 * n
+    items = [(ITEM_SINGLE, times[10 + n], 10 + n) for n in (3, 1, 2)]
+    last += 4 * HORIZON
+    items.append((ITEM_MARKER, last, 0))
+    queue_items(bench, model, items, held=True)
+    await bench.drain()
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    check_unwrapped(bench, floors, times)
+    got = check_against_model(bench, model)
+    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}, expected {last - HORIZON:#x}"
+    bench.log.info("%d singles released after the held input, floor at %#x", len(got), wrap(last - HORIZON))

@@ -22,6 +22,10 @@ TESTS = [
     "test_late_behind_newest",
     "test_heartbeats_through_stall",
     "test_single_held_through_stall",
+    "test_buffer_held_through_stall",
+    "test_single_sorted_after_stall",
+    "test_single_step_near_half_range",
+    "test_input_held_at_lag_limit",
 ]
 
 # Known issues: test name -> the defect that makes it fail
