@@ -45,7 +45,8 @@ module bx_reorder #(
     return (diff != '0) && !(&diff[TIME_W-1:20]);
   endfunction
 
-  // Order of an arriving time a that does not lead T against a held time b
+  // Order of an arriving single a against a held time b, which lies less than 2^45 LSB after it and less than
+  // 3 * 2^46 LSB before it
   function automatic logic below(bx_time_t a, bx_time_t b);
     bx_time_t diff;
     diff = b - a;
@@ -129,23 +130,23 @@ module bx_reorder #(
   assign out_free = !out_valid_q || out_ready_i;
 
   // Distances of the floor behind T and its threshold
-  // Every held time lies between the floor and T, and the lag hold below keeps T less than 3 * 2^46 LSB past the
-  // floor, so these distances, and the orders that behind() and below() take from them, are exact.
+  // Every held time lies between the floor and T, and the lag hold below keeps T and every item taken less than
+  // 3 * 2^46 LSB past the floor, so these distances, and the orders that behind() and below() take, are exact.
   assign newest_lag = newest_q - floor_q;
   assign floor_behind = behind(floor_q, threshold_q);
   assign floor_far = floor_behind && ((bx_time_t'(threshold_q - floor_q) >> (TIME_W - 2)) != '0);
 
   // Place the arriving item against T
   assign stage_leads = precedes(newest_q, stage_time);
-  assign stage_due = !stage_leads && below(stage_time, threshold_q);
+  assign stage_due = below(stage_time, threshold_q);
   assign lag_next = {1'b0, newest_lag} + {1'b0, stage_time - newest_q};
   assign lag_full = stage_leads && (stage_single || stage_beat) && (lag_next >= LAG_LIMIT);
 
   // Judge a single against T - HORIZON as well as the floor, because the floor reaches a new threshold two cycles
   // after the item that moved T. A held single at or before it, or one on offer, still holds the floor below it.
   assign transit_single = out_valid_q && (out_item_q.kind == ITEM_SINGLE);
-  assign below_threshold = below(stage_time, threshold_q) && !ahead[0] && !transit_single;
-  assign late = stage_single && !stage_leads && (below(stage_time, floor_q) || below_threshold);
+  assign below_threshold = stage_due && !ahead[0] && !transit_single;
+  assign late = stage_single && (below(stage_time, floor_q) || below_threshold);
 
   // Hold a single that meets a full buffer while the output is busy or the floor is catching up
   // Hold any item that would move T 3 * 2^46 LSB or more past the floor. Only a single held on the output or in the
@@ -159,7 +160,7 @@ module bx_reorder #(
   always_comb begin
     ahead = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      ahead[i] = used_q[i] && (stage_leads || !below(stage_time, entry_q[i].timestamp));
+      ahead[i] = used_q[i] && !below(stage_time, entry_q[i].timestamp);
     end
   end
 
