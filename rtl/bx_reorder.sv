@@ -150,7 +150,7 @@ module bx_reorder #(
 
   // Hold a single that meets a full buffer while the output is busy or the floor is catching up
   // Hold any item that would move T 3 * 2^46 LSB or more past the floor. Only a single held on the output or in the
-  // buffer keeps the floor that far back, and it holds the input until the output takes it.
+  // buffer keeps the floor that far back, so the input waits until the output takes it.
   assign stage_blocked = stage_active && ((stage_single && full && (!out_free || floor_far)) || lag_full);
   assign stage_advance = !stage_blocked;
   assign insert = stage_active && stage_single && !late && stage_advance;
@@ -355,7 +355,6 @@ module bx_reorder #(
   check_time_t check_floor;
   check_time_t check_out_q;
   check_time_t check_last_q;
-  check_time_t check_sent_q;
   logic        check_last_valid_q;
 
   // Unwrap a time that does not lead T
@@ -377,7 +376,6 @@ module bx_reorder #(
       check_floor_base_q <= CHECK_BASE;
       check_out_q <= '0;
       check_last_q <= '0;
-      check_sent_q <= '0;
       check_last_valid_q <= 1'b0;
     end else begin
       check_newest_seen_q <= newest_q;
@@ -385,10 +383,9 @@ module bx_reorder #(
       check_newest_base_q <= check_newest;
       check_floor_base_q <= check_floor;
 
-      // Follow the item on offer and the last item sent
+      // Follow the last item sent
       if (pop || send_marker) begin
-        check_out_q  <= check_unwrap(pop ? popped.timestamp : floor_q);
-        check_sent_q <= check_unwrap(pop ? popped.timestamp : floor_q);
+        check_out_q <= check_unwrap(pop ? popped.timestamp : floor_q);
       end
 
       // Last item taken downstream
@@ -433,7 +430,7 @@ module bx_reorder #(
       threshold_q == newest_q - bx_time_t'(check_horizon_q));
   MarkerAtFloor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send_marker |-> !sent_valid_q || check_floor > check_sent_q);
+      send_marker |-> !sent_valid_q || check_floor > check_out_q);
 
   for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_sorted_check
     EntriesPacked :
