@@ -22,13 +22,14 @@ TESTS = [
     "test_late_behind_newest",
     "test_heartbeats_through_stall",
     "test_single_held_through_stall",
+    "test_buffer_held_through_stall",
+    "test_single_sorted_after_stall",
+    "test_single_step_near_half_range",
+    "test_input_held_at_lag_limit",
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_single_held_through_stall": "the floor stays at a single held on the output once heartbeats have moved "
-                                      "the newest time 2^47 LSB or more past it, so later singles are counted late",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", [
