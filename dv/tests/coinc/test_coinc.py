@@ -34,17 +34,7 @@ SMALL_DEPTH_TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_steps_take_all": "MarkerFloorRises (bx_engine_tail.sv) fires once the floor has moved 2^47 LSB or more "
-                           "past the last marker with the output held. With assertions off, groups open across the "
-                           "steps lose pairs (7,967 pairs against 8,140 at depth 32, 121 against 122 at depth 4)",
-    "test_steps_discard": "MarkerFloorRises fires during the steps. With assertions off, 58 pairs against 61 at depth "
-                          "32, and at depth 4 OVERFLOWS is 2 where the model gives 0",
-    "test_steps_highest": "MarkerFloorRises fires during the steps. With assertions off, 862 pairs against 876 at "
-                          "depth 32, and at depth 4 OVERFLOWS is 1 where the model gives 0",
-    "test_steps_overflow": "MarkerFloorRises fires during the steps. With assertions off, 13,091 pairs against "
-                           "13,452 at depth 32 and 196 against 200 at depth 4",
-}
+KNOWN_ISSUES = {}
 
 
 def cocotb_tests(module="coinc_tests"):
