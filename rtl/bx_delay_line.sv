@@ -92,6 +92,11 @@ module bx_delay_line #(
   logic leave;
   logic pop_decided;
 
+  // Passed copies
+  bx_time_t newest_closing_q;
+  logic floor_passes_all;
+  logic [OCCUPANCY_WIDTH-1:0] passed_q;
+
   // Accept a copy while fewer than LINE_DEPTH wait to be decided
   // A decided copy leaves the count but waits in the prefetch buffer until the engine takes it.
   // Copies held beyond LINE_DEPTH come only from originals that the engine keeps for a held copy,
@@ -205,12 +210,35 @@ module bx_delay_line #(
     end
   end
 
+  // Keep the closing time of the newest copy written
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      newest_closing_q <= stage_copy_q.timestamp + TIME_W'(window_i);
+    end
+  end
+
+  // Count the undecided copies whose windows the floor has passed
+  // The floor is tested against the newest closing time in every cycle, and one input step is
+  // below 2^47, so the test is exact. While it fails, each undecided copy lies within
+  // DELAY + W of the next one and the newest lies within W of the floor, so the compare with the
+  // oldest stays far below 2^47 however long the output is held.
+  assign floor_passes_all = floor_valid_i && time_before(newest_closing_q, floor_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else if (floor_passes_all) begin
+      passed_q <= waiting_q - OCCUPANCY_WIDTH'(stage_valid_q) - OCCUPANCY_WIDTH'(leave);
+    end else if (leave && (passed_q != '0)) begin
+      passed_q <= passed_q - 1'b1;
+    end
+  end
+
   // Decide the oldest undecided copy once the input floor has passed its window
   // A head taken undecided, on overflow or at a frame item, also leaves the waiting count here.
   assign candidate_valid = (decided_q != prefetch_count_q);
-  assign closing = candidate_valid && floor_valid_i && beyond_window(
-      prefetch_q[decide_slot_q].timestamp, floor_i, window_i
-  );
+  assign closing = candidate_valid && ((passed_q != '0) || floor_passes_all || (floor_valid_i &&
+      beyond_window(prefetch_q[decide_slot_q].timestamp, floor_i, window_i)));
   assign leave = closing || (pop_i && (decided_q == '0));
   assign pop_decided = pop_i && ((decided_q != '0) || closing);
 
@@ -262,6 +290,8 @@ module bx_delay_line #(
   OneAccessPerBank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read |-> !(stage_valid_q && (write_pointer_q[0] == read_pointer_q[0])));
+  PassedWithinWaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) passed_q <= waiting_q);
   DropOnlyWhenWaitingFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop_o |-> waiting_q == OCCUPANCY_WIDTH'(LINE_DEPTH));
