@@ -33,9 +33,20 @@ module bx_delay #(
   localparam int unsigned IN_FLIGHT_COUNT_WIDTH = $clog2(IN_FLIGHT_DEPTH + 1);
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam int unsigned COUNTERS = 6;
+  localparam bx_pkg::bx_time_t BEHIND_LIMIT = bx_pkg::bx_time_t'(1) << (bx_pkg::TIME_W - 3);
+  localparam bx_pkg::bx_time_t LAG_LIMIT = bx_pkg::bx_time_t'(1) << (bx_pkg::TIME_W - 2);
 
   function automatic logic [INDEX_WIDTH-1:0] next_index(logic [INDEX_WIDTH-1:0] index);
     return (index == LAST_INDEX) ? '0 : index + 1'b1;
+  endfunction
+
+  // Original behind the bound
+  // An original behind the bound is never 2^45 LSB or more behind it, and one at or ahead of it
+  // is less than 2^47 + 2^46 LSB ahead, so the gap tells the two apart.
+  function automatic logic behind_bound(bx_time_t original, bx_time_t bound);
+    bx_time_t gap;
+    gap = bound - original;
+    return (gap != '0) && (gap < BEHIND_LIMIT);
   endfunction
 
   // Input stage
@@ -72,6 +83,7 @@ module bx_delay #(
   logic line_drop;
   logic line_head_valid;
   logic line_head_decided;
+  logic line_head_open;
   bx_single_t line_head;
   logic line_empty;
 
@@ -93,6 +105,20 @@ module bx_delay #(
   logic retire;
   bx_time_t bound_q;
   logic bound_valid_q;
+  bx_time_t bound_target;
+  logic bound_load;
+  logic head_behind;
+  bx_time_t head_gap;
+  bx_time_t bound_room;
+  logic bound_fits;
+  bx_time_t bound_next;
+  logic bound_settles;
+  bx_time_t floor_ahead_q;
+  bx_time_t floor_step;
+  logic floor_big_step;
+  logic bound_recent;
+  logic bound_recent_q;
+  logic hold_single;
   logic frame_write;
 
   // Register the window and delay settings
@@ -130,7 +156,7 @@ module bx_delay #(
   // A single outside a frame is taken and discarded, because only in-frame singles pair.
   assign full = (used == COUNT_WIDTH'(DEPTH));
   assign empty = (used == '0);
-  assign push = staged_single && in_frame && !full;
+  assign push = staged_single && in_frame && !full && !hold_single;
   assign staged_take = push || (staged_single && !in_frame) || staged_marker || frame_write;
 
   // Hold the originals
@@ -184,6 +210,7 @@ module bx_delay #(
       .window_i      (window_q),
       .head_valid_o  (line_head_valid),
       .head_decided_o(line_head_decided),
+      .head_open_o   (line_head_open),
       .head_copy_o   (line_head),
       .pop_i         (issue),
       .empty_o       (line_empty)
@@ -196,7 +223,7 @@ module bx_delay #(
     if (!rst_ni) begin
       overflow_q <= 1'b0;
     end else begin
-      overflow_q <= full && line_head_valid && !issue &&
+      overflow_q <= full && line_head_valid && !issue && bound_recent &&
           !time_before(entries[head].timestamp, line_head.timestamp);
     end
   end
@@ -231,23 +258,66 @@ module bx_delay #(
   // While copies sit in the RAM and none is visible yet the bound holds, so it stays below
   // every copy. The same bound retires originals, so no partner leaves early. A waiting frame open
   // drops the bound with the input floor, and no copy is held then.
+  assign bound_target = in_flight_valid ? in_flight_oldest :
+      (line_head_valid ? line_head.timestamp : floor_delayed_q);
+  assign bound_load = in_flight_valid || line_head_valid ||
+      (!staged_open && line_empty && floor_delayed_known_q);
+
+  // Step the bound no further than 2^45 LSB past the oldest original
+  // A held output keeps the bound on an old copy while the floor moves on by any amount. The bound
+  // then catches up in steps, waiting for originals it has passed to retire, so no original falls
+  // far enough behind it to read as ahead, and the tail sees no step of 2^47 LSB or more.
+  assign head_gap = bound_q - entries[head].timestamp;
+  assign head_behind = bound_valid_q && !empty && (head_gap != '0) && (head_gap < BEHIND_LIMIT);
+  assign bound_room = {3'b000, head_behind ? ~head_gap[TIME_W-4:0] : '1};
+  assign bound_fits = !bound_valid_q || ((bound_target - bound_q) <= bound_room);
+  assign bound_next = bound_fits ? bound_target : bound_q + bound_room;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_q <= '0;
       bound_valid_q <= 1'b0;
-    end else if (in_flight_valid) begin
-      bound_q <= in_flight_oldest;
-      bound_valid_q <= 1'b1;
-    end else if (line_head_valid) begin
-      bound_q <= line_head.timestamp;
+    end else if (bound_load) begin
+      bound_q <= bound_next;
       bound_valid_q <= 1'b1;
     end else if (staged_open) begin
       bound_valid_q <= 1'b0;
-    end else if (line_empty && floor_delayed_known_q) begin
-      bound_q <= floor_delayed_q;
-      bound_valid_q <= 1'b1;
     end
   end
+
+  // Keep the input floor plus D ahead of its delayed copy
+  always_ff @(posedge clk_i) begin
+    floor_ahead_q <= ((push || staged_marker) ? staged_item.single.timestamp : floor_q) +
+        TIME_W'(delay_q);
+  end
+
+  // Track whether the bound lies less than 2^46 LSB behind the input floor plus D
+  // The lag is read exactly while it stayed below the limit in the cycle before, because the floor
+  // steps by less than 2^47 LSB a cycle. Once past it, the bound is recent again only when it
+  // reaches the floor plus D or an open copy at the line head, which both lie within DELAY + W of
+  // the floor. While the bound waits for the first copy of a frame, a step of 2^45 LSB or more
+  // ends it too.
+  assign bound_settles = bound_load && bound_fits && !in_flight_valid &&
+      (!line_head_valid || line_head_open);
+  assign floor_step = staged_item.single.timestamp - floor_q;
+  assign floor_big_step = (push || staged_marker) && (floor_step >= BEHIND_LIMIT);
+  assign bound_recent = bound_recent_q && (!bound_valid_q || ((floor_ahead_q - bound_q) < LAG_LIMIT));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_recent_q <= 1'b1;
+    end else if (!bound_valid_q && line_empty) begin
+      bound_recent_q <= 1'b1;
+    end else if (!bound_valid_q) begin
+      bound_recent_q <= bound_settles || (bound_recent_q && !floor_big_step);
+    end else begin
+      bound_recent_q <= bound_settles || bound_recent;
+    end
+  end
+
+  // Hold singles while the bound may lag far behind
+  // Markers still pass, so the held copies are decided and leave, and the bound catches up.
+  assign hold_single = !bound_recent;
 
   // Retire originals that precede the bound, testing the two oldest a cycle ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,10 +326,10 @@ module bx_delay #(
       retire_next_q <= 1'b0;
       retire_tag_q  <= '0;
     end else begin
-      retire_head_q <= bound_valid_q && (used >= COUNT_WIDTH'(1)) && time_before(
+      retire_head_q <= bound_valid_q && (used >= COUNT_WIDTH'(1)) && behind_bound(
           entries[head].timestamp, bound_q
       );
-      retire_next_q <= bound_valid_q && (used >= COUNT_WIDTH'(2)) && time_before(
+      retire_next_q <= bound_valid_q && (used >= COUNT_WIDTH'(2)) && behind_bound(
           entries[next_index(head)].timestamp, bound_q
       );
       retire_tag_q <= head;
@@ -322,17 +392,17 @@ module bx_delay #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> in_flight_valid);
   PopBehindBound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop && !flush |-> bound_valid_q && time_before(
+      pop && !flush |-> bound_valid_q && behind_bound(
       entries[head].timestamp, bound_q
   ));
   FlushPopNeedsNoCopy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop && flush |-> copies_none || time_before(
+      pop && flush |-> copies_none || behind_bound(
       entries[head].timestamp, bound_q
   ));
   SingleOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      staged_single && in_frame && !push |-> full);
+      staged_single && in_frame && !push |-> full || hold_single);
   BoundRises :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bound_valid_q && in_frame && !frame_write |=> !time_before(

@@ -17,6 +17,7 @@ module bx_delay_line #(
 
     output logic               head_valid_o,
     output logic               head_decided_o,
+    output logic               head_open_o,
     output bx_pkg::bx_single_t head_copy_o,
     input  logic               pop_i,
 
@@ -257,6 +258,7 @@ module bx_delay_line #(
   // Expose the oldest copy
   assign head_valid_o = (prefetch_count_q != '0);
   assign head_decided_o = (decided_q != '0);
+  assign head_open_o = head_valid_o && (decided_q == '0) && !closing;
   assign head_copy_o = prefetch_q[prefetch_read_q];
   assign empty_o = (held_q == '0);
 

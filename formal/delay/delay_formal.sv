@@ -357,6 +357,7 @@ module delay_formal #(
             (u_line.write_pointer_q[0] == u_line.read_pointer_q[0])));
         DropOnlyWhenWaitingFull :
         assert (!drop || (u_line.waiting_q == OCCUPANCY_W'(DELAY_DEPTH)));
+        PassedWithinWaiting : assert (u_line.passed_q <= u_line.waiting_q);
 
         // Watched copy in the line
         if (watching_q && watched_held_q) begin
@@ -366,6 +367,24 @@ module delay_formal #(
             WatchedDecidedPassed : assert (watched_may_leave_q);
           end
           WatchedMayLeavePassed : assert (!watched_may_leave_q || watched_gone_q);
+          WatchedNotAfterLast :
+          assert (in_frame_q && ((TIME_W + 1)'(watched_q.timestamp) <=
+              (TIME_W + 1)'(last_time_q) + (TIME_W + 1)'(delay_q)));
+          if (watched_gone_q) begin
+            WatchedStaysPassed :
+            assert (floor_valid_q && ((TIME_W + 1)'(floor_q) >
+                (TIME_W + 1)'(watched_q.timestamp) + (TIME_W + 1)'(window_q)));
+          end
+          if (ahead_q < before_stage) begin
+            WatchedBeforeNewest :
+            assert (((TIME_W + 1)'(watched_q.timestamp) + (TIME_W + 1)'(window_q) <=
+                (TIME_W + 1)'(u_line.newest_closing_q)) &&
+                (u_line.newest_closing_q < bx_time_t'(TIME_LIMIT + 2 * SETTING_LIMIT)));
+          end
+          if ((ahead_q >= COUNT_W'(u_line.decided_q)) &&
+              (ahead_q - COUNT_W'(u_line.decided_q) < COUNT_W'(u_line.passed_q))) begin
+            WatchedCoveredPassed : assert (watched_gone_q);
+          end
           if (ahead_q < prefetched) begin
             WatchedInPrefetch : assert (u_line.prefetch_q[watched_slot] == watched_q);
           end else if (ahead_q < before_stored) begin

@@ -715,3 +715,105 @@ async def test_copies_through_floor_steps(dut):
     jumps = [position for (position, time), (_, before) in zip(markers[1:], markers)
              if ((time - before) & TIME_MASK) > HALF_RANGE]
     bench.check(items, restart=jumps)
+
+
+
+async def held_partners_through_steps(dut, seed, openers, partners, later, paired=True, early=0, spread=5):
+    """Decide copies whose partners fill much of the window buffer, hold the output while markers move the floor
+    1.25 * 2^47 LSB, then release it and send later singles, in pairs or alone. The first early singles of them
+    are sent while the output is still held. Returns the model counts."""
+    bench = Bench(dut, seed)
+    await bench.start()
+    rng = random.Random(seed + 1)
+    window, delay = 300, 100_000
+    step = 5 << 43
+    bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL, table=ALL_ACCEPTED)
+    start = 1_000_000
+
+    # Send openers whose copies share the partners, then decide every copy with a marker
+    firsts = [make_single(rng, start + spread * n, link=n % 12) for n in range(openers)]
+    last_copy = copy_of(firsts[-1], delay).time
+    seconds = [make_single(rng, last_copy + 3 * n, link=12 + n % 12) for n in range(1, partners + 1)]
+    floor = seconds[-1].time + window + 1
+    held = [frame_item(ITEM_OPEN, start - 1000)] + [single_item(s) for s in firsts + seconds]
+    held += [marker_item(floor), Pause(100)]
+
+    # Step the floor in four markers with the output held
+    for _ in range(4):
+        floor = (floor + step) & TIME_MASK
+        held.append(marker_item(floor))
+    held.append(Pause(200))
+    taken = await bench.run(held, stop_after=400, ready_pattern=lambda cycle: False)
+    assert taken == len(held), f"{taken} of {len(held)} items taken with the output held"
+    dut._log.info("%d copies decided with %d partners each, floor moved 4 * %#x LSB to %#x with the output held",
+                  openers, partners, step, floor)
+
+    # Send later singles, pairs of an opener and a partner or lone ones 7,001 LSB apart
+    singles = []
+    time = floor
+    for _ in range(later):
+        if paired:
+            time += 5_000
+            singles.append(make_single(rng, time, link=rng.randrange(12)))
+            time += delay + rng.randrange(window + 1)
+            singles.append(make_single(rng, time, link=12 + rng.randrange(12)))
+        else:
+            time += 7_001
+            singles.append(make_single(rng, time, link=rng.randrange(24)))
+    rest = [single_item(s) for s in singles]
+    rest += [marker_item(time + delay + window + 1), frame_item(ITEM_CLOSE, time + delay + window + 10)]
+
+    # Release the output, after 300 more cycles if early singles go first
+    dut._log.info("%d later singles, %d of them sent with the output still held", len(singles), early)
+    await bench.run(rest, ready_pattern=(lambda cycle: cycle > 300) if early else None)
+
+    # Compare with the model, starting the floor check afresh at any jump past half range
+    items = held + rest
+    _, expected = bench.expected(items)
+    dut._log.info("model counts %s, counters %s", expected, bench.counters())
+    markers = [(position, o["event_time"]) for position, o in enumerate(bench.outputs) if o["kind"] == ITEM_MARKER]
+    jumps = [position for (position, time), (_, before) in zip(markers[1:], markers)
+             if ((time - before) & TIME_MASK) > HALF_RANGE]
+    bench.check(items, restart=jumps)
+    return expected
+
+
+@cocotb.test()
+async def test_partners_retire_after_floor_steps(dut):
+    """Partners of copies decided before four floor steps of 5 * 2^43 LSB each wait in the window buffer while
+    the output is held. Once it is free they retire, and later pairs are found as in the model."""
+    depth = int(dut.WINDOW_DEPTH.value)
+    expected = await held_partners_through_steps(dut, 211, openers=6, partners=depth - 2, later=3 * depth)
+    assert expected["PAIRS"] >= 6 * (depth - 2) + 3 * depth, f"weak stimulus: {expected}"
+
+
+@cocotb.test()
+async def test_lone_singles_after_floor_steps(dut):
+    """As above with lone singles after the output is free, three window buffers of them, so no young pair
+    leaves and every original must retire for the frame to end."""
+    depth = int(dut.WINDOW_DEPTH.value)
+    expected = await held_partners_through_steps(dut, 221, openers=6, partners=depth - 2, later=3 * depth,
+                                                 paired=False)
+    assert expected["PAIRS"] == 6 * (depth - 2), f"weak stimulus: {expected}"
+
+
+@cocotb.test()
+async def test_singles_held_after_floor_steps(dut):
+    """As above with later pairs whose first singles reach the engine while the output is still held, behind the
+    floor steps. Every later pair is found once the output is free."""
+    depth = int(dut.WINDOW_DEPTH.value)
+    expected = await held_partners_through_steps(dut, 231, openers=2, partners=2, later=depth, early=4)
+    assert expected["PAIRS"] >= 4 + depth, f"weak stimulus: {expected}"
+
+
+@cocotb.test()
+async def test_dropped_partners_retire_after_floor_steps(dut):
+    """A full line of openers drops the copies of their partners, so once the copies of the openers have left,
+    no copy keeps the bound near the partners and it must reach the floor past them. Lone singles follow,
+    three window buffers of them, and the frame ends as in the model."""
+    depth = int(dut.WINDOW_DEPTH.value)
+    line = int(dut.DELAY_DEPTH.value)
+    expected = await held_partners_through_steps(dut, 241, openers=line, partners=depth - 2, later=3 * depth,
+                                                 paired=False, spread=1)
+    assert expected["DELAY_LINE_DROPS"] == depth - 2 and expected["PAIRS"] == line * (depth - 2), (
+        f"weak stimulus: {expected}")

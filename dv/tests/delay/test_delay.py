@@ -42,14 +42,13 @@ DEFAULT_TESTS = [
     "test_floor_tracking",
     "test_frame_after_half_range_pause",
     "test_frame_past_half_range",
+    "test_partners_retire_after_floor_steps",
+    "test_lone_singles_after_floor_steps",
+    "test_singles_held_after_floor_steps",
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_copies_through_floor_steps": "copies still undecided when the floor has moved 2^47 LSB or more past them "
-                                       "read as open and keep their place in the line, so copies of later singles "
-                                       "are dropped",
-}
+KNOWN_ISSUES = {}
 
 SHORT_LINE_TESTS = [
     "test_delay_line_full",
@@ -59,6 +58,7 @@ SHORT_LINE_TESTS = [
     "test_window_edge",
     "test_buffer_overflow",
     "test_copies_through_floor_steps",
+    "test_dropped_partners_retire_after_floor_steps",
 ]
 
 SMALL_WINDOW_TESTS = [
@@ -68,6 +68,9 @@ SMALL_WINDOW_TESTS = [
     "test_buffer_overflow",
     "test_backpressure_stall",
     "test_window_edge",
+    "test_partners_retire_after_floor_steps",
+    "test_lone_singles_after_floor_steps",
+    "test_singles_held_after_floor_steps",
 ]
 
 
