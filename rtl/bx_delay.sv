@@ -265,8 +265,7 @@ module bx_delay #(
 
   // Step the bound no further than 2^45 LSB past the oldest original
   // A held output keeps the bound on an old copy while the floor moves on by any amount. The bound
-  // then catches up in steps, waiting for originals it has passed to retire, so no original falls
-  // far enough behind it to read as ahead, and the tail sees no step of 2^47 LSB or more.
+  // then catches up in steps that wait for the originals it passes, so none of them reads as ahead.
   assign head_gap = bound_q - entries[head].timestamp;
   assign head_behind = bound_valid_q && !empty && (head_gap != '0) && (head_gap < BEHIND_LIMIT);
   assign bound_room = {3'b000, head_behind ? ~head_gap[TIME_W-4:0] : '1};
@@ -285,18 +284,16 @@ module bx_delay #(
     end
   end
 
-  // Keep the input floor plus D ahead of its delayed copy
+  // Add D to the input floor as it is taken
   always_ff @(posedge clk_i) begin
     floor_ahead_q <= ((push || staged_marker) ? staged_item.single.timestamp : floor_q) +
         TIME_W'(delay_q);
   end
 
   // Track whether the bound lies less than 2^46 LSB behind the input floor plus D
-  // The lag is read exactly while it stayed below the limit in the cycle before, because the floor
-  // steps by less than 2^47 LSB a cycle. Once past it, the bound is recent again only when it
-  // reaches the floor plus D or an open copy at the line head, which both lie within DELAY + W of
-  // the floor. While the bound waits for the first copy of a frame, a step of 2^45 LSB or more
-  // ends it too.
+  // The lag reads true only while it was below the limit a cycle before, so once past it the bound
+  // counts as recent again only on reaching the floor plus D or an open head copy. Before the first
+  // copy of a frame is shown, a floor step of 2^45 LSB or more ends it too.
   assign bound_settles = bound_load && bound_fits && !in_flight_valid &&
       (!line_head_valid || line_head_open);
   assign floor_step = staged_item.single.timestamp - floor_q;
@@ -316,7 +313,8 @@ module bx_delay #(
   end
 
   // Hold singles while the bound may lag far behind
-  // Markers still pass, so the held copies are decided and leave, and the bound catches up.
+  // Markers still pass, so the held copies are decided and leave, and the bound catches up. An
+  // original taken is then less than 2^47 + 2^46 LSB ahead of the bound.
   assign hold_single = !bound_recent;
 
   // Retire originals that precede the bound, testing the two oldest a cycle ahead

@@ -219,10 +219,9 @@ module bx_delay_line #(
   end
 
   // Count the undecided copies whose windows the floor has passed
-  // The floor is tested against the newest closing time in every cycle, and one input step is
-  // below 2^47, so the test is exact. While it fails, each undecided copy lies within
-  // DELAY + W of the next one and the newest lies within W of the floor, so the compare with the
-  // oldest stays far below 2^47 however long the output is held.
+  // The floor is tested against the newest closing time in every cycle, so a held output cannot
+  // age the compare. Each copy not counted closes within DELAY + W of the next, so the oldest one
+  // stays within delay_depth + window_depth + 4 such spans of the floor.
   assign floor_passes_all = floor_valid_i && time_before(newest_closing_q, floor_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -48,7 +48,7 @@ Run times were taken on the shared build machine, the longer ones while it was h
 
 | Task | Engine | Scope | Result | Run time |
 |---|---|---|---|---|
-| `prove` | `smtbmc bitwuzla`, k-induction depth 4 | every property except `DropOnlyWhenFull`, with the helper invariants | proved, unbounded | 6 to 33 s |
+| `prove` | `smtbmc bitwuzla`, k-induction depth 4 | every property except `DropOnlyWhenFull`, with the helper invariants | proved, unbounded | 3 to 33 s |
 | `lag` | `smtbmc bitwuzla` | `DropOnlyWhenFull`, every other property assumed as proved by `prove` | passes, depth 20 | 34 to 154 s |
 | `cover` | `smtbmc yices` | harness without the helper invariants | all 5 cover points reached by step 14 | 4 to 23 s |
 
@@ -56,6 +56,12 @@ The helper invariants of `prove` restate the assertions of `bx_delay_line` on it
 not read, and add the place of the watched copy: a prefetch slot counted from the read slot, the read data of the
 pending read, the RAM word counted from the read pointer, or the write stage. They also state that a watched copy the
 line has decided is free to leave, that a copy free to leave is passed, and that a watched copy taken is both.
+
+The line counts the copies whose windows the floor has passed by testing the floor against the closing time `t' + W`
+of the newest copy written, and decides the counted ones at their turn. Five more helpers cover it: the count never
+exceeds the copies waiting, a watched copy past the write stage closes no later than the newest closing time, which
+stays below 1536, a counted watched copy is passed, a passed watched copy stays passed, and the watched copy is no
+later than the last original written plus D.
 
 `DropOnlyWhenFull` is checked bounded only. The line decides one copy a cycle and only in its prefetch buffer, so a
 passed copy can still count while it waits in the RAM behind a full prefetch buffer. Whether that can cost a copy
@@ -88,6 +94,14 @@ passed and the copies not free to leave. A count above `delay_depth`, or a missi
 With these limits every delayed time plus the window stays below 2048, so the differences the line takes in 12 bits
 never wrap, and the harness compares times as plain integers. After a frame open, where the floor is forgotten, the
 times can start again from any value below these limits.
+
+Because no time wraps, every compare the line makes is exact here whatever its age, so the proof shows that the
+passed count never decides a copy early and keeps the count rules, but not that the count keeps the compares exact
+after the floor has moved half the time range past a waiting copy. A changed line that takes the newest closing time
+from the copy being accepted, a cycle before the floor of that copy is tested against the one before it, passes a
+bounded run of 12 cycles with the helper invariants. Lifting the limits needs a harness that tracks the watched copy and the window buffer rule across a wrap with
+sticky flags of its own, which is not done. The unit tests cover those steps (`test_copies_through_floor_steps` and
+the tests after it in `delay_tests.py`).
 
 ## Assumptions
 
@@ -137,6 +151,9 @@ others with them. The copies were made for the check and are not kept.
 | no bank conflict test | `OneAccessPerBank`, `WatchedBeingRead` |
 | prefetch room test allowing one entry more | `PrefetchInRange`, `HeadCopyHeld` |
 | prefetch slots wrapping one entry late | `ReadSlotInRange`, `PrefetchWriteFollows`, `DecideSlotFollows`, `WatchedInPrefetch` |
+| passed count loaded with the copy in the write stage | `DecidedAfterFloor`, `DropWhenFull`, `CountWithinDepth`, `WatchedCoveredPassed`, `WatchedDecidedPassed` |
+| newest closing time kept without the window | `DecidedAfterFloor`, `DropWhenFull`, `CountWithinDepth`, `WatchedBeforeNewest`, `WatchedCoveredPassed` |
+| passed count not lowered when a copy leaves | `DecidedAfterFloor`, `DropWhenFull`, `CountWithinDepth`, `PassedWithinWaiting`, `WatchedCoveredPassed` |
 
 | Change to the copy of the harness | Fails |
 |---|---|
