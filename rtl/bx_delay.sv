@@ -422,6 +422,10 @@ module bx_delay #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) staged_single && !in_frame);
   CoverResetMidTraffic :
   cover property (@(posedge clk_i) rst_ni && in_valid_i ##1 !rst_ni);
+  CoverSingleHeldBehindBound :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) staged_single && in_frame && !full && hold_single);
+  CoverBoundSteps :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bound_valid_q && bound_load && !bound_fits);
 `endif
 
 endmodule

@@ -302,6 +302,9 @@ module bx_delay_line #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) drop_o);
   CoverBankConflict :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bank_conflict && (stored_q != '0));
+  CoverFloorPassesLine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      floor_passes_all && (waiting_q > OCCUPANCY_WIDTH'(stage_valid_q) + OCCUPANCY_WIDTH'(1)));
   CoverDecidedBehindHeld :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       write_i && (decided_q > PREFETCH_COUNT_WIDTH'(1)) && (held_q >= HELD_WIDTH'(LINE_DEPTH)));
