@@ -717,11 +717,10 @@ async def test_copies_through_floor_steps(dut):
     bench.check(items, restart=jumps)
 
 
-
-async def held_partners_through_steps(dut, seed, openers, partners, later, paired=True, early=0, spread=5):
+async def held_partners_through_steps(dut, seed, openers, partners, later, paired=True, early=False, spread=5):
     """Decide copies whose partners fill much of the window buffer, hold the output while markers move the floor
-    1.25 * 2^47 LSB, then release it and send later singles, in pairs or alone. The first early singles of them
-    are sent while the output is still held. Returns the model counts."""
+    1.25 * 2^47 LSB, then send later singles, in pairs or alone, and release the output. With early the later
+    singles are sent while the output stays held for 300 more cycles. Returns the model counts."""
     bench = Bench(dut, seed)
     await bench.start()
     rng = random.Random(seed + 1)
@@ -763,9 +762,11 @@ async def held_partners_through_steps(dut, seed, openers, partners, later, paire
     rest = [single_item(s) for s in singles]
     rest += [marker_item(time + delay + window + 1), frame_item(ITEM_CLOSE, time + delay + window + 10)]
 
-    # Release the output, after 300 more cycles if early singles go first
-    dut._log.info("%d later singles, %d of them sent with the output still held", len(singles), early)
+    # Release the output, after 300 more cycles if the singles go first
+    stalls = bench.stall_cycles
     await bench.run(rest, ready_pattern=(lambda cycle: cycle > 300) if early else None)
+    dut._log.info("%d later singles%s, input stalled %d cycles", len(singles),
+                  " sent with the output held" if early else "", bench.stall_cycles - stalls)
 
     # Compare with the model, starting the floor check afresh at any jump past half range
     items = held + rest
@@ -799,10 +800,10 @@ async def test_lone_singles_after_floor_steps(dut):
 
 @cocotb.test()
 async def test_singles_held_after_floor_steps(dut):
-    """As above with later pairs whose first singles reach the engine while the output is still held, behind the
-    floor steps. Every later pair is found once the output is free."""
+    """As above with later pairs that reach the engine while the output is still held, behind the floor steps.
+    Every later pair is found once the output is free."""
     depth = int(dut.WINDOW_DEPTH.value)
-    expected = await held_partners_through_steps(dut, 231, openers=2, partners=2, later=depth, early=4)
+    expected = await held_partners_through_steps(dut, 231, openers=2, partners=2, later=depth, early=True)
     assert expected["PAIRS"] >= 4 + depth, f"weak stimulus: {expected}"
 
 
