@@ -73,6 +73,15 @@ SMALL_WINDOW_TESTS = [
     "test_singles_held_after_floor_steps",
 ]
 
+SHALLOW_TESTS = [
+    "test_buffer_overflow",
+    "test_copies_through_floor_steps",
+    "test_partners_retire_after_floor_steps",
+    "test_lone_singles_after_floor_steps",
+    "test_singles_held_after_floor_steps",
+    "test_dropped_partners_retire_after_floor_steps",
+]
+
 
 def test_delay():
     """Default build: window depth 32 and a 1,024-entry delay line."""
@@ -95,3 +104,9 @@ def test_delay_small_window():
     """A window depth of 5, which is not a power of two and overflows often."""
     run("delay/depth5", "tb_delay", SOURCES, "delay_tests", HERE,
         parameters={"WINDOW_DEPTH": 5, "DELAY_DEPTH": 1024}, testcase=SMALL_WINDOW_TESTS)
+
+
+def test_delay_shallow():
+    """The shallow build's window depth of 4 and 128-entry delay line, through the floor steps."""
+    run("delay/shallow", "tb_delay", SOURCES, "delay_tests", HERE,
+        parameters={"WINDOW_DEPTH": 4, "DELAY_DEPTH": 128}, testcase=SHALLOW_TESTS)
