@@ -17,6 +17,7 @@ module bx_delay_line #(
 
     output logic               head_valid_o,
     output logic               head_decided_o,
+    output logic               head_open_o,
     output bx_pkg::bx_single_t head_copy_o,
     input  logic               pop_i,
 
@@ -91,6 +92,11 @@ module bx_delay_line #(
   logic closing;
   logic leave;
   logic pop_decided;
+
+  // Passed copies
+  bx_time_t newest_closing_q;
+  logic floor_passes_all;
+  logic [OCCUPANCY_WIDTH-1:0] passed_q;
 
   // Accept a copy while fewer than LINE_DEPTH wait to be decided
   // A decided copy leaves the count but waits in the prefetch buffer until the engine takes it.
@@ -205,12 +211,34 @@ module bx_delay_line #(
     end
   end
 
+  // Keep the closing time of the newest copy written
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      newest_closing_q <= stage_copy_q.timestamp + TIME_W'(window_i);
+    end
+  end
+
+  // Count the undecided copies whose windows the floor has passed
+  // The floor is tested against the newest closing time in every cycle, so a held output cannot
+  // age the compare. Each copy not counted closes within DELAY + W of the next, so the oldest one
+  // stays within delay_depth + window_depth + 4 such spans of the floor.
+  assign floor_passes_all = floor_valid_i && time_before(newest_closing_q, floor_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else if (floor_passes_all) begin
+      passed_q <= waiting_q - OCCUPANCY_WIDTH'(stage_valid_q) - OCCUPANCY_WIDTH'(leave);
+    end else if (leave && (passed_q != '0)) begin
+      passed_q <= passed_q - 1'b1;
+    end
+  end
+
   // Decide the oldest undecided copy once the input floor has passed its window
   // A head taken undecided, on overflow or at a frame item, also leaves the waiting count here.
   assign candidate_valid = (decided_q != prefetch_count_q);
-  assign closing = candidate_valid && floor_valid_i && beyond_window(
-      prefetch_q[decide_slot_q].timestamp, floor_i, window_i
-  );
+  assign closing = candidate_valid && ((passed_q != '0) || floor_passes_all || (floor_valid_i &&
+      beyond_window(prefetch_q[decide_slot_q].timestamp, floor_i, window_i)));
   assign leave = closing || (pop_i && (decided_q == '0));
   assign pop_decided = pop_i && ((decided_q != '0) || closing);
 
@@ -229,6 +257,7 @@ module bx_delay_line #(
   // Expose the oldest copy
   assign head_valid_o = (prefetch_count_q != '0);
   assign head_decided_o = (decided_q != '0);
+  assign head_open_o = head_valid_o && (decided_q == '0) && !closing;
   assign head_copy_o = prefetch_q[prefetch_read_q];
   assign empty_o = (held_q == '0);
 
@@ -262,6 +291,8 @@ module bx_delay_line #(
   OneAccessPerBank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read |-> !(stage_valid_q && (write_pointer_q[0] == read_pointer_q[0])));
+  PassedWithinWaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) passed_q <= waiting_q);
   DropOnlyWhenWaitingFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop_o |-> waiting_q == OCCUPANCY_WIDTH'(LINE_DEPTH));
@@ -271,6 +302,9 @@ module bx_delay_line #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) drop_o);
   CoverBankConflict :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bank_conflict && (stored_q != '0));
+  CoverFloorPassesLine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      floor_passes_all && (waiting_q > OCCUPANCY_WIDTH'(stage_valid_q) + OCCUPANCY_WIDTH'(1)));
   CoverDecidedBehindHeld :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       write_i && (decided_q > PREFETCH_COUNT_WIDTH'(1)) && (held_q >= HELD_WIDTH'(LINE_DEPTH)));

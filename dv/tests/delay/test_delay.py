@@ -42,13 +42,13 @@ DEFAULT_TESTS = [
     "test_floor_tracking",
     "test_frame_after_half_range_pause",
     "test_frame_past_half_range",
+    "test_partners_retire_after_floor_steps",
+    "test_lone_singles_after_floor_steps",
+    "test_singles_held_after_floor_steps",
 ]
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
-    "test_copies_through_floor_steps": "copies still undecided when the floor has moved 2^47 LSB or more past them "
-                                       "read as open and keep their place in the line, so copies of later singles "
-                                       "are dropped",
     "test_steps_take_all": "MarkerFloorRises (bx_engine_tail.sv) or BoundRises (bx_delay.sv) fires once the floor "
                            "has moved 2^47 LSB or more past waiting copies with the output held. With assertions off, "
                            "196 pairs against 253 at depth 32 and 43 against 61 at depth 4, the missing pairs due "
@@ -69,6 +69,7 @@ SHORT_LINE_TESTS = [
     "test_window_edge",
     "test_buffer_overflow",
     "test_copies_through_floor_steps",
+    "test_dropped_partners_retire_after_floor_steps",
 ]
 
 SMALL_WINDOW_TESTS = [
@@ -78,6 +79,18 @@ SMALL_WINDOW_TESTS = [
     "test_buffer_overflow",
     "test_backpressure_stall",
     "test_window_edge",
+    "test_partners_retire_after_floor_steps",
+    "test_lone_singles_after_floor_steps",
+    "test_singles_held_after_floor_steps",
+]
+
+SHALLOW_TESTS = [
+    "test_buffer_overflow",
+    "test_copies_through_floor_steps",
+    "test_partners_retire_after_floor_steps",
+    "test_lone_singles_after_floor_steps",
+    "test_singles_held_after_floor_steps",
+    "test_dropped_partners_retire_after_floor_steps",
 ]
 
 
@@ -114,3 +127,9 @@ def test_delay_steps(depth, testcase):
     folder.mkdir(parents=True, exist_ok=True)
     run(f"delay/depth{depth}", "tb_delay", SOURCES, "steps_tests", HERE,
         parameters={"WINDOW_DEPTH": depth, "DELAY_DEPTH": 1024}, testcase=[testcase], test_dir=folder)
+
+
+def test_delay_shallow():
+    """The shallow build's window depth of 4 and 128-entry delay line, through the floor steps."""
+    run("delay/shallow", "tb_delay", SOURCES, "delay_tests", HERE,
+        parameters={"WINDOW_DEPTH": 4, "DELAY_DEPTH": 128}, testcase=SHALLOW_TESTS)
