@@ -12,9 +12,13 @@ module bx_frame_gate #(
     input  bx_pkg::bx_single_t            in_head_i,
     input  bx_pkg::bx_time_t              in_floor_i,
     input  logic                          in_floor_valid_i,
+    // Tie low where no lane raises its floor
+    input  logic                          in_floor_raised_i = 1'b0,
     // Tie low where every lane of the tree is known to be enabled
     input  logic                          in_infinite_i = 1'b0,
     output logic                          in_pop_o,
+    output logic                          taken_o,
+    output bx_pkg::bx_time_t              taken_time_o,
     // Only the start and stop times are used, and they are valid when the arm pulse is
     // verilator lint_off UNUSEDSIGNAL
     input  bx_pkg::bx_frame_ctl_t         frame_ctl_i,
@@ -55,6 +59,7 @@ module bx_frame_gate #(
   logic                  stage_valid_q;
   logic                  stage_single_q;
   logic                  stage_infinite_q;
+  logic                  stage_raised_q;
   logic                  stage_forward_q;
   bx_time_t              stage_time_q;
   bx_single_t            stage_head_q;
@@ -68,6 +73,7 @@ module bx_frame_gate #(
   bx_time_t              take_step;
   bx_time_t              last_floor_q;
   logic                  last_floor_valid_q;
+  logic                  last_floor_raised_q;
   bx_time_t              last_time_q;
   logic                  last_time_valid_q;
 
@@ -106,7 +112,8 @@ module bx_frame_gate #(
     count_up = '0;
     unique case (state_q)
       GATE_ARMED: begin
-        if (in_frame || wrapped || crossed) begin
+        // Keep a raised floor inside the frame as the previous item only, so that the frame opens on a real item
+        if (in_frame ? !stage_raised_q : (wrapped || crossed)) begin
           // Open first, then decide the same item in the open frame
           emit = out_free;
           emit_item.kind = ITEM_OPEN;
@@ -122,7 +129,11 @@ module bx_frame_gate #(
       GATE_OPEN: begin
         emit = out_free;
         stage_done = out_free;
-        if (in_frame) begin
+        if (in_frame && stage_raised_q) begin
+          // Send no marker for a raised floor
+          emit = 1'b0;
+          stage_done = 1'b1;
+        end else if (in_frame) begin
           emit_item.kind = stage_single_q ? ITEM_SINGLE : ITEM_MARKER;
           if (stage_single_q) begin
             emit_item.single = stage_head_q;
@@ -156,12 +167,14 @@ module bx_frame_gate #(
   assign take_slot = (!stage_valid_q || stage_done) && !arm_i;
   assign take_single = take_slot && in_valid_i;
   assign take_floor = take_slot && !in_valid_i && in_floor_valid_i &&
-      (!last_floor_valid_q || (in_floor_i != last_floor_q));
+      (!last_floor_valid_q || (in_floor_i != last_floor_q) || (last_floor_raised_q && !in_floor_raised_i));
   assign take_infinite = take_slot && !in_valid_i && in_infinite_i &&
       (state_q inside {GATE_ARMED, GATE_OPEN});
   assign take_time = in_valid_i ? in_head_i.timestamp : in_floor_i;
   assign take_step = take_time - last_time_q;
   assign in_pop_o = take_single;
+  assign taken_o = take_single || take_floor;
+  assign taken_time_o = take_time;
 
   // Gate control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,8 +188,10 @@ module bx_frame_gate #(
       stage_valid_q <= 1'b0;
       stage_single_q <= 1'b0;
       stage_infinite_q <= 1'b0;
+      stage_raised_q <= 1'b0;
       last_floor_q <= '0;
       last_floor_valid_q <= 1'b0;
+      last_floor_raised_q <= 1'b0;
       last_time_q <= '0;
       last_time_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
@@ -207,12 +222,14 @@ module bx_frame_gate #(
         stage_valid_q <= 1'b1;
         stage_single_q <= take_single;
         stage_infinite_q <= take_infinite;
+        stage_raised_q <= take_floor && in_floor_raised_i;
       end else if (stage_done) begin
         stage_valid_q <= 1'b0;
       end
       if (take_floor) begin
         last_floor_q <= in_floor_i;
         last_floor_valid_q <= 1'b1;
+        last_floor_raised_q <= in_floor_raised_i;
       end
       if (take_single || take_floor) begin
         last_time_q <= take_time;

@@ -41,9 +41,14 @@ module bx_merge #(
   bx_single_t                  root_head;
   bx_time_t                    root_floor;
   logic                        root_floor_valid;
+  logic                        root_floor_raised;
   logic                        root_infinite;
   logic                        no_lane;
   logic                        root_pop;
+  logic                        gate_taken;
+  bx_time_t                    gate_taken_time;
+  bx_time_t                    limit_q;
+  logic                        limit_valid_q;
 
   // Lane FIFOs
   // Ask for macros, because two 32x46 register file tiles take far less area than 32 flop words of a lane.
@@ -89,6 +94,21 @@ module bx_merge #(
     assign fifo_out_ready[lane] = head_ready[lane] || purge[lane];
   end
 
+  // Lane limit
+  // Lanes take items up to 2^46 LSB past the gate's last single or floor. The limit is dropped while no lane is
+  // enabled, because the time can move any distance before the next enable.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+      limit_valid_q <= 1'b0;
+    end else if (gate_taken) begin
+      limit_q <= gate_taken_time + {2'b01, {(TIME_W - 2) {1'b0}}};
+      limit_valid_q <= 1'b1;
+    end else if (lane_enable_i == '0) begin
+      limit_valid_q <= 1'b0;
+    end
+  end
+
   // Merge tree
   bx_merge_tree #(
       .CFG(CFG)
@@ -96,6 +116,8 @@ module bx_merge #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .lane_enable_i(lane_enable_i),
+      .limit_i(limit_q),
+      .limit_valid_i(limit_valid_q),
       .lane_valid_i(head_valid),
       .lane_ready_o(head_ready),
       .lane_item_i(head_item),
@@ -103,6 +125,7 @@ module bx_merge #(
       .out_head_o(root_head),
       .out_floor_o(root_floor),
       .out_floor_valid_o(root_floor_valid),
+      .out_floor_raised_o(root_floor_raised),
       .out_infinite_o(root_infinite),
       .out_pop_i(root_pop)
   );
@@ -121,8 +144,11 @@ module bx_merge #(
       .in_head_i(root_head),
       .in_floor_i(root_floor),
       .in_floor_valid_i(root_floor_valid),
+      .in_floor_raised_i(root_floor_raised),
       .in_infinite_i(no_lane),
       .in_pop_o(root_pop),
+      .taken_o(gate_taken),
+      .taken_time_o(gate_taken_time),
       .frame_ctl_i(frame_ctl_i),
       .arm_i(arm_i),
       .counter_clear_i(counter_clear_i),

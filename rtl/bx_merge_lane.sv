@@ -9,6 +9,8 @@ module bx_merge_lane #(
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    enable_i,
+    input  bx_pkg::bx_time_t        limit_i,
+    input  logic                    limit_valid_i,
     input  logic                    in_valid_i,
     output logic                    in_ready_o,
     input  bx_pkg::bx_single_item_t in_item_i,
@@ -16,6 +18,7 @@ module bx_merge_lane #(
     output bx_pkg::bx_single_t      out_head_o,
     output bx_pkg::bx_time_t        out_floor_o,
     output logic                    out_floor_valid_o,
+    output logic                    out_floor_raised_o,
     output logic                    out_infinite_o,
     input  logic                    out_pop_i
 );
@@ -31,18 +34,47 @@ module bx_merge_lane #(
 
   logic             enabled_q;
   logic             is_single;
+  logic             within_limit;
   logic             accept;
   logic             push;
+  logic             move;
+  logic             raise;
+  bx_time_t         headroom;
+  bx_time_t         step;
   logic       [1:0] count_q;
   bx_single_t [1:0] entry_q;
   bx_time_t         floor_q;
   logic             floor_valid_q;
+  logic             floor_raised_q;
+
+  // Hold an item that lies past the limit
+  // The limit is 2^46 LSB past the gate's last item, so every time held in the tree stays within half the range of
+  // every other and the serial compares of the nodes are exact. The distance to the limit is taken from the floor,
+  // because one lane step can reach 2^48 - 1 LSB, and the floor itself never lies more than 2^46 LSB either side of
+  // the limit.
+  assign headroom = limit_i - floor_q;
+  assign step = in_item_i.single.timestamp - floor_q;
+  always_comb begin
+    if (!limit_valid_i) begin
+      within_limit = !floor_valid_q;
+    end else if (floor_valid_q) begin
+      within_limit = !headroom[TIME_W-1] && (step <= headroom);
+    end else begin
+      within_limit = !precedes(limit_i, in_item_i.single.timestamp);
+    end
+  end
 
   // Take markers at once and singles while the buffer has room
   assign is_single = (in_item_i.kind == ITEM_SINGLE);
-  assign in_ready_o = !enable_i || !is_single || (count_q != 2'd2);
+  assign in_ready_o = !enable_i || (within_limit && (!is_single || (count_q != 2'd2)));
   assign accept = in_valid_i && in_ready_o && enable_i;
   assign push = accept && is_single;
+  assign move = accept && (in_item_i.kind inside {ITEM_SINGLE, ITEM_MARKER});
+
+  // Raise the floor to the limit while the next item waits past it
+  // A floor below the lane's next item is a safe promise, and the raised floor lets the gate take a later item.
+  assign raise = enable_i && in_valid_i && limit_valid_i && !within_limit &&
+      (!floor_valid_q || ((headroom != '0) && !headroom[TIME_W-1]));
 
   // Buffer control and floor
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -51,18 +83,25 @@ module bx_merge_lane #(
       count_q <= '0;
       floor_q <= '0;
       floor_valid_q <= 1'b0;
+      floor_raised_q <= 1'b0;
     end else begin
       enabled_q <= enable_i;
       if (!enable_i) begin
         count_q <= '0;
         floor_valid_q <= 1'b0;
+        floor_raised_q <= 1'b0;
       end else begin
         count_q <= count_q + 2'(push) - 2'(out_pop_i);
 
         // Every item of the lane bounds the items after it
-        if (accept && (in_item_i.kind inside {ITEM_SINGLE, ITEM_MARKER})) begin
+        if (move) begin
           floor_q <= in_item_i.single.timestamp;
           floor_valid_q <= 1'b1;
+          floor_raised_q <= 1'b0;
+        end else if (raise) begin
+          floor_q <= limit_i;
+          floor_valid_q <= 1'b1;
+          floor_raised_q <= 1'b1;
         end
       end
     end
@@ -85,6 +124,7 @@ module bx_merge_lane #(
   assign out_head_o = entry_q[0];
   assign out_floor_o = floor_q;
   assign out_floor_valid_o = floor_valid_q;
+  assign out_floor_raised_o = floor_raised_q;
   assign out_infinite_o = !enabled_q && (count_q == 2'd0);
 
 `ifndef SYNTHESIS

@@ -12,18 +12,21 @@ module bx_merge_node #(
     input  bx_pkg::bx_single_t left_head_i,
     input  bx_pkg::bx_time_t   left_floor_i,
     input  logic               left_floor_valid_i,
+    input  logic               left_floor_raised_i,
     input  logic               left_infinite_i,
     output logic               left_pop_o,
     input  logic               right_valid_i,
     input  bx_pkg::bx_single_t right_head_i,
     input  bx_pkg::bx_time_t   right_floor_i,
     input  logic               right_floor_valid_i,
+    input  logic               right_floor_raised_i,
     input  logic               right_infinite_i,
     output logic               right_pop_o,
     output logic               out_valid_o,
     output bx_pkg::bx_single_t out_head_o,
     output bx_pkg::bx_time_t   out_floor_o,
     output logic               out_floor_valid_o,
+    output logic               out_floor_raised_o,
     output logic               out_infinite_o,
     input  logic               out_pop_i
 );
@@ -50,12 +53,15 @@ module bx_merge_node #(
   bx_single_t       push_head;
   bx_time_t         left_bound;
   bx_time_t         right_bound;
+  logic             left_bound_raised;
+  logic             right_bound_raised;
 
   logic       [1:0] count_q;
   bx_single_t [1:0] entry_q;
   logic             room;
   bx_time_t         floor_q;
   logic             floor_valid_q;
+  logic             floor_raised_q;
   logic             infinite_q;
 
   // A side without a head and with an infinite floor never holds up the other
@@ -82,6 +88,8 @@ module bx_merge_node #(
   // Earlier of the two side bounds
   assign left_bound = left_valid_i ? left_head_i.timestamp : left_floor_i;
   assign right_bound = right_valid_i ? right_head_i.timestamp : right_floor_i;
+  assign left_bound_raised = !left_valid_i && left_floor_raised_i;
+  assign right_bound_raised = !right_valid_i && right_floor_raised_i;
   always_comb begin
     case ({
       left_valid_i, right_valid_i
@@ -99,6 +107,7 @@ module bx_merge_node #(
       count_q <= '0;
       floor_q <= '0;
       floor_valid_q <= 1'b0;
+      floor_raised_q <= 1'b0;
       infinite_q <= 1'b0;
     end else begin
       count_q <= count_q + 2'(push) - 2'(out_pop_i);
@@ -106,12 +115,15 @@ module bx_merge_node #(
       infinite_q <= left_open && right_open;
       if (left_open) begin
         floor_q <= right_bound;
+        floor_raised_q <= right_bound_raised;
         floor_valid_q <= right_valid_i || right_floor_valid_i;
       end else if (right_open) begin
         floor_q <= left_bound;
+        floor_raised_q <= left_bound_raised;
         floor_valid_q <= left_valid_i || left_floor_valid_i;
       end else begin
         floor_q <= right_bound_first ? right_bound : left_bound;
+        floor_raised_q <= right_bound_first ? right_bound_raised : left_bound_raised;
         floor_valid_q <= (left_valid_i || left_floor_valid_i) &&
             (right_valid_i || right_floor_valid_i);
       end
@@ -136,6 +148,7 @@ module bx_merge_node #(
   assign out_head_o = entry_q[0];
   assign out_floor_o = floor_q;
   assign out_floor_valid_o = floor_valid_q;
+  assign out_floor_raised_o = floor_raised_q;
   assign out_infinite_o = infinite_q;
 
 `ifndef SYNTHESIS

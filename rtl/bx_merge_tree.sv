@@ -7,6 +7,8 @@ module bx_merge_tree #(
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                    [LINKS-1:0] lane_enable_i,
+    input  bx_pkg::bx_time_t                    limit_i,
+    input  logic                                limit_valid_i,
     input  logic                    [LINKS-1:0] lane_valid_i,
     output logic                    [LINKS-1:0] lane_ready_o,
     input  bx_pkg::bx_single_item_t [LINKS-1:0] lane_item_i,
@@ -14,6 +16,7 @@ module bx_merge_tree #(
     output bx_pkg::bx_single_t                  out_head_o,
     output bx_pkg::bx_time_t                    out_floor_o,
     output logic                                out_floor_valid_o,
+    output logic                                out_floor_raised_o,
     output logic                                out_infinite_o,
     input  logic                                out_pop_i
 );
@@ -29,6 +32,7 @@ module bx_merge_tree #(
   bx_single_t [PORTS-1:1] port_head;
   bx_time_t   [PORTS-1:1] port_floor;
   logic       [PORTS-1:1] port_floor_valid;
+  logic       [PORTS-1:1] port_floor_raised;
   logic       [PORTS-1:1] port_infinite;
   logic       [PORTS-1:1] port_pop;
 
@@ -41,6 +45,8 @@ module bx_merge_tree #(
           .clk_i(clk_i),
           .rst_ni(rst_ni),
           .enable_i(lane_enable_i[leaf]),
+          .limit_i(limit_i),
+          .limit_valid_i(limit_valid_i),
           .in_valid_i(lane_valid_i[leaf]),
           .in_ready_o(lane_ready_o[leaf]),
           .in_item_i(lane_item_i[leaf]),
@@ -48,6 +54,7 @@ module bx_merge_tree #(
           .out_head_o(port_head[LEAVES+leaf]),
           .out_floor_o(port_floor[LEAVES+leaf]),
           .out_floor_valid_o(port_floor_valid[LEAVES+leaf]),
+          .out_floor_raised_o(port_floor_raised[LEAVES+leaf]),
           .out_infinite_o(port_infinite[LEAVES+leaf]),
           .out_pop_i(port_pop[LEAVES+leaf])
       );
@@ -56,6 +63,7 @@ module bx_merge_tree #(
       assign port_head[LEAVES+leaf] = '0;
       assign port_floor[LEAVES+leaf] = '0;
       assign port_floor_valid[LEAVES+leaf] = 1'b0;
+      assign port_floor_raised[LEAVES+leaf] = 1'b0;
       assign port_infinite[LEAVES+leaf] = 1'b1;
     end
   end
@@ -71,18 +79,21 @@ module bx_merge_tree #(
         .left_head_i(port_head[2*node]),
         .left_floor_i(port_floor[2*node]),
         .left_floor_valid_i(port_floor_valid[2*node]),
+        .left_floor_raised_i(port_floor_raised[2*node]),
         .left_infinite_i(port_infinite[2*node]),
         .left_pop_o(port_pop[2*node]),
         .right_valid_i(port_valid[2*node+1]),
         .right_head_i(port_head[2*node+1]),
         .right_floor_i(port_floor[2*node+1]),
         .right_floor_valid_i(port_floor_valid[2*node+1]),
+        .right_floor_raised_i(port_floor_raised[2*node+1]),
         .right_infinite_i(port_infinite[2*node+1]),
         .right_pop_o(port_pop[2*node+1]),
         .out_valid_o(port_valid[node]),
         .out_head_o(port_head[node]),
         .out_floor_o(port_floor[node]),
         .out_floor_valid_o(port_floor_valid[node]),
+        .out_floor_raised_o(port_floor_raised[node]),
         .out_infinite_o(port_infinite[node]),
         .out_pop_i(port_pop[node])
     );
@@ -94,6 +105,7 @@ module bx_merge_tree #(
   assign out_head_o = port_head[1];
   assign out_floor_o = port_floor[1];
   assign out_floor_valid_o = port_floor_valid[1];
+  assign out_floor_raised_o = port_floor_raised[1];
   assign out_infinite_o = port_infinite[1];
 
 `ifndef SYNTHESIS
@@ -135,11 +147,13 @@ module bx_merge_tree #(
     check_change -= 16'(out_pop_i);
   end
 
-  // Newest time taken by an enabled lane
+  // Newest floor of an enabled lane
   // Every stored time that an order check compares with is dropped once this time has passed it by 2^46 LSB or more.
   // A lane can send heartbeats alone for longer than 2^47 LSB, after which its next single would read as earlier
-  // than the time it left behind.
+  // than the time it left behind. Raised floors count as well, because the gate can pass many of them between two
+  // items that a lane takes.
   logic     [LINKS-1:0] check_taken;
+  bx_time_t [LINKS-1:0] check_taken_time;
   bx_time_t             check_newest_q;
   logic                 check_newest_valid_q;
   bx_time_t             check_newest;
@@ -152,18 +166,16 @@ module bx_merge_tree #(
   endfunction
 
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_taken_check
-    assign check_taken[lane] = g_leaf[lane].g_lane.u_lane.accept &&
-        (lane_item_i[lane].kind inside {ITEM_SINGLE, ITEM_MARKER});
+    assign check_taken[lane] = g_leaf[lane].g_lane.u_lane.move || g_leaf[lane].g_lane.u_lane.raise;
+    assign check_taken_time[lane] = g_leaf[lane].g_lane.u_lane.move ? lane_item_i[lane].single.timestamp : limit_i;
   end
 
   always_comb begin
     check_newest = check_newest_q;
     check_newest_valid = check_newest_valid_q;
     for (int unsigned lane = 0; lane < LINKS; lane++) begin
-      if (check_taken[lane] && (!check_newest_valid || time_before(
-              check_newest, lane_item_i[lane].single.timestamp
-          ))) begin
-        check_newest = lane_item_i[lane].single.timestamp;
+      if (check_taken[lane] && (!check_newest_valid || time_before(check_newest, check_taken_time[lane]))) begin
+        check_newest = check_taken_time[lane];
         check_newest_valid = 1'b1;
       end
     end

@@ -24,15 +24,7 @@ MERGE_SOURCES = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-JUMP_ORDER = ("the merge tree orders lane heads 2^47 LSB or more apart in serial order, so an item that has moved "
-              "that far leaves before older singles of other lanes, and LaneOrdered fires on the move")
-KNOWN_ISSUES = {
-    "test_floor_jump_past_half_range": JUMP_ORDER,
-    "test_floor_jump_with_output_held": JUMP_ORDER,
-    "test_floor_jump_after_short_frame": JUMP_ORDER,
-    "test_frame_jumped_past_half_range": "LaneOrdered fires on a lane floor 2^47 LSB or more past the lane's "
-                                         "last item",
-}
+KNOWN_ISSUES = {}
 
 
 def cocotb_tests():
