@@ -48,10 +48,9 @@ module bx_merge_lane #(
   logic             floor_raised_q;
 
   // Hold an item that lies past the limit
-  // The limit is 2^46 LSB past the gate's last item, so every time held in the tree stays within half the range of
-  // every other and the serial compares of the nodes are exact. The distance to the limit is taken from the floor,
-  // because one lane step can reach 2^48 - 1 LSB, and the floor itself never lies more than 2^46 LSB either side of
-  // the limit.
+  // The limit is 2^46 LSB past the last item the gate took, so every time held in the tree lies within 2^46 LSB (and
+  // the small step back of an enable) of every other, and the serial compares of the nodes stay exact. The distance
+  // is measured from the floor, because one lane step can be as long as 2^48 - 1 LSB.
   assign headroom = limit_i - floor_q;
   assign step = in_item_i.single.timestamp - floor_q;
   always_comb begin
@@ -64,7 +63,7 @@ module bx_merge_lane #(
     end
   end
 
-  // Take markers at once and singles while the buffer has room
+  // Take items up to the limit, and singles only while the buffer has room
   assign is_single = (in_item_i.kind == ITEM_SINGLE);
   assign in_ready_o = !enable_i || (within_limit && (!is_single || (count_q != 2'd2)));
   assign accept = in_valid_i && in_ready_o && enable_i;

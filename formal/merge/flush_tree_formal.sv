@@ -8,7 +8,9 @@ module flush_tree_formal (
     input bx_pkg::bx_time_t [3:0] time_in,
     input logic             [3:0] mark_a_in,
     input logic             [3:0] mark_b_in,
-    input logic                   pop_in
+    input logic                   pop_in,
+    input bx_pkg::bx_time_t       limit_in,
+    input logic                   limit_valid_in
 );
 
   import bx_pkg::*;
@@ -34,6 +36,8 @@ module flush_tree_formal (
       .clk_i(clk_i),
       .rst_ni(started),
       .lane_enable_i(enable_in),
+      .limit_i(limit_in),
+      .limit_valid_i(limit_valid_in),
       .lane_valid_i(valid_in),
       .lane_ready_o(lane_ready),
       .lane_item_i(lane_item),
@@ -41,6 +45,7 @@ module flush_tree_formal (
       .out_head_o(root_head),
       .out_floor_o(),
       .out_floor_valid_o(),
+      .out_floor_raised_o(),
       .out_infinite_o(),
       .out_pop_i(root_pop)
   );

@@ -33,6 +33,7 @@ module merge_formal #(
   logic                        root_valid;
   bx_time_t                    root_floor;
   logic                        root_floor_valid;
+  logic                        root_floor_raised;
   logic                        root_infinite;
 
   logic                        out_valid;
@@ -97,12 +98,15 @@ module merge_formal #(
     end
   end
 
+  // Hold the lane limit at the far end of the window, so no lane waits on it here
   bx_merge_tree #(
       .CFG(CFG)
   ) u_tree (
       .clk_i(clk_i),
       .rst_ni(started),
       .lane_enable_i(enable_in),
+      .limit_i(reference_q + bx_time_t'(WINDOW - 1)),
+      .limit_valid_i(1'b1),
       .lane_valid_i(head_valid),
       .lane_ready_o(head_ready),
       .lane_item_i(head_item),
@@ -110,6 +114,7 @@ module merge_formal #(
       .out_head_o(root_head),
       .out_floor_o(root_floor),
       .out_floor_valid_o(root_floor_valid),
+      .out_floor_raised_o(root_floor_raised),
       .out_infinite_o(root_infinite),
       .out_pop_i(root_pop)
   );
@@ -124,8 +129,11 @@ module merge_formal #(
         .in_head_i(root_head),
         .in_floor_i(root_floor),
         .in_floor_valid_i(root_floor_valid),
+        .in_floor_raised_i(root_floor_raised),
         .in_infinite_i(root_infinite && (enable_in == '0)),
         .in_pop_o(root_pop),
+        .taken_o(),
+        .taken_time_o(),
         .frame_ctl_i('{frame_start: start_in, frame_stop: stop_in, default: '0}),
         .arm_i(arm_in),
         .counter_clear_i(1'b0),
@@ -187,8 +195,10 @@ module merge_formal #(
         if (!enable_in[lane]) begin
           assume (!valid_in[lane]);
         end
-        if (lane_accept[lane]) begin
+        if (valid_in[lane]) begin
           assume (bx_time_t'(time_in[lane] - reference_q) < bx_time_t'(WINDOW));
+        end
+        if (lane_accept[lane]) begin
           if (sent_valid_q[lane]) begin
             assume (!time_before(time_in[lane], sent_time_q[lane]));
           end
@@ -343,11 +353,13 @@ module merge_formal #(
     bx_time_t   [  LINKS-1:0]      lane_floor;
     logic       [  LINKS-1:0]      lane_floor_valid;
     logic       [  LINKS-1:0]      lane_enabled;
+    logic       [  LINKS-1:0]      lane_raised;
     logic       [    NODES:1][1:0] node_count;
     bx_single_t [    NODES:1][1:0] node_entry;
     bx_time_t   [    NODES:1]      node_floor;
     logic       [    NODES:1]      node_floor_valid;
     logic       [    NODES:1]      node_infinite;
+    logic       [    NODES:1]      node_raised;
     bx_time_t   [2*LINKS-1:2]      port_bound;
 
     for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane_state
@@ -356,6 +368,7 @@ module merge_formal #(
       assign lane_floor[lane] = u_tree.g_leaf[lane].g_lane.u_lane.floor_q;
       assign lane_floor_valid[lane] = u_tree.g_leaf[lane].g_lane.u_lane.floor_valid_q;
       assign lane_enabled[lane] = u_tree.g_leaf[lane].g_lane.u_lane.enabled_q;
+      assign lane_raised[lane] = u_tree.g_leaf[lane].g_lane.u_lane.floor_raised_q;
     end
     for (genvar node = 1; node <= NODES; node++) begin : g_node_state
       assign node_count[node] = u_tree.g_node[node].u_node.count_q;
@@ -363,6 +376,7 @@ module merge_formal #(
       assign node_floor[node] = u_tree.g_node[node].u_node.floor_q;
       assign node_floor_valid[node] = u_tree.g_node[node].u_node.floor_valid_q;
       assign node_infinite[node] = u_tree.g_node[node].u_node.infinite_q;
+      assign node_raised[node] = u_tree.g_node[node].u_node.floor_raised_q;
     end
 
     // Nodes with an enabled lane below them, and ports with no head and an infinite floor
@@ -537,6 +551,9 @@ module merge_formal #(
         if (age_q != 2'd3) begin
           assert (!last_pop_valid_q);
         end
+
+        // No floor is raised, because every item lies within the limit
+        assert ((lane_raised == '0) && (node_raised == '0));
 
         // Window reference
         if (last_pop_valid_q) begin
@@ -773,6 +790,8 @@ module merge_formal #(
           if (g_gate.u_gate.state_q inside {2'd1, 2'd2}) begin
             assert (busy_q);
           end
+
+          assert (!g_gate.u_gate.stage_raised_q && !g_gate.u_gate.last_floor_raised_q);
 
           // A staged single is the last single popped
           if (stage_valid && stage_single) begin

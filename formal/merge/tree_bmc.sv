@@ -7,7 +7,8 @@ module tree_bmc_formal #(
     input logic [3:0]               valid_in,
     input logic [3:0]               single_in,
     input logic [3:0][OFFSET_W-1:0] offset_in,
-    input logic                     pop_in
+    input logic                     pop_in,
+    input logic      [OFFSET_W-1:0] limit_offset_in
 );
 
   import bx_pkg::*;
@@ -65,6 +66,8 @@ module tree_bmc_formal #(
       .clk_i(clk_i),
       .rst_ni(started),
       .lane_enable_i({LINKS{1'b1}}),
+      .limit_i(BASE + TIME_W'(limit_offset_in)),
+      .limit_valid_i(1'b1),
       .lane_valid_i(valid_in),
       .lane_ready_o(lane_ready),
       .lane_item_i(lane_item),
@@ -72,6 +75,7 @@ module tree_bmc_formal #(
       .out_head_o(root_head),
       .out_floor_o(root_floor),
       .out_floor_valid_o(root_floor_valid),
+      .out_floor_raised_o(),
       .out_infinite_o(root_infinite),
       .out_pop_i(pop)
   );

@@ -776,6 +776,17 @@ def jump_lanes(base):
     return lanes
 
 
+def check_markers_sent(bench, lanes):
+    """Check that every marker of the output carries the time of an item some lane sent, so no floor that the
+    merge raised on its own is emitted."""
+    sent = {wrap(time) for items in lanes for _, time, _ in items}
+    markers = [time for _, kind, time, _, _ in bench.outputs if kind == ITEM_MARKER]
+    foreign = [hex(time) for time in markers if time not in sent]
+    assert not foreign, f"{len(foreign)} markers at times no lane sent, first {foreign[:3]}"
+    bench.log.info("%d markers, each at the time of a lane item", len(markers))
+    return markers
+
+
 async def floor_jump_round(bench, stop_offset, hold):
     """Merge jump_lanes in a frame from base + 1000 to base + stop_offset. With hold the output is held until every
     lane has queued its whole stream; without it lanes 1 mod 4 send their singles only once the other lanes have
@@ -809,6 +820,7 @@ async def floor_jump_round(bench, stop_offset, hold):
     assert bench.counters() == [len(before), len(after), 0, len(inside)], (
         f"counters {bench.counters()}, model {[len(before), len(after), 0, len(inside)]}")
     assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    check_markers_sent(bench, [items + [(ITEM_MARKER, base, 0)] for items in lanes])
     return got, after
 
 
@@ -845,6 +857,35 @@ async def test_floor_jump_after_short_frame(dut):
     got, after = await floor_jump_round(bench, 20000, hold=True)
     assert after, "no single after the stop"
     bench.log.info("%d singles inside the frame, %d after its stop", len(got), len(after))
+
+
+@cocotb.test()
+async def test_floor_jump_inside_open_frame(dut):
+    """Every lane moves 2^47 + 2^44 LSB in one marker inside an open frame longer than 2^47 LSB, with markers
+    between its singles. The merge floor steps through the move, and the markers of the output carry lane times only."""
+    bench = MergeBench(dut, seed=46, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    base = 0x0000_6000_0000
+    start, stop = base + 1000, base + JUMP + 20000
+    model = await arm_at_floor(bench, base, start, stop)
+    lanes = []
+    for lane in range(LINKS):
+        items = [(ITEM_MARKER, base, 0)]
+        items += [(ITEM_SINGLE, base + 2000 + 1000 * index + lane, lane * 10 + index) for index in range(3)]
+        items += [(ITEM_MARKER, base + 6000, 0), (ITEM_MARKER, base + JUMP + 10 * lane, 0)]
+        items += [(ITEM_SINGLE, base + JUMP + 1000 + 500 * index + lane, lane * 10 + 5 + index) for index in range(2)]
+        items += [(ITEM_MARKER, base + JUMP + 4000, 0), (ITEM_MARKER, base + JUMP + 30000, 0)]
+        lanes.append(items)
+    load(bench, model, [items[1:] for items in lanes])
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert not before and not after and len(inside) == 5 * LINKS
+    assert bench.counters() == [0, 0, 0, len(inside)], f"counters {bench.counters()}, model {[0, 0, 0, len(inside)]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    markers = check_markers_sent(bench, lanes)
+    assert any(((time - base) & TIME_MASK) > (1 << 47) for time in markers), "no marker after the move"
+    bench.log.info("%d singles merged across the move", len(got))
 
 
 @cocotb.test()
