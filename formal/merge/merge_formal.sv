@@ -791,6 +791,7 @@ module merge_formal #(
             assert (busy_q);
           end
 
+          // No raised floor reaches the gate
           assert (!g_gate.u_gate.stage_raised_q && !g_gate.u_gate.last_floor_raised_q);
 
           // A staged single is the last single popped
