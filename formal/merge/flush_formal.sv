@@ -162,6 +162,7 @@ module flush_formal #(
   // Node order once the tree has settled, as bx_merge_tree checks it in simulation
   logic     [LINKS-1:1] node_step_back;
   logic     [LINKS-1:0] taken;
+  bx_time_t [LINKS-1:0] taken_time;
   bx_time_t             newest_q;
   logic                 newest_valid_q;
   bx_time_t             newest;
@@ -174,20 +175,20 @@ module flush_formal #(
     return age[TIME_W-1] || age[TIME_W-2];
   endfunction
 
-  // Track the newest time taken by an enabled lane
+  // Track the newest floor of an enabled lane, raised floors included
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_taken
-    assign taken[lane] = u_merge.u_tree.g_leaf[lane].g_lane.u_lane.accept &&
-        (u_merge.u_tree.lane_item_i[lane].kind inside {ITEM_SINGLE, ITEM_MARKER});
+    assign taken[lane] = u_merge.u_tree.g_leaf[lane].g_lane.u_lane.move ||
+        u_merge.u_tree.g_leaf[lane].g_lane.u_lane.raise;
+    assign taken_time[lane] = u_merge.u_tree.g_leaf[lane].g_lane.u_lane.move ?
+        u_merge.u_tree.lane_item_i[lane].single.timestamp : u_merge.u_tree.limit_i;
   end
 
   always_comb begin
     newest = newest_q;
     newest_valid = newest_valid_q;
     for (int lane = 0; lane < LINKS; lane++) begin
-      if (taken[lane] && (!newest_valid || time_before(
-              newest, u_merge.u_tree.lane_item_i[lane].single.timestamp
-          ))) begin
-        newest = u_merge.u_tree.lane_item_i[lane].single.timestamp;
+      if (taken[lane] && (!newest_valid || time_before(newest, taken_time[lane]))) begin
+        newest = taken_time[lane];
         newest_valid = 1'b1;
       end
     end

@@ -11,6 +11,12 @@ two marked singles and the lane-head and root checks of the flush harnesses are 
 which each harness includes after setting its flags. You run every task with `make formal`, or one task
 with `sby -f merge.sby <task>` in this folder.
 
+A lane takes an item only up to its limit, and while the next item waits past the limit it raises its floor to it.
+`bx_merge` sets the limit 2^46 LSB past the last item its gate took. The flush harness keeps that wiring. In
+`merge_formal.sv` the limit sits at the far end of the live-time window, so no lane waits on it or raises its floor
+there. `flush_tree_formal.sv` takes the limit from a free input, and `tree_bmc.sv` from a free offset inside its window
+of times, so their checks also cover raised floors.
+
 ## Properties
 
 Two singles chosen by the solver are tracked from the lane inputs to the gate output. Each carries a mark in its
@@ -47,7 +53,7 @@ discarded when it reaches a disabled lane, or when its lane is disabled before t
 | `FlushKeyOrder` | Singles leave the root in key order once the tree has settled, that is the enables have not changed since the lane heads and nodes last held no single. |
 | settled promise | Once the tree has settled, a single leaves the root only when every enabled lane has sent an item since its enable and no enabled lane can still send a smaller key. |
 | `FlushNodeFloorMonotonic` | Once the tree has settled, a valid node floor never steps back from its valid value of the cycle before. |
-| `FlushNodePushOrdered` | Each node takes singles in non-decreasing time among those it took since the tree settled. A stored push time is dropped once the newest time taken by an enabled lane has passed it by a quarter of the time range (4 LSB here, 2^46 LSB at full width), as `bx_merge_tree` drops it. |
+| `FlushNodePushOrdered` | Each node takes singles in non-decreasing time among those it took since the tree settled. A stored push time is dropped once the newest floor of an enabled lane, raised floors included, has passed it by a quarter of the time range (4 LSB here, 2^46 LSB at full width), as `bx_merge_tree` drops it. |
 | `FlushNodePushAboveFloor` | Once the tree has settled, a node never takes a single before its own valid floor. |
 | `FlushNodeEntriesOrdered` | Once the tree has settled, the two singles in a node buffer are in time order. |
 | `TreeLeaveOnceA/B`, `TreePopOnceA/B`, `TreeLaneOrderA/B` | As `FlushLeaveOnceA/B`, `FlushPopOnceA/B` and `FlushLaneOrderA/B`, for the lanes and tree alone. |
@@ -86,6 +92,7 @@ invariants compare distances from it, and a key is the distance joined with the 
 - each lane FIFO holds its own items in time order, from the lane head floor up to the lane promise, and its
   prefetch registers, the word being read and the stored words add up to its count,
 - each lane head holds its own singles in time order, up to its floor, and no earlier than the last key popped,
+- no lane or node floor is raised, and no raised floor is staged in the gate,
 - a node floor is valid once its node holds a single, lies in the window, and never passes the bound (head, or else
   floor) of a side that is not open or the floor of an enabled lane below it,
 - each node buffer holds singles of its own lanes in key order, no later than its floor, and no later in key than
@@ -136,12 +143,15 @@ whose 32-entry FIFOs use it, within their 12 or 15 cycles.
 | Lane FIFO depth | 32 | 2 (the RAM is never written), none in the `tree` task, 32 in the flush tasks |
 | Frame gate | present | left out in the `tree` and `fifo_tree` tasks, where the root is popped by a free input |
 | Lane enables | set by the registers | held constant after reset in `merge_formal.sv`, free in the flush tasks |
+| Lane limit | 2^46 LSB past the gate's last item | the far end of the window in `merge_formal.sv`, free in `flush_tree_formal.sv` and within the window of `tree_bmc.sv`, as `bx_merge` sets it in the flush tasks |
 | Lane FIFO flush after a disable (`bx_merge`) | present | present in the flush tasks only |
 
-Because the time comparison is modular, the harnesses keep all live times within a window. Every accepted lane input
-lies at most `WINDOW - 1` (1) ahead of the last single popped from the root, so with a 4-bit time every comparison the
-design makes stays within half the range. The window moves only when a single leaves the root, so lanes that send
-markers alone cannot advance time beyond it.
+Because the time comparison is modular, the harnesses keep all live times within a window. Every item offered to a
+lane in `merge_formal.sv` lies at most `WINDOW - 1` (1) ahead of the last single popped from the root, so with a 4-bit
+time every comparison the design makes stays within half the range. The window moves only when a single leaves the
+root, so lanes that send markers alone cannot advance time beyond it. The lane limit bounds live times in the design
+itself, but the window stays, because the helper invariants measure every time from the last single popped, and with
+the gate's limit they would have to be restated from the last item the gate took, floors included.
 
 ## Assumptions
 
