@@ -889,6 +889,64 @@ async def test_floor_jump_inside_open_frame(dut):
 
 
 @cocotb.test()
+async def test_steps_with_output_held(dut):
+    """Singles of an open frame wait behind a held output while every lane sends heartbeats across nine steps of
+    2^44 LSB, then the output is released. Every single of the frame is merged before its close, and a frame armed
+    after the steps merges normally."""
+    bench = MergeBench(dut, seed=47, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    rng = random.Random(48)
+    base = 0x0000_7000_0000
+    start, stop = base + 40000, base + 240000
+    model = await arm_at_floor(bench, base, start, stop)
+
+    # Queue the frame's singles behind a held output
+    bench.ready_rate = 0.0
+    for lane in range(LINKS):
+        times = sorted(rng.randrange(start - 5000, stop - 10000) for _ in range(6))
+        previous = base
+        for index, t in enumerate(times):
+            bench.push(lane, ITEM_MARKER, max(previous, t - rng.randrange(0, 200)))
+            bench.push(lane, ITEM_SINGLE, t, lane * 10 + index)
+            model.single(lane, t, lane * 10 + index)
+            previous = t
+        bench.push(lane, ITEM_MARKER, stop - 5000)
+    await bench.run(300)
+
+    # Step the time with heartbeats only while the output stays held
+    now = stop - 5000
+    for index in range(9):
+        now = wrap(now + (1 << 44))
+        for lane in range(LINKS):
+            for beat in range(4):
+                bench.push(lane, ITEM_MARKER, now + 3000 * beat)
+        now = wrap(now + 9000)
+        await bench.run(100)
+    assert len(bench.outputs) <= 1, "merge emitted more than the frame open with its output held"
+    bench.log.info("time stepped %#x LSB with the output held, releasing it", (now - base) & TIME_MASK)
+
+    # Release the output and check the frame
+    bench.ready_rate = 0.8
+    await bench.drain()
+    check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert bench.counters() == [len(before), len(after), 0, len(inside)], (
+        f"counters {bench.counters()}, model {[len(before), len(after), 0, len(inside)]}")
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+
+    # Arm 40,000 LSB ahead and send singles on every lane
+    first = len(bench.outputs)
+    model = MergeModel(now)
+    start, stop = wrap(now + 40000), wrap(now + 60000)
+    bench.arm(start, stop)
+    await bench.step()
+    queue_singles(bench, model, now + 42000, 5000, now + 70000, tag_base=500)
+    await bench.drain()
+    got = check_second_frame(bench, model, start, stop, first)
+    bench.log.info("held frame merged %d singles, the frame after the steps %d", len(inside), len(got))
+
+
+@cocotb.test()
 async def test_frame_jumped_past_half_range(dut):
     """A frame armed 2^46 LSB ahead of the merge floor, which every lane then passes in one move of 2^47 LSB or more
     behind a held output, opens and closes at once, and the next frame merges normally."""
