@@ -32,15 +32,23 @@ module bx_merge_lane #(
     return !diff[TIME_W-1] && (a != b);
   endfunction
 
+  // Order in which a distance of exactly half the range counts as later
+  function automatic logic passes(bx_time_t a, bx_time_t b);
+    bx_time_t diff;
+    diff = b - a;
+    return (diff != '0) && (!diff[TIME_W-1] || (diff[TIME_W-2:0] == '0));
+  endfunction
+
   logic             enabled_q;
   logic             is_single;
+  logic             item_past_limit;
+  logic             item_before_floor;
+  logic             floor_past_limit;
   logic             within_limit;
   logic             accept;
   logic             push;
   logic             move;
   logic             raise;
-  bx_time_t         headroom;
-  bx_time_t         step;
   logic       [1:0] count_q;
   bx_single_t [1:0] entry_q;
   bx_time_t         floor_q;
@@ -49,17 +57,20 @@ module bx_merge_lane #(
 
   // Hold an item that lies past the limit
   // The limit is 2^46 LSB past the last item the gate took, so every time held in the tree lies within 2^46 LSB (and
-  // the small step back of an enable) of every other, and the serial compares of the nodes stay exact. The distance
-  // is measured from the floor, because one lane step can be as long as 2^48 - 1 LSB.
-  assign headroom = limit_i - floor_q;
-  assign step = in_item_i.single.timestamp - floor_q;
+  // the small step back of an enable) of every other, and the serial compares of the nodes stay exact. One lane step
+  // can be as long as 2^48 - 1 LSB, so an item is taken only when it neither passes the limit nor reads as earlier
+  // than the floor. Together the two tests place it on the arc from the floor to the limit, which is shorter than
+  // half the range.
+  assign item_past_limit = passes(limit_i, in_item_i.single.timestamp);
+  assign item_before_floor = precedes(in_item_i.single.timestamp, floor_q);
+  assign floor_past_limit = precedes(limit_i, floor_q);
   always_comb begin
     if (!limit_valid_i) begin
       within_limit = !floor_valid_q;
     end else if (floor_valid_q) begin
-      within_limit = !headroom[TIME_W-1] && (step <= headroom);
+      within_limit = !floor_past_limit && !item_past_limit && !item_before_floor;
     end else begin
-      within_limit = !precedes(limit_i, in_item_i.single.timestamp);
+      within_limit = !item_past_limit;
     end
   end
 
@@ -73,7 +84,7 @@ module bx_merge_lane #(
   // Raise the floor to the limit while the next item waits past it
   // A floor below the lane's next item is a safe promise, and the raised floor lets the gate take a later item.
   assign raise = enable_i && in_valid_i && limit_valid_i && !within_limit &&
-      (!floor_valid_q || ((headroom != '0) && !headroom[TIME_W-1]));
+      (!floor_valid_q || (!floor_past_limit && (floor_q != limit_i)));
 
   // Buffer control and floor
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -70,18 +70,18 @@ Run times are those of one task at a time on the shared build machine.
 
 | Task | Engine | Scope | Result | Run time |
 |---|---|---|---|---|
-| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lanes and tree only | proved, unbounded | 10 to 14 s |
-| `fifo_tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lane FIFOs, lanes and tree | proved, unbounded | 29 to 33 s |
-| `full` | `smtbmc bitwuzla`, k-induction depth 2 | every property, full harness | proved, unbounded | 26 to 42 s |
-| `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 1 to 2 s |
-| `bmc` | `abc bmc3` | every property, full harness, without the helper invariants | passes, depth 10 | 38 to 40 s |
-| `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 5 to 6 s |
-| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 73 to 84 s |
-| `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 59 to 60 s |
-| `flush_cover` | `smtbmc bitwuzla` | `bx_merge` with enables changing | all 5 cover points reached by step 9 | 11 to 12 s |
+| `tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lanes and tree only | proved, unbounded | 9 s |
+| `fifo_tree` | `smtbmc bitwuzla`, k-induction depth 2 | root properties, lane FIFOs, lanes and tree | proved, unbounded | 13 s |
+| `full` | `smtbmc bitwuzla`, k-induction depth 2 | every property, full harness | proved, unbounded | 35 s |
+| `gate` | `abc pdr` | gate properties, full harness | proved, unbounded | 1 s |
+| `bmc` | `abc bmc3` | every property, full harness, without the helper invariants | passes, depth 10 | 36 s |
+| `cover` | `smtbmc yices` | full harness | all 7 cover points reached by step 9 | 4 s |
+| `tree_bmc` | `abc bmc3` | the earlier full-width lane and tree harness `tree_bmc.sv` | passes, depth 10 | 58 s |
+| `flush` | `smtbmc bitwuzla` | flush properties, `bx_merge` with enables changing | passes, depth 12 | 61 s |
+| `flush_cover` | `smtbmc bitwuzla` | `bx_merge` with enables changing | all 5 cover points reached by step 9 | 9 s |
 | `flush_deep` (`long/merge_long.sby`, `make formal-long`) | `smtbmc bitwuzla` | as `flush`, last run before the node checks were added | passes, depth 15 | 18 min |
-| `flush_tree` | `smtbmc bitwuzla`, k-induction depth 2 | `TreeLeaveOnce`, `TreePopOnce`, `TreeLaneOrder`, `TreeSinglesConserved`, lanes and tree with enables changing | proved, unbounded | 3 to 4 s |
-| `flush_tree_cover` | `smtbmc bitwuzla` | lanes and tree with enables changing | all 3 cover points reached by step 4 | 2 to 3 s |
+| `flush_tree` | `smtbmc bitwuzla`, k-induction depth 2 | `TreeLeaveOnce`, `TreePopOnce`, `TreeLaneOrder`, `TreeSinglesConserved`, lanes and tree with enables changing | proved, unbounded | 3 s |
+| `flush_tree_cover` | `smtbmc bitwuzla` | lanes and tree with enables changing | all 3 cover points reached by step 4 | 2 s |
 
 The helper invariants of the `tree`, `fifo_tree` and `full` tasks are the assertions in the `g_invariants` block. Every
 live time, lane promise and valid node floor lies in the window that starts at the last single popped, so the
