@@ -338,6 +338,9 @@ module bx_frame_gate #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_AFTER_STOP]);
   CoverFrameWithoutLanes :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit && (emit_item.kind == ITEM_CLOSE) && stage_infinite_q);
+  CoverRaisedFloorInFrame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q && stage_raised_q && in_frame && (state_q inside {GATE_ARMED, GATE_OPEN}));
   CoverSingleBetweenFrames :
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_BETWEEN_FRAMES]);
 `endif

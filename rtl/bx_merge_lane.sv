@@ -154,6 +154,10 @@ module bx_merge_lane #(
   ) |-> !precedes(
       floor_q, $past(floor_q)
   ));
+
+  // Cover points
+  CoverFloorRaised :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raise);
 `endif
 
 endmodule
