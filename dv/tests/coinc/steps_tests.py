@@ -84,13 +84,15 @@ def placed(items, offset=0):
     return singles, floors
 
 
-def check_markers(outputs, frames, opener_position, offset=0, strict=True):
+def check_markers(outputs, frames, opener_position, offset=0, strict=True, step_limit=None):
     """Check each frame's markers against the floors the engine can hold, and return where the output line jumps.
 
     Every marker must carry the time of an input single or marker of its frame plus offset, later on the frame's
     line than the marker before it and no later than the opener of any pair after it. The last marker of a frame
     must be its last floor. frames holds each frame's items from its open up to its last floor. The return value
     lists the outputs placed 2^47 LSB or more after the output before them. Without strict nothing is asserted.
+    With step_limit, a marker that carries no floor may also lie less than step_limit past the marker before it, the
+    steps in which the delayed engine's output floor catches up after a held output.
     """
     frame = -1
     last = None
@@ -116,11 +118,15 @@ def check_markers(outputs, frames, opener_position, offset=0, strict=True):
             index = bisect_left(choices, last[0] if last else -1)
             if last is not None and index < len(choices) and choices[index] == last[0]:
                 index += 1
-            if index >= len(choices):
+            step = (output["event_time"] - last[1]) & TIME_MASK if last is not None else None
+            if index >= len(choices) and step_limit is not None and step is not None and 0 < step < step_limit:
+                last = (last[0] + step, output["event_time"])
+            elif index >= len(choices):
                 assert not strict, (f"frame {frame}, output {position}: marker {output['event_time']:#x} is no "
                                     f"floor after {hex(last[1]) if last else None}")
                 continue
-            last = (choices[index], output["event_time"])
+            else:
+                last = (choices[index], output["event_time"])
             here = last[0]
         else:
             here = opener_position(singles, output)

@@ -9,6 +9,10 @@ import cocotb
 from delay_bench import STIMULUS, Bench
 from delay_model import HALF_RANGE, MAX_LINKS, POLICY_DISCARD, POLICY_HIGHEST, POLICY_TAKE_ALL, TIME_MASK, Single
 
+# The delayed engine sends its output floor as it catches up after a held output, each marker placed by its serial
+# distance from the one before
+CATCH_UP_STEP = HALF_RANGE
+
 # Load the prompt engine's step stimulus and checks under their own name, because both modules are steps_tests
 _spec = importlib.util.spec_from_file_location(
     "coinc_steps", Path(__file__).resolve().parents[1] / "coinc" / "steps_tests.py")
@@ -51,9 +55,10 @@ async def floor_steps(dut, seed, policy, frames=2, overflow=0.0, energies=None, 
 
     expected, _ = bench.expected(items)
     coinc_steps.log_pairs(bench, sum(1 for event in expected if event[0] == "pair"))
-    restart = coinc_steps.check_markers(bench.outputs, bodies, opener, offset=delay, strict=False)
+    restart = coinc_steps.check_markers(bench.outputs, bodies, opener, offset=delay, strict=False,
+                                           step_limit=CATCH_UP_STEP)
     counts = bench.check(items, restart=restart)
-    coinc_steps.check_markers(bench.outputs, bodies, opener, offset=delay)
+    coinc_steps.check_markers(bench.outputs, bodies, opener, offset=delay, step_limit=CATCH_UP_STEP)
     assert counts["DELAY_LINE_DROPS"] == 0, f"copies dropped: {counts}"
     dut._log.info("counters %s", counts)
     return counts

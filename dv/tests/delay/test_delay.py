@@ -48,18 +48,7 @@ DEFAULT_TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_steps_take_all": "MarkerFloorRises (bx_engine_tail.sv) or BoundRises (bx_delay.sv) fires once the floor "
-                           "has moved 2^47 LSB or more past waiting copies with the output held. With assertions off, "
-                           "196 pairs against 253 at depth 32 and 43 against 61 at depth 4, the missing pairs due "
-                           "before the frame close",
-    "test_steps_discard": "MarkerFloorRises or BoundRises fires during the steps. With assertions off, 5 pairs "
-                          "against 13 at depth 32 and 14 against 20 at depth 4",
-    "test_steps_highest": "MarkerFloorRises or BoundRises fires during the steps. With assertions off, 68 pairs "
-                          "against 88 at depth 32, and the pairs and counters match at depth 4",
-    "test_steps_overflow": "MarkerFloorRises or BoundRises fires during the steps. With assertions off, 991 pairs "
-                           "against 1,104 at depth 32 and 64 against 70 at depth 4",
-}
+KNOWN_ISSUES = {}
 
 SHORT_LINE_TESTS = [
     "test_delay_line_full",
