@@ -52,15 +52,17 @@ def test_coinc():
         parameters={"WINDOW_DEPTH": 32}, testcase=[name for name in cocotb_tests() if name not in KNOWN_ISSUES])
 
 
-@pytest.mark.parametrize("testcase", [
-    pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
-    for name in sorted(set(KNOWN_ISSUES) & set(cocotb_tests()))])
-def test_coinc_known_issue(testcase):
-    """A known issue at the default window depth, in its own results folder."""
-    folder = BUILD / "coinc" / f"depth32-{testcase}"
-    folder.mkdir(parents=True, exist_ok=True)
-    run("coinc/depth32", "tb_coinc", SOURCES, "coinc_tests", HERE,
-        parameters={"WINDOW_DEPTH": 32}, testcase=[testcase], test_dir=folder)
+# Run each known issue in its own results folder, while there is one
+if KNOWN_ISSUES:
+    @pytest.mark.parametrize("testcase", [
+        pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+        for name in sorted(set(KNOWN_ISSUES) & set(cocotb_tests()))])
+    def test_coinc_known_issue(testcase):
+        """A known issue at the default window depth, in its own results folder."""
+        folder = BUILD / "coinc" / f"depth32-{testcase}"
+        folder.mkdir(parents=True, exist_ok=True)
+        run("coinc/depth32", "tb_coinc", SOURCES, "coinc_tests", HERE,
+            parameters={"WINDOW_DEPTH": 32}, testcase=[testcase], test_dir=folder)
 
 
 @pytest.mark.parametrize("depth", [5])

@@ -56,15 +56,17 @@ def test_merge(links):
     run_merge(links, [name for name in cocotb_tests() if name not in KNOWN_ISSUES])
 
 
-@pytest.mark.parametrize("links", [4, 24])
-@pytest.mark.parametrize("testcase", [
-    pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
-    for name in sorted(KNOWN_ISSUES)])
-def test_merge_known_issue(links, testcase):
-    """A known issue in its own results folder."""
-    folder = BUILD / "merge" / f"links{links}-{testcase}"
-    folder.mkdir(parents=True, exist_ok=True)
-    run_merge(links, [testcase], folder)
+# Run each known issue in its own results folder, while there is one
+if KNOWN_ISSUES:
+    @pytest.mark.parametrize("links", [4, 24])
+    @pytest.mark.parametrize("testcase", [
+        pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+        for name in sorted(KNOWN_ISSUES)])
+    def test_merge_known_issue(links, testcase):
+        """A known issue in its own results folder."""
+        folder = BUILD / "merge" / f"links{links}-{testcase}"
+        folder.mkdir(parents=True, exist_ok=True)
+        run_merge(links, [testcase], folder)
 
 
 def test_reorder_merge():

@@ -7,11 +7,7 @@ from top_parts import check, parts_of, run_one
 MODULE = "top_merge_tests"
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_held_lanes_across_time_steps": "LaneOrdered of bx_merge fires when a lane floor reaches the merge 2^47 LSB "
-                                         "or more past the lane's last item, after the output was held through the "
-                                         "time base steps",
-}
+KNOWN_ISSUES = {}
 
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [
