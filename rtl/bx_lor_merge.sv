@@ -42,6 +42,7 @@ module bx_lor_merge
 
   // Keep the floors
   logic          in_frame_q;
+  bx_time_t      open_time_q;
   logic          prompt_known_q;
   logic          delayed_known_q;
   bx_time_t      prompt_floor_q;
@@ -71,35 +72,17 @@ module bx_lor_merge
   assign delayed_bound = (delayed_pair || delayed_marker) ? delayed_item_i.event_time : delayed_floor_q;
 
   // Order the bounds
-  // Each bound lies less than 2^47 after its own floor, and the floors stay less than 2^47 apart in a frame. A bound
-  // 2^47 or more past the earlier floor is then the later one, and any other two bounds compare in serial order.
-  logic     delayed_lags;
-  bx_time_t prompt_lead;
-  bx_time_t delayed_lead;
-  logic     prompt_far;
-  logic     delayed_far;
-  logic     bounds_ordered;
+  // Every time of a frame lies less than 2^48 after the frame open, so the bounds are ordered by their elapsed times
+  // since the open, which can be 2^47 or more apart. A time below the open has wrapped, and three compares of the raw
+  // times stand in for the two subtractions, to keep the order path short.
+  logic prompt_wrapped;
+  logic delayed_wrapped;
+  logic delayed_below;
 
-  assign delayed_lags = !time_before(prompt_floor_q, delayed_floor_q);
-  assign prompt_lead = prompt_bound - delayed_floor_q;
-  assign delayed_lead = delayed_bound - prompt_floor_q;
-  assign prompt_far = prompt_lead[TIME_W-1];
-  assign delayed_far = delayed_lead[TIME_W-1];
-  assign bounds_ordered = time_before(delayed_bound, prompt_bound);
-  assign delayed_first = delayed_lags ? (prompt_far || bounds_ordered) : (!delayed_far && bounds_ordered);
-
-  // Hold a far marker
-  // A marker 2^47 or more past the earlier floor waits until that floor moves up, to keep the floors less than 2^47
-  // apart. Every item of the other input precedes the marker and still passes.
-  logic prompt_marker_held;
-  logic delayed_marker_held;
-  logic prompt_marker_taken;
-  logic delayed_marker_taken;
-
-  assign prompt_marker_held = in_frame_q && !delayed_infinite && delayed_lags && prompt_far;
-  assign delayed_marker_held = in_frame_q && !prompt_infinite && !delayed_lags && delayed_far;
-  assign prompt_marker_taken = prompt_marker && !prompt_marker_held;
-  assign delayed_marker_taken = delayed_marker && !delayed_marker_held;
+  assign prompt_wrapped = prompt_bound < open_time_q;
+  assign delayed_wrapped = delayed_bound < open_time_q;
+  assign delayed_below = delayed_bound < prompt_bound;
+  assign delayed_first = (prompt_wrapped == delayed_wrapped) ? delayed_below : prompt_wrapped;
 
   // Choose the output
   logic emit_free;
@@ -122,12 +105,12 @@ module bx_lor_merge
       !open_go && !close_go && !prompt_go && !delayed_go;
 
   // Pop the inputs
-  assign prompt_ready_o = prompt_go || open_go || close_go || prompt_marker_taken;
-  assign delayed_ready_o = delayed_go || open_go || close_go || delayed_marker_taken;
+  assign prompt_ready_o = prompt_go || open_go || close_go || prompt_marker;
+  assign delayed_ready_o = delayed_go || open_go || close_go || delayed_marker;
 
   // Choose the merged floor
-  // The merged floor only moves forwards, by less than 2^48 a cycle, so any change is a move. The move is flagged in
-  // its own cycle, because the floor can run 2^47 or more past the last marker while the output is held.
+  // In a frame the elapsed time of the merged floor only rises and stays below 2^48, so any change is a move. The move
+  // is flagged in its own cycle, because the floor can run 2^47 or more past the last marker while the output is held.
   logic     candidate_delayed;
   bx_time_t candidate_next;
   logic     candidate_changes;
@@ -163,6 +146,7 @@ module bx_lor_merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_frame_q <= 1'b0;
+      open_time_q <= '0;
       prompt_known_q <= 1'b0;
       delayed_known_q <= 1'b0;
       prompt_floor_q <= '0;
@@ -174,6 +158,7 @@ module bx_lor_merge
     end else begin
       if (open_go) begin
         in_frame_q <= 1'b1;
+        open_time_q <= prompt_item_i.event_time;
       end else if (close_go) begin
         in_frame_q <= 1'b0;
       end
@@ -183,7 +168,7 @@ module bx_lor_merge
       if (open_go) begin
         prompt_known_q <= 1'b0;
         prompt_floor_q <= prompt_item_i.event_time;
-      end else if (prompt_go || prompt_marker_taken) begin
+      end else if (prompt_go || prompt_marker) begin
         prompt_known_q <= 1'b1;
         prompt_floor_q <= prompt_item_i.event_time;
       end
@@ -191,7 +176,7 @@ module bx_lor_merge
       if (open_go) begin
         delayed_known_q <= 1'b0;
         delayed_floor_q <= prompt_item_i.event_time;
-      end else if (delayed_go || delayed_marker_taken) begin
+      end else if (delayed_go || delayed_marker) begin
         delayed_known_q <= 1'b1;
         delayed_floor_q <= delayed_item_i.event_time;
       end
@@ -247,82 +232,57 @@ module bx_lor_merge
   ));
 
   // Track the frames and markers seen on the output
-  logic frame_open_q;
-  logic marker_seen_q;
-  logic output_taken;
+  logic     frame_open_q;
+  logic     marker_seen_q;
+  logic     output_taken;
+  bx_time_t out_open_q;
+  bx_time_t marker_elapsed_q;
+  bx_time_t out_elapsed;
 
   assign output_taken = out_valid_o && out_ready_i;
+  assign out_elapsed  = out_item_o.event_time - out_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_open_q  <= 1'b0;
+      frame_open_q <= 1'b0;
       marker_seen_q <= 1'b0;
+      out_open_q <= '0;
+      marker_elapsed_q <= '0;
     end else if (output_taken) begin
       if (out_item_o.kind == ITEM_OPEN) begin
-        frame_open_q  <= 1'b1;
+        frame_open_q <= 1'b1;
         marker_seen_q <= 1'b0;
+        out_open_q <= out_item_o.event_time;
       end else if (out_item_o.kind == ITEM_CLOSE) begin
         frame_open_q <= 1'b0;
       end else if (out_item_o.kind == ITEM_MARKER) begin
         marker_seen_q <= 1'b1;
+        marker_elapsed_q <= out_elapsed;
       end
     end
   end
 
-  // Unwrap the times of the frame
-  // The checks count time in 64 bits from the frame open and add each input step, so a time held far behind the
-  // newest one still compares right.
-  typedef logic [63:0] wide_time_t;
-
-  function automatic wide_time_t unwrap(wide_time_t base, bx_time_t stamp);
-    bx_time_t step;
-    step = stamp - base[TIME_W-1:0];
-    return base + wide_time_t'(step);
+  // Place the times of the frame
+  // The checks subtract the frame open from every time and compare the differences, which the order logic does not.
+  function automatic bx_time_t elapsed(bx_time_t stamp);
+    return stamp - open_time_q;
   endfunction
 
-  wide_time_t prompt_wide_q;
-  wide_time_t delayed_wide_q;
-  wide_time_t merged_wide_q;
-  wide_time_t out_wide_q;
-  wide_time_t marker_wide_q;
-  wide_time_t prompt_reach;
-  wide_time_t delayed_reach;
-  wide_time_t merged_reach;
+  bx_time_t prompt_reach;
+  bx_time_t delayed_reach;
+  bx_time_t merged_floor;
+  bx_time_t merged_floor_q;
 
-  assign prompt_reach = (prompt_pair || prompt_marker) ? unwrap(prompt_wide_q, prompt_item_i.event_time) :
-      prompt_wide_q;
-  assign delayed_reach = (delayed_pair || delayed_marker) ? unwrap(delayed_wide_q, delayed_item_i.event_time) :
-      delayed_wide_q;
-  assign merged_reach = (prompt_infinite || (!delayed_infinite && (delayed_reach < prompt_reach))) ? delayed_reach :
-      prompt_reach;
+  assign prompt_reach = elapsed(prompt_bound);
+  assign delayed_reach = elapsed(delayed_bound);
+  assign merged_floor = (prompt_infinite || (!delayed_infinite && (delayed_reach < prompt_reach))) ? delayed_bound :
+      prompt_bound;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prompt_wide_q  <= '0;
-      delayed_wide_q <= '0;
-      merged_wide_q  <= '0;
-      out_wide_q     <= '0;
-      marker_wide_q  <= '0;
+      merged_floor_q <= '0;
     end else begin
-      if (open_go) begin
-        prompt_wide_q  <= wide_time_t'(prompt_item_i.event_time);
-        delayed_wide_q <= wide_time_t'(prompt_item_i.event_time);
-      end else begin
-        if (prompt_go || prompt_marker_taken) begin
-          prompt_wide_q <= prompt_reach;
-        end
-        if (delayed_go || delayed_marker_taken) begin
-          delayed_wide_q <= delayed_reach;
-        end
-      end
-      merged_wide_q <= merged_reach;
-
-      if (any_go) begin
-        out_wide_q <= prompt_go ? prompt_reach : (delayed_go ? delayed_reach : merged_wide_q);
-      end
-      if (output_taken && (out_item_o.kind == ITEM_MARKER)) begin
-        marker_wide_q <= out_wide_q;
-      end
+      merged_floor_q <= merged_floor;
     end
   end
 
@@ -336,21 +296,22 @@ module bx_lor_merge
       !(delayed_valid_i && delayed_ready_o && (delayed_item_i.kind == ITEM_SINGLE)));
   InputsInOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_frame_q |-> !((prompt_go || prompt_marker_taken) && time_before(prompt_item_i.event_time, prompt_floor_q)) &&
-      !((delayed_go || delayed_marker_taken) && time_before(delayed_item_i.event_time, delayed_floor_q)));
+      in_frame_q |-> !((prompt_go || prompt_marker) &&
+                       (elapsed(prompt_item_i.event_time) < elapsed(prompt_floor_q))) &&
+      !((delayed_go || delayed_marker) && (elapsed(delayed_item_i.event_time) < elapsed(delayed_floor_q))));
   PairsInOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (prompt_go && !delayed_infinite |-> prompt_reach <= delayed_reach) and
       (delayed_go && !prompt_infinite |-> delayed_reach < prompt_reach));
   MarkerCarriesFloor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      marker_go |-> candidate_q == merged_wide_q[TIME_W-1:0]);
+      marker_go |-> candidate_q == merged_floor_q);
   MarkersInFrame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && (out_item_o.kind == ITEM_MARKER) |-> frame_open_q);
   MarkersRise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      output_taken && (out_item_o.kind == ITEM_MARKER) && marker_seen_q |-> marker_wide_q < out_wide_q);
+      output_taken && (out_item_o.kind == ITEM_MARKER) && marker_seen_q |-> marker_elapsed_q < out_elapsed);
 
   // Cover points
   CoverDelayedFirst :
@@ -359,8 +320,6 @@ module bx_lor_merge
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold_pairs_i && prompt_pair);
   CoverFrameClose :
   cover property (@(posedge clk_i) disable iff (!rst_ni) close_go);
-  CoverMarkerHeld :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) prompt_marker_held || delayed_marker_held);
 `endif
 
 endmodule
