@@ -6,12 +6,13 @@ import cocotb
 
 from lor_model import (DELAYED, KIND_CLOSE, KIND_MARKER, KIND_OPEN, KIND_SINGLE, PROMPT, TIME_MOD, Item, Single,
                        bin_pair)
-from lor_tests import CRYSTALS, LINKS, loaded_bench
+from lor_tests import CRYSTALS, LINKS, keeping_bench, loaded_bench
 
 HALF_RANGE = TIME_MOD >> 1
 TIME_MASK = TIME_MOD - 1
 SMALLEST_STEP = 1 << 40
 LARGEST_STEP = HALF_RANGE - 4096
+FRAME_SPAN = TIME_MOD - (1 << 26)
 WINDOW = 1000
 
 
@@ -130,9 +131,10 @@ def check_records(bench, geo, streams, drops_before):
     return len(records), len(records) + drops["ring"] + drops["radial"], markers
 
 
-async def stepped_frame(bench, geo, rng, label, phases=4):
-    """Send one frame in phases. In each step phase the record output is held while one input's head waits and the
-    other input's floor moves 2^47 LSB or more past it, or while both floors move past the last marker."""
+async def stepped_frame(bench, geo, rng, label):
+    """Send one frame with a step in it. The record output is held while one input's head waits and the other input's
+    floor moves 2^47 LSB or more past it, or while both floors move past the last marker. The steps add up to less
+    than 2^48 - 2^24 LSB, the longest frame."""
     start = rng.getrandbits(48)
     streams = [Stream(start), Stream(start)]
     drops_before = (bench.dut.ring_drops_o.value.to_unsigned(), bench.dut.radial_drops_o.value.to_unsigned())
@@ -158,33 +160,31 @@ async def stepped_frame(bench, geo, rng, label, phases=4):
         for stream in streams:
             stream.add(KIND_MARKER, ahead - stream.position)
 
-    for phase in range(phases):
-        for stream in streams:
-            stream.traffic(rng, rng.randint(20, 60))
-        meet()
-        await send()
+    for stream in streams:
+        stream.traffic(rng, rng.randint(20, 60))
+    meet()
+    await send()
 
-        # Step one input past the other's waiting head, or both inputs, with the record output held
-        distance = rng.randint(HALF_RANGE, 3 * HALF_RANGE)
-        mode = rng.choice(["prompt waits", "delayed waits", "both step"])
-        if mode == "both step":
-            for stream in streams:
-                stream.steps(rng, distance, pairs=0.3)
-        else:
-            waiting = streams[PROMPT if mode == "prompt waits" else DELAYED]
-            moving = streams[DELAYED if mode == "prompt waits" else PROMPT]
-            for _ in range(rng.randint(1, 3)):
-                waiting.add(KIND_SINGLE, rng.randrange(100), rng)
-            moving.steps(rng, distance, pairs=rng.choice([0.0, 0.3]))
-        hold = rng.randint(100, 1500)
-        bench.log.info("%s, phase %d: %s %#x LSB with the record output held %d cycles", label, phase, mode,
-                       distance, hold)
-        await send(hold)
-
-        # Let the waiting input catch up in steps
-        ahead = max(stream.position for stream in streams)
+    # Step one input past the other's waiting head, or both inputs, with the record output held
+    distance = rng.randint(HALF_RANGE, FRAME_SPAN)
+    mode = rng.choice(["prompt waits", "delayed waits", "both step"])
+    if mode == "both step":
         for stream in streams:
-            stream.steps(rng, ahead - stream.position)
+            stream.steps(rng, distance, pairs=0.3)
+    else:
+        waiting = streams[PROMPT if mode == "prompt waits" else DELAYED]
+        moving = streams[DELAYED if mode == "prompt waits" else PROMPT]
+        for _ in range(rng.randint(1, 3)):
+            waiting.add(KIND_SINGLE, rng.randrange(100), rng)
+        moving.steps(rng, distance, pairs=rng.choice([0.0, 0.3]))
+    hold = rng.randint(100, 1500)
+    bench.log.info("%s: %s %#x LSB with the record output held %d cycles", label, mode, distance, hold)
+    await send(hold)
+
+    # Let the waiting input catch up in steps
+    ahead = max(stream.position for stream in streams)
+    for stream in streams:
+        stream.steps(rng, ahead - stream.position)
 
     # Let the last floor out, then close on both inputs
     for stream in streams:
@@ -206,7 +206,7 @@ async def stepped_frame(bench, geo, rng, label, phases=4):
     return kept, total
 
 
-async def floor_steps(dut, seed, frames=2):
+async def floor_steps(dut, seed, frames=5):
     bench, geo = await loaded_bench(dut, seed)
     rng = bench.rng
     bench.bin_ready = lambda cycle: rng.random() < 0.9
@@ -221,7 +221,8 @@ async def floor_steps(dut, seed, frames=2):
 
 @cocotb.test()
 async def test_steps_seed_1(dut):
-    """Floor steps adding up past 2^48 LSB on either input or both, with the record output held through each."""
+    """Floor steps of 2^47 LSB or more in a frame on either input or both, with the record output held through
+    each."""
     await floor_steps(dut, 501)
 
 
@@ -235,3 +236,77 @@ async def test_steps_seed_2(dut):
 async def test_steps_seed_3(dut):
     """Floor steps with a third seed."""
     await floor_steps(dut, 503)
+
+
+async def far_step_frame(bench, geo, rng, label, far_kind, hold):
+    """Send one frame in which the prompt input sends a pair and then a pair or marker 2^47 LSB or more later, while
+    the delayed input sends pairs between the two in smaller steps."""
+    start = rng.getrandbits(48)
+    streams = [Stream(start), Stream(start)]
+    prompt, delayed = streams
+    drops_before = (bench.dut.ring_drops_o.value.to_unsigned(), bench.dut.radial_drops_o.value.to_unsigned())
+    bench.records.clear()
+    bench.bins.clear()
+
+    # Traffic on both inputs, then the far step on the prompt input
+    for stream in streams:
+        stream.traffic(rng, rng.randint(20, 40))
+    prompt.add(KIND_SINGLE, rng.randrange(100), rng)
+    far = rng.randint(HALF_RANGE, HALF_RANGE + (HALF_RANGE >> 1))
+    prompt.add(far_kind, far, rng)
+
+    # Delayed pairs near the prompt pair and in steps up to the far item and past it
+    delayed.traffic(rng, rng.randint(5, 15))
+    delayed.steps(rng, prompt.position - delayed.position + rng.randrange(-1000, 1000), pairs=0.4)
+
+    # Pairs after the step, then the last floor and the close
+    for stream in streams:
+        stream.traffic(rng, rng.randint(5, 20))
+    ahead = max(stream.position for stream in streams) + WINDOW
+    for stream in streams:
+        stream.add(KIND_MARKER, ahead - stream.position)
+    bench.log.info("%s: prompt %s %#x LSB after its pair, record output %s", label,
+                   "pair" if far_kind == KIND_SINGLE else "marker", far, "held" if hold else "free")
+
+    if hold:
+        bench.record_ready = lambda cycle: False
+    bench.prompt_queue.extend(item.packed(PROMPT) for item in prompt.items)
+    bench.delayed_queue.extend(item.packed(DELAYED) for item in delayed.items)
+    if hold:
+        await bench.clocks(rng.randint(300, 1200))
+        bench.record_ready = lambda cycle: rng.random() < 0.8
+
+    # Let the last floor out, then close on both inputs
+    await bench.wait_until(lambda: not bench.prompt_queue and not bench.delayed_queue, f"{label}: inputs taken")
+    await bench.clocks(300)
+    for pair_class, stream in enumerate(streams):
+        queue = bench.prompt_queue if pair_class == PROMPT else bench.delayed_queue
+        queue.append(Item(KIND_CLOSE, (stream.time + 1000) & TIME_MASK).packed(pair_class))
+
+    def closed():
+        return (bench.records and bench.records[-1]["kind"] == KIND_CLOSE and bench.bins and
+                bench.bins[-1][0] == 1)
+
+    await bench.wait_until(closed, f"{label}: frame close on both outputs")
+    await bench.clocks(5)
+    kept, total, markers = check_records(bench, geo, streams, drops_before)
+    bench.log.info("%s: %d of %d pairs kept and %d markers as the model gives", label, kept, total, markers)
+    return kept, total
+
+
+@cocotb.test()
+async def test_far_prompt_steps(dut):
+    """The prompt input steps 2^47 LSB or more between two items, a pair then a pair or a marker, with the record
+    output free and held, and the pairs and markers leave as the model gives."""
+    bench, geo = await keeping_bench(dut, 504)
+    rng = bench.rng
+    bench.bin_ready = lambda cycle: rng.random() < 0.9
+    bench.record_ready = lambda cycle: rng.random() < 0.8
+    kept = total = 0
+    for repeat in range(2):
+        for far_kind in (KIND_SINGLE, KIND_MARKER):
+            for hold in (False, True):
+                counts = await far_step_frame(bench, geo, rng, f"far step {repeat}", far_kind, hold)
+                kept += counts[0]
+                total += counts[1]
+    assert kept > 400, f"weak stimulus: {kept} of {total} pairs kept"

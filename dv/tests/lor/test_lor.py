@@ -57,9 +57,9 @@ def test_lor_large_map(testcase):
 
 @pytest.mark.parametrize("testcase", [
     pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
-    for n in ["test_steps_seed_1", "test_steps_seed_2", "test_steps_seed_3"]])
+    for n in ["test_steps_seed_1", "test_steps_seed_2", "test_steps_seed_3", "test_far_prompt_steps"]])
 def test_lor_steps(testcase):
-    """Floor steps with the record output held, each in its own results folder."""
+    """Floor steps with the record output held and far prompt steps, each in its own results folder."""
     links, crystals = BUILDS["l24_c256"]
     folder = BUILD / "lor" / f"l24_c256-{testcase}"
     folder.mkdir(parents=True, exist_ok=True)
