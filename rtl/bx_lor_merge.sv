@@ -299,6 +299,14 @@ module bx_lor_merge
       in_frame_q |-> !((prompt_go || prompt_marker) &&
                        (elapsed(prompt_item_i.event_time) < elapsed(prompt_floor_q))) &&
       !((delayed_go || delayed_marker) && (elapsed(delayed_item_i.event_time) < elapsed(delayed_floor_q))));
+  // Flag an input time before the open, which reads as nearly 2^48 past it
+  // The limit leaves room for the delay of the delayed pairs past the longest frame.
+  localparam bx_time_t FRAME_REACH = 48'hffff_ff80_0000;
+
+  InputsInFrame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_frame_q |-> !((prompt_pair || prompt_marker) && (elapsed(prompt_item_i.event_time) >= FRAME_REACH)) &&
+      !((delayed_pair || delayed_marker) && (elapsed(delayed_item_i.event_time) >= FRAME_REACH)));
   PairsInOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (prompt_go && !delayed_infinite |-> prompt_reach <= delayed_reach) and
