@@ -218,6 +218,10 @@ An extended time is too far from the time base when its modular distance ``|sext
 ``WATCHDOG_LIMIT``. Such a single or heartbeat is dropped, counted as a time error, and does not move ``R``.
 
 Time order uses serial-number arithmetic: ``a`` precedes ``b`` when ``(b - a) mod 2^48`` is nonzero and below 2^47.
+Forward steps of the time base add up without limit, also while items wait behind a held memory or a stalled lane. The
+block never orders or decides an item by comparing two times that lie 2^47 LSB or more apart, so a held single, pair or
+marker keeps the order and the decisions that its own time gives it, however far the time base has moved since. The
+sections below give the few places where this changes when an item can pass.
 
 Link watchdog
 -------------
@@ -326,9 +330,10 @@ lane has an infinite floor, so it completes the swap at once. The swap is comple
 completed it. ``STATUS.SWAP_PENDING`` then falls and the ``SWAP_DONE`` interrupt source is raised.
 
 After a lane has completed a swap, a single whose raw time precedes ``S`` is dropped and counted in ``CALIB_LATE``. This
-check expires once ``(timebase - S) mod 2^48`` reaches twice ``WATCHDOG_LIMIT``, and stays off until the next swap is
-armed. Arming a swap also ends the late check of the previous swap. Without the expiry every single would compare as
-before ``S`` from 2^47 LSB (18.8 minutes) after the swap on.
+check expires at the first time base sample at or beyond ``S`` plus twice ``WATCHDOG_LIMIT``, also when one step takes
+the time base from less than that to 2^47 LSB or more past ``S``, and stays off until the next swap is armed. Arming a
+swap also ends the late check of the previous swap. Without the expiry every single would compare as before ``S`` from
+2^47 LSB (18.8 minutes) after the swap on.
 
 Reorder
 =======
@@ -363,6 +368,13 @@ up to one single per cycle. Equal times on different links leave in link order. 
 other enabled lane can still deliver an earlier key, which the lane floors decide. The leaves of the merge tree are the
 lane heads (see Reorder), and a single that has moved from its lane head into a node of the tree no longer belongs to
 its lane.
+
+A lane head takes its next item only while the item lies no more than 2^46 LSB past the last single or floor that the
+gate took. While an item waits past that limit, the lane floor is raised to the limit, so the merge floor moves in steps
+of at most 2^46 LSB and every time held in the merge lies within 2^47 LSB of every other. Until the gate has taken an
+item after reset, or after a cycle with no link enabled, each lane head takes one item only. A raised floor is never sent
+as a marker and never opens a frame. It counts as the previous item, it closes an open frame when it lies past the stop,
+and an armed frame that it has passed opens and closes at once.
 
 Frames
 ------
@@ -480,7 +492,17 @@ dropped and the copies of the next ``delay_depth`` singles are kept. While a hel
 copies leave only until the output buffer holds nothing else, and the input stalls after at most
 ``window_depth - 1`` further singles.
 
-For the delayed engine the output floor with no copy held is the input floor plus ``DELAY``. An engine sends no marker
+An opener is decided as closed once the input floor passes ``t + W``, however far the floor moves before its group is
+sent. While the prompt engine's output is held its input floor can move any distance, so two consecutive items of its
+output can lie 2^47 LSB or more apart, and a pair can follow the pairs of a much earlier opener with no marker between
+them.
+
+For the delayed engine the output floor with no copy held is the input floor plus ``DELAY``. The delayed engine's output
+floor moves by less than 2^45 LSB a cycle and never more than 2^45 LSB past the oldest original it holds, so after a held
+output it reaches the input floor plus ``DELAY`` in steps, each of which can be sent as a marker. While its output floor
+may lie 2^46 LSB or more behind the input floor plus ``DELAY``, the engine takes no single but still takes markers, and it
+tests no copy for overflow. It takes singles again once the output floor reaches the input floor plus ``DELAY`` or a copy
+whose window the input floor has not passed. An engine sends no marker
 outside a frame, and sends its first marker of a frame even when it equals the previous frame's last one. A single that
 reaches the delayed engine outside a frame is ignored. Delayed pairs of a frame can carry event times up to ``DELAY``
 after the frame close item that follows them, so bx_lor orders frame items by stream order and never by time.
@@ -495,7 +517,10 @@ bx_lor merges the prompt and delayed pair streams by event time, the prompt pair
 outputs (histogram increments and list mode) see the same pairs in this order.
 
 Each input's markers carry its floor, and a pair leaves once the other input can no longer deliver an earlier pair. An
-input whose next item is a frame open or frame close counts as having an infinite floor. Frame open and frame close
+input's floor is the later of its last marker and the event time of the pair at its head. An input whose next item is a
+frame open or frame close counts as having an infinite floor. Inside a frame the merge orders times by their distance
+after the frame open's event time. Every pair and marker of a frame lies at or after the frame open and less than 2^48
+LSB past it, so the order is exact however far apart two consecutive items of one input lie. Frame open and frame close
 leave once both inputs have sent theirs, with the prompt input's event time. Inside the frame the record stream carries
 a marker with the merged floor (the earlier of the two input floors) in a cycle in which no pair leaves and the floor has
 moved. Markers and frame open go to the record stream only. Frame close goes to both streams, as a bin item
@@ -617,7 +642,9 @@ Unused bits are zero. Records appear in non-decreasing time order. A time tag is
 125,000,000`` (k = 1, 2, ...) inside the frame. It is written before the first record, event time or stream floor at or
 after ``T_k`` (by elapsed time from ``S``), and every tag still due inside the frame is written before the frame close
 record. Gate edges are stamped with the time base into a 16-entry FIFO and written once the stream floor passes their
-stamp.
+stamp. An edge stamped once the time base has passed the frame stop is after the stop, also when its elapsed time reads
+as before the start or as inside the frame again because the list-mode stream was held while the time base moved 2^47
+LSB or more.
 
 Descriptor ring
 ---------------
