@@ -18,7 +18,8 @@ TEST_LONGEST := dv/tests/top/test_top24.py dv/tests/top/test_top_ranges.py dv/te
                 dv/tests/hist dv/tests/top/test_top_hist.py dv/tests/top/test_top_reset.py \
                 dv/tests/top/test_top_calib.py dv/tests/top/test_top_window.py dv/tests/top/test_top_lmode.py \
                 dv/tests/top/test_top_control.py dv/tests/common dv/tests/top/test_top_link.py \
-                dv/tests/top/test_top_merge.py dv/tests/top/test_top_timebase.py dv/tests/top/test_top_lor.py \
+                dv/tests/top/test_top_merge.py dv/tests/top/test_top_timebase.py dv/tests/top/test_top_steps.py \
+                dv/tests/top/test_top_stepsrandom.py dv/tests/top/test_top_lor.py \
                 dv/tests/top/test_top_stats.py dv/tests/top/test_top_reorder.py
 TEST_ORDER := $(TEST_LONGEST) $(filter-out dv/tests/top $(TEST_LONGEST),$(sort $(wildcard dv/tests/*)))
 
