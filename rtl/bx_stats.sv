@@ -93,11 +93,13 @@ module bx_stats
   // Count each lane in its own bank
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
     logic taken;
+    logic step;
     logic counted;
     logic clear;
 
     assign taken = lane_valid_i[lane] && lane_ready_i[lane];
-    assign counted = taken && (lane_item_i[lane].kind == ITEM_SINGLE) && counting_q && frame_ctl_i.frame_armed;
+    assign step = taken && settings_i.link_enable[lane] && (lane_item_i[lane].kind inside {ITEM_SINGLE, ITEM_MARKER});
+    assign counted = step && (lane_item_i[lane].kind == ITEM_SINGLE) && counting_q && frame_ctl_i.frame_armed;
     assign clear = (state_q == STATE_INIT) ||
         (issue && (section_q == SECTION_CRYSTALS) && (link_q == LINK_INDEX_W'(lane)));
 
@@ -106,7 +108,8 @@ module bx_stats
     ) u_bank (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .in_step_i     (taken),
+        .lane_enable_i (settings_i.link_enable[lane]),
+        .in_step_i     (step),
         .in_valid_i    (counted),
         .in_time_i     (lane_item_i[lane].single.timestamp),
         .in_local_i    (lane_item_i[lane].single.crystal[LOCAL_W-1:0]),

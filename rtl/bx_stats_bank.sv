@@ -18,6 +18,7 @@ module bx_stats_bank
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    input logic                   lane_enable_i,
     input logic                   in_step_i,
     input logic                   in_valid_i,
     input bx_time_t               in_time_i,
@@ -37,10 +38,34 @@ module bx_stats_bank
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  // Take the elapsed time from the frame start
+  // Keep the time of the lane's last item
+  bx_time_t last_q;
+  logic     last_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+    end else if (!lane_enable_i) begin
+      last_valid_q <= 1'b0;
+    end else if (in_step_i) begin
+      last_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_step_i) begin
+      last_q <= in_time_i;
+    end
+  end
+
+  // Take the elapsed times of the item and the one before from the frame start
+  // The last item is measured against the start in force now rather than the one of its own cycle, so the first item
+  // after an arm is compared with the lane's last item before it.
   logic                   step_valid_q;
   logic                   elapsed_valid_q;
   bx_time_t               elapsed_q;
+  bx_time_t               previous_q;
+  logic                   previous_valid_q;
   logic     [LOCAL_W-1:0] elapsed_local_q;
   logic                   in_frame;
 
@@ -57,6 +82,8 @@ module bx_stats_bank
   always_ff @(posedge clk_i) begin
     if (in_step_i) begin
       elapsed_q <= in_time_i - frame_start_i;
+      previous_q <= last_q - frame_start_i;
+      previous_valid_q <= last_valid_q;
     end
     if (in_valid_i) begin
       elapsed_local_q <= in_local_i;
@@ -64,32 +91,33 @@ module bx_stats_bank
   end
 
   // Follow the lane through the frame
-  // The close-out can wait on the memories for as long as they like, so a lane can run 2^48 or more past the start
-  // before counting stops, where the elapsed time wraps to inside the frame again. Every item of the lane moves the
-  // state, and one item moves less than 2^47 past the one before, so each crossing of the start, of 2^47 past it and
-  // of the stop is seen.
+  // A start far ahead of the lane and a close-out held until the lane has run 2^48 or more past the start both leave
+  // the elapsed time ambiguous, so the lane is followed item by item from the arm. Each item lies less than 2^47
+  // after the one before, so the elapsed time falls below the previous one exactly when the lane crosses the start.
+  logic wrapped;
+  logic beyond;
   logic started_q;
-  logic high_q;
   logic passed_q;
   logic started;
   logic passed;
 
-  assign started = started_q || !elapsed_q[TIME_W-1];
-  assign passed = passed_q || (started && ((elapsed_q >= frame_length_i) || (high_q && !elapsed_q[TIME_W-1])));
+  assign wrapped = previous_valid_q && (elapsed_q < previous_q);
+  assign beyond  = elapsed_q >= frame_length_i;
+
+  // Start a lane without a previous item only inside the frame
+  assign started = started_q || wrapped || (!previous_valid_q && !beyond);
+  assign passed  = passed_q || (started && (beyond || (started_q && wrapped)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
-      high_q <= 1'b0;
-      passed_q <= 1'b0;
+      passed_q  <= 1'b0;
     end else if (restart_i) begin
       started_q <= 1'b0;
-      high_q <= 1'b0;
-      passed_q <= 1'b0;
+      passed_q  <= 1'b0;
     end else if (step_valid_q) begin
       started_q <= started;
-      high_q <= high_q || (started_q && elapsed_q[TIME_W-1]);
-      passed_q <= passed;
+      passed_q  <= passed;
     end
   end
 

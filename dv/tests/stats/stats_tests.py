@@ -51,6 +51,8 @@ class Env:
         self.stage_values = [0] * STAGE_COUNTERS
         self.start = 0
         self.stop = 0
+        self.lane_last = [None] * self.links
+        self.burst_offset = 0
 
     async def start_env(self):
         dut = self.dut
@@ -158,8 +160,8 @@ class Env:
         does."""
         dut = self.dut
         categories = ["inside", "inside", "before", "after", "edge"]
-        schedule = [sorted(self.lane_time(self.rng.choice(categories)) for _ in range(cycles))
-                    for _ in range(self.links)]
+        schedule = [self.in_order(lane, sorted(self.lane_time(self.rng.choice(categories)) for _ in range(cycles)))
+                    for lane in range(self.links)]
         fired = 0
         for cycle in range(cycles):
             await ReadOnly()
@@ -189,14 +191,30 @@ class Env:
         self.idle_lanes()
         return fired
 
+    def in_order(self, lane, times):
+        """Raise every time that would precede the lane's last one in serial order to it, because a lane never
+        steps back."""
+        ordered = []
+        last = self.lane_last[lane]
+        for time in times:
+            if last is not None and ((time - last) & TIME_MASK) >> 47:
+                time = last
+            ordered.append(time)
+            last = time
+        self.lane_last[lane] = last
+        return ordered
+
     async def burst(self, crystals, cycles):
-        """Every lane releases one single per cycle inside the frame, cycling through the given locals."""
+        """Every lane releases one single per cycle inside the frame, cycling through the given locals, with the
+        times running on from the last burst."""
         dut = self.dut
+        base = self.start + 1000 + self.burst_offset
+        self.burst_offset += cycles
         for step in range(cycles):
             item_word = 0
             for lane in range(self.links):
                 local = crystals[(step + lane) % len(crystals)]
-                time = (self.start + 1000 + step) & TIME_MASK
+                time = (base + step) & TIME_MASK
                 item_word |= pack_item(ITEM_SINGLE, time, lane, (lane << self.local_bits) | local) << (ITEM_W * lane)
                 self.model.single(lane, time, local)
             dut.lane_valid.value = (1 << self.links) - 1
@@ -293,8 +311,9 @@ async def test_counts_and_dump(dut):
     await env.start_env()
     env.random_counters()
 
-    # Offer an arm and in-frame singles from the first cycle after reset, while the sweep runs
-    env.start, env.stop = (1 << 48) - 6000, 14000
+    # Offer an arm and singles from the first cycle after reset, while the sweep runs, with times before
+    # the first frame that is armed after it
+    env.start, env.stop = (1 << 48) - 206_000, (1 << 48) - 186_000
     dut.frame_start.value = env.start
     dut.frame_stop.value = env.stop
     dut.frame_armed.value = 1
@@ -563,3 +582,85 @@ async def test_lanes_past_wrap(dut):
                      sum(1 for time in walk if 0 <= time - start < length), len(walk), counted)
         await env.finish_frame()
         env.log.info("dump checked")
+
+
+async def send_walk(env, walk, kinds=None):
+    """Send one item per cycle on every lane at each time of the walk, singles unless kinds says otherwise."""
+    dut = env.dut
+    for position, time in enumerate(walk):
+        item_word = 0
+        for lane in range(env.links):
+            local = (11 * lane + 5 * position) % env.crystals
+            kind = ITEM_SINGLE if kinds is None else kinds[position]
+            item_word |= pack_item(kind, time, lane, (lane << env.local_bits) | local) << (ITEM_W * lane)
+            if kind == ITEM_SINGLE:
+                env.model.single(lane, time, local)
+        dut.lane_valid.value = (1 << env.links) - 1
+        dut.lane_ready.value = (1 << env.links) - 1
+        dut.lane_item.value = item_word
+        await RisingEdge(dut.clk)
+    env.idle_lanes()
+
+
+@cocotb.test()
+async def test_start_far_ahead(dut):
+    """Frames armed with the start more than 2^47 LSB ahead of the lanes, which carry singles and markers before the
+    arm. The lanes then walk up to the start in steps below 2^47 and send singles inside the frame."""
+    env = Env(dut, seed=37)
+    await env.start_env()
+    await env.wait_init(2 * env.crystals)
+    half = 1 << 47
+    base = 2_000_000
+    frames = [(half + (1 << 40), 300_000), ((1 << 48) - (1 << 24) - 500_000, 400_000)]
+    for start, length in frames:
+        env.random_counters()
+
+        # Give every lane its last items before the arm, far behind the start
+        await send_walk(env, [base, base + 100], [ITEM_SINGLE, ITEM_MARKER])
+        await ClockCycles(dut.clk, 3)
+        await env.arm(base + start, base + start + length)
+        env.model.arm(base + start, base + start + length)
+
+        # Walk up to the start, then singles inside, on the edges and past the stop
+        middle = base + 100 + (start - 100) // 2
+        walk = [base + 200, middle, base + start - 1, base + start, base + start + length // 3,
+                base + start + length - 1, base + start + length, base + start + length + 50]
+        assert all(b - a < half for a, b in zip(walk, walk[1:])), "walk step not below 2^47"
+        await send_walk(env, walk)
+        counted = sum(map(sum, env.model.counts))
+        assert counted == 3 * env.links, f"model counted {counted}"
+        env.log.info("start %#x LSB ahead of the lanes: model counts %d", start - 100, counted)
+        await env.finish_frame()
+        env.log.info("dump checked")
+        base = (base + start + length + 1000) & TIME_MASK
+
+
+@cocotb.test()
+async def test_jump_over_frame(dut):
+    """The first item of each lane after the arm jumps from before the start to past the stop of a short frame, with
+    a single or a marker, and the later singles past the stop are not counted. A second short frame is then entered
+    from inside, so the counts after a jump still start."""
+    env = Env(dut, seed=41)
+    await env.start_env()
+    await env.wait_init(2 * env.crystals)
+    start, length = 6_000_000, 2_000
+    await send_walk(env, [start - 50_000])
+    await ClockCycles(dut.clk, 3)
+    env.random_counters()
+    await env.arm(start, start + length)
+    await send_walk(env, [start + length + 10, start + length + 20, start + (1 << 46), start + (1 << 47) - 1],
+                    [ITEM_SINGLE, ITEM_MARKER, ITEM_SINGLE, ITEM_SINGLE])
+    counted = sum(map(sum, env.model.counts))
+    assert counted == 0, f"model counted {counted}"
+    await env.finish_frame()
+    env.log.info("jump over the frame: nothing counted, dump checked")
+
+    # Enter the next frame with a jump onto its last LSB
+    start2 = start + (1 << 47) + 5_000
+    env.random_counters()
+    await env.arm(start2, start2 + length)
+    await send_walk(env, [start2 + length - 1, start2 + length - 1, start2 + length, start2 + (1 << 47) - 2])
+    counted = sum(map(sum, env.model.counts))
+    assert counted == 2 * env.links, f"model counted {counted}"
+    await env.finish_frame()
+    env.log.info("jump onto the last LSB: %d counted, dump checked", counted)

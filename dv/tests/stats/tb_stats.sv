@@ -106,6 +106,7 @@ module tb_stats
   always_comb begin
     settings = '0;
     settings.stats_base = stats_base;
+    settings.link_enable = '1;
     settings.ring_base = 40'h0;
     settings.ring_size = 16'd2;
     settings.producer_address = 40'h100;

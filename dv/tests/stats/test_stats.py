@@ -19,6 +19,8 @@ TESTS = [
     "test_lane_hold",
     "test_frame_length_edges",
     "test_lanes_past_wrap",
+    "test_start_far_ahead",
+    "test_jump_over_frame",
 ]
 
 STATS_SOURCES = [
