@@ -20,11 +20,6 @@ KNOWN_ISSUES = {
     "test_randoms_24": "chance exceedance with the fixed seed: sector pairs 0-15 (22 delayed pairs, 10.2 expected, "
                        "z 3.67) and 3-18 (23, 11.9, z 3.21) lie beyond 3 sigma, 2 of 276 against 0.90 expected by "
                        "chance, while the total is at z -0.12 and list mode equals the model",
-    "test_held_frame_across_time_steps_24": "FloorMonotonic of a merge tree node fires at the eighth step of 2^44 LSB "
-                                            "while singles of the frame wait behind the held histogram memory, and "
-                                            "with assertions off the frame closes early with MERGED 134 against 215, "
-                                            "PROMPT_PAIRS 134 against 195 and DELAYED_PAIRS 71 against 131, loss "
-                                            "totals of zero, and the next frame merges 13 of 237 singles",
 }
 
 TESTS = [

@@ -20,16 +20,7 @@ from model import build as bx_build  # noqa: E402
 from model import coinc, stream  # noqa: E402
 
 # Known issues: build or shallow case name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_held_frame_across_time_steps": "FloorNotAheadOfNewest of bx_reorder fires at the eighth step of 2^44 LSB "
-                                         "while singles of the frame wait behind the held histogram memory, and with "
-                                         "assertions off frame done does not come after the memory answers again "
-                                         "(STATUS stays ARMED and OPEN with MERGED 133 of 190)",
-    "test_held_frame_across_time_steps_sparse": "FloorNotAheadOfNewest of bx_reorder fires at the eighth step of "
-                                                "2^44 LSB, and with assertions off frame done does not come after the "
-                                                "memory answers again (STATUS stays ARMED and OPEN with MERGED 91 of "
-                                                "129)",
-}
+KNOWN_ISSUES = {}
 
 # Keep the C++ compile of each build to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
