@@ -753,7 +753,11 @@ response.
 
 The counters of a link are kept in one RAM of C/8 words of 256 bits, eight counters to a word. A lane counts a single in
 the cycle it leaves the reorder buffer when a frame arm has been accepted since the last close-out and its calibrated
-time is inside the frame. No single is counted before ``STATUS.INIT_DONE`` is set, because an arm before the sweep has
+time is inside the frame. Each lane is followed item by item from its last item before the arm. It starts counting when
+its elapsed time ``(t - S) mod 2^48`` falls below that of its previous item or, with no previous item, when the item is
+inside the frame, and it stops for the rest of the frame once its elapsed time reaches ``F`` or falls again. A lane has
+no previous item after reset and after its link is enabled. This keeps the count exact for a frame armed far ahead and
+for a lane that moves 2^48 LSB or more past ``S`` before the close-out. No single is counted before ``STATUS.INIT_DONE`` is set, because an arm before the sweep has
 finished is refused. Each lane queues up to 16 increments and serves one every two cycles. When its queue is short of
 room, the lane's transfer into the merge is held, so a burst of releases is slowed and never loses a count. Two
 increments to one counter always both count.
