@@ -98,6 +98,7 @@ module bx_reorder #(
   bx_time_t                               newest_lag;
   logic        [                  TIME_W:0] lag_next;
   logic                                   floor_behind;
+  logic                                   sent_behind;
   logic                                   floor_far;
   bx_time_t                               floor_next;
   bx_time_t                               sent_q;
@@ -129,12 +130,14 @@ module bx_reorder #(
   assign full = used_q[DEPTH-1];
   assign out_free = !out_valid_q || out_ready_i;
 
-  // Distances of the floor behind T and its threshold
-  // Every held time lies between the floor and T, and the lag hold below keeps T and every item taken less than
-  // 3 * 2^46 LSB past the floor, so these distances, and the orders that behind() and below() take, are exact.
-  assign newest_lag = newest_q - floor_q;
+  // Distances of the last item sent behind T and its threshold
+  // The floor stays within 2^46 LSB past the last item sent and every held time lies between the floor and T. The
+  // lag hold below keeps T and every item taken less than 3 * 2^46 LSB past the last item sent, so these distances,
+  // and the orders that behind() and below() take, are exact however long the output is held.
+  assign newest_lag = newest_q - sent_q;
   assign floor_behind = behind(floor_q, threshold_q);
-  assign floor_far = floor_behind && ((bx_time_t'(threshold_q - floor_q) >> (TIME_W - 2)) != '0);
+  assign sent_behind = behind(sent_q, threshold_q);
+  assign floor_far = sent_behind && ((bx_time_t'(threshold_q - sent_q) >> (TIME_W - 2)) != '0);
 
   // Place the arriving item against T
   assign stage_leads = precedes(newest_q, stage_time);
@@ -149,8 +152,8 @@ module bx_reorder #(
   assign late = stage_single && (below(stage_time, floor_q) || below_threshold);
 
   // Hold a single that meets a full buffer while the output is busy or the floor is catching up
-  // Hold any item that would move T 3 * 2^46 LSB or more past the floor. Only a single held on the output or in the
-  // buffer keeps the floor that far back, so the input waits until the output takes it.
+  // Hold any item that would move T 3 * 2^46 LSB or more past the last item sent. Only an item held on the output
+  // keeps the last item sent that far back, so the input waits until the output takes it.
   assign stage_blocked = stage_active && ((stage_single && full && (!out_free || floor_far)) || lag_full);
   assign stage_advance = !stage_blocked;
   assign insert = stage_active && stage_single && !late && stage_advance;
@@ -175,19 +178,20 @@ module bx_reorder #(
   assign newer = stage_active && stage_advance && (stage_beat || stage_single) && stage_leads;
 
   // Release the oldest, or the incoming single when it is older still
-  // While the floor lags 2^46 LSB or more, release only a single less than 2^46 LSB past it, because the floor moves
-  // to the released time and its consumers read a move of 2^47 LSB or more as a step back.
+  // While the threshold lags the last item sent by 2^46 LSB or more, release only a single less than 2^46 LSB past
+  // that item, because the merge reads a step of 2^47 LSB or more between two items of a lane as a step back.
   assign release_due = used_q[0] && behind(entry_q[0].timestamp, threshold_q);
-  assign release_close = (bx_time_t'(entry_q[0].timestamp - floor_q) >> (TIME_W - 2)) == '0;
+  assign release_close = (bx_time_t'(entry_q[0].timestamp - sent_q) >> (TIME_W - 2)) == '0;
   assign pop = enabled_q && out_free && ((release_due && (!floor_far || release_close)) || (insert && full));
   assign popped = (insert && !ahead[0]) ? stage_item_q.single : entry_q[0];
 
   // Move the floor to the threshold only when nothing held or in transit is older
-  // A floor that lags 2^46 LSB or more moves 2^46 LSB a cycle instead, toward the threshold or the oldest held single.
+  // A threshold 2^46 LSB or more past the last item sent moves the floor to 2^46 LSB past that item instead, so
+  // every marker lies less than 2^47 LSB past the item before it while the output is held.
   assign transit_next = pop || (out_valid_q && !out_ready_i && (out_item_q.kind == ITEM_SINGLE));
   assign floor_advance = !transit_next && !(insert && stage_due) &&
       (floor_far ? !(release_due && release_close) : (!release_due && floor_behind));
-  assign floor_next = floor_far ? floor_q + FLOOR_STEP : threshold_q;
+  assign floor_next = floor_far ? sent_q + FLOOR_STEP : threshold_q;
   assign send_marker = enabled_q && out_free && !pop && (!sent_valid_q || (floor_q != sent_q));
 
   // Lane control state
@@ -223,6 +227,7 @@ module bx_reorder #(
         newest_q <= load_time;
         threshold_q <= load_time - bx_time_t'(horizon_i);
         floor_q <= load_time - bx_time_t'(horizon_i);
+        sent_q <= load_time - bx_time_t'(horizon_i);
         sent_valid_q <= 1'b0;
       end else begin
         // Track the occupancy
@@ -346,6 +351,7 @@ module bx_reorder #(
   // output lets T move 2^47 LSB or more past the times that the checks compare.
   typedef logic [63:0] check_time_t;
   localparam check_time_t CHECK_BASE = check_time_t'(1) << TIME_W;
+  localparam check_time_t CHECK_HALF = check_time_t'(1) << (TIME_W - 1);
 
   bx_time_t    check_newest_seen_q;
   bx_time_t    check_floor_seen_q;
@@ -424,7 +430,13 @@ module bx_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q |-> check_floor <= check_newest);
   FloorLagBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enabled_q |-> check_newest - check_floor < check_time_t'(LAG_LIMIT));
+      enabled_q |-> check_newest - check_unwrap(sent_q) < check_time_t'(LAG_LIMIT));
+  FloorNearSent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enabled_q && sent_valid_q |-> check_floor - check_unwrap(sent_q) <= check_time_t'(FLOOR_STEP));
+  OutputStepBounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_ready_i && check_last_valid_q && !load |-> check_out_q - check_last_q < CHECK_HALF);
   ThresholdFollowsNewest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && check_enabled_before_q |->
       threshold_q == newest_q - bx_time_t'(check_horizon_q));
