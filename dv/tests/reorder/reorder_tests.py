@@ -207,12 +207,21 @@ async def beats_under_held_output(bench, model, beat, count):
     """Hold the output while count heartbeats step the newest time forward, and return the last one."""
     held_from = len(bench.outputs)
     bench.ready_rate = 0.0
+    model.hold_output()
     for _ in range(count):
         beat = wrap(beat + STALL_STEP)
         queue_items(bench, model, [(ITEM_MARKER, beat, 0)])
     await bench.run(40)
     assert len(bench.outputs) == held_from, "an item left while the output was held"
     return beat
+
+
+def check_steps(last, items):
+    """Check that every item lies less than 2^47 LSB past the item before it, from last."""
+    for cycle, kind, time, _ in items:
+        step = wrap(time - last)
+        assert step < HALF, f"cycle {cycle}: {KIND_NAMES[kind]} at {time:#x} lies {step:#x} LSB past {last:#x}"
+        last = time
 
 
 def check_against_model(bench, model):
@@ -503,21 +512,27 @@ async def test_heartbeats_through_stall(dut):
     # Settle the lane with one single released
     bench, model, beat = await settled_lane(dut, 0x2000_0000_0000, seed=20)
     held_from = len(bench.outputs)
+    markers_from = len(model.markers)
+    last_sent = bench.outputs[-1][2]
 
     # Hold the output while seven heartbeats step the newest time forward
     beat = await beats_under_held_output(bench, model, beat, 7)
     assert bench.floors[bench.cycle] == model.floor, (
         f"floor {bench.floors[bench.cycle]:#x} under the held output, model {model.floor:#x}")
-    bench.log.info("floor moved 7 * %#x LSB with the output held, to %#x", STALL_STEP, model.floor)
+    bench.log.info("floor moved to %#x with the output held, newest time %#x", model.floor, model.newest)
 
-    # Release the output: the item on offer leaves, then the floor the model gives
+    # Release the output: the item on offer leaves, then the markers the model gives
     bench.ready_rate = 1.0
-    await bench.run(10)
+    model.free_output()
+    await bench.run(30)
     after = bench.outputs[held_from:]
-    assert [kind for _, kind, _, _ in after] == [ITEM_MARKER, ITEM_MARKER], f"items after the stall {after}"
-    offered, floor = after[0][2], after[1][2]
-    assert floor == model.floor, f"floor sent {floor:#x}, model {model.floor:#x}"
-    assert wrap(floor - offered) > HALF, "stimulus error: the floor did not move past 2^47 LSB of the last item"
+    expected = model.markers[markers_from:]
+    assert [kind for _, kind, _, _ in after] == [ITEM_MARKER] * len(expected), f"items after the stall {after}"
+    assert [time for _, _, time, _ in after] == expected, (
+        f"markers {[hex(t) for _, _, t, _ in after]}, model {[hex(t) for t in expected]}")
+    assert after[-1][2] == model.floor == wrap(beat - HORIZON), f"floor sent {after[-1][2]:#x}, model {model.floor:#x}"
+    assert wrap(model.floor - after[0][2]) > HALF, "stimulus error: the floor did not move 2^47 LSB past the item held"
+    check_steps(last_sent, after)
 
     # Singles after the stall leave in order
     start = len(bench.outputs) - 1
@@ -544,11 +559,12 @@ async def test_single_held_through_stall(dut):
     queue_items(bench, model, [(ITEM_SINGLE, held, 2)], held=True)
     beat = await beats_under_held_output(bench, model, beat, 4)
     assert model.released[-1] == (held, 2), "stimulus error: the heartbeats do not release the held single"
-    assert wrap(model.floor - held) > HALF, "stimulus error: the floor did not move 2^47 LSB past the held single"
+    assert wrap(model.newest - held) > HALF, "stimulus error: the newest time did not move 2^47 LSB past the held single"
     bench.log.info("newest time moved 4 * %#x LSB with a single held, model floor %#x", STALL_STEP, model.floor)
 
     # Release the output
     bench.ready_rate = 1.0
+    model.free_output()
     await bench.run(10)
     start = len(bench.outputs)
 
@@ -598,6 +614,7 @@ async def hold_singles_through_steps(bench, model, beat, singles, steps):
     STALL_STEP. Return the unwrapped last heartbeat and the cycle before the hold."""
     since = bench.cycle
     bench.ready_rate = 0.0
+    model.hold_output()
     queue_items(bench, model, [(ITEM_SINGLE, t, tag) for t, tag in singles], held=True)
     for _ in range(steps):
         beat += STALL_STEP
@@ -618,6 +635,7 @@ async def test_buffer_held_through_stall(dut):
 
     # Release the output and let the floor catch up
     bench.ready_rate = 1.0
+    model.free_output()
     await bench.run(20)
     floors = unwrapped_floors(bench, since, beat - HORIZON)
     assert floors[bench.cycle] == last - HORIZON, (
@@ -655,6 +673,7 @@ async def test_single_sorted_after_stall(dut):
 
     # Release the output and then the singles
     bench.ready_rate = 1.0
+    model.free_output()
     last += 4 * HORIZON
     queue_items(bench, model, [(ITEM_MARKER, last, 0)])
     await bench.drain()
@@ -700,6 +719,7 @@ async def test_input_held_at_lag_limit(dut):
 
     # Release the output, then send singles after the last heartbeat
     bench.ready_rate = 1.0
+    model.free_output()
     await bench.run(20)
     for n in range(1, 4):
         times[10 + n] = last + 900 * n
@@ -713,3 +733,51 @@ async def test_input_held_at_lag_limit(dut):
     got = check_against_model(bench, model)
     assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}, expected {last - HORIZON:#x}"
     bench.log.info("%d singles released after the held input, floor at %#x", len(got), wrap(last - HORIZON))
+
+
+@cocotb.test()
+async def test_marker_held_through_steps(dut):
+    """A marker waits on the held output while heartbeats move the newest time 2^47 and then 2^48 LSB past it, with a
+    single after each of the last two. Every item leaves less than 2^47 LSB past the one before and no single is
+    lost."""
+    bench, model, beat = await settled_lane(dut, 0x7000_0000_0000, seed=26)
+    since = bench.cycle
+    last_sent = bench.outputs[-1][2]
+    held_from = len(bench.outputs)
+
+    # Hold the output, let the first heartbeat place a marker, then step on with singles at the end
+    step = 3 << 44
+    bench.ready_rate = 0.0
+    model.hold_output()
+    beats = [beat + step * n for n in range(1, 8)]
+    times = {}
+    for n, time in enumerate(beats):
+        queue_items(bench, model, [(ITEM_MARKER, time, 0)])
+        if n >= 5:
+            times[10 + n] = time - 2000 + 300 * n
+            queue_items(bench, model, [(ITEM_SINGLE, times[10 + n], 10 + n)])
+    await bench.run(80)
+    held = bench.outputs[held_from:]
+    assert not held, f"an item left while the output was held: {held}"
+    marker = unpack(int(dut.out_item_o.value))
+    assert int(dut.out_valid_o.value) and marker[0] == ITEM_MARKER, "no marker waits on the held output"
+    assert beats[3] - (beat - HORIZON) > HALF and beats[-1] - (beat - HORIZON) > 1 << 48, (
+        "stimulus error: the heartbeats do not pass 2^47 and 2^48 LSB")
+    bench.log.info("marker %#x held, %d items taken, %d cycles with in_ready low", marker[1],
+                   len(bench.accepted), bench.in_ready_low)
+
+    # Release the output and the singles
+    bench.ready_rate = 1.0
+    model.free_output()
+    last = beats[-1] + 4 * HORIZON
+    queue_items(bench, model, [(ITEM_MARKER, last, 0)])
+    await bench.drain()
+    check_steps(last_sent, bench.outputs[held_from:])
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    check_unwrapped(bench, floors, times)
+    got = check_against_model(bench, model)
+    assert sorted(tag for _, tag in got if tag >= 10) == sorted(times), f"singles out {got}"
+    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}, expected {last - HORIZON:#x}"
+    assert bench.in_ready_low > 0, "the input was never held"
+    bench.log.info("%d items after the hold, each less than 2^47 LSB past the one before",
+                   len(bench.outputs) - held_from)

@@ -26,6 +26,7 @@ TESTS = [
     "test_single_sorted_after_stall",
     "test_single_step_near_half_range",
     "test_input_held_at_lag_limit",
+    "test_marker_held_through_steps",
 ]
 
 # Known issues: test name -> the defect that makes it fail
