@@ -137,13 +137,17 @@ module bx_reorder #(
   assign newest_lag = newest_q - sent_q;
   assign floor_behind = behind(floor_q, threshold_q);
   assign sent_behind = behind(sent_q, threshold_q);
-  assign floor_far = sent_behind && ((bx_time_t'(threshold_q - sent_q) >> (TIME_W - 2)) != '0);
+
+  // Ignore sent_q in the cycle after a load, when it still holds the time before the load
+  // The floor equals the threshold and the initial marker is placed in that cycle, and leaving sent_q off the load
+  // keeps the time base path short.
+  assign floor_far = sent_valid_q && sent_behind && ((bx_time_t'(threshold_q - sent_q) >> (TIME_W - 2)) != '0);
 
   // Place the arriving item against T
   assign stage_leads = precedes(newest_q, stage_time);
   assign stage_due = below(stage_time, threshold_q);
   assign lag_next = {1'b0, newest_lag} + {1'b0, stage_time - newest_q};
-  assign lag_full = stage_leads && (stage_single || stage_beat) && (lag_next >= LAG_LIMIT);
+  assign lag_full = sent_valid_q && stage_leads && (stage_single || stage_beat) && (lag_next >= LAG_LIMIT);
 
   // Judge a single against T - HORIZON as well as the floor, because the floor reaches a new threshold two cycles
   // after the item that moved T. A held single at or before it, or one on offer, still holds the floor below it.
@@ -227,7 +231,6 @@ module bx_reorder #(
         newest_q <= load_time;
         threshold_q <= load_time - bx_time_t'(horizon_i);
         floor_q <= load_time - bx_time_t'(horizon_i);
-        sent_q <= load_time - bx_time_t'(horizon_i);
         sent_valid_q <= 1'b0;
       end else begin
         // Track the occupancy
@@ -430,7 +433,7 @@ module bx_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q |-> check_floor <= check_newest);
   FloorLagBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enabled_q |-> check_newest - check_unwrap(sent_q) < check_time_t'(LAG_LIMIT));
+      enabled_q && sent_valid_q |-> check_newest - check_unwrap(sent_q) < check_time_t'(LAG_LIMIT));
   FloorNearSent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       enabled_q && sent_valid_q |-> check_floor - check_unwrap(sent_q) <= check_time_t'(FLOOR_STEP));
