@@ -98,7 +98,6 @@ module bx_reorder #(
   bx_time_t                               newest_lag;
   logic        [                  TIME_W:0] lag_next;
   logic                                   floor_behind;
-  logic                                   sent_behind;
   logic                                   floor_far;
   bx_time_t                               floor_next;
   bx_time_t                               sent_q;
@@ -131,17 +130,18 @@ module bx_reorder #(
   assign out_free = !out_valid_q || out_ready_i;
 
   // Distances of the last item sent behind T and its threshold
-  // The floor stays within 2^46 LSB past the last item sent and every held time lies between the floor and T. The
+  // The floor stays less than 2^46 + 2^20 LSB past the last item sent and every held time lies between the floor and T. The
   // lag hold below keeps T and every item taken less than 3 * 2^46 LSB past the last item sent, so these distances,
   // and the orders that behind() and below() take, are exact however long the output is held.
   assign newest_lag = newest_q - sent_q;
   assign floor_behind = behind(floor_q, threshold_q);
-  assign sent_behind = behind(sent_q, threshold_q);
 
-  // Ignore sent_q in the cycle after a load, when it still holds the time before the load
-  // The floor equals the threshold and the initial marker is placed in that cycle, and leaving sent_q off the load
-  // keeps the time base path short.
-  assign floor_far = sent_valid_q && sent_behind && ((bx_time_t'(threshold_q - sent_q) >> (TIME_W - 2)) != '0);
+  // Step the floor while T lies 2^46 + 2^20 LSB or more past the last item sent
+  // The threshold then lies more than 2^46 LSB past that item for any HORIZON. sent_q is ignored in the cycle after a
+  // load, when it still holds the time before the load, because leaving it off the load keeps the time base path
+  // short. The floor equals the threshold in that cycle.
+  assign floor_far = sent_valid_q &&
+      (newest_lag[TIME_W-1] || (newest_lag[TIME_W-2] && (newest_lag[TIME_W-3:20] != '0)));
 
   // Place the arriving item against T
   assign stage_leads = precedes(newest_q, stage_time);
@@ -182,7 +182,7 @@ module bx_reorder #(
   assign newer = stage_active && stage_advance && (stage_beat || stage_single) && stage_leads;
 
   // Release the oldest, or the incoming single when it is older still
-  // While the threshold lags the last item sent by 2^46 LSB or more, release only a single less than 2^46 LSB past
+  // While the floor steps, release only a single less than 2^46 LSB past
   // that item, because the merge reads a step of 2^47 LSB or more between two items of a lane as a step back.
   assign release_due = used_q[0] && behind(entry_q[0].timestamp, threshold_q);
   assign release_close = (bx_time_t'(entry_q[0].timestamp - sent_q) >> (TIME_W - 2)) == '0;
@@ -190,8 +190,8 @@ module bx_reorder #(
   assign popped = (insert && !ahead[0]) ? stage_item_q.single : entry_q[0];
 
   // Move the floor to the threshold only when nothing held or in transit is older
-  // A threshold 2^46 LSB or more past the last item sent moves the floor to 2^46 LSB past that item instead, so
-  // every marker lies less than 2^47 LSB past the item before it while the output is held.
+  // A stepping floor moves to 2^46 LSB past the last item sent instead, so every marker lies less than 2^47 LSB past
+  // the item before it while the output is held.
   assign transit_next = pop || (out_valid_q && !out_ready_i && (out_item_q.kind == ITEM_SINGLE));
   assign floor_advance = !transit_next && !(insert && stage_due) &&
       (floor_far ? !(release_due && release_close) : (!release_due && floor_behind));
@@ -436,7 +436,7 @@ module bx_reorder #(
       enabled_q && sent_valid_q |-> check_newest - check_unwrap(sent_q) < check_time_t'(LAG_LIMIT));
   FloorNearSent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enabled_q && sent_valid_q |-> check_floor - check_unwrap(sent_q) <= check_time_t'(FLOOR_STEP));
+      enabled_q && sent_valid_q |-> check_floor - check_unwrap(sent_q) < check_time_t'(FLOOR_STEP) + (1 << 20));
   OutputStepBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_ready_i && check_last_valid_q && !load |-> check_out_q - check_last_q < CHECK_HALF);

@@ -7,6 +7,7 @@ TIME_MASK = (1 << TIME_W) - 1
 HALF = 1 << (TIME_W - 1)
 STEP = 1 << (TIME_W - 2)
 LAG_LIMIT = 3 * STEP
+STEP_LAG = STEP + (1 << 20)
 DEPTH = 32
 
 ITEM_SINGLE = 0
@@ -59,10 +60,11 @@ def unpack(value):
 class ReorderModel:
     """The lane rule with every release due as soon as the threshold passes it.
 
-    Every item the lane places on its output lies less than 2^47 LSB past the item placed before it. The floor moves
-    at most STEP past the last item placed, a single is placed only while it lies less than STEP past that item, and
-    no item is taken that would move the newest time LAG_LIMIT or more past it. With a free output every item is
-    placed at once, so the floor reaches the threshold in moves of at most STEP.
+    Every item the lane places on its output lies less than 2^47 LSB past the item placed before it. While the newest
+    time lies STEP_LAG or more past the last item placed, the floor moves to STEP past that item and a single is
+    placed only while it lies less than STEP past it. Otherwise the floor follows the threshold. No item is taken
+    that would move the newest time LAG_LIMIT or more past the last item placed. With a free output every item is
+    placed at once, so the floor reaches the threshold in moves below 2^47.
     """
 
     def __init__(self, start_time, horizon):
@@ -161,7 +163,8 @@ class ReorderModel:
     def _settle(self):
         """Place what the output takes, take the items the lag hold kept out and move the floor."""
         while True:
-            if self.unsent and ((self.unsent[0] - self.sent) & TIME_MASK) < STEP:
+            stepping = ((self.newest - self.sent) & TIME_MASK) >= STEP_LAG
+            if self.unsent and (not stepping or ((self.unsent[0] - self.sent) & TIME_MASK) < STEP):
                 if not self._place():
                     return
                 self.sent = self.unsent.pop(0)
@@ -174,8 +177,7 @@ class ReorderModel:
                 else:
                     self._beat(t)
                 continue
-            target = self.threshold() if ((self.threshold() - self.sent) & TIME_MASK) < STEP else wrap(
-                self.sent + STEP)
+            target = wrap(self.sent + STEP) if stepping else self.threshold()
             if self.unsent:
                 target = self.unsent[0] if precedes(self.unsent[0], target) else target
             self.floor = later(self.floor, target)
