@@ -99,6 +99,7 @@ module bx_reorder #(
   logic        [                  TIME_W:0] lag_next;
   logic                                   floor_behind;
   logic                                   floor_far;
+  logic                                   floor_sent;
   bx_time_t                               floor_next;
   bx_time_t                               sent_q;
   logic                                   sent_valid_q;
@@ -191,12 +192,14 @@ module bx_reorder #(
 
   // Move the floor to the threshold only when nothing held or in transit is older
   // A stepping floor moves to 2^46 LSB past the last item sent instead, so every marker lies less than 2^47 LSB past
-  // the item before it while the output is held.
+  // the item before it while the output is held. It steps only from the last item sent, because the threshold can
+  // have taken it further than 2^46 LSB past that item.
   assign transit_next = pop || (out_valid_q && !out_ready_i && (out_item_q.kind == ITEM_SINGLE));
   assign floor_advance = !transit_next && !(insert && stage_due) &&
-      (floor_far ? !(release_due && release_close) : (!release_due && floor_behind));
+      (floor_far ? (floor_sent && !(release_due && release_close)) : (!release_due && floor_behind));
   assign floor_next = floor_far ? sent_q + FLOOR_STEP : threshold_q;
-  assign send_marker = enabled_q && out_free && !pop && (!sent_valid_q || (floor_q != sent_q));
+  assign floor_sent = sent_valid_q && (floor_q == sent_q);
+  assign send_marker = enabled_q && out_free && !pop && !floor_sent;
 
   // Lane control state
   always_ff @(posedge clk_i or negedge rst_ni) begin

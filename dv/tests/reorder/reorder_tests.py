@@ -781,3 +781,40 @@ async def test_marker_held_through_steps(dut):
     assert bench.in_ready_low > 0, "the input was never held"
     bench.log.info("%d items after the hold, each less than 2^47 LSB past the one before",
                    len(bench.outputs) - held_from)
+
+
+@cocotb.test()
+async def test_floor_held_near_step_lag(dut):
+    """With a marker held on the output, a heartbeat leaves T just under 2^46 + 2^20 LSB past it and the floor follows
+    the threshold. The next heartbeat starts the floor steps, which must not take the floor back to 2^46 LSB past the
+    marker."""
+    bench, model, beat = await settled_lane(dut, 0x3FFF_0000_0000, seed=27)
+    since = bench.cycle
+    last_sent = bench.outputs[-1][2]
+    held_from = len(bench.outputs)
+
+    # Place a marker, then move T close under the step lag and past it
+    bench.ready_rate = 0.0
+    markers_from = len(model.markers)
+    model.hold_output()
+    first = beat + 1000
+    near = first + (1 << 46) + 100000
+    beats = [first, near, near + (1 << 21)]
+    queue_items(bench, model, [(ITEM_MARKER, time, 0) for time in beats])
+    await bench.run(40)
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    assert floors[bench.cycle] == near - HORIZON, (
+        f"floor {floors[bench.cycle]:#x} under the held output, expected {near - HORIZON:#x}")
+    assert bench.floors[bench.cycle] == model.floor, f"floor {bench.floors[bench.cycle]:#x}, model {model.floor:#x}"
+
+    # Release the output and compare the markers with the model
+    bench.ready_rate = 1.0
+    model.free_output()
+    await bench.drain()
+    after = bench.outputs[held_from:]
+    assert [time for _, _, time, _ in after] == model.markers[markers_from:], (
+        f"markers {[hex(t) for _, _, t, _ in after]}, model {[hex(t) for t in model.markers[markers_from:]]}")
+    check_steps(last_sent, after)
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    assert floors[bench.cycle] == beats[-1] - HORIZON, f"final floor {floors[bench.cycle]:#x}"
+    bench.log.info("%d markers after the hold, floor at %#x", len(after), wrap(beats[-1] - HORIZON))

@@ -27,6 +27,7 @@ TESTS = [
     "test_single_step_near_half_range",
     "test_input_held_at_lag_limit",
     "test_marker_held_through_steps",
+    "test_floor_held_near_step_lag",
 ]
 
 # Known issues: test name -> the defect that makes it fail
