@@ -351,6 +351,13 @@ single and the floor differs from the time of the last item it sent. A single wh
 floor is late. It is dropped and counted in ``LATE_SINGLES``, so a late single never passes an earlier one. ``RELEASED``
 counts singles sent to the lane FIFO.
 
+Every item that a lane sends lies less than 2^47 LSB past the item it sent before, however long its output is held.
+While ``T`` lies 2^46 + 2^20 LSB or more past the last item the lane sent, the lane floor moves to 2^46 LSB past that
+item instead of to ``T - HORIZON``, and a single is released only while it lies less than 2^46 LSB past that item. The
+lane takes no single or heartbeat that would move ``T`` 3 * 2^46 LSB or more past the last item sent, so its link can
+see ``tready`` low while a held output keeps an old item waiting. Once the output takes the item, the floor moves on by
+less than 2^47 LSB an item until it reaches ``T - HORIZON``.
+
 When a link is disabled, the singles and floors held in its reorder buffer, its lane FIFO and its lane head are
 discarded without counting, however soon the link is enabled again. This includes the up to two singles in the lane
 head, which have already left the lane FIFO. Singles already counted in ``RELEASED`` stay counted, and no later counter
