@@ -11,6 +11,7 @@ CORNERS = ("WC", "BC")
 def main(reports):
     problems = []
     lines = {}
+    signs = {}
 
     # Read the sign-off report and the router's DRC report
     layout = reports / "layout.txt"
@@ -35,12 +36,14 @@ def main(reports):
             problems.append(f"layout.txt has no {key} line")
         else:
             lines[key] = [int(group) for group in match.groups()]
+            signs[key] = match.group(1).startswith("-")
 
     # Judge the figures
     if lines.get("unrouted", [0])[0] != 0:
         problems.append(f"{lines['unrouted'][0]} nets are not routed")
+    # A slack rounded to -0 ps is still negative
     for key, values in lines.items():
-        if key.startswith(("setup", "hold")) and values[0] < 0:
+        if key.startswith(("setup", "hold")) and signs[key]:
             problems.append(f"negative {key} slack {values[0]} ps")
     violations = len(re.findall(r"^\s*violation type", drc.read_text(), re.MULTILINE | re.IGNORECASE))
     print(f"router DRC violations {violations}", flush=True)
