@@ -304,34 +304,64 @@ Features and error cases
      - ``reorder_tests.py::test_enable_reload``, ``reorder_tests.py::test_disable_drops_offer``,
        ``merge_tests.py::test_reenable_discards_queued``, ``r1_tests.py::test_r1_reenable_drops_queued``, and the
        tasks ``flush``, ``flush_cover``, ``flush_tree`` and ``flush_tree_cover`` of ``formal/merge/merge.sby``
-   * - Floor moved 2^47 LSB or more past the last item sent while the output is held, with the order checks
-       skipping a stored time once the floor has moved 2^46 LSB past it
+   * - Floor moved 2^47 LSB or more past the last item sent while the output is held
      - none
      - ``reorder_tests.py::test_heartbeats_through_stall``, ``coinc_tests.py::test_floor_through_output_stall``
-   * - A single held on the output while heartbeats move the newest time 2^47 LSB or more past it, then singles
-       after the stall (known issue)
-     - none
-     - ``reorder_tests.py::test_single_held_through_stall``
-   * - A group still open while markers move the floor 2^47 LSB or more past it with the output held (known issue)
-     - none
-     - ``coinc_tests.py::test_group_open_through_output_stall``
-   * - Undecided copies passed by 2^47 LSB or more of floor steps in back-to-back markers with the output held, then
-       singles after the stall (known issue)
-     - none
-     - ``delay_tests.py::test_copies_through_floor_steps`` (64-entry line)
-   * - Both input floors moved 2^47 LSB or more past the last record marker with the record output held (known issue)
-     - none
-     - ``lor_tests.py::test_floor_through_record_stall``
+   * - Singles and markers held on the reorder output while heartbeats move the newest time 2^47 and 2^48 LSB past
+       them, the floor stepping 2^46 LSB from the last item sent, the input held at the lag limit, and a single
+       inserted after the stall
+     - ``bx_reorder.CoverFloorStep``, ``bx_reorder.CoverLagHold``
+     - ``reorder_tests.py::test_single_held_through_stall``, ``reorder_tests.py::test_buffer_held_through_stall``,
+       ``reorder_tests.py::test_single_sorted_after_stall``, ``reorder_tests.py::test_single_step_near_half_range``,
+       ``reorder_tests.py::test_input_held_at_lag_limit``, ``reorder_tests.py::test_marker_held_through_steps``,
+       ``reorder_tests.py::test_floor_held_near_step_lag``
    * - Lane floors and singles that reach the merge 2^47 LSB or more past the lane's last item, while other lanes
        still hold singles near the old time, in a frame longer than 2^47 LSB and in a short one, with the output
-       flowing and held (known issue)
-     - none
+       flowing and held, and lane floors raised to the lane limit inside an open frame
+     - ``bx_merge_lane.CoverFloorRaised``, ``bx_frame_gate.CoverRaisedFloorInFrame``
      - ``merge_tests.py::test_floor_jump_past_half_range``, ``merge_tests.py::test_floor_jump_with_output_held``,
-       ``merge_tests.py::test_floor_jump_after_short_frame``
+       ``merge_tests.py::test_floor_jump_after_short_frame``, ``merge_tests.py::test_floor_jump_inside_open_frame``,
+       ``merge_tests.py::test_steps_with_output_held``
    * - A frame armed 2^46 LSB ahead of the merge floor that every lane passes in one move of 2^47 + 2^44 LSB behind
-       a held output, then a normal frame (known issue)
+       a held output, then a normal frame
      - none
      - ``merge_tests.py::test_frame_jumped_past_half_range``
+   * - Prompt openers closed while markers move the floor 2^47 LSB or more past them with the output held, a step
+       that leaves the floor 2^47 + W - 1 LSB past an opener, and singles 2^48 LSB past held closed openers
+     - ``bx_coinc.CoverClosedRunCut``, ``bx_coinc.CoverClosedRunsQueued``
+     - ``coinc_tests.py::test_group_open_through_output_stall``, ``coinc_tests.py::test_floor_step_just_under_half_range``,
+       ``coinc_tests.py::test_closed_openers_skip_later_singles``
+   * - Delayed copies passed by 2^47 LSB or more of floor steps with the output held, their partners retired, lone
+       and dropped partners, and singles held while the engine's bound walks up to the input floor plus ``DELAY``
+     - ``bx_delay_line.CoverFloorPassesLine``, ``bx_delay.CoverBoundSteps``, ``bx_delay.CoverSingleHeldBehindBound``
+     - ``delay_tests.py::test_copies_through_floor_steps`` (64-entry line),
+       ``delay_tests.py::test_partners_retire_after_floor_steps``, ``delay_tests.py::test_lone_singles_after_floor_steps``,
+       ``delay_tests.py::test_singles_held_after_floor_steps``,
+       ``delay_tests.py::test_dropped_partners_retire_after_floor_steps``
+   * - Random floor steps below 2^47 LSB adding past 2^48, with the output held for long stretches, under the three
+       multiples policies at window depths 32 and 4, each pair, counter and marker against the bench model
+     - none
+     - ``steps_tests.py::test_steps_take_all``, ``test_steps_discard``, ``test_steps_highest`` and
+       ``test_steps_overflow`` of the coinc and delay benches
+   * - bx_lor with the record output held while one input's floor moves 2^47 LSB or more past the other input's
+       waiting pair, while both floors move past the last marker, and with a prompt input that steps 2^47 LSB or
+       more between two items
+     - none
+     - ``lor_tests.py::test_floor_through_record_stall``, ``lor_tests.py::test_head_through_record_stall``,
+       ``lor_tests.py::test_steps_with_record_stalls``, ``steps_tests.py::test_steps_seed_1`` to ``_3`` and
+       ``steps_tests.py::test_far_prompt_steps`` of the lor bench
+   * - A calibration late check that one step takes 2^47 LSB past ``S``, and a bank choice after steps while a swap
+       is pending (the latter a known issue)
+     - none
+     - ``calib_tests.py::test_late_check_step_past_expiry``, ``calib_tests.py::test_bank_after_steps_while_pending``
+   * - Per-crystal counts of a lane that runs 2^48 LSB past ``S`` before the close-out, of frames armed 2^47 + 2^40 and
+       about 2^48 - 2^24 LSB ahead, and of a lane whose first item after the arm jumps over a short frame
+     - none
+     - ``stats_tests.py::test_lanes_past_wrap``, ``stats_tests.py::test_start_far_ahead``,
+       ``stats_tests.py::test_jump_over_frame``
+   * - Gate edges stamped 2^47 and 2^48 LSB past ``S`` while the list-mode stream is held
+     - none
+     - ``lmode_tests.py::test_gate_edges_after_long_hold``
    * - Backpressure and stalls
      - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,
@@ -986,9 +1016,9 @@ with no link enabled is also run by ``top_control_tests.py::test_config_write_me
      - Time extension, Link watchdog, Merge and frame gate, Frames
    * - ``test_held_lanes_across_time_steps``
      - The same steps with no link sending a single, made while both memories are stalled from the arm of a frame
-       of dense pairs, so the engines back up and the merge output stays held until the steps are done. Every lane
-       must hand the merge an item 2^47 LSB or more past its last one, and the frame and the next one must equal the
-       model (known issue).
+       of dense pairs, so the engines back up and the merge output stays held until the steps are done. A lane must
+       move 2^47 LSB or more in all while the output is held, every item a lane hands the merge must lie less than
+       2^47 LSB past the one before, and the frame and the next one must equal the model.
      - Link watchdog, Merge and frame gate, Frames
 
 The enable changes of the two re-enable tests are placed in the model as Link receive and time extension describes.

@@ -19,19 +19,14 @@ MODULE = "top_stepsrandom_tests"
 HALF_RANGE = 1 << 47
 FULL_RANGE = 1 << 48
 
-# Known issues: seed -> the defect that makes it fail. Each seed fails on an assertion, and the results in
-# parentheses are those of the same seed run on with every assertion failure only printed.
+# Known issues: seed -> the defect that makes it fail, with the counts seen against the model
 KNOWN_ISSUES = {
-    3301: "PopWithinLaneFloor of bx_merge_tree fires in episode 0, a frame whose merge output is held behind both "
-          "stalled memories while the time base steps past 2^48 (MERGED 103 against 105 of the model, PROMPT_PAIRS "
-          "51 against 55, link counters and loss totals as if nothing were lost)",
-    3307: "FloorNotAheadOfNewest of bx_reorder fires in episode 2, a frame held behind both stalled memories while "
-          "the time base steps 0x997360df39ee LSB (frame done never comes, STATUS stays ARMED and OPEN)",
-    3314: "FloorNotAheadOfNewest of bx_reorder fires in episode 0, a frame held behind both stalled memories while "
-          "the time base steps 0x95eac5267861 LSB (frame done never comes, STATUS stays ARMED and OPEN)",
-    3323: "PopWithinLaneFloor of bx_merge_tree and FloorNotAheadOfNewest of bx_reorder fire in episode 3, a frame held "
-          "behind both stalled memories while the time base steps past 2^48 (MERGED 138 against 147, PROMPT_PAIRS "
-          "181 against 189, DELAYED_PAIRS 69 against 85, and the frame after the steps never reaches frame done)",
+    3301: "the time base steps 3 * 2^46 LSB or more past the last item each reorder lane sent while the memories hold "
+          "the merge output in episode 3, so every lane holds its input, the words that wait in the receive buffers "
+          "fail the time check after the steps (TIME_ERRORS 22 on every link against 0 of the model), and singles "
+          "taken with tready high are lost (AFTER_STOP 3 against 4, link 3 RELEASED 229 against 230)",
+    3323: "as seed 3301, in episode 3 on lane 0 (TIME_ERRORS 61 against 1, AFTER_STOP 27 against 29, RELEASED of "
+          "link 0 224 against 226 in the frame after the steps)",
 }
 
 

@@ -534,7 +534,7 @@ HELD_PAIR_RATE = 30e6
 
 class MergeLaneWatch:
     """Watch the lane inputs and the output of bx_merge: the largest time move between two items a lane hands the
-    merge, and the longest run of cycles in which the output is valid and not taken."""
+    merge, the sum of those moves, and the longest run of cycles in which the output is valid and not taken."""
 
     def __init__(self, env):
         self.env = env
@@ -543,6 +543,7 @@ class MergeLaneWatch:
         self.out_valid, self.out_ready = scope.out_valid_o, scope.out_ready_i
         self.last = [None] * env.links
         self.largest = [0] * env.links
+        self.total = [0] * env.links
         self.hold = 0
         self.longest_hold = 0
         self.task = cocotb.start_soon(self._run())
@@ -560,7 +561,9 @@ class MergeLaneWatch:
                         continue
                     time = (items >> (ITEM_BITS * lane) & item_mask) >> ITEM_TIME_SHIFT & TIME_MASK
                     if self.last[lane] is not None:
-                        self.largest[lane] = max(self.largest[lane], (time - self.last[lane]) & TIME_MASK)
+                        move = (time - self.last[lane]) & TIME_MASK
+                        self.largest[lane] = max(self.largest[lane], move)
+                        self.total[lane] += move
                     self.last[lane] = time
             if int(self.out_valid.value) and not int(self.out_ready.value):
                 self.hold += 1
@@ -606,11 +609,12 @@ async def held_across_steps(env, bench, seed, frame_cycles=700):
     await finish_frame(bench, frame, done_limit + frame_cycles + 20000)
     sub, prediction, stage, _ = await full_check(bench, frame)
     check.errors += [f"held frame: {e}" for e in sub.errors]
-    jumped = [lane for lane, move in enumerate(watch.largest) if move >= HALF_RANGE]
-    env.log.info("held frame: %d singles merged, %d prompt pairs, lanes %s moved 2^47 LSB or more in one item",
-                 stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], jumped)
-    check.true(f"no lane moved 2^47 LSB or more in one item (largest moves {[hex(m) for m in watch.largest]})",
-               jumped)
+    far = [lane for lane, total in enumerate(watch.total) if total >= HALF_RANGE]
+    env.log.info("held frame: %d singles merged, %d prompt pairs, lanes %s moved 2^47 LSB or more in all",
+                 stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], far)
+    check.true(f"no lane moved 2^47 LSB or more in all (moves {[hex(m) for m in watch.total]})", far)
+    check.true(f"a lane moved 2^47 LSB or more in one item (largest moves {[hex(m) for m in watch.largest]})",
+               all(move < HALF_RANGE for move in watch.largest))
 
     # Run a frame after the steps on cleared histograms
     bench.zero_histograms()
@@ -631,6 +635,6 @@ async def held_across_steps(env, bench, seed, frame_cycles=700):
 async def test_held_lanes_across_time_steps(dut):
     """As test_quiet_lanes_across_time_steps, with the merge output held behind stalled memories from a frame of
     dense pairs until the time base has stepped, so the lane floors reach the merge 2^47 + 2^44 LSB past their
-    last items."""
+    last items in steps of less than 2^47 LSB."""
     env = Env(dut, seed=95)
     await watchdog(held_across_steps(env, build_bench(env), 95), 90000, "test_held_lanes_across_time_steps")

@@ -107,8 +107,10 @@ Simulation, proofs and CI:
 | Top-level tests, link receive and time extension, 4 links | 31 of 31 pass: packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, stalled lanes that take `R` from the time base after steps of more than 2^35 LSB, also behind an epoch packet and with the lag past 2^47, a lane that stalls when a step of 2^47 - 500 LSB makes `N` look ahead of the time base, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
 | Top-level tests, calibration and bank swap, 4 links | 18 of 18 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
-| Top-level tests, merge and frame gate, 4 links | 10 of 11 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, and one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, each checked against the model with assertions on; the two time base step tests also pass at 24 links and on the shallow 4-link build. The same steps made while the merge output is held behind stalled memories (`test_held_lanes_across_time_steps`) are a listed known issue | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
+| Top-level tests, merge and frame gate, 4 links | 11 of 11 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, and the same steps made while the merge output is held behind stalled memories, each checked against the model with assertions on; the two time base step tests without a held output also pass at 24 links and on the shallow 4-link build | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
 | Top-level tests, time base steps, 4 links | 12 of 12 pass: forward steps of the time base by 2^46, 2^47 - 2^21 and 2^47 - 500 LSB in one cycle, between frames, in an open frame, with a bank swap pending and with the gate inputs toggling, each with one stall per lane, singles taken again after the step, and the stepped frame and the next one equal to the model | `make test` (`dv/tests/top/test_top_timebase.py`) |
+| Top-level tests, a held frame across time base steps | 5 of 5 pass: a frame of 60 to 110 pairs on random link pairs (30 to 50 in the sparse case) and extra singles on one link, armed while the histogram master's `ARREADY` and `AWREADY` are held low so the engines fill and singles wait in the lanes, then nine steps of 2^44 LSB, each after a 40-cycle hold of the time base and followed by 400 cycles of heartbeats, then the memory answering again; the frame, every pair sent and a next frame armed 40,000 LSB ahead equal the model, with assertions on, at 4 links (two cases), on the shallow 4-link build (two cases) and at 24 links | `make test` (`dv/tests/top/test_top_steps.py`, `test_top_ranges.py`, `test_top24.py`) |
+| Constrained-random time base steps, 4 links | 3 of 5 seeds pass (3307, 3314 and 3338) and 2 are listed known issues (3301 and 3323, below): four episodes a seed (time base steps past a frame's stop with the merge output held, small steps inside an open frame, a frame armed more than 2^47 LSB ahead, and steps with no frame armed), steps of 1 to 2^47 - 1 LSB adding up past 2^47 (past 2^48 in seeds 3301 and 3323), memory holds of 1,800 to 6,000 cycles on both masters across the steps, each frame equal to the model with assertions on | `make test` (`dv/tests/top/test_top_stepsrandom.py`) |
 | Top-level tests, window engines, 4 links | 12 of 12 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, sector tables with their rows at or above the link count, and a frame longer than 2^47 LSB with forward steps of the time base inside it, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
 | Top-level tests, LOR and TOF binning, 4 links | 7 of 7 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, span tables with every ring difference, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
 | Top-level tests, histogram cache and its master, 4 links | 14 of 14 pass: back-to-back increments, saturation while MSHRs merge, the limit of 32 MSHRs, two frames on one base, memory stalls, bases above 4 GiB, error responses, reads behind write-backs, frame done after the last write response, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
@@ -145,34 +147,29 @@ Simulation, proofs and CI:
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
 
-Synthesis, layout and gate level. The release 1.0 candidate is commit 1e2c0e7. Its source as synthesized (preprocessed
-with `SYNTHESIS` defined) differs from the earlier candidate 75dea04 in the time stage of bx_link_rx only, and the unit
-ports are timed against the budgets described below the table, so no unit layout of 75dea04 counts for it. From the
-candidate on, `rtl/` changes only to fix a failing test, a data corruption or a hang, and each such commit names the
-layouts and synthesis figures it voids. One such change has been made: commit 1422f49 stalls a lane when the time
-base is further than `WATCHDOG_LIMIT` from `N` in either direction, to keep the singles after a forward step of the
-time base near 2^47 LSB. It changes bx_link_rx only, so it voids the bx_link_rx layout, which has been run again, and the 4-link and 24-link synthesis and gate-level
-rows, which are of earlier commits and say so. A layout counts for the candidate when its unit's source as synthesized,
-`bx_pkg` and the common cells it instantiates are unchanged since the layout ran and the layout was timed against the
-budgets of `syn/port_delays.tcl`. The synthesis timing report times the netlist as synthesized, then again after it
-has buffered every net of more than 64 sinks and run `repair_design`, without placement or wire parasitics:
+Synthesis, layout and gate level. The RTL of the release 1.0 candidate is that of commit d83f9a4. Since the earlier
+candidate 1e2c0e7 it has changed twice: commit 1422f49 stalls a lane when the time base is further than
+`WATCHDOG_LIMIT` from `N` in either direction (bx_link_rx), and the changes up to d83f9a4 keep every time compare exact
+under long forward steps of the time base (bx_reorder, bx_merge, bx_coinc and the engine tail, bx_delay, bx_lor,
+bx_calib, bx_stats and bx_lmode). A layout counts for the candidate when its unit's source as synthesized (preprocessed
+with `SYNTHESIS` defined), `bx_pkg` and the common cells it instantiates are unchanged since the layout ran and the
+layout was timed against the budgets of `syn/port_delays.tcl`, and each layout row names the commit it ran on. The
+4-link and 24-link synthesis, whole-block and gate-level rows are of earlier commits and say so. From the candidate on,
+`rtl/` changes only to fix a failing test, a data corruption or a hang, and each such commit names the layouts and
+synthesis figures it voids. The synthesis timing report times the netlist as synthesized, then again after it has
+buffered every net of more than 64 sinks and run `repair_design`, without placement or wire parasitics:
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Full 24-link bx_top, hierarchical synthesis (earlier candidate 75dea04, not run again on the candidate, whose 24 bx_link_rx time stages differ) | 1,774,990 cells including 616 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 54 fakeregfile_64x64), 196,878 flops, 1,848,442 um2 with the macros; 1 h 46 min and 5.3 GB in Yosys, then 28 minutes of timing | `make synth` |
-| Full 24-link bx_top, setup at WC before placement (earlier candidate 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
-| Layout, bx_link_rx at the default build (commit 1422f49, the candidate with the watchdog distance taken both ways) | every net routed, no router DRC violation; 9,170 cells, 2 macros, 1,775 um2; setup +671 ps at WC (`enable_i` to `link_rsp_o`, port to port) and +962 ps at BC, hold +35 ps at WC and +11 ps at BC; clock latency at the flops 200 to 220 ps; 50 minutes beside other layouts, of which detailed routing took 5 minutes on 6 cores and peaked at 4.8 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
-| Layout, bx_reorder at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 29,713 cells, 4,026 um2; setup +197 ps at WC (`out_ready_i` to the `counters_o` flops, on the lane ready chain) and +440 ps at BC, hold +49 ps at WC and +18 ps at BC; clock latency at the flops 252 to 277 ps; 64 minutes on 2 and then 3 cores beside the whole-block placement, detailed routing peaked at 10.2 GB | `make pnr` (`syn/pnr.sh bx_reorder DEFAULT`) |
-| Layout, bx_coinc at the shallow build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 14,234 cells, 1,900 um2; setup +509 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +608 ps at BC, hold +39 ps at WC and +18 ps at BC; clock latency at the flops 191 to 217 ps; 18 minutes on 6 cores, 6.2 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
-| Layout, bx_lmode at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 33,082 cells, 8 macros, 5,737 um2; setup +291 ps at WC (`axi_rsp_i` to `dump_beat_ready_o`, port to port) and +408 ps at BC, hold +50 ps at WC and +17 ps at BC; clock latency at the flops 344 to 362 ps; 56 minutes on 2 and then 4 cores beside the whole-block placement, detailed routing peaked at 11.6 GB | `make pnr` (`syn/pnr.sh bx_lmode DEFAULT`) |
-| Layout, bx_delay at the shallow build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 21,134 cells, 4 macros, 4,345 um2; setup +515 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +593 ps at BC, hold +53 ps at WC and +14 ps at BC; clock latency at the flops 256 to 278 ps; 58 minutes beside other layouts' placement, of which detailed routing took 28 minutes on 6 cores and peaked at 8.6 GB | `make pnr` (`syn/pnr.sh bx_delay SHALLOW`) |
-| Layout, bx_merge at the 4-link build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 20,606 cells, 8 macros, 3,630 um2; setup +123 ps at WC (`rst_ni` to `lane_ready_o`, port to port, on the lane ready chain) and +289 ps at BC, hold +50 ps at WC and +18 ps at BC; clock latency at the flops 271 to 291 ps; 82 minutes, most of it queued behind another layout's detailed route, of which its own detailed routing took 21 minutes on 6 cores and peaked at 8.3 GB | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
-| Layout, bx_lor at the default build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 34,269 cells, 10 macros, 33,114 um2; setup +360 ps at WC (`rst_ni` to `delayed_ready_o`, port to port) and +509 ps at BC, hold +50 ps at WC and +12 ps at BC; clock latency at the flops 445 to 489 ps; 2 h in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 23 minutes on 6 cores and peaked at 20.6 GB | `make pnr` (`syn/pnr.sh bx_lor DEFAULT`) |
-| Layout, bx_hist at the shallow build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 35,821 cells, 12 macros, 6,271 um2; setup +805 ps at WC (the `lookup_line_q` flops to the MSHR line flops) and +1,058 ps at BC, hold +48 ps at WC and +17 ps at BC; clock latency at the flops 342 to 383 ps; 2 h 27 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 24 minutes on 6 cores and peaked at 12.8 GB | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
-| Layout, bx_ctrl at the 4-link build (release candidate 1e2c0e7) | every net routed, no router DRC violation; 24,370 cells, 2,641 um2; setup +158 ps at WC (the recovery of `rst_ni` at the register flops; +284 ps between flops and ports, the `frame_start` flops to `frame_ctl_o`) and +457 ps at BC, hold +36 ps at WC and +14 ps at BC; clock latency at the flops 292 to 377 ps; 2 h 53 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 20 minutes on 6 cores and peaked at 16.7 GB | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
-| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (release candidate 1e2c0e7) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
-| 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (release candidate 1e2c0e7, first run) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints. 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib, or 2,398 ps of cells and 364 ps of wire), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps of placement buffers and wire from the port to the lane). The other 21 lie inside bx_delay, from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps, 2,661 ps of cells and 104 ps of wire). The worst endpoint is a lane 0 table macro `ce_in`, reached from `swap_time_q` inside bx_calib (2,467 ps of cells and 355 ps of wire), and 16 lane 0 table enables fail both this way and from the lane floor. Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC on 705 endpoints. 59 of them lie between units (worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge), and 646 lie inside bx_hist, bx_link_rx, bx_lor and bx_lmode, every one at a macro input (worst -19 ps). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route. The endpoints inside units were named by timing the same placement again with the current report (`syn/top_place.sh bx_top SMALL timing`). The second run on 1e2c0e7, with each lane's table placed as in the bx_calib layout and `timebase_i` at the foot of the lane 1 logic strip, was stopped after 65 minutes, 30 of them in global placement, when free memory fell below 1.5 GB beside the bx_lor detailed route (19.7 GB), so it gave no figure | `make top-timing` |
-| Gate level, 4-link netlist (release candidate 1e2c0e7): 524,134 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 52 minutes (synthesis 24, timing 4, the four runs 23, of which 21 for the Verilator build at 4.7 GB) on 8 cores at a load average of about 15 | `make gates` |
+| Full 24-link bx_top, hierarchical synthesis (commit 75dea04, not run again on the candidate) | 1,774,990 cells including 616 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 54 fakeregfile_64x64), 196,878 flops, 1,848,442 um2 with the macros; 1 h 46 min and 5.3 GB in Yosys, then 28 minutes of timing | `make synth` |
+| Full 24-link bx_top, setup at WC before placement (commit 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
+| Layout, bx_link_rx at the default build (commit 1422f49, whose bx_link_rx is that of the candidate) | every net routed, no router DRC violation; 9,170 cells, 2 macros, 1,775 um2; setup +671 ps at WC (`enable_i` to `link_rsp_o`, port to port) and +962 ps at BC, hold +35 ps at WC and +11 ps at BC; clock latency at the flops 200 to 220 ps; 50 minutes beside other layouts, of which detailed routing took 5 minutes on 6 cores and peaked at 4.8 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_coinc at the shallow build (commit a1924e0, whose bx_coinc and engine tail are those of the candidate) | every net routed, no router DRC violation; 15,248 cells, 2,036 um2; setup +526 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +612 ps at BC, hold +44 ps at WC and +18 ps at BC; clock latency at the flops 196 to 221 ps; 21 minutes on 6 cores, of which detailed routing took 9 minutes and peaked at 6.3 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
+| Layout, bx_hist at the shallow build (commit 1e2c0e7, whose bx_hist is that of the candidate) | every net routed, no router DRC violation; 35,821 cells, 12 macros, 6,271 um2; setup +805 ps at WC (the `lookup_line_q` flops to the MSHR line flops) and +1,058 ps at BC, hold +48 ps at WC and +17 ps at BC; clock latency at the flops 342 to 383 ps; 2 h 27 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 24 minutes on 6 cores and peaked at 12.8 GB | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
+| Layout, bx_ctrl at the 4-link build (commit 1e2c0e7, whose bx_ctrl is that of the candidate) | every net routed, no router DRC violation; 24,370 cells, 2,641 um2; setup +158 ps at WC (the recovery of `rst_ni` at the register flops; +284 ps between flops and ports, the `frame_start` flops to `frame_ctl_o`) and +457 ps at BC, hold +36 ps at WC and +14 ps at BC; clock latency at the flops 292 to 377 ps; 2 h 53 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 20 minutes on 6 cores and peaked at 16.7 GB | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
+| 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (commit 1e2c0e7, not run again on the candidate) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
+| 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (commit 1e2c0e7, first run, not run again on the candidate) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints. 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib, or 2,398 ps of cells and 364 ps of wire), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps of placement buffers and wire from the port to the lane). The other 21 lie inside bx_delay, from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps, 2,661 ps of cells and 104 ps of wire). The worst endpoint is a lane 0 table macro `ce_in`, reached from `swap_time_q` inside bx_calib (2,467 ps of cells and 355 ps of wire), and 16 lane 0 table enables fail both this way and from the lane floor. Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC on 705 endpoints. 59 of them lie between units (worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge), and 646 lie inside bx_hist, bx_link_rx, bx_lor and bx_lmode, every one at a macro input (worst -19 ps). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route. The endpoints inside units were named by timing the same placement again with the current report (`syn/top_place.sh bx_top SMALL timing`). The second run on 1e2c0e7, with each lane's table placed as in the bx_calib layout and `timebase_i` at the foot of the lane 1 logic strip, was stopped after 65 minutes, 30 of them in global placement, when free memory fell below 1.5 GB beside the bx_lor detailed route (19.7 GB), so it gave no figure | `make top-timing` |
+| Gate level, 4-link netlist (commit 1e2c0e7, not run again on the candidate): 524,134 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 52 minutes (synthesis 24, timing 4, the four runs 23, of which 21 for the Verilator build at 4.7 GB) on 8 cores at a load average of about 15 | `make gates` |
 
 ### Port budgets
 
@@ -257,7 +254,7 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
-| `make pnr` has passed on the release candidate, with the port budgets, for bx_link_rx, bx_lor, bx_lmode, bx_reorder, at the 4-link build for bx_ctrl and bx_merge, and at the shallow build for bx_coinc, bx_delay and bx_hist, so release 1.0 is not marked. bx_calib and bx_stats have no layout against the budgets | Every unit was synthesized and timed against the budgets at its layout build with no failing path (`syn/synth.sh`, table above). Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB on 6 cores. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
+| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx, bx_hist (shallow build), bx_ctrl (4-link build) and bx_coinc (shallow build) only, so release 1.0 is not marked. bx_delay, bx_merge, bx_reorder, bx_stats, bx_lmode, bx_calib and bx_lor are to be laid out on it, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder, bx_lmode, bx_delay, bx_merge and bx_lor on 1e2c0e7 passed and are voided by the changes for long forward steps. Every unit was synthesized and timed against the budgets at its layout build with no failing path, most of them on earlier RTL (`syn/synth.sh`, table above); on the candidate's RTL bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps on an earlier form of its lane limit. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB on 6 cores. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the table macro `ce_in` pins of bx_calib fail setup at WC by up to 288 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`, first run) | From the lane floor of bx_reorder, bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,984 ps that its 600 ps input budget on the registered lane floor leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In lane 0 the worst path starts inside bx_calib at `swap_time_q` (-288 ps, 355 ps of it wire). In that run the flow's macro placer spread the table macros that the unit layout places by hand, and the path is 23 cells deep at synthesis. `make top-timing` now places each lane's table as the unit layout does (`syn/top_macros.tcl`), but the second run was stopped before timing for lack of memory, so the effect is not measured |
 | The placed 4-link bx_top (`make top-timing`, first run) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib paths above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside bx_delay fail from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps). Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | The wire from the `timebase_i` pins to those lanes took 454 to 637 ps inside the block, mostly placement buffers at about 1 ps per um, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for. `make top-timing` now brings the pins in at the foot of the lane 1 logic strip, about 400 um from the far lanes (`syn/top_pins.tcl`), which the stopped second run did not measure. The bx_delay path is 2,661 ps of cells at the 4-link build's delay depth of 1,024, which the bx_delay layout at the shallow build (depth 128) does not cover, and the whole-block run makes no setup repair. The run has no hold repair either, which the flow makes after clock tree synthesis, and the macros need 50 ps of hold where the port budget assumes 20 ps |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
@@ -269,9 +266,11 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | `RELEASED` of a link disabled and enabled again may fall short of the model by the singles a lane FIFO flush can catch | the flush depends on timing the ports do not show; every other counter of the link must match the model exactly |
 | The loss totals past 2^24 - 1 and the descriptor index wrap at 2^32 are tested at the top level from values loaded into the list-mode flops through the simulator (`top_lmode_tests.py::test_loss_totals_saturate` and `test_descriptor_index_wrap`), not reached by counting | 2^24 lost events or 2^32 buffers take far too long to simulate; the values are loaded where nothing is in flight, and the count itself is run to 2^24 in the unit bench by `make lmode-long`. A fault in how the block reaches those states by counting would not be seen |
 | At window depth 4 (the `SHALLOW` layout build) the engines do not keep up with rated load: in the unit benches the prompt engine stalled 2,495 cycles over 1,502 items at one single per cycle, and the delayed engine 5,823 of 9,931 cycles at 0.75 per cycle | the specification gives no throughput below the default depth; the depth is a build parameter, and the default build ships |
-| In bx_reorder, a single waiting on the held output while heartbeats move the newest time 2^47 LSB or more past it keeps the lane floor at its own time, so the singles sent after the stall are counted late and lost | The time base must only never step backwards (Ports), and its forward steps add up, so a total step of 2^47 LSB or more while the output is held is legal input. The floor advance compares the floor with the threshold in serial order and reads such a step as backwards. `reorder_tests.py::test_single_held_through_stall` shows it, and `FloorNotAheadOfNewest` fires there. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
-| In the prompt engine, openers still undecided when markers move the floor 2^47 LSB or more past them while the output is held read as open again. They take later singles and overflow, so their pairs are lost | The same forward step of the time base is legal input. The window-closed flags and the overflow test of bx_coinc compare each stored opener with the floor in serial order. `coinc_tests.py::test_group_open_through_output_stall` shows it (14 pairs and 3 overflows where the model gives 17 pairs and none), and `MarkerFloorRises` fires there. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
-| In the delayed engine, copies still undecided when markers move the floor 2^47 LSB or more past them while the output is held read as open. They keep their place in the delay line until the full original buffer issues them, so copies of later singles are dropped | The same forward step of the time base is legal input. The line decides one copy a cycle against the floor in serial order, so copies not decided before the floor has moved 2^47 LSB past them stay undecided. `delay_tests.py::test_copies_through_floor_steps` shows it at a 64-entry line (5 copies dropped where the model drops none). The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
-| In bx_lor, after both input floors move 2^47 LSB or more past the last record marker while the record output is held, no record marker carries the merged floor | The same forward step of the time base is legal input. The merge sends a marker only when the merged floor follows the last marker sent in serial order, so it reads the step as backwards. `lor_tests.py::test_floor_through_record_stall` shows it. The compare needs the age of the stored time bounded in the synthesized logic, which has not been done |
-| In bx_merge, a lane floor or single that reaches the merge 2^47 LSB or more past the lane's last item leaves ahead of older singles still held by other lanes, so the frame closes early and those singles are neither merged nor counted | The same forward step of the time base is legal input, and a held merge output, or a lane waiting on the floor of another, lets it reach the merge in one item. The tree orders the lane heads in serial order and reads such an item as earlier than the old singles, and `LaneOrdered` of bx_merge_lane fires on it. `merge_tests.py::test_floor_jump_past_half_range`, `test_floor_jump_with_output_held` and `test_floor_jump_after_short_frame` show it at 4 and 24 links (at 4 links in a build without assertions, 3 singles in the frame where the model gives 27 and none counted by the gate), `test_frame_jumped_past_half_range`, in which every lane moves at once, fails on the assertion alone, and `top_merge_tests.py::test_held_lanes_across_time_steps` shows it in bx_top. The compare needs the age of the lane head times bounded in the synthesized logic, which has not been done |
 | The unit port budgets add up to the period less the clock uncertainty and leave no share for the wire between two unit pins in bx_top, nor for the skew between the clock trees of two units (the unit layouts put their flops 191 to 489 ps after their clock pins) | Each unit layout bounds only its own side of a path between units. The wire between the pins is seen only in the placed 4-link bx_top of `make top-timing` (47 ps between bx_reorder and bx_calib), and the skew only once the whole block has one clock tree, which no run here builds. A share for either would change the budget of every unit port and void every unit layout |
+| A memory hold across time base steps that take the time base 3 * 2^46 LSB or more past the last item a reorder lane sent loses words that then wait in the receive buffers: every such lane holds its input, and the words fail the time check after the steps, so singles the links took with `tready` high are lost (`top_stepsrandom_tests.py` seeds 3301 and 3323: `TIME_ERRORS` 22 on every link and 61 on link 0) | Each lane keeps every distance it takes below 2^48 by holding its input at that lag (Reorder), and the time check of a word that waits behind a held lane uses the time base of the cycle in which the hold ends (Time base sampling). Taking words without loss across such a hold needs each lane to track its lag past 2^48, a wider distance register in every lane, which has not been done. The held-frame tests step 2^47 + 2^44 LSB in all and stay below the lag |
+| In bx_calib, while a swap is pending, a single stamped after time base steps that add up to 2^47 LSB or more past `S` before the lane floor reaches `S` reads as before `S` and takes the old bank (`calib_tests.py::test_bank_after_steps_while_pending`, 30 of 30 singles) | Bank selection compares the single's raw time with `S` in serial order. The steps must come within the few cycles in which the lane floor follows the time base. Telling the two apart needs a bit that travels with each single from its time check in bx_link_rx to bx_calib, a port on both units that would void both layouts |
+| A step of the time base just before or during the three cycles of a frame arm is not bounded by the arm check's margin, so a single in flight at such an arm can lag the time base by more than the margin and read as inside the frame at the frame gate and in the statistics, or as after `S` in bank selection | The margin argument of Frame arm bounds a time in flight by `WATCHDOG_LIMIT`, `HORIZON` and the calibration offset behind the time base of the arm, which holds only while the time base moves at its rated rate. The specification gives no rule for a step in that window |
+| The compares that decide a delayed copy's window are exact for every legal run of steps only while one step of the input floor lies below 2^47 - `W`; a single step within `W` of 2^47 while a copy's window is open leaves the bound of the compares in bx_engine_tail (the row compare) unchecked | found by reasoning on the RTL; no test reaches a step that close to 2^47 with a window open, and the time base steps of the top-level tests stay at least 2^21 LSB below 2^47 |
+| The merge, delay and coincidence proofs keep every live time within a window shorter than half the range (`formal/merge`, `formal/delay`), so they do not show that the compares of the lane limit, the delay line's closing time and the delayed engine's bound stay exact across long steps | lifting the window needs the helper invariants restated from the gate's last take and sticky flags across a wrap in the harness; the step behaviour is shown by simulation only (`merge_tests.py`, `delay_tests.py`, `steps_tests.py` of the engines and bx_lor, `top_steps_tests.py`, `top_stepsrandom_tests.py`) |
+| `LaneOrdered` of bx_merge_lane checks only the items a lane takes, so an item that steps back, which no legal input makes, waits behind a raised lane floor instead of failing the check | a lane step back cannot be told apart from a legal forward step of 2^48 - d LSB, which the lane limit takes in steps |
+| No unit test of bx_stats enables a link between frames, where the lane has no previous item and counts its first item only when it lies inside the frame | the top-level dump test with a link disabled reaches that rule once |
