@@ -288,7 +288,9 @@ A single or heartbeat in payload word ``i`` that fails the time check is counted
 
 These cycles hold when the receive buffer holds no word of an earlier packet at the trailer handshake and nothing holds
 the lane. Backpressure behind the link receiver, or a synthetic heartbeat taking the lane for a cycle, delays every
-step that a word has not yet taken by the length of the hold.
+step that a word has not yet taken by the length of the hold. A word that waits in the receive buffer while its lane
+holds its input takes its time check when the hold ends, so a forward step of the time base during the hold, or a hold
+longer than the time base takes to move ``WATCHDOG_LIMIT`` LSB, makes it a time error.
 
 Calibration
 ===========
