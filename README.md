@@ -131,18 +131,18 @@ Simulation, proofs and CI:
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
 | Randoms chi-square, 24 links | 257.0 over the 276 sector pairs, between the 0.1% and 99.9% points (209.1 and 354.3); mean z by sector difference within +-0.95 | `make test` (`test_top24.py`, test_randoms_24_chi_square) |
 | Randoms, 24 links, 800,000 cycles (2.08 ms), seed 59 | 38,989 delayed pairs of different sectors against 39,284 expected (142 per sector pair), total at z -1.27; 0 pairs beyond 3 sigma (0.71 by chance), 5 beyond 2 sigma (12.0 by chance); chi-square 243.9 (points 209.1 and 354.3); largest mean z by sector difference +2.60 times the root of its pairs (difference 18, bound 4.09), difference 15 at -0.25; list mode equal to the model | `make randoms` |
-| Unit and top-level tests | 476 pass and 14 listed known issues, in 20.7 minutes with 6 test workers on 8 cores, coverage on, every 4-link top-level test on one shared build, beside a layout's detailed route | `make test` |
+| Unit and top-level tests | 524 pass and 4 listed known issues, in 22.2 minutes with 6 test workers on 8 cores, coverage on, every 4-link top-level test on one shared build, beside a layout's detailed route and a unit synthesis | `make test` |
 | Mutants | 57 rows: 49 killed, 2 equivalent (M40 and M54, with their reasons), 1 waived with its reason, and 5 gone after their lines were rewritten, each replaced by a new row | `make mutants` |
-| Coverage | lines 99.7%, branches 99.0%, 163 of 163 cover points hit | `make test coverage` |
-| CI | 23.4 minutes on 8 cores from a clean clone with an empty HOME and the default 6 test and mutant workers, beside a layout's detailed route (lint 1.5 minutes, elab 1.3, formal 6.9 and tests 20.7 side by side, then mutants 2.7 and coverage 0.1); not measured on an idle machine | `.ci/run` (`make ci`) |
+| Coverage | lines 99.7%, branches 99.4%, 172 of 172 cover points hit | `make test coverage` |
+| CI | 24.7 minutes on 8 cores from a clean clone with an empty HOME and the default 6 test and mutant workers, beside a layout's detailed route and a unit synthesis (lint 1.3 minutes, elab 1.0, formal 7.7 and tests 22.2 side by side, then mutants 2.5 and coverage 0.3); not measured on an idle machine | `.ci/run` (`make ci`) |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
-| Merge order and conservation through 2-entry lane FIFOs, tree and gate, 4 links, lane enables constant | proved unbounded (k-induction, depth 2, bitwuzla, 17 s, 35 s and 68 s); bounded 10 cycles without the helper invariants | `make formal` (`merge/tree`, `merge/fifo_tree`, `merge/full`, `merge/bmc`, `merge/tree_bmc`) |
-| Merge lane flush, lane enables changing, 4 links | conservation and lane order through the tree proved unbounded (k-induction, 12 s); `bx_merge` with its 32-entry lane FIFOs, key order and node order once settled and lane promises bounded 12 cycles (136 s), and 15 cycles in 18 minutes (not run since the node order checks were added) | `make formal` (`merge/flush_tree`, `merge/flush`), `make formal-long` |
+| Merge order and conservation through 2-entry lane FIFOs, tree and gate, 4 links, lane enables constant | proved unbounded (k-induction, depth 2, bitwuzla, 28 s, 36 s and 88 s) with every offered lane item inside a window shorter than half the range and the lane limit held at the window's end; bounded 10 cycles without the helper invariants | `make formal` (`merge/tree`, `merge/fifo_tree`, `merge/full`, `merge/bmc`, `merge/tree_bmc`) |
+| Merge lane flush, lane enables changing, 4 links | conservation and lane order through the tree proved unbounded (k-induction, 7 s) with a free lane limit; `bx_merge` with its 32-entry lane FIFOs, key order and node order once settled and lane promises bounded 12 cycles (152 s), and 15 cycles in 18 minutes (not run since the node order checks were added) | `make formal` (`merge/flush_tree`, `merge/flush`), `make formal-long` |
 | Histogram read and write order of a line | proved unbounded (k-induction, depth 4, with the table invariants, bitwuzla, 7 s) at 2 sets, 1 way, 2 MSHRs | `make formal` (`hist/order`) |
 | MSHR merging keeps every increment, with stray read data and write responses in any cycle | proved unbounded (k-induction, depth 4) at 2 sets, 1 way, 2 MSHRs (yices, 6 s), at 2 sets, 2 ways, 4 MSHRs, a pending table of 4 and a write queue of 3 (bitwuzla, 9 s), and with 4-bit counters, eight a line (bitwuzla, 9 s); bounded, 21 cycles, without the helper invariants and the saturation checks (bitwuzla, 142 s) | `make formal` (`hist/merge`, `hist/merge_wide`, `hist/merge_counters`, `hist/bmc`) |
 | Histogram error and saturation counts | `HIST_ERRORS` and the error event count every error response, stray beat and stray write response, `SATURATED_*` count exactly the increments lost by class, and the counter clear drops exactly the count of its cycle; proved unbounded in the same three tasks | `make formal` (`hist/merge`, `hist/merge_wide`, `hist/merge_counters`) |
 | MSHR merging at the shallow build's cache sizes (4 sets, 4 ways, 8 MSHRs, a pending table of 8, a write queue of 4) | proved unbounded (k-induction, depth 4, bitwuzla), 225 s | `make formal-long` |
-| Delay line order and count | every copy leaves once, in write order, with its payload, the head is held until taken and shown within 3 cycles, at most `delay_depth` copies are not passed, and a copy is dropped whenever `delay_depth` copies are not free to leave: proved unbounded (k-induction, depth 4, bitwuzla, 6 to 33 s) at `delay_depth` 8 and `window_depth` 5; a drop only while `delay_depth` copies are not passed, which is stricter than the specification's count: bounded, 20 cycles (bitwuzla, 34 to 154 s) | `make formal` (`delay/prove`, `delay/lag`) |
+| Delay line order and count | every copy leaves once, in write order, with its payload, the head is held until taken and shown within 3 cycles, at most `delay_depth` copies are not passed, and a copy is dropped whenever `delay_depth` copies are not free to leave: proved unbounded (k-induction, depth 4, bitwuzla, 10 s) at `delay_depth` 8 and `window_depth` 5 with five helper invariants of the newest closing time; a drop only while `delay_depth` copies are not passed, which is stricter than the specification's count: bounded, 20 cycles (bitwuzla, 292 s) | `make formal` (`delay/prove`, `delay/lag`) |
 | List-mode loss totals past 2^24 - 1 | 16,778,226 prompt and 16,777,214 delayed events lost in one frame, close record totals 16,777,215 and 16,777,214, loss record and `LOST_*` equal to the full counts | `make lmode-long` |
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
@@ -165,6 +165,7 @@ buffered every net of more than 64 sinks and run `repair_design`, without placem
 | Full 24-link bx_top, setup at WC before placement (commit 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
 | Layout, bx_link_rx at the default build (commit 1422f49, whose bx_link_rx is that of the candidate) | every net routed, no router DRC violation; 9,170 cells, 2 macros, 1,775 um2; setup +671 ps at WC (`enable_i` to `link_rsp_o`, port to port) and +962 ps at BC, hold +35 ps at WC and +11 ps at BC; clock latency at the flops 200 to 220 ps; 50 minutes beside other layouts, of which detailed routing took 5 minutes on 6 cores and peaked at 4.8 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
 | Layout, bx_coinc at the shallow build (commit a1924e0, whose bx_coinc and engine tail are those of the candidate) | every net routed, no router DRC violation; 15,248 cells, 2,036 um2; setup +526 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +612 ps at BC, hold +44 ps at WC and +18 ps at BC; clock latency at the flops 196 to 221 ps; 21 minutes on 6 cores, of which detailed routing took 9 minutes and peaked at 6.3 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
+| Layout, bx_merge at the 4-link build (commit d83f9a4, the candidate) | every net routed, no router DRC violation; 24,159 cells, 8 macros, 4,060 um2; setup +133 ps at WC (`rst_ni` to `lane_ready_o`, port to port, on the lane ready chain) and +315 ps at BC, hold +32 ps at WC and +13 ps at BC; clock latency at the flops 269 to 305 ps; 40 minutes on 6 cores beside a unit synthesis and CI, of which detailed routing took 24 minutes and peaked at 9.4 GB | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
 | Layout, bx_hist at the shallow build (commit 1e2c0e7, whose bx_hist is that of the candidate) | every net routed, no router DRC violation; 35,821 cells, 12 macros, 6,271 um2; setup +805 ps at WC (the `lookup_line_q` flops to the MSHR line flops) and +1,058 ps at BC, hold +48 ps at WC and +17 ps at BC; clock latency at the flops 342 to 383 ps; 2 h 27 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 24 minutes on 6 cores and peaked at 12.8 GB | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
 | Layout, bx_ctrl at the 4-link build (commit 1e2c0e7, whose bx_ctrl is that of the candidate) | every net routed, no router DRC violation; 24,370 cells, 2,641 um2; setup +158 ps at WC (the recovery of `rst_ni` at the register flops; +284 ps between flops and ports, the `frame_start` flops to `frame_ctl_o`) and +457 ps at BC, hold +36 ps at WC and +14 ps at BC; clock latency at the flops 292 to 377 ps; 2 h 53 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 20 minutes on 6 cores and peaked at 16.7 GB | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (commit 1e2c0e7, not run again on the candidate) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
@@ -214,24 +215,26 @@ synthesis. Every other combinational port-to-port path stays inside one unit (it
 | bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,030 ps with setup | +370 ps |
 | bx_calib `out_ready_i` to its output slice | 1,784 ps and 330 ps with setup | +469 ps |
 
-Each unit was synthesized alone (`syn/synth.sh UNIT BUILD`) at its layout build from the RTL of commit f43e65d and
-timed against these budgets, with setup given after buffering. A unit past 40,000 cells at the default build takes a
+Each unit was synthesized alone (`syn/synth.sh UNIT BUILD`) at its layout build and timed against these budgets,
+with setup given after buffering. bx_calib, bx_coinc, bx_delay, bx_lmode, bx_lor, bx_merge, bx_reorder and bx_stats
+were synthesized from the candidate's RTL, and bx_link_rx, bx_ctrl and bx_hist from the RTL of commit f43e65d. Since
+then bx_link_rx has changed in its time stage and watchdog, and its layout on 1422f49 gives its current figures. A unit past 40,000 cells at the default build takes a
 reduced build. `SMALL` has 4 links, and `SHALLOW` has 4 links, window depth 4, delay depth 128 and a smaller histogram
 cache (4 sets and 8 MSHRs in bx_hist).
 
 | Unit | Build | Cells | Macros | Setup at WC | Worst path |
 |---|---|---|---|---|---|
 | bx_link_rx | DEFAULT | 7,276 | 2 | +917 ps | `enable_i` to `link_rsp_o` (port to port, 287 ps) |
-| bx_calib | DEFAULT | 6,249 | 16 | +342 ps | `rst_ni` to `table_ready_o` (port to port, 350 ps) |
-| bx_reorder | DEFAULT | 31,004 | 0 | +370 ps | `out_ready_i` to the `counters_o` flops (17 cells) |
-| bx_lor | DEFAULT | 30,957 | 10 | +452 ps | `rst_ni` to `delayed_ready_o` (port to port, 240 ps) |
-| bx_lmode | DEFAULT | 30,284 | 8 | +372 ps | `axi_rsp_i` to `dump_beat_ready_o` (port to port, 140 ps) |
+| bx_calib | DEFAULT | 6,151 | 16 | +376 ps | `rst_ni` to `table_ready_o` (port to port, 316 ps) |
+| bx_reorder | DEFAULT | 40,832 | 0 | +284 ps | `timebase_i` to the `lane_floor_o` flops (30 cells) |
+| bx_lor | DEFAULT | 31,110 | 10 | +450 ps | `rst_ni` to the input ready ports (port to port) |
+| bx_lmode | DEFAULT | 30,629 | 8 | +372 ps | `axi_rsp_i` to `dump_beat_ready_o` (port to port) |
 | bx_ctrl | SMALL | 17,540 | 0 | +341 ps | the `frame_start` flops to `frame_ctl_o` |
-| bx_coinc | SHALLOW | 13,832 | 0 | +547 ps | `rst_ni` to `in_ready_o` (port to port, 145 ps) |
-| bx_delay | SHALLOW | 20,130 | 4 | +546 ps | `rst_ni` to `in_ready_o` (port to port, 146 ps) |
+| bx_coinc | SHALLOW | 14,942 | 0 | +561 ps | `rst_ni` to `in_ready_o` (port to port) |
+| bx_delay | SHALLOW | 22,552 | 4 | +518 ps | `rst_ni` to `in_ready_o` (port to port) |
 | bx_hist | SHALLOW | 32,154 | 12 | +1,015 ps | the `lookup_kind_q` flops to `in_ready_o` |
-| bx_merge | SMALL | 17,680 | 8 | +300 ps | `rst_ni` to `lane_ready_o` (port to port, 184 ps) |
-| bx_stats | SMALL | 37,103 | 16 | +424 ps | `lane_item_i` to the `elapsed_q` flops of a lane bank (19 cells) |
+| bx_merge | SMALL | 21,699 | 8 | +307 ps | `rst_ni` to `lane_ready_o` (port to port, 177 ps) |
+| bx_stats | SMALL | 40,352 | 16 | +428 ps | `lane_item_i` to the `elapsed_q` flops of a lane bank |
 
 No path fails in any unit, and the only net of more than 64 sinks is `rst_ni` (1,807 sinks in bx_ctrl). The six
 reduced units were not synthesized at the default build with these budgets. With 780 ps on every port and the RTL of
@@ -254,7 +257,7 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
-| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx, bx_hist (shallow build), bx_ctrl (4-link build) and bx_coinc (shallow build) only, so release 1.0 is not marked. bx_delay, bx_merge, bx_reorder, bx_stats, bx_lmode, bx_calib and bx_lor are to be laid out on it, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder, bx_lmode, bx_delay, bx_merge and bx_lor on 1e2c0e7 passed and are voided by the changes for long forward steps. Every unit was synthesized and timed against the budgets at its layout build with no failing path, most of them on earlier RTL (`syn/synth.sh`, table above); on the candidate's RTL bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps on an earlier form of its lane limit. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB on 6 cores. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
+| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx, bx_hist (shallow build), bx_ctrl and bx_merge (4-link build) and bx_coinc (shallow build) only, so release 1.0 is not marked. bx_delay at the shallow build (commit a1924e0, whose bx_delay is that of the candidate) routed every net with no router DRC violation, setup +349 ps at WC and +565 ps at BC and hold +45 ps at WC, but missed hold at BC by less than 1 ps (reported as -0 ps, from the write pointer of the delay line to an address pin of a line RAM macro, whose hold time is 50 ps), its first attempt on this RTL. bx_reorder, bx_stats, bx_lmode, bx_calib and bx_lor are to be laid out on it, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder, bx_lmode, bx_delay, bx_merge and bx_lor on 1e2c0e7 passed and are voided by the changes for long forward steps. Every unit was synthesized and timed against the budgets at its layout build with no failing path, most of them on earlier RTL (`syn/synth.sh`, table above); on the candidate's RTL bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps on an earlier form of its lane limit. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB on 6 cores. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the table macro `ce_in` pins of bx_calib fail setup at WC by up to 288 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`, first run) | From the lane floor of bx_reorder, bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,984 ps that its 600 ps input budget on the registered lane floor leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In lane 0 the worst path starts inside bx_calib at `swap_time_q` (-288 ps, 355 ps of it wire). In that run the flow's macro placer spread the table macros that the unit layout places by hand, and the path is 23 cells deep at synthesis. `make top-timing` now places each lane's table as the unit layout does (`syn/top_macros.tcl`), but the second run was stopped before timing for lack of memory, so the effect is not measured |
 | The placed 4-link bx_top (`make top-timing`, first run) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib paths above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside bx_delay fail from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps). Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | The wire from the `timebase_i` pins to those lanes took 454 to 637 ps inside the block, mostly placement buffers at about 1 ps per um, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for. `make top-timing` now brings the pins in at the foot of the lane 1 logic strip, about 400 um from the far lanes (`syn/top_pins.tcl`), which the stopped second run did not measure. The bx_delay path is 2,661 ps of cells at the 4-link build's delay depth of 1,024, which the bx_delay layout at the shallow build (depth 128) does not cover, and the whole-block run makes no setup repair. The run has no hold repair either, which the flow makes after clock tree synthesis, and the macros need 50 ps of hold where the port budget assumes 20 ps |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
