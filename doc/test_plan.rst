@@ -5,7 +5,7 @@ Borax-CP test plan
 Borax-CP is verified in simulation by one cocotb testbench for each unit and by the top-level testbench at four links,
 both checked against the reference model or an independent model in the test. A second top-level build at 24 links
 runs the rated load and the customer's three targets, four more builds cover the ranges of the build
-configuration, and a shallow 4-link build repeats the two merge tests that step the time base. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
+configuration, and a shallow 4-link build repeats the two merge tests that step the time base and the two held-frame step tests. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
 are checked in every test.
 
 The top-level testbench places bx_top in ``dv/tests/top/tb_top.sv``, which adds the port protocol checkers. ``Env``
@@ -389,7 +389,7 @@ and as ``<file>::<test>`` elsewhere.
      - Run by
      - Sections of the specification
    * - Link receive and time extension
-     - 30
+     - 31
      - ``top_link_tests.py``
      - ``test_top_link.py``
      - Link format, Receive checks, Time extension, Link watchdog
@@ -404,12 +404,12 @@ and as ``<file>::<test>`` elsewhere.
      - ``test_top_reorder.py``
      - Reorder
    * - Merge and frame gate
-     - 10
+     - 11
      - ``top_merge_tests.py``
      - ``test_top_merge.py``
      - Merge and frame gate, Frames
    * - Window engines
-     - 11
+     - 12
      - ``top_window_tests.py``
      - ``test_top_window.py``
      - Coincidence engines
@@ -448,6 +448,16 @@ and as ``<file>::<test>`` elsewhere.
      - ``top_timebase_tests.py``
      - ``test_top_timebase.py``
      - Ports, Time extension, Link watchdog, Bank selection, Frames, List mode
+   * - Time base steps with a held frame
+     - 2
+     - ``top_steps_tests.py``
+     - ``test_top_steps.py``
+     - Time extension, Reorder, Merge and frame gate, Coincidence engines, Binning, List mode
+   * - Constrained-random time base steps
+     - 5
+     - ``top_stepsrandom_tests.py``
+     - ``test_top_stepsrandom.py``
+     - Time extension, Time base sampling, Reorder, Merge and frame gate, Frames, Frame arm
 
 Every wrapper runs each of its tests in its own simulator invocation and folder of one 4-link build named ``top``,
 which the random seeds share, so the bench is built once for all areas (``top_parts.py``). A wrapper splits its tests
