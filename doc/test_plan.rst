@@ -1713,6 +1713,48 @@ past ``S`` and complete the swap. The model takes a synthetic heartbeat into ``T
 receives. The frame after the step then uses the new bank, although its raw times are more than 2^47 past ``S`` and
 read as before it.
 
+Time base steps with a held frame
+---------------------------------
+
+The two tests of ``top_steps_tests.py`` run the input of the held-frame case. A frame is armed 40,000 LSB ahead of
+the time base with ``STOP`` 200,000 LSB after its start, every pair of different sectors accepted, ``PROMPT_WINDOW``
+500, take-all on both engines, ``WATCHDOG_LIMIT`` 100,000 and a ring of 16. From the arm on, the bench holds the
+histogram master's ``ARREADY`` and ``AWREADY`` low, so the engines fill and singles wait in the lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - Stimulus
+     - Sections
+   * - ``test_held_frame_across_time_steps``
+     - 60 to 110 back-to-back pairs on random link pairs inside the frame and extra singles on one link at 1.5e-4 per
+       LSB. Nine times, the time base holds for 40 cycles, steps 2^44 LSB and runs 400 cycles with heartbeats. The
+       memory then answers again, reads 20 cycles after their address, and a next frame with pairs on every link
+       is armed 40,000 LSB ahead.
+     - Time extension, Reorder, Merge and frame gate, Coincidence engines, Binning, List mode
+   * - ``test_held_frame_across_time_steps_sparse``
+     - The same with 30 to 50 pairs.
+     - as above
+
+Both frames must equal the model, every pair sent must be in list mode unless the model drops it, every link counts
+nine ``WATCHDOG`` stalls and none is stalled after the steps, and ``MERGED`` must read below the singles sent before
+the steps, so singles were held. ``test_shallow_steps`` of ``test_top_ranges.py`` runs both on the shallow build and
+``top24_tests.py::test_held_frame_across_time_steps_24`` runs the first at 24 links.
+
+Constrained-random time base steps
+----------------------------------
+
+The five seeds of ``top_stepsrandom_tests.py`` each draw four episodes and a final frame with traffic on every link.
+An episode steps the time base past a frame's stop while the merge output may be held, makes small steps inside an
+open frame, arms a frame more than 2^47 LSB ahead and steps before it, or steps with no frame armed. Steps are 1 to
+2^47 - 1 LSB, each after a hold of 10 to 200 cycles, and add up past 2^47 (past 2^48 in seeds 3301 and 3323). Memory
+holds of 1,800 to 6,000 cycles on both masters, on the histogram responses or on the list-mode write address cover
+the steps. Every frame is compared with the model, and ``test_step_draws`` checks that the draws reach these sizes.
+Seeds 3301 and 3323 are known issues: their steps pass 3 * 2^46 LSB under a memory hold, the lanes hold their input,
+and the words that wait in the receive buffers fail the time check.
+
 Rules without an exact top-level check
 --------------------------------------
 
