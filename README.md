@@ -219,7 +219,7 @@ Each unit was synthesized alone (`syn/synth.sh UNIT BUILD`) at its layout build 
 with setup given after buffering. bx_calib, bx_coinc, bx_delay, bx_lmode, bx_lor, bx_merge, bx_reorder and bx_stats
 were synthesized from the candidate's RTL, and bx_link_rx, bx_ctrl and bx_hist from the RTL of commit f43e65d. Since
 then bx_link_rx has changed in its time stage and watchdog, and its layout on 1422f49 gives its current figures. A unit past 40,000 cells at the default build takes a
-reduced build. `SMALL` has 4 links, and `SHALLOW` has 4 links, window depth 4, delay depth 128 and a smaller histogram
+reduced build, except bx_reorder (40,832 cells), whose one lane does not shrink at the reduced builds. `SMALL` has 4 links, and `SHALLOW` has 4 links, window depth 4, delay depth 128 and a smaller histogram
 cache (4 sets and 8 MSHRs in bx_hist).
 
 | Unit | Build | Cells | Macros | Setup at WC | Worst path |
