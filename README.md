@@ -209,11 +209,11 @@ synthesis. Every other combinational port-to-port path stays inside one unit (it
 
 | Chain segment | Input maximum, path, output maximum | Slack at WC before placement |
 |---|---|---|
-| bx_merge `rst_ni` to `lane_ready_o` | 600 + 184 + 1,500 ps | +300 ps |
-| bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 163 + 1,500 ps | +321 ps |
-| bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 223 + 800 ps | +377 ps |
-| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,030 ps with setup | +370 ps |
-| bx_calib `out_ready_i` to its output slice | 1,784 ps and 330 ps with setup | +469 ps |
+| bx_merge `rst_ni` to `lane_ready_o` | 600 + 177 + 1,500 ps | +307 ps |
+| bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 176 + 1,500 ps | +308 ps |
+| bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 284 + 800 ps | +316 ps |
+| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,103 ps with setup | +297 ps |
+| bx_calib `out_ready_i` to its output slice | 1,784 ps and 261 ps with setup | +539 ps |
 
 Each unit was synthesized alone (`syn/synth.sh UNIT BUILD`) at its layout build and timed against these budgets,
 with setup given after buffering. bx_calib, bx_coinc, bx_delay, bx_lmode, bx_lor, bx_merge, bx_reorder and bx_stats
