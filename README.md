@@ -273,7 +273,7 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | A memory hold across time base steps that take the time base 3 * 2^46 LSB or more past the last item a reorder lane sent loses words that then wait in the receive buffers: every such lane holds its input, and the words fail the time check after the steps, so singles the links took with `tready` high are lost (`top_stepsrandom_tests.py` seeds 3301 and 3323: `TIME_ERRORS` 22 on every link and 61 on link 0) | Each lane keeps every distance it takes below 2^48 by holding its input at that lag (Reorder), and the time check of a word that waits behind a held lane uses the time base of the cycle in which the hold ends (Time base sampling). Taking words without loss across such a hold needs each lane to track its lag past 2^48, a wider distance register in every lane, which has not been done. The held-frame tests step 2^47 + 2^44 LSB in all and stay below the lag |
 | In bx_calib, while a swap is pending, a single stamped after time base steps that add up to 2^47 LSB or more past `S` before the lane floor reaches `S` reads as before `S` and takes the old bank (`calib_tests.py::test_bank_after_steps_while_pending`, 30 of 30 singles) | Bank selection compares the single's raw time with `S` in serial order. The steps must come within the few cycles in which the lane floor follows the time base. Telling the two apart needs a bit that travels with each single from its time check in bx_link_rx to bx_calib, a port on both units that would void both layouts |
 | A step of the time base just before or during the three cycles of a frame arm is not bounded by the arm check's margin, so a single in flight at such an arm can lag the time base by more than the margin and read as inside the frame at the frame gate and in the statistics, or as after `S` in bank selection | The margin argument of Frame arm bounds a time in flight by `WATCHDOG_LIMIT`, `HORIZON` and the calibration offset behind the time base of the arm, which holds only while the time base moves at its rated rate. The specification gives no rule for a step in that window |
-| The compares that decide a delayed copy's window are exact for every legal run of steps only while one step of the input floor lies below 2^47 - `W`; a single step within `W` of 2^47 while a copy's window is open leaves the bound of the compares in bx_engine_tail (the row compare) unchecked | found by reasoning on the RTL; no test reaches a step that close to 2^47 with a window open, and the time base steps of the top-level tests stay at least 2^21 LSB below 2^47 |
+| The compares that decide a delayed copy's window are exact for every legal run of steps only while one step of the input floor lies below 2^47 - `W`; a single step within `W` of 2^47 while a copy's window is open leaves the bound of the compares in bx_engine_tail (the row compare) unchecked | found by reasoning on the RTL and not shown by a test; the random step seeds draw single steps up to 2^47 - 1 LSB, but no check tells whether one of them met an open window of a delayed copy |
 | The merge, delay and coincidence proofs keep every live time within a window shorter than half the range (`formal/merge`, `formal/delay`), so they do not show that the compares of the lane limit, the delay line's closing time and the delayed engine's bound stay exact across long steps | lifting the window needs the helper invariants restated from the gate's last take and sticky flags across a wrap in the harness; the step behaviour is shown by simulation only (`merge_tests.py`, `delay_tests.py`, `steps_tests.py` of the engines and bx_lor, `top_steps_tests.py`, `top_stepsrandom_tests.py`) |
 | `LaneOrdered` of bx_merge_lane checks only the items a lane takes, so an item that steps back, which no legal input makes, waits behind a raised lane floor instead of failing the check | a lane step back cannot be told apart from a legal forward step of 2^48 - d LSB, which the lane limit takes in steps |
 | No unit test of bx_stats enables a link between frames, where the lane has no previous item and counts its first item only when it lies inside the frame | the top-level dump test with a link disabled reaches that rule once |
