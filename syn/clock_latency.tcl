@@ -9,11 +9,13 @@ estimate_parasitics -placement
 # Split the clock sinks into flops and macros
 set flop_latencies {}
 set macro_latencies {}
+set macro_pins {}
 foreach pin [all_registers -clock_pins] {
   set instance [sta::sta_to_db_inst [get_cells -of_objects $pin]]
   set latency [get_property $pin arrival_max_rise]
   if {[[$instance getMaster] isBlock]} {
     lappend macro_latencies $latency
+    lappend macro_pins $pin
   } else {
     lappend flop_latencies [list $latency $pin]
   }
@@ -42,6 +44,12 @@ if {[llength $macro_latencies] > 0} {
 set reference [lindex $median 1]
 puts "clock_latency: ports timed from [get_full_name $reference]"
 bx_constrain_ports -reference_pin $reference
+
+# Widen the hold margin of the macro inputs
+# The uncertainty is written to 4_cts.sdc, so the repair after global routing uses it too.
+if {[llength $macro_pins] > 0} {
+  set_clock_uncertainty -hold $::env(MACRO_HOLD_UNCERTAINTY) $macro_pins
+}
 
 # Repair setup and hold with the ports retimed
 # The flow's own repair is skipped (SKIP_CTS_REPAIR_TIMING) because it would run before the ports are retimed.

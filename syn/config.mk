@@ -63,9 +63,14 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(BX_SYN_DIR)/clock_latency.tcl
 
 # Repair to 20 ps past zero slack
-# Repair runs on global route parasitics, and the extracted layout moved a macro write data hold path by 6 ps.
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
+
+# Repair hold into macro inputs against 40 ps of clock uncertainty in place of 20 ps
+# The last repair runs on global route parasitics, and extraction after detailed routing took 10 to 30 ps of BC hold
+# slack from the macro inputs of bx_delay, against at most 14 ps at flops, because the clock latency of the flops fell
+# by more than that of the macros. clock_latency.tcl sets this on the macro clock pins and layout_report.tcl removes it.
+export MACRO_HOLD_UNCERTAINTY = 40
 
 # bx_calib
 # Place the table macros and the ports by hand. Left to the placers, the macros were spread over the die, the response

@@ -5,6 +5,15 @@ source $::env(BX_SYN_DIR)/cell_count.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [get_clocks clk]
 
+# Time the macros with the clock uncertainty of the constraints
+# The wider hold uncertainty on the macro clock pins is a repair target only.
+foreach pin [all_registers -clock_pins] {
+  set instance [sta::sta_to_db_inst [get_cells -of_objects $pin]]
+  if {[[$instance getMaster] isBlock]} {
+    unset_clock_uncertainty -hold $pin
+  }
+}
+
 # Use the extracted parasitics of the final layout
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {![file exists $spef]} {
