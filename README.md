@@ -166,6 +166,7 @@ buffered every net of more than 64 sinks and run `repair_design`, without placem
 | Layout, bx_link_rx at the default build (commit 1422f49, whose bx_link_rx is that of the candidate) | every net routed, no router DRC violation; 9,170 cells, 2 macros, 1,775 um2; setup +671 ps at WC (`enable_i` to `link_rsp_o`, port to port) and +962 ps at BC, hold +35 ps at WC and +11 ps at BC; clock latency at the flops 200 to 220 ps; 50 minutes beside other layouts, of which detailed routing took 5 minutes on 6 cores and peaked at 4.8 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
 | Layout, bx_coinc at the shallow build (commit a1924e0, whose bx_coinc and engine tail are those of the candidate) | every net routed, no router DRC violation; 15,248 cells, 2,036 um2; setup +526 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +612 ps at BC, hold +44 ps at WC and +18 ps at BC; clock latency at the flops 196 to 221 ps; 21 minutes on 6 cores, of which detailed routing took 9 minutes and peaked at 6.3 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | Layout, bx_merge at the 4-link build (commit d83f9a4, the candidate) | every net routed, no router DRC violation; 24,159 cells, 8 macros, 4,060 um2; setup +133 ps at WC (`rst_ni` to `lane_ready_o`, port to port, on the lane ready chain) and +315 ps at BC, hold +32 ps at WC and +13 ps at BC; clock latency at the flops 269 to 305 ps; 40 minutes on 6 cores beside a unit synthesis and CI, of which detailed routing took 24 minutes and peaked at 9.4 GB | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
+| Layout, bx_reorder at the default build (commit d83f9a4, the candidate) | every net routed, no router DRC violation; 39,126 cells, 4,996 um2; setup +115 ps at WC (`timebase_i` to the `lane_floor_o` flops) and +429 ps at BC, hold +42 ps at WC and +18 ps at BC; clock latency at the flops 297 to 323 ps; 56 minutes on 6 cores, of which detailed routing took 32 minutes and peaked at 13.6 GB | `make pnr` (`syn/pnr.sh bx_reorder DEFAULT`) |
 | Layout, bx_hist at the shallow build (commit 1e2c0e7, whose bx_hist is that of the candidate) | every net routed, no router DRC violation; 35,821 cells, 12 macros, 6,271 um2; setup +805 ps at WC (the `lookup_line_q` flops to the MSHR line flops) and +1,058 ps at BC, hold +48 ps at WC and +17 ps at BC; clock latency at the flops 342 to 383 ps; 2 h 27 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 24 minutes on 6 cores and peaked at 12.8 GB | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
 | Layout, bx_ctrl at the 4-link build (commit 1e2c0e7, whose bx_ctrl is that of the candidate) | every net routed, no router DRC violation; 24,370 cells, 2,641 um2; setup +158 ps at WC (the recovery of `rst_ni` at the register flops; +284 ps between flops and ports, the `frame_start` flops to `frame_ctl_o`) and +457 ps at BC, hold +36 ps at WC and +14 ps at BC; clock latency at the flops 292 to 377 ps; 2 h 53 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 20 minutes on 6 cores and peaked at 16.7 GB | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (commit 1e2c0e7, not run again on the candidate) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
@@ -257,7 +258,7 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
-| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx, bx_hist (shallow build), bx_ctrl and bx_merge (4-link build) and bx_coinc (shallow build) only, so release 1.0 is not marked. bx_delay at the shallow build (commit a1924e0, whose bx_delay is that of the candidate) routed every net with no router DRC violation, setup +349 ps at WC and +565 ps at BC and hold +45 ps at WC, but missed hold at BC by less than 1 ps (reported as -0 ps, from the write pointer of the delay line to an address pin of a line RAM macro, whose hold time is 50 ps), its first attempt on this RTL. Extraction after detailed routing took 10 to 30 ps of BC hold slack from its macro inputs against the global route estimate, more than the 20 ps repair margin, so the flow now repairs hold into macro inputs against 40 ps of clock uncertainty and signs off with the 20 ps of the constraints (`MACRO_HOLD_UNCERTAINTY` in `syn/config.mk`). Repeating the last repair on the global route database of this layout with that setting lifted the worst BC macro hold from 20.7 to 40.5 ps with 73 more hold buffers; no layout has been run with it yet. bx_reorder, bx_stats, bx_lmode, bx_calib and bx_lor are to be laid out on it, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder, bx_lmode, bx_delay, bx_merge and bx_lor on 1e2c0e7 passed and are voided by the changes for long forward steps. Every unit was synthesized and timed against the budgets at its layout build with no failing path, most of them on earlier RTL (`syn/synth.sh`, table above); on the candidate's RTL bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps on an earlier form of its lane limit. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB on 6 cores. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
+| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx, bx_reorder, bx_hist (shallow build), bx_ctrl and bx_merge (4-link build) and bx_coinc (shallow build) only, so release 1.0 is not marked. bx_delay at the shallow build (commit a1924e0, whose bx_delay is that of the candidate) routed every net with no router DRC violation, setup +349 ps at WC and +565 ps at BC and hold +45 ps at WC, but missed hold at BC by less than 1 ps (reported as -0 ps, from the write pointer of the delay line to an address pin of a line RAM macro, whose hold time is 50 ps), its first attempt on this RTL. Extraction after detailed routing took 10 to 30 ps of BC hold slack from its macro inputs against the global route estimate, more than the 20 ps repair margin, so the flow now repairs hold into macro inputs against 40 ps of clock uncertainty and signs off with the 20 ps of the constraints (`MACRO_HOLD_UNCERTAINTY` in `syn/config.mk`). Repeating the last repair on the global route database of this layout with that setting lifted the worst BC macro hold from 20.7 to 40.5 ps with 73 more hold buffers; no layout has been run with it yet. bx_stats, bx_lmode, bx_calib and bx_lor are to be laid out on it, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder, bx_lmode, bx_delay, bx_merge and bx_lor on 1e2c0e7 passed and are voided by the changes for long forward steps. Every unit was synthesized and timed against the budgets at its layout build with no failing path, most of them on earlier RTL (`syn/synth.sh`, table above); on the candidate's RTL bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps on an earlier form of its lane limit. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB on 6 cores. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the table macro `ce_in` pins of bx_calib fail setup at WC by up to 288 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`, first run) | From the lane floor of bx_reorder, bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,984 ps that its 600 ps input budget on the registered lane floor leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In lane 0 the worst path starts inside bx_calib at `swap_time_q` (-288 ps, 355 ps of it wire). In that run the flow's macro placer spread the table macros that the unit layout places by hand, and the path is 23 cells deep at synthesis. `make top-timing` now places each lane's table as the unit layout does (`syn/top_macros.tcl`), but the second run was stopped before timing for lack of memory, so the effect is not measured |
 | The placed 4-link bx_top (`make top-timing`, first run) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib paths above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside bx_delay fail from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps). Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | The wire from the `timebase_i` pins to those lanes took 454 to 637 ps inside the block, mostly placement buffers at about 1 ps per um, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for. `make top-timing` now brings the pins in at the foot of the lane 1 logic strip, about 400 um from the far lanes (`syn/top_pins.tcl`), which the stopped second run did not measure. The bx_delay path is 2,661 ps of cells at the 4-link build's delay depth of 1,024, which the bx_delay layout at the shallow build (depth 128) does not cover, and the whole-block run makes no setup repair. The run has no hold repair either, which the flow makes after clock tree synthesis, and the macros need 50 ps of hold where the port budget assumes 20 ps |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
