@@ -329,14 +329,8 @@ def signed48(value):
     return value - (1 << 48) if value >> 47 else value
 
 
-async def swap_far_ahead(dut, lead, seed):
-    """Arm a swap lead LSB ahead of the time base with the lane floor lagging it, send singles behind the time base,
-    and return the bench, S, whether the swap stayed pending and the time offset each single got."""
-    bench = CalibBench(dut, seed=seed, timebase=0x0F00_0000_0000)
-    await bench.start()
-    rng = bench.rng
-
-    # Load both banks with one time offset each
+async def load_offset_banks(bench):
+    """Give 16 random entries OLD_OFFSET in the active bank and NEW_OFFSET in the shadow bank, and return them."""
     indices = random_indices(bench, 16)
     for index in indices:
         bench.write_entry(index, pack_entry(OLD_OFFSET, 1024, 0, 0, 1023))
@@ -346,6 +340,18 @@ async def swap_far_ahead(dut, lead, seed):
     for index in indices:
         bench.write_entry(index, pack_entry(NEW_OFFSET, 1024, 0, 0, 1023))
     await bench.settle()
+    return indices
+
+
+async def swap_far_ahead(dut, lead, seed):
+    """Arm a swap lead LSB ahead of the time base with the lane floor lagging it, send singles behind the time base,
+    and return the bench, S, whether the swap stayed pending and the time offset each single got."""
+    bench = CalibBench(dut, seed=seed, timebase=0x0F00_0000_0000)
+    await bench.start()
+    rng = bench.rng
+
+    # Load both banks with one time offset each
+    indices = await load_offset_banks(bench)
 
     # Arm with the floor as far behind the time base as a healthy lane can be
     bench.timebase = (bench.timebase + 4 * FLOOR_LAG) & MASK48
@@ -504,15 +510,7 @@ async def test_floor_at_bank_selection(dut):
     await bench.start()
 
     # Load both banks with one time offset each
-    indices = random_indices(bench, 16)
-    for index in indices:
-        bench.write_entry(index, pack_entry(OLD_OFFSET, 1024, 0, 0, 1023))
-    await bench.settle()
-    await bench.arm(bench.timebase + 1000)
-    await bench.set_floor(bench.timebase + 1000)
-    for index in indices:
-        bench.write_entry(index, pack_entry(NEW_OFFSET, 1024, 0, 0, 1023))
-    await bench.settle()
+    indices = await load_offset_banks(bench)
     bench.exact_floor = True
 
     rounds = (("floor in cycle 6, even", 6, False, False), ("floor in cycle 7, odd", 7, False, False),
@@ -625,15 +623,7 @@ async def test_bank_after_steps_while_pending(dut):
     rng = bench.rng
 
     # Load both banks with one time offset each
-    indices = random_indices(bench, 16)
-    for index in indices:
-        bench.write_entry(index, pack_entry(OLD_OFFSET, 1024, 0, 0, 1023))
-    await bench.settle()
-    await bench.arm(bench.timebase + 1000)
-    await bench.set_floor(bench.timebase + 1000)
-    for index in indices:
-        bench.write_entry(index, pack_entry(NEW_OFFSET, 1024, 0, 0, 1023))
-    await bench.settle()
+    indices = await load_offset_banks(bench)
 
     # Arm 40,000 LSB ahead with the floor behind the time base, then step twice
     swap_time = (bench.timebase + 40_000) & MASK48
