@@ -131,6 +131,23 @@ def check_records(bench, geo, streams, drops_before):
     return len(records), len(records) + drops["ring"] + drops["radial"], markers
 
 
+async def close_and_check(bench, geo, streams, drops_before, label):
+    """Close the frame on both inputs, wait for the close on both outputs and check its records against the model."""
+    for pair_class, stream in enumerate(streams):
+        queue = bench.prompt_queue if pair_class == PROMPT else bench.delayed_queue
+        queue.append(Item(KIND_CLOSE, (stream.time + 1000) & TIME_MASK).packed(pair_class))
+
+    def closed():
+        return (bench.records and bench.records[-1]["kind"] == KIND_CLOSE and bench.bins and
+                bench.bins[-1][0] == 1)
+
+    await bench.wait_until(closed, f"{label}: frame close on both outputs")
+    await bench.clocks(5)
+    kept, total, markers = check_records(bench, geo, streams, drops_before)
+    bench.log.info("%s: %d of %d pairs kept and %d markers as the model gives", label, kept, total, markers)
+    return kept, total
+
+
 async def stepped_frame(bench, geo, rng, label):
     """Send one frame with a step in it. The record output is held while one input's head waits and the other input's
     floor moves 2^47 LSB or more past it, or while both floors move past the last marker. The steps add up to less
@@ -192,18 +209,7 @@ async def stepped_frame(bench, geo, rng, label):
     meet(WINDOW)
     await send()
     await bench.clocks(300)
-    bench.prompt_queue.append(Item(KIND_CLOSE, (streams[PROMPT].time + 1000) & TIME_MASK).packed(PROMPT))
-    bench.delayed_queue.append(Item(KIND_CLOSE, (streams[DELAYED].time + 1000) & TIME_MASK).packed(DELAYED))
-
-    def closed():
-        return (bench.records and bench.records[-1]["kind"] == KIND_CLOSE and bench.bins and
-                bench.bins[-1][0] == 1)
-
-    await bench.wait_until(closed, f"{label}: frame close on both outputs")
-    await bench.clocks(5)
-    kept, total, markers = check_records(bench, geo, streams, drops_before)
-    bench.log.info("%s: %d of %d pairs kept and %d markers as the model gives", label, kept, total, markers)
-    return kept, total
+    return await close_and_check(bench, geo, streams, drops_before, label)
 
 
 async def floor_steps(dut, seed, frames=5):
@@ -279,19 +285,7 @@ async def far_step_frame(bench, geo, rng, label, far_kind, hold):
     # Let the last floor out, then close on both inputs
     await bench.wait_until(lambda: not bench.prompt_queue and not bench.delayed_queue, f"{label}: inputs taken")
     await bench.clocks(300)
-    for pair_class, stream in enumerate(streams):
-        queue = bench.prompt_queue if pair_class == PROMPT else bench.delayed_queue
-        queue.append(Item(KIND_CLOSE, (stream.time + 1000) & TIME_MASK).packed(pair_class))
-
-    def closed():
-        return (bench.records and bench.records[-1]["kind"] == KIND_CLOSE and bench.bins and
-                bench.bins[-1][0] == 1)
-
-    await bench.wait_until(closed, f"{label}: frame close on both outputs")
-    await bench.clocks(5)
-    kept, total, markers = check_records(bench, geo, streams, drops_before)
-    bench.log.info("%s: %d of %d pairs kept and %d markers as the model gives", label, kept, total, markers)
-    return kept, total
+    return await close_and_check(bench, geo, streams, drops_before, label)
 
 
 @cocotb.test()
