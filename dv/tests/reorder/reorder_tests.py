@@ -623,6 +623,23 @@ async def hold_singles_through_steps(bench, model, beat, singles, steps):
     return beat, since
 
 
+async def singles_after_stall(bench, model, times, last, since, beat, spacing, order):
+    """Send three singles spacing LSB apart after last in the given order and a marker 4 HORIZON on, then check
+    every release and the floor on the unwrapped line against the model. Return the singles taken and the marker."""
+    for n in range(1, 4):
+        times[10 + n] = last + spacing * n
+    items = [(ITEM_SINGLE, times[10 + n], 10 + n) for n in order]
+    last += 4 * HORIZON
+    items.append((ITEM_MARKER, last, 0))
+    queue_items(bench, model, items, held=True)
+    await bench.drain()
+    floors = unwrapped_floors(bench, since, beat - HORIZON)
+    check_unwrapped(bench, floors, times)
+    got = check_against_model(bench, model)
+    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}, expected {last - HORIZON:#x}"
+    return got, last
+
+
 @cocotb.test()
 async def test_buffer_held_through_stall(dut):
     """Singles due in the buffer behind a held output, with the newest time moved 1.25 * 2^47 LSB past them, leave in
@@ -642,17 +659,7 @@ async def test_buffer_held_through_stall(dut):
         f"floor {floors[bench.cycle]:#x} after the stall, expected {last - HORIZON:#x}")
 
     # Singles after the stall
-    for n in range(1, 4):
-        times[10 + n] = last + 700 * n
-    items = [(ITEM_SINGLE, times[10 + n], 10 + n) for n in (2, 1, 3)]
-    last += 4 * HORIZON
-    items.append((ITEM_MARKER, last, 0))
-    queue_items(bench, model, items, held=True)
-    await bench.drain()
-    floors = unwrapped_floors(bench, since, beat - HORIZON)
-    check_unwrapped(bench, floors, times)
-    got = check_against_model(bench, model)
-    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}, expected {last - HORIZON:#x}"
+    got, last = await singles_after_stall(bench, model, times, last, since, beat, 700, (2, 1, 3))
     bench.log.info("%d singles released in order, floor followed in %d cycles", len(got), bench.cycle - since)
 
 
@@ -721,17 +728,7 @@ async def test_input_held_at_lag_limit(dut):
     bench.ready_rate = 1.0
     model.free_output()
     await bench.run(20)
-    for n in range(1, 4):
-        times[10 + n] = last + 900 * n
-    items = [(ITEM_SINGLE, times[10 + n], 10 + n) for n in (3, 1, 2)]
-    last += 4 * HORIZON
-    items.append((ITEM_MARKER, last, 0))
-    queue_items(bench, model, items, held=True)
-    await bench.drain()
-    floors = unwrapped_floors(bench, since, beat - HORIZON)
-    check_unwrapped(bench, floors, times)
-    got = check_against_model(bench, model)
-    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}, expected {last - HORIZON:#x}"
+    got, last = await singles_after_stall(bench, model, times, last, since, beat, 900, (3, 1, 2))
     bench.log.info("%d singles released after the held input, floor at %#x", len(got), wrap(last - HORIZON))
 
 
