@@ -223,6 +223,23 @@ block never orders or decides an item by comparing two times that lie 2^47 LSB o
 marker keeps the order and the decisions that its own time gives it, however far the time base has moved since. The
 sections below give the few places where this changes when an item can pass.
 
+Eras
+----
+
+Where a time that has waited is compared with one taken from the time base later, the block compares long times. The
+era of a time base sample is the number of wraps of the time base past 2^48 since the last cycle of reset: the samples
+after that cycle, up to and including this one, whose value lies below the sample of the cycle before. It is 16 bits
+and wraps modulo 2^16. A long time is a 48-bit time with an era, ``era * 2^48 + t`` modulo 2^64, and long times order
+in serial-number arithmetic on 64 bits, which is exact for two times less than 2^63 LSB apart (2.3 years of a time base
+that moves 325.5 LSB a cycle). The era of a time ``t`` taken near a time base sample is the one that puts ``t`` within
+2^47 LSB of that sample.
+
+From its time check to the reorder buffer, every single and heartbeat carries the era of its time, so a lane orders
+the items it takes against its own times by long time however long the lane held its input (Link receive, Calibration,
+Reorder). Each reorder lane also gives bx_calib its floor as a long time. Behind the reorder buffer, times carry no
+era: every item a lane sends lies less than 2^47 LSB past the one before, and each unit decides on serial order from
+one item to the next.
+
 Link watchdog
 -------------
 

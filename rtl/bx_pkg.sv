@@ -109,6 +109,33 @@ package bx_pkg;
     return (diff != '0) && !diff[TIME_W-1];
   endfunction
 
+  // Eras: the wraps of the time base past 2^48 since the last reset cycle, kept beside a time from its time check to
+  // the reorder buffer, so that a time with its era (a long time) orders exactly across any hold shorter than 2^63 LSB
+  localparam int unsigned ERA_W = 16;
+  localparam int unsigned LONG_W = TIME_W + ERA_W;
+
+  typedef logic [ERA_W-1:0] bx_era_t;
+  typedef logic [LONG_W-1:0] bx_long_t;
+
+  // Serial order of long times
+  function automatic logic long_before(bx_long_t a, bx_long_t b);
+    bx_long_t diff;
+    diff = b - a;
+    return (diff != '0) && !diff[LONG_W-1];
+  endfunction
+
+  // Era of a time t that lies less than 2^47 LSB from a reference time with era ref_era
+  function automatic bx_era_t era_near(bx_time_t t, bx_time_t reference, bx_era_t ref_era);
+    bx_time_t diff;
+    diff = t - reference;
+    if (!diff[TIME_W-1] && (t < reference)) begin
+      return ref_era + ERA_W'(1);
+    end else if (diff[TIME_W-1] && (t > reference)) begin
+      return ref_era - ERA_W'(1);
+    end
+    return ref_era;
+  endfunction
+
   // Link packet format
   localparam logic [15:0] LINK_SYNC = 16'hB0C5;
   localparam int unsigned LINK_MAX_PAYLOAD = 30;
