@@ -1,10 +1,5 @@
 // Era of the time base
 
-// Counts the wraps of timebase_i past 2^48 since the last reset cycle. The time base never steps backwards and one
-// cycle's step lies below 2^48, so a wrap shows as a value below the one of the cycle before. era_o is the era of the
-// timebase_i of this cycle. Every instance fed from the block's time base gives the same era for the same cycle,
-// because each counts from the time base of the last reset cycle; a unit that registers the time base registers
-// era_o with it.
 module bx_time_era (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -17,11 +12,14 @@ module bx_time_era (
   bx_time_t previous_q;
   bx_era_t  era_q;
 
-  // The previous time base follows the port through reset, so the first cycle after it compares with the last reset cycle
+  // Follow the port through reset too
+  // Every instance then counts from the time base of the last reset cycle and gives the same era in the same cycle. A
+  // unit that registers the time base must register era_o with it.
   always_ff @(posedge clk_i) begin
     previous_q <= timebase_i;
   end
 
+  // Count a value below the one before as a wrap, because one cycle's step lies below 2^48
   assign era_o = era_q + ERA_W'(timebase_i < previous_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
