@@ -118,9 +118,11 @@ module bx_top
   logic [LINKS-1:0] rx_valid;
   logic [LINKS-1:0] rx_ready;
   bx_single_item_t [LINKS-1:0] rx_item;
+  bx_era_t [LINKS-1:0] rx_era;
   logic [LINKS-1:0] cal_valid;
   logic [LINKS-1:0] cal_ready;
   bx_single_item_t [LINKS-1:0] cal_item;
+  bx_era_t [LINKS-1:0] cal_era;
   logic [LINKS-1:0] lane_valid;
   logic [LINKS-1:0] lane_ready;
   logic [LINKS-1:0] lane_room;
@@ -128,6 +130,7 @@ module bx_top
   logic [LINKS-1:0] merge_lane_ready;
   bx_single_item_t [LINKS-1:0] lane_item;
   bx_time_t [LINKS-1:0] lane_floor;
+  bx_era_t [LINKS-1:0] lane_floor_era;
 
   for (genvar link = 0; link < LINKS; link++) begin : g_lane
     localparam int unsigned LANE_RESET = RESET_LANE_BASE + RESETS_PER_LANE * link;
@@ -153,6 +156,7 @@ module bx_top
         .out_valid_o(rx_valid[link]),
         .out_ready_i(rx_ready[link]),
         .out_item_o(rx_item[link]),
+        .out_era_o(rx_era[link]),
         .stalled_o(stalled[link]),
         .counters_o(rx_counters),
         .error_event_o(link_error_event[link]),
@@ -168,9 +172,11 @@ module bx_top
         .in_valid_i(rx_valid[link]),
         .in_ready_o(rx_ready[link]),
         .in_item_i(rx_item[link]),
+        .in_era_i(rx_era[link]),
         .out_valid_o(cal_valid[link]),
         .out_ready_i(cal_ready[link]),
         .out_item_o(cal_item[link]),
+        .out_era_o(cal_era[link]),
         .table_valid_i(calib_table_valid[link]),
         .table_ready_o(calib_table_ready[link]),
         .table_req_i(calib_table_req[link]),
@@ -179,6 +185,7 @@ module bx_top
         .swap_arm_i(swap_arm),
         .swap_time_i(frame_ctl.swap_time),
         .lane_floor_i(lane_floor[link]),
+        .lane_floor_era_i(lane_floor_era[link]),
         .timebase_i(timebase_i),
         .watchdog_limit_i(settings.watchdog_limit),
         .swap_pending_o(swap_pending[link]),
@@ -193,6 +200,7 @@ module bx_top
         .in_valid_i(cal_valid[link]),
         .in_ready_o(cal_ready[link]),
         .in_item_i(cal_item[link]),
+        .in_era_i(cal_era[link]),
         .out_valid_o(lane_valid[link]),
         .out_ready_i(lane_ready[link]),
         .out_item_o(lane_item[link]),
@@ -200,6 +208,7 @@ module bx_top
         .timebase_i(timebase_i),
         .horizon_i(settings.horizon),
         .lane_floor_o(lane_floor[link]),
+        .lane_floor_era_o(lane_floor_era[link]),
         .counters_o(reorder_counters)
     );
 
