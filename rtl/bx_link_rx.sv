@@ -23,6 +23,7 @@ module bx_link_rx
     output logic            out_valid_o,
     input  logic            out_ready_i,
     output bx_single_item_t out_item_o,
+    output bx_era_t         out_era_o,
 
     output logic                               stalled_o,
     output bx_counter_t [LINK_RX_COUNTERS-1:0] counters_o,
@@ -34,6 +35,8 @@ module bx_link_rx
   localparam int unsigned LIMIT_W = 20;
 
   // Register the time base and settings
+  bx_era_t                timebase_era;
+  bx_era_t                timebase_era_q;
   bx_time_t               timebase_q;
   logic     [LIMIT_W-1:0] limit_q;
   logic     [  LIMIT_W:0] negative_limit_q;
@@ -49,11 +52,22 @@ module bx_link_rx
     synth_offset_q <= TIME_W'(signed'({1'b0, horizon_i}) - signed'({1'b0, watchdog_limit_i}));
   end
 
+  // Count the eras of the time base
+  bx_time_era u_era (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .timebase_i(timebase_i),
+      .era_o     (timebase_era)
+  );
+
+  // Hold the era at zero through reset, so the sample that R loads from the last cycle of reset is in era 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_q <= 1'b1;
+      timebase_era_q <= '0;
     end else begin
       load_q <= 1'b0;
+      timebase_era_q <= timebase_era;
     end
   end
 
@@ -119,12 +133,13 @@ module bx_link_rx
   // Extend and check the times
   bx_rx_kind_e checked_kind;
   bx_time_t    checked_time;
+  bx_era_t     checked_era;
   bx_crystal_t checked_crystal;
   bx_energy_t  checked_energy;
   logic        accept;
   logic        range_error;
   logic        time_error;
-  bx_time_t    newest;
+  bx_long_t    newest;
   logic        stalled;
 
   bx_link_rx_time #(
@@ -136,6 +151,7 @@ module bx_link_rx
       .enable_i        (enable_i),
       .advance_i       (advance),
       .timebase_i      (timebase_q),
+      .timebase_era_i  (timebase_era_q),
       .limit_i         (limit_q),
       .negative_limit_i(negative_limit_q),
       .load_i          (load),
@@ -144,6 +160,7 @@ module bx_link_rx
       .in_entry_i      (read_entry),
       .out_kind_o      (checked_kind),
       .out_time_o      (checked_time),
+      .out_era_o       (checked_era),
       .out_crystal_o   (checked_crystal),
       .out_energy_o    (checked_energy),
       .accept_o        (accept),
@@ -157,12 +174,14 @@ module bx_link_rx
   logic     synth_due;
   logic     synth_take;
   bx_time_t synth_time;
+  bx_era_t  synth_era;
   logic     stall_enter;
 
   bx_link_rx_watchdog u_watchdog (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .timebase_i      (timebase_q),
+      .timebase_era_i  (timebase_era_q),
       .limit_i         (limit_q),
       .negative_limit_i(negative_limit_q),
       .synth_offset_i  (synth_offset_q),
@@ -173,6 +192,7 @@ module bx_link_rx
       .synth_due_o     (synth_due),
       .synth_take_o    (synth_take),
       .synth_time_o    (synth_time),
+      .synth_era_o     (synth_era),
       .stalled_o       (stalled),
       .stall_enter_o   (stall_enter)
   );
@@ -181,21 +201,29 @@ module bx_link_rx
   assign advance = push_ready && !synth_due;
 
   // Build the output item
-  logic            push_valid;
-  bx_single_item_t push_item;
+  typedef struct packed {
+    bx_era_t         era;
+    bx_single_item_t item;
+  } output_t;
+
+  logic    push_valid;
+  output_t push_item;
+  output_t out_item;
 
   always_comb begin
     push_item = '0;
-    push_item.single.link = LINK_W'(LINK_INDEX);
+    push_item.item.single.link = LINK_W'(LINK_INDEX);
     if (synth_due) begin
-      push_item.kind = ITEM_MARKER;
-      push_item.single.timestamp = synth_time;
+      push_item.era = synth_era;
+      push_item.item.kind = ITEM_MARKER;
+      push_item.item.single.timestamp = synth_time;
     end else begin
-      push_item.kind = (checked_kind == KIND_SINGLE) ? ITEM_SINGLE : ITEM_MARKER;
-      push_item.single.timestamp = checked_time;
+      push_item.era = checked_era;
+      push_item.item.kind = (checked_kind == KIND_SINGLE) ? ITEM_SINGLE : ITEM_MARKER;
+      push_item.item.single.timestamp = checked_time;
       if (checked_kind == KIND_SINGLE) begin
-        push_item.single.crystal = checked_crystal;
-        push_item.single.energy  = checked_energy;
+        push_item.item.single.crystal = checked_crystal;
+        push_item.item.single.energy  = checked_energy;
       end
     end
   end
@@ -203,7 +231,7 @@ module bx_link_rx
   assign push_valid = synth_take || accept;
 
   bx_reg_slice #(
-      .item_t(bx_single_item_t)
+      .item_t(output_t)
   ) u_output_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -212,8 +240,11 @@ module bx_link_rx
       .in_item_i  (push_item),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_item_o (out_item_o)
+      .out_item_o (out_item)
   );
+
+  assign out_item_o = out_item.item;
+  assign out_era_o  = out_item.era;
 
   // Count events
   bx_link_rx_counters u_counters (

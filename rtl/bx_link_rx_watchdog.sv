@@ -10,19 +10,21 @@ module bx_link_rx_watchdog
 
     // Time base and settings, registered
     input bx_time_t               timebase_i,
+    input bx_era_t                timebase_era_i,
     input logic     [LIMIT_W-1:0] limit_i,
     input logic     [  LIMIT_W:0] negative_limit_i,
     input bx_time_t               synth_offset_i,
 
     input logic     load_i,
     input logic     accept_i,
-    input bx_time_t newest_i,
+    input bx_long_t newest_i,
 
     // Synthetic heartbeat slot
     input  logic     push_ready_i,
     output logic     synth_due_o,
     output logic     synth_take_o,
     output bx_time_t synth_time_o,
+    output bx_era_t  synth_era_o,
 
     output logic stalled_o,
     output logic stall_enter_o
@@ -30,24 +32,32 @@ module bx_link_rx_watchdog
 
   localparam int unsigned SYNTH_INTERVAL = 16;
 
-  bx_time_t       age_q;
-  logic           age_valid_q;
-  logic           stalled_q;
-  logic     [3:0] synth_timer_q;
-  bx_time_t       synth_time_q;
-  logic           newest_change;
-  logic           age_over;
-  logic           stall_enter;
-  logic           synth_due;
-  logic           synth_take;
+  bx_long_t            age;
+  bx_time_t            age_q;
+  logic                age_wide_q;
+  logic                age_valid_q;
+  logic                stalled_q;
+  logic     [     3:0] synth_timer_q;
+  logic     [TIME_W:0] synth_sum;
+  bx_time_t            synth_time_q;
+  bx_era_t             synth_era_q;
+  logic                newest_change;
+  logic                age_over;
+  logic                stall_enter;
+  logic                synth_due;
+  logic                synth_take;
 
   // Age the newest time over two stages
   assign newest_change = load_i || accept_i;
 
-  // Compare the distance either way with the limit
-  // A forward step near 2^47 makes N look ahead of the time base, and N never leads it by more than the limit.
+  // Take the long distance, and keep only its low bits and whether it reaches 2^47 either way
+  assign age = {timebase_era_i, timebase_i} - newest_i;
+
+  // Compare the distance either way with the limit, because N can lead the time base by up to the limit
   always_comb begin
-    if (age_q[TIME_W-1]) begin
+    if (age_wide_q) begin
+      age_over = 1'b1;
+    end else if (age_q[TIME_W-1]) begin
       age_over = !((&age_q[TIME_W-2:LIMIT_W]) && ({1'b0, age_q[LIMIT_W-1:0]} >= negative_limit_i));
     end else begin
       age_over = (age_q[TIME_W-2:LIMIT_W] != '0) || (age_q[LIMIT_W-1:0] > limit_i);
@@ -60,17 +70,30 @@ module bx_link_rx_watchdog
   assign synth_due   = stalled_q && (synth_timer_q == '0);
   assign synth_take  = synth_due && push_ready_i;
 
+  // Place the heartbeat near the time base sample, so a carry or borrow across the wrap steps its era
+  assign synth_sum   = {1'b0, timebase_i} + {1'b0, synth_offset_i};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
+      age_wide_q <= 1'b0;
       age_valid_q <= 1'b0;
       stalled_q <= 1'b0;
       synth_timer_q <= '0;
       synth_time_q <= '0;
+      synth_era_q <= '0;
     end else begin
-      age_q <= timebase_i - newest_i;
+      age_q <= age[TIME_W-1:0];
+      age_wide_q <= !((age[LONG_W-1:TIME_W-1] == '0) || (&age[LONG_W-1:TIME_W-1]));
       age_valid_q <= !newest_change;
-      synth_time_q <= timebase_i + synth_offset_i;
+      synth_time_q <= synth_sum[TIME_W-1:0];
+      if (!synth_offset_i[TIME_W-1] && synth_sum[TIME_W]) begin
+        synth_era_q <= timebase_era_i + ERA_W'(1);
+      end else if (synth_offset_i[TIME_W-1] && !synth_sum[TIME_W]) begin
+        synth_era_q <= timebase_era_i - ERA_W'(1);
+      end else begin
+        synth_era_q <= timebase_era_i;
+      end
       if (newest_change) begin
         stalled_q <= 1'b0;
       end else if (stall_enter) begin
@@ -89,20 +112,23 @@ module bx_link_rx_watchdog
   assign synth_due_o = synth_due;
   assign synth_take_o = synth_take;
   assign synth_time_o = synth_time_q;
+  assign synth_era_o = synth_era_q;
   assign stalled_o = stalled_q;
   assign stall_enter_o = stall_enter;
 
 `ifndef SYNTHESIS
   // Recompute the stall and the heartbeat slots from the inputs
   logic        quiet_q;
-  bx_time_t    watched_age_q;
-  bx_time_t    watched_distance;
+  bx_long_t    watched_age_q;
+  bx_long_t    watched_distance;
+  bx_time_t    watched_timebase_q;
+  bx_era_t     watched_era_q;
   logic        expected_stalled_q;
   logic        heartbeat_taken_q;
   int unsigned since_heartbeat_q;
 
   // Take the distance either way round
-  assign watched_distance = watched_age_q[TIME_W-1] ? -watched_age_q : watched_age_q;
+  assign watched_distance = watched_age_q[LONG_W-1] ? -watched_age_q : watched_age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,10 +137,10 @@ module bx_link_rx_watchdog
       expected_stalled_q <= 1'b0;
     end else begin
       quiet_q <= !(load_i || accept_i);
-      watched_age_q <= timebase_i - newest_i;
+      watched_age_q <= (bx_long_t'(timebase_era_i) << TIME_W) + bx_long_t'(timebase_i) - newest_i;
       if (load_i || accept_i) begin
         expected_stalled_q <= 1'b0;
-      end else if (quiet_q && (watched_distance > TIME_W'(limit_i))) begin
+      end else if (quiet_q && (watched_distance > LONG_W'(limit_i))) begin
         expected_stalled_q <= 1'b1;
       end
     end
@@ -135,6 +161,16 @@ module bx_link_rx_watchdog
     end
   end
 
+  // Check the era of each synthetic heartbeat against the sample it was made from
+  always_ff @(posedge clk_i) begin
+    watched_timebase_q <= timebase_i;
+    watched_era_q <= timebase_era_i;
+  end
+
+  SynthEraNear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) synth_due_o |-> synth_era_o == era_near(
+      synth_time_o, watched_timebase_q, watched_era_q
+  ));
   StallLeavesOnAccept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stalled_o == expected_stalled_q);
   SynthOnlyWhenStalled :
@@ -145,7 +181,9 @@ module bx_link_rx_watchdog
   CoverWatchdogStall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stall_enter);
   CoverStallNewestAhead :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) stall_enter && age_q[TIME_W-1]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stall_enter && !age_wide_q && age_q[TIME_W-1]);
+  CoverStallWholeEras :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stall_enter && age_wide_q && (age_q[TIME_W-1:LIMIT_W] == '0));
   CoverStalledMarker :
   cover property (@(posedge clk_i) disable iff (!rst_ni) synth_take);
   CoverStallRecovery :

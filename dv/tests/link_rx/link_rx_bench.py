@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from link_rx_model import (COUNTER_NAMES, ITEM_MARKER, ITEM_SINGLE, MASK36, MASK48, TREADY_LOW,
+from link_rx_model import (COUNTER_NAMES, ERA_MASK, ITEM_MARKER, ITEM_SINGLE, MASK36, MASK48, MASK64, TREADY_LOW,
                            TYPE_EPOCH, TYPE_HEARTBEAT, TYPE_SINGLES, WATCHDOG, Item, LinkRxModel,
                            build_packet, single_word)
 
@@ -27,6 +27,8 @@ class LinkRxBench:
         self.log = dut._log
         self.rng = random.Random(seed)
         self.timebase = timebase & MASK48
+        self.era = 0
+        self.driven = self.timebase
         self.timebase_step = TIMEBASE_STEP
         self.limit = limit
         self.horizon = horizon
@@ -81,6 +83,7 @@ class LinkRxBench:
     async def release_reset(self, first_packet=None):
         """Leave reset at a falling edge; a given packet starts in the first cycle after reset."""
         await FallingEdge(self.dut.clk_i)
+        self.era = 0
         self.model.reset(self.timebase)
         self.dut.rst_ni.value = 1
         await Timer(1, unit="ns")
@@ -104,10 +107,18 @@ class LinkRxBench:
 
     # Per-cycle work
 
+    @property
+    def long_timebase(self):
+        """The time base driven in this cycle with its era, counted from the sample R takes at reset."""
+        return (self.era << 48) | self.timebase
+
     def advance_timebase(self):
         self.timebase = (self.timebase + self.timebase_step) & MASK48
+        if self.timebase < self.driven:
+            self.era = (self.era + 1) & ERA_MASK
+        self.driven = self.timebase
         self.dut.timebase.value = self.timebase
-        self.history.append(self.timebase)
+        self.history.append(self.long_timebase)
 
     def choose_ready(self):
         if self.hold_output:
@@ -147,8 +158,8 @@ class LinkRxBench:
         if ready and self.out_valid:
             item = Item(int(dut.out_kind.value), int(dut.out_timestamp.value),
                         int(dut.out_link.value), int(dut.out_crystal.value),
-                        int(dut.out_energy.value))
-            synthetic = {(time - self.limit + self.horizon) & MASK48 for time in self.history}
+                        int(dut.out_energy.value), int(dut.out_era.value))
+            synthetic = {(time - self.limit + self.horizon) & MASK64 for time in self.history}
             self.outputs.append((self.cycle, item, synthetic))
 
         # Link side
@@ -166,7 +177,7 @@ class LinkRxBench:
                 self.pending.popleft()
                 self.transferred = True
                 if self.enable:
-                    self.model.word(data, last, self.timebase)
+                    self.model.word(data, last, self.long_timebase)
                     self.payload_accepted += int(payload)
                 else:
                     self.model.disabled_word(last)
@@ -176,9 +187,9 @@ class LinkRxBench:
         if self.enable and not tready:
             self.tready_low += 1
         if self.enable:
-            self.model.watchdog(self.timebase)
+            self.model.watchdog(self.long_timebase)
         else:
-            self.model.load_timebase(self.timebase)
+            self.model.load_timebase(self.long_timebase)
 
     async def set_enable(self, enable):
         """Change the link enable at a falling edge, ahead of any word sent in this cycle."""
@@ -274,7 +285,7 @@ class LinkRxBench:
                 index += 1
                 continue
             if (allow_synthetic and item.kind == ITEM_MARKER and item.link == LINK_INDEX
-                    and item.time in synthetic):
+                    and item.long() in synthetic):
                 synthetic_cycles.append(cycle)
                 continue
             want = expected[index] if index < len(expected) else None

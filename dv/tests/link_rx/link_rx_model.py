@@ -6,6 +6,8 @@ MASK16 = (1 << 16) - 1
 MASK36 = (1 << 36) - 1
 MASK48 = (1 << 48) - 1
 HALF48 = 1 << 47
+MASK64 = (1 << 64) - 1
+ERA_MASK = (1 << 16) - 1
 EPOCH_MASK = (1 << 12) - 1
 HALF_EPOCHS = 1 << 11
 SYNC = 0xB0C5
@@ -30,23 +32,37 @@ def sext(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+# Times below are long times, era * 2^48 + time modulo 2^64, unless named otherwise
+
 def extend(stamp, reference):
-    """Value congruent to stamp modulo 2^36 nearest the reference, ties downwards."""
-    return (reference + sext(stamp - reference, 36)) & MASK48
+    """Long time congruent to stamp modulo 2^36 nearest the reference, ties downwards."""
+    return (reference + sext(stamp - reference, 36)) & MASK64
+
+
+def near(time, reference):
+    """Long time of a 48-bit time, in the era that puts it within 2^47 of the reference."""
+    return (reference + sext(time - reference, 48)) & MASK64
 
 
 def epoch_reference(epoch, reference):
-    """Nearest time to the reference whose bits 47:36 equal the epoch."""
+    """Nearest time to the reference whose bits 47:36 equal the epoch, carrying the era along."""
     ahead = (epoch - (reference >> 36)) & EPOCH_MASK
     if ahead == 0:
         return reference
     if ahead < HALF_EPOCHS:
-        return (epoch & EPOCH_MASK) << 36
-    return ((epoch & EPOCH_MASK) << 36) | MASK36
+        moved = (epoch & EPOCH_MASK) << 36
+    else:
+        moved = ((epoch & EPOCH_MASK) << 36) | MASK36
+    # Take a move of exactly 2^47 as one back, because only a move to the end of an epoch reaches it
+    return near(moved, reference)
 
 
 def too_far(time, timebase, limit):
-    return abs(sext(time - timebase, 48)) > limit
+    return abs(sext(time - timebase, 64)) > limit
+
+
+def era_of(time):
+    return (time >> 48) & ERA_MASK
 
 
 def precedes(a, b):
@@ -85,22 +101,30 @@ def build_packet(packet_type, sequence, payload, count=None, sync=SYNC, reserved
 
 
 class Item:
-    """Output item: a single with extended raw time, or a heartbeat marker."""
+    """Output item: a single with extended raw time, or a heartbeat marker, with the era of its time."""
 
-    __slots__ = ("kind", "time", "link", "crystal", "energy")
+    __slots__ = ("kind", "time", "link", "crystal", "energy", "era")
 
-    def __init__(self, kind, time, link, crystal=0, energy=0):
-        self.kind, self.time, self.link, self.crystal, self.energy = kind, time, link, crystal, energy
+    def __init__(self, kind, time, link, crystal=0, energy=0, era=0):
+        self.kind, self.time, self.link, self.crystal, self.energy, self.era = kind, time, link, crystal, energy, era
+
+    @classmethod
+    def at(cls, kind, long_time, link, crystal=0, energy=0):
+        return cls(kind, long_time & MASK48, link, crystal, energy, era_of(long_time))
+
+    def long(self):
+        return (self.era << 48) | self.time
 
     def key(self):
-        return (self.kind, self.time, self.link, self.crystal, self.energy)
+        return (self.kind, self.time, self.era, self.link, self.crystal, self.energy)
 
     def __eq__(self, other):
         return self.key() == other.key()
 
     def __repr__(self):
         name = "S" if self.kind == ITEM_SINGLE else "M"
-        return f"{name}(t={self.time:#x}, link={self.link}, crystal={self.crystal:#x}, e={self.energy})"
+        return (f"{name}(t={self.time:#x}, era={self.era:#x}, link={self.link}, crystal={self.crystal:#x}, "
+                f"e={self.energy})")
 
 
 class LinkRxModel:
@@ -113,6 +137,7 @@ class LinkRxModel:
         self.reset(timebase)
 
     def reset(self, timebase):
+        """Start over from a time base sample in era 0."""
         self.counters = [0] * len(COUNTER_NAMES)
         self.state = "header"
         self.packet = None
@@ -122,6 +147,8 @@ class LinkRxModel:
         self.stalled = False
         self.items = []
         self.errors = 0
+        self.held = None
+        self.waiting = []
 
     # Link enable
 
@@ -138,8 +165,8 @@ class LinkRxModel:
 
     def load_timebase(self, timebase):
         """Follow the time base while the link is disabled."""
-        self.reference = timebase & MASK48
-        self.newest = timebase & MASK48
+        self.reference = timebase & MASK64
+        self.newest = timebase & MASK64
         self.stalled = False
 
     # Framing
@@ -194,42 +221,75 @@ class LinkRxModel:
             self.errors += 1
         self.expected = (packet["sequence"] + 1) & MASK16
         for data in packet["words"][1:]:
-            if self.stalled:
-                self.reference = timebase
-            if packet["type"] == TYPE_EPOCH:
-                self.reference = epoch_reference(data & EPOCH_MASK, self.reference)
-            elif packet["type"] == TYPE_HEARTBEAT:
-                time = data & MASK48
-                if too_far(time, timebase, self.limit):
-                    self.time_error()
-                else:
-                    self.accept(Item(ITEM_MARKER, time, self.link_index))
+            self.payload(packet["type"], data, timebase)
+
+    def payload(self, packet_type, data, timebase):
+        """Judge a payload word now, or keep it waiting behind a held output."""
+        held = self.held
+        if held is None or held["slots"] > 0:
+            self.judge(packet_type, data, timebase, timebase)
+            return
+        sample = None
+        if held["checked"] > 0:
+            held["checked"] -= 1
+            sample = timebase
+        self.waiting.append((packet_type, data, sample))
+
+    def judge(self, packet_type, data, sample, now):
+        """Check a word against its time base sample and extend it from R as it stands now."""
+        if self.stalled:
+            self.reference = now
+        if packet_type == TYPE_EPOCH:
+            self.reference = epoch_reference(data & EPOCH_MASK, self.reference)
+        elif packet_type == TYPE_HEARTBEAT:
+            time = near(data & MASK48, sample)
+            if too_far(time, sample, self.limit):
+                self.time_error()
             else:
-                crystal = (data >> 46) & 0x3FFFF
-                if crystal >> self.local_bits != self.link_index:
-                    self.counters[RANGE_ERRORS] += 1
-                    self.errors += 1
-                    continue
-                time = extend(data & MASK36, self.reference)
-                if too_far(time, timebase, self.limit):
-                    self.time_error()
-                else:
-                    self.accept(Item(ITEM_SINGLE, time, self.link_index, crystal,
-                                     (data >> 36) & 0x3FF))
+                self.accept(time, ITEM_MARKER)
+        else:
+            crystal = (data >> 46) & 0x3FFFF
+            if crystal >> self.local_bits != self.link_index:
+                self.counters[RANGE_ERRORS] += 1
+                self.errors += 1
+                return
+            candidate = extend(data & MASK36, sample)
+            if too_far(candidate, sample, self.limit) or extend(data & MASK36, self.reference) != candidate:
+                self.time_error()
+            else:
+                self.accept(candidate, ITEM_SINGLE, crystal, (data >> 36) & 0x3FF)
 
     def time_error(self):
         self.counters[TIME_ERRORS] += 1
         self.errors += 1
 
-    def accept(self, item):
-        self.reference = item.time
-        self.newest = item.time
+    def accept(self, time, kind, crystal=0, energy=0):
+        self.reference = time
+        self.newest = time
         self.stalled = False
-        self.items.append(item)
+        self.items.append(Item.at(kind, time, self.link_index, crystal, energy))
+        if self.held is not None:
+            self.held["slots"] -= 1
+
+    # Held output
+
+    def hold_output(self, slots, checked):
+        """Hold the output: it still takes slots items, the next checked payload words take their time check and
+        wait, and later words wait unchecked in the receive buffer."""
+        self.held = {"slots": slots, "checked": checked}
+        self.waiting = []
+
+    def release_output(self, timebase):
+        """Judge the waiting words in order when the hold ends, each unchecked one against this time base."""
+        self.held = None
+        waiting, self.waiting = self.waiting, []
+        for packet_type, data, sample in waiting:
+            self.judge(packet_type, data, timebase if sample is None else sample, timebase)
 
     # Watchdog
 
     def watchdog(self, timebase):
+        """Apply the stall rule to the long distance from N, and load R from the time base while stalled."""
         if not self.stalled and too_far(self.newest, timebase, self.limit):
             self.stalled = True
             self.counters[WATCHDOG] += 1

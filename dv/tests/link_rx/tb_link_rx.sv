@@ -25,6 +25,7 @@ module tb_link_rx
     output logic [ 4:0] out_link,
     output logic [17:0] out_crystal,
     output logic [ 9:0] out_energy,
+    output logic [15:0] out_era,
 
     output logic                           stalled,
     output logic [LINK_RX_COUNTERS*32-1:0] counters,
@@ -70,6 +71,7 @@ module tb_link_rx
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
       .out_item_o(out_item),
+      .out_era_o(out_era),
       .stalled_o(stalled),
       .counters_o(counter_values),
       .error_event_o(error_event),

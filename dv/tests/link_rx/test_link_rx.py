@@ -10,7 +10,7 @@ from runner import ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl" / name for name in (
-    "bx_pkg.sv", "bx_link_rx_pkg.sv", "common/bx_reg_slice.sv", "common/bx_ram_1r1w.sv", "bx_crc32.sv",
+    "bx_pkg.sv", "bx_link_rx_pkg.sv", "common/bx_time_era.sv", "common/bx_reg_slice.sv", "common/bx_ram_1r1w.sv", "bx_crc32.sv",
     "bx_link_rx_frame.sv", "bx_link_rx_buffer.sv", "bx_link_rx_time.sv", "bx_link_rx_watchdog.sv",
     "bx_link_rx_counters.sv", "bx_link_rx.sv")] + [HERE / "tb_link_rx.sv"]
 
