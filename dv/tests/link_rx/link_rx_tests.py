@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from link_rx_bench import LINK_INDEX, LOCAL_BITS, LinkRxBench
-from link_rx_model import (CRC_ERRORS, FRAMING_ERRORS, ITEM_SINGLE, LOST_PACKETS, LOST_SINGLES,
+from link_rx_model import (CRC_ERRORS, FRAMING_ERRORS, ITEM_MARKER, ITEM_SINGLE, LOST_PACKETS, LOST_SINGLES,
                            MASK36, MASK48, PACKETS, RANGE_ERRORS, SEQUENCE_GAPS, SINGLES, TIME_ERRORS,
                            TYPE_EPOCH, TYPE_HEARTBEAT, TYPE_SINGLES, WATCHDOG, build_packet, single_word)
 
@@ -1040,3 +1040,303 @@ async def test_lag_edges_either_way(dut):
     bench.send(singles_sent(bench, [bench.timebase - 2_000], sent))
     await bench.drain()
     check_stalled_run(bench, sent, 2)
+
+
+# Eras
+
+ERA_STEP = 1 << 48
+
+
+def steps_of(total, near=1_000):
+    """Forward steps that add up to total, each leaving the 48-bit time base within near of where the step before
+    left it, so only the era tells them apart."""
+    steps = []
+    while total >= ERA_STEP:
+        steps += [ERA_STEP - near, near]
+        total -= ERA_STEP
+    if total:
+        steps.append(total)
+    return steps
+
+
+async def apply_steps(bench, steps):
+    """Step the time base forward by each amount in turn, one cycle apart."""
+    for amount in steps:
+        bench.timebase = (bench.timebase + amount) & MASK48
+        await bench.step()
+    bench.log.info("cycle %d: time base stepped to %#x in era %d", bench.cycle, bench.timebase, bench.era)
+
+
+def items_in_era(bench, kind, era):
+    return [item for _, item, _ in bench.outputs if item.kind == kind and item.era == era]
+
+
+async def hold_across_steps(dut, seed, steps):
+    """Hold the output while a packet of 12 singles waits in the lane and the time base steps forward, then let it
+    go. The two singles already past their time check fail it against the R that the stalled lane loaded in the new
+    era, and the eight still in the receive buffer take their check and R in the new era."""
+    bench = LinkRxBench(dut, seed=seed, timebase=0x0ACE_0000_0000)
+    bench.timebase_step = 0
+    await bench.start()
+
+    # Set R and N with a first packet
+    bench.send(bench.singles_packet(3))
+    await bench.drain(idle_cycles=20)
+    before = len(bench.model.items)
+
+    # Hold the output, which still takes two items while the two words behind them pass their time check
+    bench.hold_output = True
+    bench.model.hold_output(slots=2, checked=2)
+    bench.send(bench.singles_packet(12))
+    while bench.pending:
+        await bench.step()
+    await bench.run(20)
+
+    # Step the time base and let the lane stall behind the hold
+    await apply_steps(bench, steps)
+    await bench.run(40)
+    assert bench.model.stalled and int(dut.stalled.value), "lane not stalled behind the hold"
+
+    # Let the words go
+    dut._log.info("cycle %d: output released", bench.cycle)
+    bench.hold_output = False
+    bench.model.release_output(bench.long_timebase)
+    await bench.drain()
+
+    bench.check_outputs(bench.model.items, allow_synthetic=True)
+    bench.check_counters()
+    bench.check_events()
+    counters = bench.model.counters
+    assert counters[TIME_ERRORS] == 2 and counters[WATCHDOG] == 1, f"model counters {counters}"
+    later = bench.model.items[before + 2:]
+    dut._log.info("%d singles after the hold, eras %s", len(later), sorted({item.era for item in later}))
+    assert len(later) == 8 and all(item.era == bench.era for item in later)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_hold_across_whole_era(dut):
+    """A held lane while the time base steps forward by exactly 2^48 LSB in two steps."""
+    await hold_across_steps(dut, 36, steps_of(ERA_STEP))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_hold_across_whole_era_and_more(dut):
+    """As test_hold_across_whole_era, with steps of 2^48 + 300 LSB in all."""
+    await hold_across_steps(dut, 37, steps_of(ERA_STEP + 300, near=700))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_quiet_whole_era_steps(dut):
+    """A quiet lane stalls after forward steps of the time base that add up to 2^48 LSB, 2^48 - 20,000, 2^48 +
+    20,000 and 2^49, though each step leaves the 48-bit time base within the limit of N, and singles sent after each
+    stall come out in the new era."""
+    limit = 40_000
+    bench = LinkRxBench(dut, seed=38, timebase=0x0F00_0000_0000, limit=limit)
+    await bench.start()
+    cases = [
+        ("2^48", steps_of(ERA_STEP)),
+        ("2^48 - 20,000", [ERA_STEP - 20_000]),
+        ("2^48 + 20,000", steps_of(ERA_STEP, near=1_000)[:1] + [21_000]),
+        ("2^49", steps_of(2 * ERA_STEP)),
+    ]
+    sent = []
+    expected_eras = []
+    for number, (name, steps) in enumerate(cases, start=1):
+        # Set N just behind the time base
+        bench.send(bench.heartbeat_packet(bench.timebase - 1_000))
+        await bench.drain(idle_cycles=10)
+        assert not bench.model.stalled, f"lane stalled before the {name} steps"
+
+        dut._log.info("cycle %d: steps of %s in all", bench.cycle, name)
+        await apply_steps(bench, steps)
+        await bench.run(10)
+        assert bench.model.stalled and int(dut.stalled.value), f"lane not stalled after steps of {name}"
+
+        # Resume in the new era
+        expected_eras += [bench.era] * 3
+        bench.send(singles_behind(bench, 3, sent))
+        await bench.drain()
+        assert bench.read_counters()[WATCHDOG] == number, f"no stall counted for {name}"
+
+    check_stalled_run(bench, sent, len(cases))
+    eras = [item.era for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE]
+    dut._log.info("single eras %s, time base eras %s", eras, expected_eras)
+    assert eras == expected_eras, f"single eras {eras}, time base eras {expected_eras}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_eras_across_wrap(dut):
+    """Singles and heartbeats just before and after a wrap of the time base, sent while it is on either side."""
+    bench = LinkRxBench(dut, seed=39, timebase=MASK48 + 1 - 150_000)
+    await bench.start()
+    rng = bench.rng
+    sent = []
+    across = []
+
+    def source():
+        # Stop once the time base is well past the wrap
+        if bench.era == 1 and bench.timebase > 120_000:
+            bench.source = None
+            return None
+        if rng.random() < 0.25:
+            return bench.heartbeat_packet()
+        times = sorted(bench.module_time(20_000) for _ in range(rng.randrange(1, 8)))
+        return singles_sent(bench, times, sent)
+
+    def crafted(name, times, heartbeat=None):
+        """Times on the other side of the wrap from the time base, recorded with the era of the time base."""
+        kept = [time & MASK48 for time in times] + ([] if heartbeat is None else [heartbeat & MASK48])
+        across.append((name, bench.era, kept))
+        packets = [singles_sent(bench, times, sent)]
+        if heartbeat is not None:
+            packets.append(bench.heartbeat_packet(heartbeat))
+        return packets
+
+    # Send traffic until the time base is 20,000 LSB short of the wrap
+    bench.source = source
+    while not (bench.era == 0 and bench.timebase >= MASK48 + 1 - 20_000):
+        await bench.step()
+    bench.source = None
+    while bench.pending:
+        await bench.step()
+
+    # Send singles and a heartbeat past the wrap while the time base is before it
+    for packet in crafted("ahead of the wrap", [bench.timebase - 3_000, 4_999, 5_000], heartbeat=8_000):
+        bench.send(packet)
+    while bench.era == 0:
+        await bench.step()
+
+    # Send singles and a heartbeat before the wrap while the time base is past it
+    while bench.pending:
+        await bench.step()
+    for packet in crafted("behind the wrap", [MASK48 + 1 - 30_000, MASK48, 0, (bench.timebase - 100) & MASK48],
+                          heartbeat=MASK48 - 4_000):
+        bench.send(packet)
+    bench.source = source
+    await bench.drain()
+
+    bench.check_outputs(bench.model.items)
+    bench.check_counters()
+    bench.check_events()
+    check_true_times(bench, sent)
+    for kind, name in ((ITEM_SINGLE, "singles"), (ITEM_MARKER, "heartbeats")):
+        counts = [len(items_in_era(bench, kind, era)) for era in (0, 1)]
+        dut._log.info("%s in eras 0 and 1: %s", name, counts)
+        assert all(counts), f"{name} in eras 0 and 1: {counts}"
+
+    # Expect some crafted items of each group in another era than the time base they were sent at
+    by_time = {item.time: item.era for _, item, _ in bench.outputs}
+    for name, timebase_era, times in across:
+        eras = [by_time[time] for time in times]
+        dut._log.info("%s, time base in era %d: eras %s", name, timebase_era, eras)
+        assert any(era != timebase_era for era in eras), f"no item {name} in another era"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_synthetic_heartbeat_eras_across_wrap(dut):
+    """A stalled lane gives synthetic heartbeats past the wrap while the time base is before it (HORIZON above
+    WATCHDOG_LIMIT), and, after a reset, before the wrap while the time base is past it."""
+    phases = [
+        ("ahead", 5_000, 40_000, MASK48 + 1 - 100_000),
+        ("behind", 40_000, 10_240, MASK48 + 1 - 20_000),
+    ]
+    bench = None
+    for name, limit, horizon, timebase in phases:
+        if bench is None:
+            bench = LinkRxBench(dut, seed=40, timebase=timebase, limit=limit, horizon=horizon)
+            await bench.start()
+        else:
+            bench.timebase = timebase
+            await bench.reset()
+            bench.limit = bench.model.limit = limit
+            bench.horizon = horizon
+            dut.watchdog_limit.value = limit
+            dut.horizon.value = horizon
+            bench.clear_observations()
+            await bench.release_reset()
+        offset = horizon - limit
+
+        # Stay quiet across the wrap, then end the stall
+        while not (bench.era == 1 and bench.timebase > abs(offset) + 40_000):
+            await bench.step()
+        assert bench.model.stalled and int(dut.stalled.value), f"{name}: lane not stalled"
+        sent = []
+        bench.send(singles_behind(bench, 2, sent))
+        while bench.pending:
+            await bench.step()
+        await bench.run(60)
+        synthetic = bench.check_outputs(bench.model.items, allow_synthetic=True)
+        bench.check_counters()
+        bench.check_events()
+        check_true_times(bench, sent)
+
+        # Count the heartbeats whose era differs from that of the time base they were made from
+        items = [item for cycle, item, _ in bench.outputs if cycle in synthetic]
+        across = [item for item in items if ((item.long() - offset) >> 48) & 0xFFFF != item.era]
+        dut._log.info("%s: %d synthetic heartbeats, %d across the wrap from their time base, eras %s", name,
+                      len(items), len(across), sorted({item.era for item in items}))
+        assert across, f"{name}: no synthetic heartbeat across the wrap"
+
+
+# Epoch packets across a wrap
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_across_wrap(dut):
+    """Epoch packets for the epoch after and before the reference's across a wrap of the time base, with singles on
+    both sides of the wrap after each."""
+    bench, sent = await epoch_bench(dut, 41, MASK48 + 1 - 60_000)
+
+    # Run on past the wrap with a single before it
+    bench.send(singles_sent(bench, [MASK48 + 1 - 50_000], sent))
+    while not (bench.era == 1 and bench.timebase > 3_000):
+        await bench.step()
+    await run_epoch_cases(dut, bench, sent, [
+        ("single before the wrap", lambda: singles_sent(bench, [MASK48 + 1 - 20_000], sent)),
+        ("epoch 0, after the reference's", lambda: bench.epoch_packet(0)),
+        ("singles on both sides of the wrap",
+         lambda: singles_sent(bench, [MASK48 + 1 - 10_000, MASK48, 0, 1_000], sent)),
+        ("singles behind the time base", lambda: singles_behind(bench, 2, sent)),
+        ("single after the wrap", lambda: singles_sent(bench, [500], sent)),
+        ("epoch 0xfff, before the reference's", lambda: bench.epoch_packet(0xFFF)),
+        ("singles just before the wrap", lambda: singles_sent(bench, [MASK48 + 1 - 5_000, MASK48], sent)),
+        ("singles on the wrap and after it", lambda: singles_sent(bench, [0, 800], sent)),
+        ("singles behind the time base", lambda: singles_behind(bench, 3, sent)),
+    ])
+    eras = sorted({item.era for _, item, _ in bench.outputs})
+    dut._log.info("eras out %s", eras)
+    assert eras == [0, 1], f"eras out {eras}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_epoch_walk_whole_era(dut):
+    """Epoch packets that walk R forward to the start of its epoch in the next era in three moves, and back from the
+    end of an epoch to the same time in the era before in two moves of exactly 2^47 LSB, of which one crosses the
+    wrap, leave R in another era than the time base, so the next single fails the time check. A heartbeat then sets R
+    again."""
+    epoch = 0x100
+    bench, sent = await epoch_bench(dut, 42, (epoch << 36) + 2_000_000)
+
+    def singles(count):
+        return lambda: singles_behind(bench, count, sent)
+
+    def stale_single():
+        return build_packet(TYPE_SINGLES, bench.next_sequence(), [single_at(bench, bench.timebase - 1_500)])
+
+    def heartbeat():
+        return bench.heartbeat_packet(bench.timebase - 1_000)
+
+    walks = {
+        "forward": [epoch + 0x7FF, epoch + 0xFFE, epoch],
+        "back": [epoch - 1, epoch - 1 + 0x800, epoch - 1],
+    }
+    cases = [("singles", singles(2))]
+    for name, epochs in walks.items():
+        cases += [(f"{name} walk to epoch {value & 0xFFF:#x}", lambda value=value: bench.epoch_packet(value & 0xFFF))
+                  for value in epochs]
+        cases += [(f"single after the {name} walk", stale_single), ("heartbeat", heartbeat), ("singles", singles(2))]
+    counters = await run_cases(dut, bench, cases)
+
+    # Expect the single after each walk dropped, from the model
+    observed = [item.time for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE]
+    assert observed == sent, f"singles out {[hex(t) for t in observed]}, sent {[hex(t) for t in sent]}"
+    assert counters[TIME_ERRORS] == len(walks), f"model counted {counters[TIME_ERRORS]} time errors"

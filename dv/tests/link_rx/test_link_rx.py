@@ -40,6 +40,13 @@ TESTS = [
     "test_step_past_half_range",
     "test_step_past_half_range_epoch",
     "test_lag_edges_either_way",
+    "test_hold_across_whole_era",
+    "test_hold_across_whole_era_and_more",
+    "test_quiet_whole_era_steps",
+    "test_eras_across_wrap",
+    "test_synthetic_heartbeat_eras_across_wrap",
+    "test_epoch_across_wrap",
+    "test_epoch_walk_whole_era",
 ]
 
 
