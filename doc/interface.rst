@@ -206,16 +206,26 @@ the singles of good packets, and ``TREADY_LOW`` counts cycles in which ``tready`
 Time extension
 --------------
 
-Each lane keeps a 48-bit reference ``R``. A stamp ``s`` extends to ``t = R + sext36((s - R) mod 2^36)``, the value
-congruent to ``s`` modulo 2^36 nearest to ``R`` (a distance of exactly 2^35 extends downwards). An accepted single or
-heartbeat sets ``R`` to its extended time. An epoch packet with value ``E`` moves ``R`` into epoch ``E``. ``R`` is kept
-when its bits 47:36 already equal ``E``, becomes ``E << 36`` when ``E`` follows them (``(E - R[47:36]) mod 2^12`` is
-nonzero and below 2^11), and becomes ``(E << 36) + 2^36 - 1`` otherwise. ``R`` is loaded from the time base at reset,
-at link enable and in every stalled cycle. In a stalled cycle in which a single or heartbeat is accepted or an epoch
-packet is taken, ``R`` moves by these rules and is not loaded from the time base. Time base sampling gives the cycles.
+Each lane keeps a reference ``R``, a long time (see Eras). A stamp ``s`` extends to
+``t = R + sext36((s - R) mod 2^36)``, the long time congruent to ``s`` modulo 2^36 nearest to ``R`` (a distance of
+exactly 2^35 extends downwards). An accepted single or heartbeat sets ``R`` to its long time. An epoch packet with
+value ``E`` moves ``R`` into epoch ``E``. ``R`` is kept when its bits 47:36 already equal ``E``, becomes ``E << 36``
+when ``E`` follows them (``(E - R[47:36]) mod 2^12`` is nonzero and below 2^11), and becomes
+``(E << 36) + 2^36 - 1`` otherwise. The era of ``R`` follows the move, which is less than 2^47 LSB forward and at most
+2^47 LSB back, so it steps by one when the move crosses a wrap. Only a move back from the last time of an epoch to the
+end of the epoch 2^11 before it is exactly 2^47 LSB, and it counts as a move back. ``R`` is loaded from the time base
+and its era at reset, at link enable and in every stalled cycle. In a stalled cycle in which a single or heartbeat is
+accepted or an epoch packet is taken, ``R`` moves by these rules and is not loaded from the time base. Time base
+sampling gives the cycles.
 
-An extended time is too far from the time base when its modular distance ``|sext48(t - timebase)|`` exceeds
-``WATCHDOG_LIMIT``. Such a single or heartbeat is dropped, counted as a time error, and does not move ``R``.
+The time check compares an item with one time base sample, which Time base sampling gives. A single passes it when its
+candidate, the long time congruent to ``s`` modulo 2^36 nearest to the sample, lies within ``WATCHDOG_LIMIT`` of the
+sample and equals ``t``. An ``R`` that is a whole number of eras away from the time base, for example after epoch
+packets that moved it 2^48 LSB in all, therefore makes every single a time error until a heartbeat or a stall sets
+``R`` again. A
+heartbeat ``h`` passes when ``|sext48(h - timebase)|`` is at most ``WATCHDOG_LIMIT``, and takes the era that puts it
+within 2^47 LSB of the sample. A single or heartbeat that fails is dropped, counted as a time error, and does not move
+``R``.
 
 Time order uses serial-number arithmetic: ``a`` precedes ``b`` when ``(b - a) mod 2^48`` is nonzero and below 2^47.
 Forward steps of the time base add up without limit, also while items wait behind a held memory or a stalled lane. The
@@ -243,17 +253,19 @@ one item to the next.
 Link watchdog
 -------------
 
-Each enabled link keeps its newest received time ``N``: the extended time of its last accepted single or heartbeat, or
-the time base at reset and link enable. The watchdog tests ``N`` and never the lane floor, because a healthy lane's
-floor also lags while the merge waits for another link. A lane enters the stalled state when the modular distance
-``|sext48(timebase - N)|`` exceeds ``WATCHDOG_LIMIT``, and stays stalled until an accepted single or heartbeat. The
-distance is taken both ways because ``N`` never leads the time base by more than ``WATCHDOG_LIMIT``. A forward step of
-the time base that leaves it 2^47 or more past ``N`` makes ``N`` look ahead, and the lane stalls by the same rule. On
+Each enabled link keeps its newest received time ``N``, a long time: the time of its last accepted single or
+heartbeat, or the time base and its era at reset and link enable. The watchdog tests ``N`` and never the lane floor,
+because a healthy lane's floor also lags while the merge waits for another link. A lane enters the stalled state when
+the distance between the long time base and ``N``, ``|sext64(timebase - N)|``, exceeds ``WATCHDOG_LIMIT``, and stays
+stalled until an accepted single or heartbeat. The distance is taken both ways because ``N`` can lead the time base by
+up to ``WATCHDOG_LIMIT``. Forward steps of the time base that add up to a whole number of eras, give or take less than
+``WATCHDOG_LIMIT``, therefore stall a lane that is quiet or held, although the 48-bit time base ends up near ``N``. On
 entering the stall the lane counts ``WATCHDOG`` and raises the ``LINK_WATCHDOG`` interrupt source.
 
 While stalled, the lane sets ``R`` to the time base, and every 16 cycles it gives its reorder buffer a synthetic
 heartbeat at ``timebase - WATCHDOG_LIMIT + HORIZON``, so held singles leave first and the lane floor follows
-``timebase - WATCHDOG_LIMIT``. Every accepted single or heartbeat ends the stall, also one that leaves ``N`` more than
+``timebase - WATCHDOG_LIMIT``. The heartbeat takes the era that puts it within 2^47 LSB of the time base sample it was
+made from. Every accepted single or heartbeat ends the stall, also one that leaves ``N`` more than
 ``WATCHDOG_LIMIT`` behind the time base. Such a lane enters the stalled state again by the rule of Time base sampling,
 at the earliest two cycles after the acceptance, and counts ``WATCHDOG`` and raises ``LINK_WATCHDOG`` once more.
 
@@ -266,9 +278,9 @@ disabled link has an infinite floor and never holds up the merge.
 Time base sampling
 ------------------
 
-Each use of the time base takes the value that ``timebase_i`` held in one cycle, which the table gives relative to an
-event at the ports. For the receive path, ``k`` is the cycle of a packet's trailer handshake and ``i`` is the position
-of a word among the packet's payload words, starting at 0.
+Each use of the time base takes the value that ``timebase_i`` held in one cycle, with the era of that value, which the
+table gives relative to an event at the ports. For the receive path, ``k`` is the cycle of a packet's trailer handshake
+and ``i`` is the position of a word among the packet's payload words, starting at 0.
 
 ============================================== ==========================================================
 Use                                            Time base of cycle
@@ -307,7 +319,11 @@ These cycles hold when the receive buffer holds no word of an earlier packet at 
 the lane. Backpressure behind the link receiver, or a synthetic heartbeat taking the lane for a cycle, delays every
 step that a word has not yet taken by the length of the hold. A word that waits in the receive buffer while its lane
 holds its input takes its time check when the hold ends, so a forward step of the time base during the hold, or a hold
-longer than the time base takes to move ``WATCHDOG_LIMIT`` LSB, makes it a time error.
+longer than the time base takes to move ``WATCHDOG_LIMIT`` LSB, makes it a time error. The exception is a step that
+leaves the time base within ``WATCHDOG_LIMIT`` of the word's time plus a whole number of epochs (2^36 LSB), whole
+eras included. A lane held across such a step stalls and loads ``R`` from the time base, so the word is accepted at
+that later time, in the era of the time base. A word that took its time check before the hold keeps that sample and
+extends from ``R`` when the hold ends, so after a step of whole eras that stalled the lane it is a time error.
 
 Calibration
 ===========
