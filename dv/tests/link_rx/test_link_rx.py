@@ -10,7 +10,7 @@ from runner import ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl" / name for name in (
-    "bx_pkg.sv", "bx_link_rx_pkg.sv", "common/bx_reg_slice.sv", "common/bx_ram_1r1w.sv", "bx_crc32.sv",
+    "bx_pkg.sv", "bx_link_rx_pkg.sv", "common/bx_time_era.sv", "common/bx_reg_slice.sv", "common/bx_ram_1r1w.sv", "bx_crc32.sv",
     "bx_link_rx_frame.sv", "bx_link_rx_buffer.sv", "bx_link_rx_time.sv", "bx_link_rx_watchdog.sv",
     "bx_link_rx_counters.sv", "bx_link_rx.sv")] + [HERE / "tb_link_rx.sv"]
 
@@ -40,6 +40,13 @@ TESTS = [
     "test_step_past_half_range",
     "test_step_past_half_range_epoch",
     "test_lag_edges_either_way",
+    "test_hold_across_whole_era",
+    "test_hold_across_whole_era_and_more",
+    "test_quiet_whole_era_steps",
+    "test_eras_across_wrap",
+    "test_synthetic_heartbeat_eras_across_wrap",
+    "test_epoch_across_wrap",
+    "test_epoch_walk_whole_era",
 ]
 
 
