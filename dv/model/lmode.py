@@ -147,13 +147,14 @@ def gate_levels_at(edges, time, initial=0):
     return levels
 
 
-def frame_records(frame, binned, extra_lost=(0, 0), edges=()):
+def frame_records(frame, binned, extra_lost=(0, 0), edges=(), long_times=False):
     """Return the expected records of one frame without loss.
 
     Frame open, then events, time tags and the gate tags of edges stamped inside the frame in order of elapsed
     time from the start (a time tag before a gate tag before an event at equal elapsed times), then frame close.
     An entry of dropped edges takes the place of a gate tag with a loss record and a gate state record, and dropped
-    edges outside the frame write nothing.
+    edges outside the frame write nothing. With long_times the frame start and the stamps are unbounded, and a
+    stamp before the start stays outside the frame however far the time base has moved since.
     """
     length = frame.length
     keyed = []
@@ -165,6 +166,8 @@ def frame_records(frame, binned, extra_lost=(0, 0), edges=()):
         k += 1
     for edge in edges:
         elapsed = (edge.stamp - frame.start) & TIME_MASK
+        if long_times and not 0 <= edge.stamp - frame.start < length:
+            continue
         if elapsed < length and edge.lost:
             keyed.append((elapsed, 1, loss_record(0, 0, edge.lost, frame.number)))
             keyed.append((elapsed, 1, gate_state_record(edge.stamp, edge.levels)))

@@ -324,7 +324,7 @@ def link_model(settings, link, words, banks, changes=(), mark=0):
 
 
 def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabled=False, marks=None, edges=(),
-            hist_errors=0, lmode_errors=0, enables=None, armed_at=None):
+            hist_errors=0, lmode_errors=0, enables=None, armed_at=None, long_times=False):
     """Predict one frame.
 
     link_words[l] is the list of (word, tlast, timebase) sent on link l, timebase unbounded, with the cycle of
@@ -335,7 +335,9 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     gave during the frame.
 
     enables[l], when given, lists the LinkEnable changes of link l in word order (see link_model). armed_at is
-    the time base at the arm, by default that of the last word sent before the marks.
+    the time base at the arm, by default that of the last word sent before the marks. With long_times the frame
+    gate and the gate edges are decided on the unbounded time line (long times), so the frame start must be given
+    unbounded.
     """
     models, changed, at_risk, flushed = [], [], [], []
     for link in range(settings.links):
@@ -372,7 +374,8 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     # An arm before the first word follows a gate that has taken nothing since reset
     if armed_at is not None and not taken:
         previous = stream.NO_ITEM
-    inside, gate_counters, opened, closed = stream.frame_gate(gate_items(merged, after), frame, previous)
+    gate = stream.frame_gate_long if long_times else stream.frame_gate
+    inside, gate_counters, opened, closed = gate(gate_items(merged, after), frame, previous)
     stage = [0] * 32
     stage[0:4] = gate_counters
 
@@ -411,7 +414,7 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     stage[STAGE["HIST_ERRORS"]] = hist_errors
     stage[STAGE["LMODE_ERRORS"]] = lmode_errors
 
-    records = lmode.frame_records(frame, binned, edges=edges)
+    records = lmode.frame_records(frame, binned, edges=edges, long_times=long_times)
     return Prediction(lanes, merged, inside, stage, [m.rx.counters for m in models], prompt_pairs, delayed_pairs,
                       binned, hist_p, hist_d, records, at_risk, sum(m.rx.error_events for m in models),
                       [m.packets_after for m in models],

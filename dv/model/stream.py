@@ -257,3 +257,45 @@ def gate(merged, frame):
     """Split a merged stream of singles all merged after the arm into (inside, counters)."""
     passed, counters, _, _ = frame_gate(merged, frame)
     return passed, counters
+
+
+def frame_gate_long(items, frame, previous=None):
+    """frame_gate on long times: the frame start and every item time are unbounded.
+
+    An item is inside when it lies from the start up to the stop on that time line, however far it lags the start,
+    and an armed frame passes whole at the first item at or past the stop. A raised floor inside the frame does not
+    open it. As in frame_gate, with NO_ITEM the first item opens the frame only when it is inside.
+    """
+    counters = [0] * 4
+    passed = []
+    state = "armed"
+    opened = False
+    for item in items:
+        # Close at once on a merge with no lane
+        if isinstance(item, Floor) and item.time is None:
+            opened = opened or state == "armed"
+            state = "closed"
+            continue
+
+        offset = item.time - frame.start
+        inside_now = 0 <= offset < frame.length
+        if state == "armed":
+            if inside_now and not getattr(item, "raised", False):
+                state, opened = "open", True
+            elif offset >= frame.length and previous is not NO_ITEM:
+                state, opened = "closed", True
+        elif state == "open" and not inside_now:
+            state = "closed"
+        previous = item.time
+        if not isinstance(item, Single):
+            continue
+
+        # Count the single by the gate state
+        if state == "open":
+            counters[MERGED] += 1
+            passed.append(item)
+        elif state == "armed":
+            counters[BEFORE_START] += 1
+        else:
+            counters[AFTER_STOP] += 1
+    return passed, counters, opened, state == "closed"

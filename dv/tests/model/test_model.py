@@ -488,6 +488,17 @@ def test_gate_tags_in_records():
     assert all(lmode.unused_bits_clear(r) for r in lmode.frame_records(f, events, edges=edges))
 
 
+def test_gate_tags_on_long_times():
+    # An edge stamped almost 2^48 LSB before the start reads inside by elapsed time only
+    start = (1 << 48) + 1000
+    f = stream.Frame(start, start + 100000, 3)
+    edges = lmode.gate_edges([(1500, 0x1), (start + 500, 0x0)])
+    short = [lmode.decode(r)["type"] for r in lmode.frame_records(f, [], edges=edges)]
+    assert short == ["frame_open", "gate_tag", "gate_tag", "frame_close"]
+    exact = [lmode.decode(r) for r in lmode.frame_records(f, [], edges=edges, long_times=True)]
+    assert [(r["type"], r.get("time")) for r in exact[1:-1]] == [("gate_tag", (start + 500) & TIME_MASK)]
+
+
 # Statistics
 def test_stats_layout_and_counts():
     inside = [_s(10, 1), _s(20, 1), _s(30, 3)]
@@ -727,6 +738,26 @@ def test_gate_infinite_floor():
     # and closes an open one
     passed, c, opened, closed = stream.frame_gate([_s(1200, 0), stream.Floor(), _s(1300, 0)], f, previous=500)
     assert c == [0, 1, 0, 1] and closed
+
+
+def test_gate_long_times_behind_start():
+    # A single held almost 2^48 LSB behind the start reads inside by elapsed time, and is before the start on long times
+    f = stream.Frame((1 << 48) + 1000, (1 << 48) + 2000)
+    held = [_s(1100, 0), stream.Floor(1500), _s((1 << 48) + 1200, 1), stream.Floor((1 << 48) + 2100)]
+    passed, c, opened, closed = stream.frame_gate(held, f, previous=900)
+    assert [s.time for s in passed] == [1100, (1 << 48) + 1200] and c == [0, 0, 0, 2]
+    passed, c, opened, closed = stream.frame_gate_long(held, f, previous=900)
+    assert [s.time for s in passed] == [(1 << 48) + 1200] and c == [1, 0, 0, 1] and opened and closed
+
+
+def test_gate_long_times_pass_whole_frame():
+    # On long times an armed frame passes whole at the first item past the stop, and a single there is after stop
+    f = stream.Frame(1000, 2000)
+    passed, c, opened, closed = stream.frame_gate_long([stream.Floor(500), _s(2500, 0)], f, previous=400)
+    assert c == [0, 1, 0, 0] and opened and closed
+    # but not without a previous item
+    passed, c, opened, closed = stream.frame_gate_long([_s(2500, 0)], f, previous=stream.NO_ITEM)
+    assert c == [1, 0, 0, 0] and not opened
 
 
 # Pipeline with a link enabled again
