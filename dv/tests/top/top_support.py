@@ -719,7 +719,7 @@ def predict(bench, frame, **kwargs):
     options = dict(hist_initial=bench.hist_initial, delayed_enabled=tb_env.DELAYED_BUILT, marks=bench.marks,
                    edges=edges, hist_errors=env.hist.errors() - bench.errors_at_arm[0],
                    lmode_errors=env.lmode.errors() - bench.errors_at_arm[1],
-                   enables=watch.changes if watch else None)
+                   enables=watch.changes if watch else None, long_times=bench.long_times)
     options.update(kwargs)
     words = [with_cycles(env, env.sent[l]) if watch else env.sent[l] for l in range(LINKS)]
     return pipeline.predict(bench.settings, words, bench.banks(), frame, **options)
@@ -1719,3 +1719,120 @@ class MemoryHold:
         env.log.info("memory hold %s released at cycle %d after %d cycles", self.kind, env.cycle,
                      env.cycle - self.since)
         self.since = None
+
+
+# Frame armed while the stream lags the time base by nearly 2^48 LSB
+NEAR_WRAP_LINK = 1
+NEAR_WRAP_QUIET = 300
+NEAR_WRAP_SPAN = 1_000_000
+NEAR_WRAP_BEFORE = 5000
+
+
+async def arm_after_step(bench, place, lead, span, before_arm=None):
+    """Arm the bench's next frame in the cycle after a forward step of the time base.
+
+    The step is placed about 120 cycles ahead. place(base) gives the unbounded start from the time base that the
+    step's cycle would see without the step, and the step makes that time base lead LSB before the start. The frame
+    registers are written first, then before_arm(step cycle) runs, and CONTROL.ARM is issued so that its write
+    handshake comes in the cycle after the step. Return the frame, with its start unbounded."""
+    env = bench.env
+    if not isinstance(env.timebase, ScheduledTimeBase):
+        env.timebase = ScheduledTimeBase(env)
+    watch = PortWatch(env)
+    write_delay, _ = await issue_delays(env, watch)
+
+    # Place the step and the frame
+    step_cycle = env.cycle + 120
+    base = env.timebase.at(step_cycle)
+    start = place(base)
+    step = start - lead - base
+    assert 0 < step < 1 << 48, f"step of {step} LSB is not a forward step below 2^48"
+    env.timebase.step(step_cycle, step)
+    frame = stream.Frame(start, start + span, bench.frame_number)
+    bench.frame_number += 1
+    bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+    for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                            (regs.FRAME_STOP_LO, frame.stop & 0xFFFFFFFF),
+                            (regs.FRAME_STOP_HI, frame.stop >> 32 & 0xFFFF), (regs.FRAME_NUMBER, frame.number),
+                            (regs.INT_STATUS, regs.IRQ_ALL)):
+        await env.write(register, value)
+    assert env.cycle < step_cycle - 20, f"frame registers written only by cycle {env.cycle}, step at {step_cycle}"
+    if before_arm is not None:
+        before_arm(step_cycle)
+
+    # Arm right behind the step
+    handshake, response = await timed_write(env, watch, step_cycle - write_delay + 1, regs.CONTROL, regs.CTRL_ARM)
+    watch.stop()
+    bench.marks = env.marks()
+    error = await env.read(regs.ARM_ERROR)
+    env.log.info("time base stepped by 2^48 - %d LSB at cycle %d, frame %d armed at cycle %d: start 0x%012x, "
+                 "response %d, ARM_ERROR 0x%x", (1 << 48) - step, step_cycle, frame.number, handshake,
+                 start & TIME_MASK, response, error)
+    assert (response, error) == (regs.OKAY, 0), f"frame {frame.number}: arm refused"
+    assert step_cycle < handshake <= step_cycle + 4, f"arm at cycle {handshake}, not right after the step"
+    return frame
+
+
+async def arm_behind_near_wrap(bench, elapsed, held_in_lane):
+    """Quiet every link, send one single of link NEAR_WRAP_LINK calibrated HORIZON + NEAR_WRAP_BEFORE LSB behind
+    the time base, step the time base forward by nearly 2^48 LSB and arm a frame in the next cycle, STEPPED_LEAD LSB
+    ahead of it, whose start lies elapsed LSB before the single modulo 2^48. On the unbounded time line the single
+    lies almost 2^48 LSB before the start. With held_in_lane the single stays in its reorder buffer until the time
+    base passes it again, and otherwise a heartbeat sends it on to the merge, where the other lanes' floors hold it.
+
+    The step leaves every newest received time less than WATCHDOG_LIMIT ahead of the time base by the modular
+    distance, so no lane stalls and every lane floor stays where it was. Return the frame, with its start
+    unbounded, and the single's calibrated time."""
+    env = bench.env
+    horizon = bench.cfg.horizon
+    await links_between_packets(env)
+    await env.wait_cycles(NEAR_WRAP_QUIET)
+
+    # Send the single, and a heartbeat that releases it unless it is to stay in its lane
+    local = bench.scanner.locals()[7]
+    released = await bench.released()
+    time = env.timebase.now - horizon - NEAR_WRAP_BEFORE
+    marks = env.marks()
+    packets = [lk.singles_packet(env.next_sequence(NEAR_WRAP_LINK), [own_single(bench, NEAR_WRAP_LINK, local, time)])]
+    if not held_in_lane:
+        packets.append(lk.heartbeat_packet(env.next_sequence(NEAR_WRAP_LINK), env.timebase.now))
+    await send(env, NEAR_WRAP_LINK, *packets, settle=60)
+    env.log.info("single of link %d at 0x%012x sent at cycle %d, %s", NEAR_WRAP_LINK, time & TIME_MASK, env.cycle,
+                 "held in its lane" if held_in_lane else "released to the merge")
+
+    # Step and arm, with the single reaching the gate after the arm in the model too
+    frame = await arm_after_step(bench, lambda base: time + (1 << 48) - elapsed, STEPPED_LEAD, NEAR_WRAP_SPAN)
+    bench.marks = marks
+    bench.released_at_arm = released
+    bench.long_times = True
+    return frame, time
+
+
+async def run_behind_near_wrap(env, seed, elapsed, held_in_lane, traffic_links):
+    """Arm as arm_behind_near_wrap gives, send singles inside the frame on traffic_links from 30,000 LSB after its
+    start, and compare the frame with the model on long times, where the single of link NEAR_WRAP_LINK is before
+    the start."""
+    rng = np.random.default_rng(seed)
+    bench = sc.Bench(env)
+    await bench.bring_up()
+    cpl = bench.scanner.crystals_per_link
+    done_limit = 20000 + 2 * stats.dump_beats(env.links, cpl)
+    frame, time = await arm_behind_near_wrap(bench, elapsed, held_in_lane)
+
+    # Plan the frame's traffic past every lane's newest time, with heartbeats on every link
+    resume_heartbeats(env)
+    events, _ = bench.phantom(rng, frame.start + 30_000, frame.stop - 50_000)
+    events = [e for e in events if e.crystal // cpl in traffic_links]
+    bench.last_events = events
+    last = env.cycle + int((frame.stop - env.timebase.now) / LSB_PER_CYCLE) + 600
+    bench.plan(events, rng, env.cycle + 2, last)
+    env.log.info("frame %d: %d singles on links %s planned up to cycle %d", frame.number, len(events),
+                 list(traffic_links), last)
+    await finish_frame(bench, frame, done_limit + NEAR_WRAP_SPAN // 300 + 4000)
+
+    check, prediction, stage, _ = await full_check(bench, frame)
+    env.log.info("single at 0x%012x: MERGED %d (model %d), BEFORE_START %d (model %d), AFTER_STOP %d (model %d)",
+                 time & TIME_MASK, stage[IDX["MERGED"]], prediction.stage[IDX["MERGED"]],
+                 stage[IDX["BEFORE_START"]], prediction.stage[IDX["BEFORE_START"]], stage[IDX["AFTER_STOP"]],
+                 prediction.stage[IDX["AFTER_STOP"]])
+    check.finish()
