@@ -7,7 +7,10 @@ from top_parts import check, parts_of, run_one
 MODULE = "top_merge_tests"
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_arm_behind_near_wrap_step": "bx_frame_gate measures elapsed time modulo 2^48, so a single held almost "
+                                      "2^48 LSB before the start is merged inside the frame",
+}
 
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [
@@ -25,6 +28,7 @@ PARTS = parts_of(MODULE, [
         "test_identical_stamps",
         "test_merge_waits_on_floor_at_equal_time",
         "test_quiet_lanes_across_time_steps",
+        "test_arm_behind_near_wrap_step",
     ],
 ], KNOWN_ISSUES)
 

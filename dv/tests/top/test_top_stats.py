@@ -7,7 +7,10 @@ from top_parts import check, parts_of, run_one
 MODULE = "top_stats_tests"
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_lane_crosses_start_an_era_early": "bx_stats_bank starts a lane where its elapsed time modulo 2^48 falls, "
+                                            "so it counts a single almost 2^48 LSB before the start",
+}
 
 PARTS = parts_of(MODULE, [
     [
@@ -16,6 +19,7 @@ PARTS = parts_of(MODULE, [
         "test_dump_with_disabled_link",
         "test_dump_copies_and_timing",
         "test_dump_write_errors",
+        "test_lane_crosses_start_an_era_early",
     ],
 ], KNOWN_ISSUES)
 

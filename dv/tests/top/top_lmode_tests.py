@@ -19,6 +19,7 @@ from top_support import (ACCEPT, DUMP_CYCLES, FRAME_LENGTH, IDX, LSB_PER_CYCLE, 
                          jump_quiet, loss_totals, point_and_line, quiet_links, ramp_packets, settle, stepped_bench_up,
                          stress, wait_for_cycle, write_cycles)
 from top_support import PortLog, arm_and_plan
+from top_support import STEPPED_LEAD, arm_after_step
 
 
 class WriteOrder:
@@ -2810,3 +2811,57 @@ def check_loss_accounts(check, frame, records, expected, lost):
         check.eq("frame close totals vs LOST_*", [close[0]["lost_prompt"], close[0]["lost_delayed"]],
                  [min(value, lmode.SAT24) for value in lost[:2]])
     check.true("no event lost", sum(lost[:2]) > 0)
+
+
+# Gate edges left in the gate-edge FIFO at an arm behind a near-wrap step of the time base
+EARLY_EDGES = 16
+NEAR_WRAP_BACK = 100_000
+
+
+@cocotb.test()
+async def test_gate_edges_before_arm_across_near_wrap(dut):
+    """With every link disabled, the gates change on 16 cycles in a row, the time base then steps forward by
+    2^48 - 100,000 LSB, and a frame is armed right behind the step, 40,000 LSB ahead of it. The edges still in the
+    gate-edge FIFO at the arm were stamped almost 2^48 LSB before the start, although their elapsed time modulo
+    2^48 reads as inside the frame. The frame opens and closes at once, and on long times its records hold no gate
+    tag."""
+    env = Env(dut, seed=235)
+
+    async def body():
+        bench, check, _ = await bench_up(env, 235)
+        await env.write(regs.LINK_ENABLE, 0)
+        bench.settings.link_enable = 0
+        bench.released_at_arm = await bench.released()
+
+        # Change the gates on the cycles before the step, and arm right behind it
+        first = []
+
+        def gate_changes(step_cycle):
+            first.append(step_cycle - EARLY_EDGES)
+            for n, levels in enumerate(edge_levels(env.gate_level, EARLY_EDGES, 7)):
+                env.plan_gate(first[0] + n, levels)
+
+        frame = await arm_after_step(bench, lambda base: base + (1 << 48) - NEAR_WRAP_BACK + STEPPED_LEAD,
+                                     STEPPED_LEAD, FRAME_LENGTH, gate_changes)
+        env.log.info("gate edges from cycle %d", first[0])
+
+        # Wait for the frame, which no link holds open
+        cpl = bench.scanner.crystals_per_link
+        await env.wait_irq(regs.IRQ_FRAME_DONE, 20000 + 2 * sc.stats.dump_beats(env.links, cpl))
+        await env.wait_cycles(300)
+        await bench.ring.poll()
+
+        # Compare with the model on long times, where every edge precedes the start
+        bench.long_times = True
+        edges = lmode.gate_edges(env.gate_samples)
+        records = frame_records(bench, frame)
+        tags = [lmode.decode(r) for r in records if lmode.record_type(r) == lmode.GATE_TAG]
+        env.log.info("%d records, %d gate tags, elapsed times modulo 2^48 of the tags %s", len(records), len(tags),
+                     [(t["time"] - frame.start) & TIME_MASK for t in tags])
+        check.true("an edge stamped at or after the start", all(e.stamp < frame.start for e in edges))
+        sub, _, _, _ = await full_check(bench, frame, exact_links=())
+        check.errors += sub.errors
+        check.finish()
+
+    await watchdog(body(), 60000, "test_gate_edges_before_arm_across_near_wrap")
+

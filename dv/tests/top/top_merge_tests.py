@@ -22,6 +22,7 @@ from top_support import (ALL_LINKS, DUMP_CYCLES, ENABLE_GAPS, EnableWatch, FRAME
                          stepped_bench_up, with_cycles)
 from top_support import (STEPPED_LEAD, arm_ahead, arm_next, every_link_inside, finish_frame, quiet_across_steps,
                          step_time_base)
+from top_support import NEAR_WRAP_LINK, run_behind_near_wrap
 
 # Arm lead after a link enable
 SHORT_LEAD = 64
@@ -638,3 +639,16 @@ async def test_held_lanes_across_time_steps(dut):
     last items in steps of less than 2^47 LSB."""
     env = Env(dut, seed=95)
     await watchdog(held_across_steps(env, build_bench(env), 95), 90000, "test_held_lanes_across_time_steps")
+
+
+@cocotb.test()
+async def test_arm_behind_near_wrap_step(dut):
+    """A single of link 1 waits in the merge behind the floors of the quiet links 0, 2 and 3. The time base steps
+    forward by about 2^48 - 1.4 * 10^5 LSB, which leaves no lane stalled, and a frame is armed in the next cycle,
+    40,000 LSB ahead of it, with its start 20,000 LSB before the single modulo 2^48. On long times the single lies
+    almost 2^48 LSB before the start and is counted in BEFORE_START. Links 0, 2 and 3 then send singles inside the
+    frame, and the frame equals the model."""
+    env = Env(dut, seed=231)
+    traffic = [link for link in range(LINKS) if link != NEAR_WRAP_LINK]
+    await watchdog(run_behind_near_wrap(env, 231, 20_000, False, traffic), 60000, "test_arm_behind_near_wrap_step")
+

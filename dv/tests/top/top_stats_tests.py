@@ -13,6 +13,7 @@ from model import link as lk
 from top_support import COUNTER_MASK, IDX, bench_up, frame_check, full_check, point_and_line, quiet_link
 from top_support import LSB_PER_CYCLE, PortLog, arm_and_plan, frame_records
 from top_support import CRYSTALS, LINKS
+from top_support import run_behind_near_wrap
 
 
 def generate_scope(parent, name, index):
@@ -455,3 +456,16 @@ async def test_dump_write_errors(dut):
         check.finish()
 
     await watchdog(body(), 100000, "test_dump_write_errors")
+
+
+@cocotb.test()
+async def test_lane_crosses_start_an_era_early(dut):
+    """Link 1 leaves one single in its reorder buffer behind a floor marker HORIZON LSB earlier. The time base steps
+    forward by about 2^48 - 1.3 * 10^5 LSB, which leaves no lane stalled, and a frame is armed in the next cycle,
+    40,000 LSB ahead of it, with its start 5,000 LSB before the single modulo 2^48, so the lane's elapsed time falls
+    from its marker to the single. On long times the single lies almost 2^48 LSB before the start and no counter of
+    the dump counts it. Every link then sends singles inside the frame, and the frame and its dump equal the model."""
+    env = Env(dut, seed=233)
+    await watchdog(run_behind_near_wrap(env, 233, 5_000, True, range(LINKS)), 60000,
+                   "test_lane_crosses_start_an_era_early")
+
