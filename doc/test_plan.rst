@@ -362,6 +362,12 @@ Features and error cases
    * - Gate edges stamped 2^47 and 2^48 LSB past ``S`` while the list-mode stream is held
      - none
      - ``lmode_tests.py::test_gate_edges_after_long_hold``
+   * - A frame armed right after a forward step of the time base by nearly 2^48 LSB, with a single waiting in the
+       merge or in its reorder buffer and gate edges still in the gate-edge FIFO (known issues)
+     - none
+     - ``top_merge_tests.py::test_arm_behind_near_wrap_step``,
+       ``top_stats_tests.py::test_lane_crosses_start_an_era_early``,
+       ``top_lmode_tests.py::test_gate_edges_before_arm_across_near_wrap``
    * - Backpressure and stalls
      - ``bx_engine_tail.CoverOutputStall``, ``bx_row_compare.CoverGroupStall``, ``bx_lor.CoverOutputStall``,
        ``bx_merge.CoverLaneFull``, ``bx_merge_node.CoverRightBeforeLeft``, ``bx_window.CoverPointerWrap``,
@@ -967,7 +973,7 @@ The 3 tests of ``top_reorder_tests.py`` cover late singles and reorder overflow.
 Merge and frame gate
 --------------------
 
-The 11 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
+The 12 tests of ``top_merge_tests.py`` cover the merge order and the frame gate. Frame start and stop, with
 ``BEFORE_START`` and ``AFTER_STOP``, are checked by ``top_stats_tests.py::test_per_crystal_dump``, and a frame armed
 with no link enabled is also run by ``top_control_tests.py::test_config_write_meets_frame_done`` and
 ``top_calib_tests.py::test_swap_lead_limit``.
@@ -1030,6 +1036,13 @@ with no link enabled is also run by ``top_control_tests.py::test_config_write_me
        move 2^47 LSB or more in all while the output is held, every item a lane hands the merge must lie less than
        2^47 LSB past the one before, and the frame and the next one must equal the model.
      - Link watchdog, Merge and frame gate, Frames
+   * - ``test_arm_behind_near_wrap_step``
+     - A single of link 1 waits in the merge behind the floors of the quiet links 0, 2 and 3. The time base steps
+       forward by about 2^48 - 1.4 * 10^5 LSB, which stalls no lane, and a frame is armed in the next cycle, 40,000
+       LSB ahead of it, with its start 20,000 LSB before the single modulo 2^48. The single lies almost 2^48 LSB
+       before the start and must be counted in ``BEFORE_START``. Links 0, 2 and 3 then send singles inside the
+       frame. Known issue.
+     - Time extension, Eras, Frames
 
 The enable changes of the two re-enable tests are placed in the model as Link receive and time extension describes.
 
@@ -1043,6 +1056,15 @@ a single follows its link's first heartbeat by about 100 cycles, so ``R`` comes 
 stalled lane. Because nothing limits how long a module may send heartbeats only, a lane's last single before the steps
 and its first one after them can be more than 2^47 LSB apart. The quiet lane tests also run on the shallow 4-link
 build (Configuration ranges) and at 24 links.
+
+``test_arm_behind_near_wrap_step``, ``top_stats_tests.py::test_lane_crosses_start_an_era_early`` and
+``top_lmode_tests.py::test_gate_edges_before_arm_across_near_wrap`` compare with the model on long times, with the
+frame start unbounded. Their step leaves every newest received time less than ``WATCHDOG_LIMIT`` ahead of the time
+base by the modular distance of Link watchdog, so no lane stalls and every lane floor stays an era behind. The model
+takes the single that waits across the arm as sent after the arm, because it reaches the gate after the arm. In
+``test_arm_behind_near_wrap_step`` link 1 sends no single inside the frame, because its last item before the arm reads
+as inside the frame modulo 2^48, and a reorder buffer that hands the merge an item an era ahead in one move would then
+keep the statistics bank from starting that lane.
 
 ``test_arm_lead_after_enable`` holds the time base still, because at the steady rate of 325.5 LSB per cycle every item
 that can pass the gate before the enabled lane's first floor lags the time base of the arm by more than 1023 LSB, so
@@ -1261,7 +1283,7 @@ master.
 List mode and the host ring
 ---------------------------
 
-The 31 tests of ``top_lmode_tests.py`` cover records and tags, gate edges, the descriptor ring and loss.
+The 32 tests of ``top_lmode_tests.py`` cover records and tags, gate edges, the descriptor ring and loss.
 
 .. list-table::
    :header-rows: 1
@@ -1298,6 +1320,12 @@ The 31 tests of ``top_lmode_tests.py`` cover records and tags, gate edges, the d
        of it open. A gate edge in that held time only updates the gate levels, and the three edges stamped inside the
        frame once the time base runs again are written as gate tags.
      - Records
+   * - ``test_gate_edges_before_arm_across_near_wrap``
+     - With every link disabled, the gates change on 16 cycles in a row, the time base steps forward by
+       2^48 - 100,000 LSB, and a frame is armed the next cycle, 40,000 LSB ahead of it. The edges still in the
+       gate-edge FIFO at the arm were stamped before the start, although their elapsed time modulo 2^48 reads as inside
+       the frame, so the frame, which opens and closes at once, must hold no gate tag. Known issue.
+     - Records, Eras
    * - ``test_gate_edge_fifo_full``
      - A burst of 40 gate edges on consecutive cycles inside a frame. The 16-entry gate-edge FIFO keeps the first 16,
        and the other 24 are dropped, counted in ``LOST_OTHER``, reported at the last of them by a loss record and a
@@ -1457,7 +1485,7 @@ In the first two, a register read checks the load before the test goes on.
 Statistics dump
 ---------------
 
-The 5 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counters it copies.
+The 6 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counters it copies.
 
 .. list-table::
    :header-rows: 1
@@ -1489,6 +1517,13 @@ The 5 tests of ``top_stats_tests.py`` cover the per-crystal dump and the counter
        ``FRAME_DONE`` follows the last dump response, and the dump of a clean frame after it holds only its own
        singles.
      - Statistics, Errors, Interrupts
+   * - ``test_lane_crosses_start_an_era_early``
+     - Link 1 keeps one single in its reorder buffer behind a floor marker ``HORIZON`` LSB earlier. After a forward
+       step of the time base by about 2^48 - 1.3 * 10^5 LSB, a frame is armed in the next cycle with its start 5,000
+       LSB before the single modulo 2^48, so the lane's elapsed time falls from the marker to the single. The single
+       lies almost 2^48 LSB before the start, and the dump must not count it. Every link then sends singles inside
+       the frame. Known issue.
+     - Statistics, Eras
 
 ``test_counters_wrap`` loads counters near 2^32 into the simulator's copy of the counter flops and of one per-crystal
 RAM word, because a wrap by counting would take 2^32 events. ``test_dump_with_disabled_link`` leaves link 2 out of the
