@@ -16,10 +16,12 @@ module bx_calib
     input  logic            in_valid_i,
     output logic            in_ready_o,
     input  bx_single_item_t in_item_i,
+    input  bx_era_t         in_era_i,
 
     output logic            out_valid_o,
     input  logic            out_ready_i,
     output bx_single_item_t out_item_o,
+    output bx_era_t         out_era_o,
 
     input  logic          table_valid_i,
     output logic          table_ready_o,
@@ -30,6 +32,7 @@ module bx_calib
     input logic            swap_arm_i,
     input bx_time_t        swap_time_i,
     input bx_time_t        lane_floor_i,
+    input bx_era_t         lane_floor_era_i,
     input bx_time_t        timebase_i,
     input logic     [19:0] watchdog_limit_i,
 
@@ -48,9 +51,33 @@ module bx_calib
   localparam int unsigned CALIB_LATE = 1;
   localparam logic signed [SUM_W-1:0] ENERGY_MAX = SUM_W'((1 << ENERGY_W) - 1);
 
+  // Tell whether a long time no longer precedes a reference
+  // Split the 64-bit compare into a 48-bit compare and an era difference, because the floor compare lies on the
+  // path to the table macros. The era terms settle beside the 48-bit compare.
+  function automatic logic long_reached(bx_time_t time_value, bx_era_t era, bx_time_t reference,
+                                        bx_era_t reference_era);
+    bx_era_t back;
+    bx_era_t back_past;
+    back = reference_era - era;
+    back_past = reference_era - era - ERA_W'(1);
+    if (reference < time_value) begin
+      return back_past[ERA_W-1];
+    end
+    return back[ERA_W-1] || ((back == '0) && (time_value == reference));
+  endfunction
+
   // Settings and time base
   bx_time_t             timebase_q;
+  bx_era_t              timebase_era;
+  bx_era_t              timebase_era_q;
   logic     [LIMIT_W:0] double_limit_q;
+
+  bx_time_era u_timebase_era (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .timebase_i(timebase_i),
+      .era_o     (timebase_era)
+  );
 
   always_ff @(posedge clk_i) begin
     timebase_q <= timebase_i;
@@ -59,48 +86,56 @@ module bx_calib
 
   // Bank swap state
   bx_time_t swap_time_q;
+  bx_era_t  swap_era_q;
   logic     active_bank_q;
   logic     pending_q;
   logic     late_check_q;
   bx_time_t elapsed_q;
+  logic     elapsed_borrow_q;
+  bx_era_t  elapsed_era_q;
   logic     elapsed_valid_q;
-  logic     reached_q;
+  bx_era_t  elapsed_era;
   logic     floor_reached;
   logic     swap_complete;
   logic     late_expired;
 
   // Compare the floor as it arrives, because a single in stage 1 must see a swap that completes in its own cycle
-  assign floor_reached = !time_before(lane_floor_i, swap_time_q);
+  assign floor_reached = long_reached(lane_floor_i, lane_floor_era_i, swap_time_q, swap_era_q);
   assign swap_complete = pending_q && floor_reached;
 
-  // End the late check only once the time base is past the swap time, because a lane floor ahead of the time base
-  // can complete the swap before it.
-  // Remember that the time base has reached S, because one step can take it from below twice the limit to 2^47 or
-  // more past S, where bit 47 reads as before S. Each sample moves less than 2^47, so the first one past S is seen.
-  assign late_expired = elapsed_valid_q && (reached_q || !elapsed_q[TIME_W-1]) &&
-      ((elapsed_q[TIME_W-1:LIMIT_W+1] != '0) || (elapsed_q[LIMIT_W:0] >= double_limit_q));
+  // End the late check once the time base is twice the limit past S
+  // The time base decides, not the floor, because a lane floor ahead of the time base can complete the swap before S.
+  assign elapsed_era = elapsed_era_q - ERA_W'(elapsed_borrow_q);
+  assign late_expired = elapsed_valid_q && !elapsed_era[ERA_W-1] &&
+      ((elapsed_era != '0) || (elapsed_q[TIME_W-1:LIMIT_W+1] != '0) || (elapsed_q[LIMIT_W:0] >= double_limit_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      timebase_era_q <= '0;
       swap_time_q <= '0;
+      swap_era_q <= '0;
       active_bank_q <= 1'b0;
       pending_q <= 1'b0;
       late_check_q <= 1'b0;
       elapsed_q <= '0;
+      elapsed_borrow_q <= 1'b0;
+      elapsed_era_q <= '0;
       elapsed_valid_q <= 1'b0;
-      reached_q <= 1'b0;
     end else begin
-      elapsed_q <= timebase_q - swap_time_q;
+      timebase_era_q <= timebase_era;
+
+      // Take the time base from S in two parts, borrow kept apart from the era
+      {elapsed_borrow_q, elapsed_q} <= {1'b0, timebase_q} - {1'b0, swap_time_q};
+      elapsed_era_q <= timebase_era_q - swap_era_q;
       elapsed_valid_q <= !swap_arm_i;
+
+      // Place S less than 2^48 LSB ahead of the time base sample
       if (swap_arm_i) begin
         swap_time_q <= swap_time_i;
+        swap_era_q <= timebase_era_q + ERA_W'(swap_time_i < timebase_q);
         pending_q <= 1'b1;
         late_check_q <= 1'b1;
-        reached_q <= 1'b0;
       end else begin
-        if (elapsed_valid_q && !elapsed_q[TIME_W-1]) begin
-          reached_q <= 1'b1;
-        end
         if (swap_complete) begin
           pending_q <= 1'b0;
           active_bank_q <= !active_bank_q;
@@ -117,13 +152,21 @@ module bx_calib
   assign swap_pending_o = pending_q;
 
   // Output slot
+  typedef struct packed {
+    bx_era_t         era;
+    bx_single_item_t item;
+  } slot_t;
+
   logic                                  push_valid;
   logic                                  advance;
   bx_single_item_t                       push_item;
+  slot_t                                 slot_in;
+  slot_t                                 slot_out;
 
   // Stage 1: bank choice and table read
   logic                                  stage1_valid_q;
   bx_single_item_t                       stage1_q;
+  bx_era_t                               stage1_era_q;
   logic                                  stage1_single;
   logic                                  before_swap;
   logic                                  late;
@@ -138,7 +181,9 @@ module bx_calib
 
   assign advance = in_ready_o;
   assign stage1_single = (stage1_q.kind == ITEM_SINGLE);
-  assign before_swap = time_before(stage1_q.single.timestamp, swap_time_q);
+  assign before_swap = !long_reached(
+      stage1_q.single.timestamp, stage1_era_q, swap_time_q, swap_era_q
+  );
   assign late = late_check_q && before_swap && (!pending_q || floor_reached);
   assign bank = active_bank_q ^ (pending_q && (floor_reached || !before_swap));
   assign single_step = advance && stage1_valid_q && stage1_single;
@@ -156,6 +201,7 @@ module bx_calib
   always_ff @(posedge clk_i) begin
     if (advance && in_valid_i) begin
       stage1_q <= in_item_i;
+      stage1_era_q <= in_era_i;
     end
   end
 
@@ -221,8 +267,11 @@ module bx_calib
   /* verilator lint_off UNUSEDSIGNAL */
   bx_calib_entry_t                entry;
   /* verilator lint_on UNUSEDSIGNAL */
+  bx_era_t                        stage2_era_q;
   logic            [SCALED_W-1:0] scaled;
   bx_time_t                       time_calibrated;
+  logic                           time_carry;
+  bx_era_t                        era_calibrated;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +289,7 @@ module bx_calib
   always_ff @(posedge clk_i) begin
     if (advance && stage1_valid_q) begin
       stage2_q <= stage1_q;
+      stage2_era_q <= stage1_era_q;
     end
     if (!advance && stage2_valid_q && !stage2_held_q) begin
       stage2_entry_q <= ram_rdata;
@@ -249,11 +299,24 @@ module bx_calib
   assign entry = bx_calib_entry_t'(stage2_held_q ? stage2_entry_q : ram_rdata);
   assign scaled = SCALED_W'((PRODUCT_W'(stage2_q.single.energy) * PRODUCT_W'(entry.energy_gain)) >>
                             GAIN_FRACTION_BITS);
-  assign time_calibrated = stage2_q.single.timestamp + TIME_W'(signed'(entry.time_offset));
+  assign {time_carry, time_calibrated} = {1'b0, stage2_q.single.timestamp} +
+                                         {1'b0, TIME_W'(signed'(entry.time_offset))};
+
+  // Step the era when the offset takes the time across a wrap
+  // The carry of the sign-extended add reads one for a negative offset that stays in the era.
+  always_comb begin
+    era_calibrated = stage2_era_q;
+    if (time_carry && !entry.time_offset[10]) begin
+      era_calibrated = stage2_era_q + ERA_W'(1);
+    end else if (!time_carry && entry.time_offset[10]) begin
+      era_calibrated = stage2_era_q - ERA_W'(1);
+    end
+  end
 
   // Stage 3: energy sum, clamp and window
   logic                           stage3_valid_q;
   bx_single_item_t                stage3_q;
+  bx_era_t                        stage3_era_q;
   logic            [SCALED_W-1:0] stage3_scaled_q;
   logic signed     [        10:0] stage3_offset_q;
   bx_energy_t                     stage3_low_q;
@@ -275,8 +338,10 @@ module bx_calib
   always_ff @(posedge clk_i) begin
     if (advance && stage2_valid_q) begin
       stage3_q <= stage2_q;
+      stage3_era_q <= stage2_era_q;
       if (stage2_q.kind == ITEM_SINGLE) begin
         stage3_q.single.timestamp <= time_calibrated;
+        stage3_era_q <= era_calibrated;
       end
       stage3_scaled_q <= scaled;
       stage3_offset_q <= entry.energy_offset;
@@ -309,18 +374,23 @@ module bx_calib
     end
   end
 
+  assign slot_in = '{era: stage3_era_q, item: push_item};
+
   bx_reg_slice #(
-      .item_t(bx_single_item_t)
+      .item_t(slot_t)
   ) u_output_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (push_valid),
       .in_ready_o (in_ready_o),
-      .in_item_i  (push_item),
+      .in_item_i  (slot_in),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_item_o (out_item_o)
+      .out_item_o (slot_out)
   );
+
+  assign out_item_o = slot_out.item;
+  assign out_era_o  = slot_out.era;
 
   // Counters
   logic                             reject_q;
@@ -355,19 +425,29 @@ module bx_calib
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && !swap_complete |=> pending_q);
   SwapCompletesWithFloor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q && !swap_arm_i && !time_before(
-      lane_floor_i, swap_time_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q && !swap_arm_i && !long_before(
+      {lane_floor_era_i, lane_floor_i}, {swap_era_q, swap_time_q}
   ) |=> !pending_q);
   FloorReachedTakesNewBank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) single_read && pending_q && !time_before(
-      lane_floor_i, swap_time_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni) single_read && pending_q && !long_before(
+      {lane_floor_era_i, lane_floor_i}, {swap_era_q, swap_time_q}
   ) |-> ram_address[LOCAL_W] != active_bank_q);
+  PendingBankByLongTime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) single_read && pending_q && !floor_reached |->
+      ram_address[LOCAL_W] == (active_bank_q ^ !long_before(
+      {stage1_era_q, stage1_q.single.timestamp}, {swap_era_q, swap_time_q}
+  )));
 
   // Cover points
   CoverSwapWithSinglesInFlight :
   cover property (@(posedge clk_i) disable iff (!rst_ni) single_read && pending_q && !before_swap);
   CoverSwapComplete :
   cover property (@(posedge clk_i) disable iff (!rst_ni) swap_complete && stage1_valid_q);
+  CoverSwapCompleteOtherEra :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) swap_complete && (lane_floor_era_i != swap_era_q));
+  CoverCalibratedEraStep :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      advance && stage2_valid_q && (stage2_q.kind == ITEM_SINGLE) && (era_calibrated != stage2_era_q));
   CoverLateDrop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) late_drop);
   CoverLateCheckExpiry :
