@@ -7,8 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from calib_model import (COUNTER_NAMES, ITEM_MARKER, ITEM_SINGLE, MASK48, CalibModel, Item,
-                         pack_entry, precedes)
+from calib_model import (COUNTER_NAMES, ITEM_MARKER, ITEM_SINGLE, MASK48, CalibModel, Item, era_of,
+                         long_near, long_precedes, pack_entry)
 
 LINK_INDEX = 3
 LOCAL_BITS = 13
@@ -26,6 +26,9 @@ class CalibBench:
         self.rng = random.Random(seed)
         self.timebase = timebase & MASK48
         self.timebase_step = TIMEBASE_STEP
+        # The time base as a long time, era 0 at the sample of the last reset cycle
+        self.timebase_driven = self.timebase
+        self.timebase_long = self.timebase
         self.limit = limit
         self.floor = 0
         self.model = CalibModel(LOCAL_BITS)
@@ -42,6 +45,15 @@ class CalibBench:
         self.exact_floor = False
         self.stage1 = None
         self.clear_observations()
+
+    # The lane floor is a long time, and a 48-bit floor written here takes the era nearest to the time base
+    @property
+    def floor(self):
+        return self.floor_long & MASK48
+
+    @floor.setter
+    def floor(self, value):
+        self.floor_long = long_near(value, self.timebase_long)
 
     def clear_observations(self):
         self.outputs = []
@@ -60,9 +72,10 @@ class CalibBench:
         dut.swap_arm.value = 0
         dut.swap_time.value = 0
         dut.lane_floor.value = self.floor
+        dut.lane_floor_era.value = era_of(self.floor_long)
         dut.timebase.value = self.timebase
         dut.watchdog_limit.value = self.limit
-        for name in ("in_kind", "in_timestamp", "in_link", "in_crystal", "in_energy",
+        for name in ("in_kind", "in_timestamp", "in_link", "in_crystal", "in_energy", "in_era",
                      "table_write", "table_address", "table_data"):
             getattr(dut, name).value = 0
         # Hold reset before the first clock edge, so no assertion sees unreset state
@@ -79,7 +92,7 @@ class CalibBench:
         self.dut.rst_ni.value = 1
         await Timer(1, unit="ns")
         self.in_reset = False
-        self.model.reset()
+        self.model.reset(self.timebase)
         return await self.step(edge=False)
 
     async def reset(self, cycles=3):
@@ -117,10 +130,14 @@ class CalibBench:
             await FallingEdge(dut.clk_i)
         self.cycle += 1
         self.timebase = (self.timebase + self.timebase_step) & MASK48
+        self.timebase_long += (self.timebase - self.timebase_driven) & MASK48
+        self.timebase_driven = self.timebase
         dut.timebase.value = self.timebase
         dut.lane_floor.value = self.floor
+        dut.lane_floor_era.value = era_of(self.floor_long)
         dut.swap_arm.value = 0
         if self.in_reset:
+            self.timebase_long = self.timebase
             dut.in_valid.value = 0
             dut.table_valid.value = 0
             dut.out_ready.value = 0
@@ -132,7 +149,7 @@ class CalibBench:
         # Judge the single in stage 1 against this cycle's floor
         advance = int(dut.in_ready.value)
         if self.exact_floor and advance:
-            self.model.floor(self.floor)
+            self.model.floor(self.floor_long)
             if self.stage1 is not None:
                 self.model.item(self.stage1)
                 self.stage1 = None
@@ -165,7 +182,8 @@ class CalibBench:
                                                   int(dut.out_timestamp.value),
                                                   int(dut.out_link.value),
                                                   int(dut.out_crystal.value),
-                                                  int(dut.out_energy.value))))
+                                                  int(dut.out_energy.value),
+                                                  int(dut.out_era.value))))
 
         # Input side
         in_taken = False
@@ -177,6 +195,7 @@ class CalibBench:
             dut.in_link.value = item.link
             dut.in_crystal.value = item.crystal
             dut.in_energy.value = item.energy
+            dut.in_era.value = item.era
             if advance:
                 self.inputs.popleft()
                 if self.exact_floor:
@@ -239,36 +258,53 @@ class CalibBench:
     def read_entry(self, index):
         self.requests.append((False, index, 0))
 
-    def single(self, time, index, energy=None, link=LINK_INDEX):
-        energy = self.rng.randrange(1024) if energy is None else energy
-        return Item(ITEM_SINGLE, time & MASK48, link, (link << LOCAL_BITS) | index, energy)
+    def era_near(self, time):
+        return era_of(long_near(time, self.timebase_long))
 
-    def marker(self, time):
-        return Item(ITEM_MARKER, time & MASK48, LINK_INDEX)
+    def single(self, time, index, energy=None, link=LINK_INDEX, era=None):
+        """A single with the era nearest to the time base, as its time check gives it, unless era is given."""
+        energy = self.rng.randrange(1024) if energy is None else energy
+        era = self.era_near(time) if era is None else era & 0xFFFF
+        return Item(ITEM_SINGLE, time & MASK48, link, (link << LOCAL_BITS) | index, energy, era)
+
+    def marker(self, time, era=None):
+        era = self.era_near(time) if era is None else era & 0xFFFF
+        return Item(ITEM_MARKER, time & MASK48, LINK_INDEX, era=era)
 
     async def arm(self, swap_time):
         self.arm_time = swap_time & MASK48
         await self.step()
 
     async def set_floor(self, lane_floor):
-        """Move the lane floor once the unit is idle, and let the swap state follow."""
+        """Move the lane floor once the time base has reached it, with the era nearest to the time base."""
         await self.settle()
+        target = long_near(lane_floor, self.timebase_long)
         # The floor never leads the time base, so wait for the time base to reach it
         start = self.cycle
-        while precedes(self.timebase, lane_floor & MASK48):
+        while long_precedes(self.timebase_long, target):
             await self.step()
             assert self.cycle - start < 20_000, "cycle watchdog: time base never reached the floor"
-        self.floor = lane_floor & MASK48
+        await self.set_floor_long(target)
+
+    async def set_floor_long(self, floor_long):
+        """Move the lane floor to a long time once the unit is idle, and let the swap state follow."""
+        await self.settle()
+        self.floor_long = floor_long
         await self.run(4)
-        self.model.floor(self.floor)
+        self.model.floor(self.floor_long)
         assert int(self.dut.swap_pending.value) == int(self.model.pending), \
             f"swap pending {int(self.dut.swap_pending.value)}, model {self.model.pending}"
 
-    async def load_banks(self, indices, swap_time):
-        """Give both banks defined entries: fill the shadow bank, swap, fill the new shadow."""
+    async def load_banks(self, indices, lead=1000):
+        """Give both banks defined entries: fill the shadow bank, swap, fill the new shadow.
+
+        The swap is armed lead LSB ahead of the time base once the writes are done, because S behind the time base
+        at the arm would lie almost 2^48 LSB ahead.
+        """
         for index in indices:
             self.write_entry(index, self.random_entry())
         await self.settle()
+        swap_time = self.timebase + lead
         await self.arm(swap_time)
         await self.set_floor(swap_time)
         for index in indices:

@@ -19,7 +19,7 @@ async def test_random_calibration(dut):
     bench = CalibBench(dut, seed=21, timebase=0x0456_0000_0000)
     await bench.start()
     indices = random_indices(bench, 96)
-    await bench.load_banks(indices, bench.timebase + 1000)
+    await bench.load_banks(indices)
     dut._log.info("cycle %d: banks loaded, active bank %d", bench.cycle, bench.model.active)
     bench.in_probability = 0.8
     bench.ready_probability = 0.8
@@ -94,7 +94,7 @@ async def test_bank_swap_in_flight(dut):
     bench = CalibBench(dut, seed=23, timebase=0x0789_0000_0000)
     await bench.start()
     indices = random_indices(bench, 32)
-    await bench.load_banks(indices, bench.timebase + 1000)
+    await bench.load_banks(indices)
     bench.in_probability = 0.9
     bench.ready_probability = 0.7
     rng = bench.rng
@@ -148,7 +148,7 @@ async def test_bank_swap_in_flight(dut):
     dut._log.info("cycle %d: floor at the swap time with %d singles held", bench.cycle, 8 - len(bench.inputs))
     bench.floor = swap_time
     await bench.run(4)
-    bench.model.floor(bench.floor)
+    bench.model.floor(bench.floor_long)
     assert int(dut.swap_pending.value) == 0 and not bench.model.pending
     bench.ready_probability = 0.7
     bench.in_probability = 0.9
@@ -174,7 +174,7 @@ async def test_swap_expiry(dut):
     bench = CalibBench(dut, seed=24, timebase=0x0ABC_0000_0000, limit=limit)
     await bench.start()
     indices = random_indices(bench, 16)
-    await bench.load_banks(indices, bench.timebase + 1000)
+    await bench.load_banks(indices)
     rng = bench.rng
     swap_time = bench.timebase + 5_000
     await bench.arm(swap_time)
@@ -225,7 +225,7 @@ async def test_swap_completed_before_time_base(dut):
     bench = CalibBench(dut, seed=26, timebase=0x0DEF_0000_0000, limit=limit)
     await bench.start()
     indices = random_indices(bench, 16)
-    await bench.load_banks(indices, bench.timebase + 1000)
+    await bench.load_banks(indices)
     rng = bench.rng
 
     # Hold the time base 20,000 LSB short of S and raise the floor to S, as a short horizon with positive time
@@ -236,7 +236,7 @@ async def test_swap_completed_before_time_base(dut):
     await bench.run(4)
     bench.floor = swap_time
     await bench.run(4)
-    bench.model.floor(bench.floor)
+    bench.model.floor(bench.floor_long)
     assert int(dut.swap_pending.value) == 0 and not bench.model.pending, "swap not completed at the floor"
     dut._log.info("cycle %d: swap completed with the time base %d LSB before S", bench.cycle,
                   (swap_time - bench.timebase) & MASK48)
@@ -305,7 +305,7 @@ async def test_swap_completed_after_expiry(dut):
     dut._log.info("cycle %d: floor raised to S with the time base %d LSB past it", bench.cycle,
                   (bench.timebase - swap_time) & MASK48)
     bench.floor = swap_time
-    bench.model.floor(bench.floor)
+    bench.model.floor(bench.floor_long)
     while bench.inputs:
         await bench.step()
     await bench.run(30)
@@ -360,7 +360,7 @@ async def swap_far_ahead(dut, lead, seed):
     swap_time = (bench.timebase + lead) & MASK48
     await bench.arm(swap_time)
     await bench.run(4)
-    bench.model.floor(bench.floor)
+    bench.model.floor(bench.floor_long)
     pending = int(dut.swap_pending.value) == 1
     dut._log.info("cycle %d: swap armed %#x LSB ahead of the time base, floor %d LSB behind it, pending %d",
                   bench.cycle, lead, FLOOR_LAG, pending)
@@ -391,7 +391,7 @@ async def test_swap_far_ahead(dut):
     bench.timebase = (swap_time + 1000) & MASK48
     bench.floor = swap_time
     await bench.run(4)
-    bench.model.floor(bench.floor)
+    bench.model.floor(bench.floor_long)
     assert int(dut.swap_pending.value) == 0 and not bench.model.pending, "swap not completed at S"
     indices = sorted({single.crystal & (CRYSTALS - 1) for single in bench.model.items})
     bench.inputs.append(bench.single(swap_time, indices[0], energy=512))
@@ -409,7 +409,7 @@ async def test_reset_mid_traffic(dut):
     bench = CalibBench(dut, seed=25, timebase=0x0333_0000_0000)
     await bench.start()
     indices = random_indices(bench, 16)
-    await bench.load_banks(indices, bench.timebase + 1000)
+    await bench.load_banks(indices)
     bench.ready_probability = 0.6
     rng = bench.rng
     for _ in range(200):
@@ -527,7 +527,7 @@ async def test_floor_at_bank_selection(dut):
             bench.timebase = (swap_time + 2 * limit + 5000) & MASK48
         await bench.run(6)
         assert int(dut.swap_pending.value) == 1 and bench.model.pending, f"{name}: swap not pending"
-        assert bench.model.expired == expired, f"{name}: model expiry {bench.model.expired}"
+        assert bench.model.late_check != expired, f"{name}: model late check {bench.model.late_check}"
 
         # Send singles before and at or after S, alternately, or only before S behind a held output
         if hold:
@@ -576,7 +576,7 @@ async def test_late_check_step_past_expiry(dut):
     bench = CalibBench(dut, seed=30, timebase=0x0E30_0000_0000, limit=limit)
     await bench.start()
     indices = random_indices(bench, 16)
-    await bench.load_banks(indices, bench.timebase + 1000)
+    await bench.load_banks(indices)
     rng = bench.rng
 
     # Complete a swap and hold the time base just past S
@@ -644,3 +644,4 @@ async def test_bank_after_steps_while_pending(dut):
     dut._log.info("%d singles out, %d with the new bank offset", len(offsets), offsets.count(NEW_OFFSET))
     bench.check_outputs()
     bench.check_counters()
+

@@ -15,6 +15,7 @@ module tb_calib
     input  logic [ 4:0] in_link,
     input  logic [17:0] in_crystal,
     input  logic [ 9:0] in_energy,
+    input  logic [15:0] in_era,
 
     output logic        out_valid,
     input  logic        out_ready,
@@ -23,6 +24,7 @@ module tb_calib
     output logic [ 4:0] out_link,
     output logic [17:0] out_crystal,
     output logic [ 9:0] out_energy,
+    output logic [15:0] out_era,
 
     input  logic        table_valid,
     output logic        table_ready,
@@ -35,6 +37,7 @@ module tb_calib
     input logic        swap_arm,
     input logic [47:0] swap_time,
     input logic [47:0] lane_floor,
+    input logic [15:0] lane_floor_era,
     input logic [47:0] timebase,
     input logic [19:0] watchdog_limit,
 
@@ -82,9 +85,11 @@ module tb_calib
       .in_valid_i(in_valid),
       .in_ready_o(in_ready),
       .in_item_i(in_item),
+      .in_era_i(in_era),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
       .out_item_o(out_item),
+      .out_era_o(out_era),
       .table_valid_i(table_valid),
       .table_ready_o(table_ready),
       .table_req_i(table_req),
@@ -93,6 +98,7 @@ module tb_calib
       .swap_arm_i(swap_arm),
       .swap_time_i(swap_time),
       .lane_floor_i(lane_floor),
+      .lane_floor_era_i(lane_floor_era),
       .timebase_i(timebase),
       .watchdog_limit_i(watchdog_limit),
       .swap_pending_o(swap_pending),

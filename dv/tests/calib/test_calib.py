@@ -10,7 +10,8 @@ from runner import ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl" / name for name in ("bx_pkg.sv", "common/bx_reg_slice.sv",
-                                            "common/bx_ram_sp.sv", "bx_calib.sv")]
+                                            "common/bx_ram_sp.sv", "common/bx_time_era.sv",
+                                            "bx_calib.sv")]
 SOURCES.append(HERE / "tb_calib.sv")
 
 TESTS = [
@@ -28,11 +29,7 @@ TESTS = [
 ]
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_bank_after_steps_while_pending":
-        "bank selection compares a single's raw time with S in serial order, so a single stamped after steps that "
-        "take the time base 2^47 past S while the lane floor still precedes S takes the old bank",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", [
