@@ -3,7 +3,8 @@
 import cocotb
 
 from calib_bench import LOCAL_BITS, CalibBench
-from calib_model import CALIB_LATE, ENERGY_REJECTS, MASK48, pack_entry, precedes
+from calib_model import (CALIB_LATE, ENERGY_REJECTS, ITEM_SINGLE, MASK48, MASK64, era_of, long_near,
+                         long_precedes, long_time, pack_entry, precedes, sext)
 
 TIMEOUT = {"timeout_time": 20, "timeout_unit": "ms"}
 CRYSTALS = 1 << LOCAL_BITS
@@ -645,3 +646,265 @@ async def test_bank_after_steps_while_pending(dut):
     bench.check_outputs()
     bench.check_counters()
 
+
+def long_of(item):
+    return long_time(item.time, item.era)
+
+
+async def send_and_check_offsets(bench, singles, want, name):
+    """Send singles, check them against the model and check the offset each kept single took against want."""
+    outputs_before = len(bench.outputs)
+    bench.inputs.extend(singles)
+    await bench.settle()
+    bench.check_outputs()
+    bench.check_counters()
+    kept = [single for single, offset in zip(singles, want) if offset is not None]
+    got = [signed48(item.time - single.time) for (_, item), single in zip(bench.outputs[outputs_before:], kept)]
+    bench.dut._log.info("%s: %d singles, offsets %s", name, len(singles), got)
+    assert len(got) == len(kept), f"{name}: {len(got)} singles out, {len(kept)} expected"
+    assert got == [offset for offset in want if offset is not None], f"{name}: offsets {got}, expected {want}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_bank_by_era_near_wrap(dut):
+    """While a swap is pending, singles stamped a multiple of 2^48 LSB before or after S, a little either side of it,
+    take the bank of their long time, both with the time base near S and after steps that take it 2^48 past S."""
+    bench = CalibBench(dut, seed=32, timebase=0x0E50_0000_0000)
+    await bench.start()
+    rng = bench.rng
+    indices = await load_offset_banks(bench)
+
+    # Arm with the floor behind S
+    swap_time = (bench.timebase + 40_000) & MASK48
+    await bench.arm(swap_time)
+    await bench.run(4)
+    swap_era = bench.era_near(swap_time)
+    swap_long = long_time(swap_time, swap_era)
+    assert int(dut.swap_pending.value) == 1 and bench.model.pending and bench.model.swap_time == swap_long
+
+    def round_singles(eras):
+        singles, want = [], []
+        for number in range(32):
+            era = eras[number % len(eras)]
+            distance = rng.choice([0, 1, rng.randrange(2, 3_000)])
+            time = swap_time + distance if number % 2 else swap_time - distance
+            single = bench.single(time, indices[number % 16], energy=512, era=era)
+            singles.append(single)
+            want.append(OLD_OFFSET if long_precedes(long_of(single), swap_long) else NEW_OFFSET)
+        return singles, want
+
+    # Send singles of the era of S and of the eras either side, with the time base near S
+    singles, want = round_singles([swap_era, swap_era - 1, swap_era + 1])
+    assert OLD_OFFSET in want and NEW_OFFSET in want
+    await send_and_check_offsets(bench, singles, want, "time base near S")
+
+    # Step the time base 2^48 + 2^20 LSB past S in steps below 2^47 while the floor stays behind S
+    steps = [(1 << 46)] * 4 + [(1 << 20) + 40_000]
+    for step in steps:
+        bench.timebase = (bench.timebase + step) & MASK48
+        await bench.step()
+    await bench.run(4)
+    assert int(dut.swap_pending.value) == 1 and bench.model.pending, "swap completed with the floor behind S"
+    dut._log.info("cycle %d: time base %#x LSB past S, era %d of S %d", bench.cycle,
+                  bench.timebase_long - swap_long, era_of(bench.timebase_long), swap_era)
+
+    # Send singles stamped near the time base, and singles of the era of S held since then
+    near = [bench.single(bench.timebase - rng.randrange(0, 20_000), rng.choice(indices), energy=512)
+            for _ in range(16)]
+    assert all(single.era == (swap_era + 1) & 0xFFFF for single in near)
+    held, held_want = round_singles([swap_era])
+    await send_and_check_offsets(bench, near + held, [NEW_OFFSET] * 16 + held_want, "time base 2^48 past S")
+
+
+@cocotb.test(**TIMEOUT)
+async def test_swap_completion_floor_era(dut):
+    """A lane completes the swap by the long time of its floor: a floor a little past S in 48 bits but an era
+    before it keeps the swap pending, one a little before S but an era after it completes the swap, and the floor
+    of a disabled lane, 2^15 - 1 eras ahead, completes it at once. Floors 2^63 LSB from S sit on the boundary."""
+    bench = CalibBench(dut, seed=33, timebase=0x0E60_0000_0000)
+    await bench.start()
+    indices = await load_offset_banks(bench)
+    banks = [OLD_OFFSET, NEW_OFFSET]
+
+    async def arm():
+        """Put the floor behind the time base and arm 40,000 LSB ahead of it."""
+        await bench.set_floor_long(long_near(bench.timebase - 10_000, bench.timebase_long))
+        swap_time = (bench.timebase + 40_000) & MASK48
+        await bench.arm(swap_time)
+        await bench.run(4)
+        swap_long = long_time(swap_time, bench.era_near(swap_time))
+        assert int(dut.swap_pending.value) == 1 and bench.model.swap_time == swap_long
+        return swap_time, swap_long
+
+    async def move_floor(floor_long, swap_long, name):
+        pending = long_precedes(floor_long, swap_long)
+        dut._log.info("%s: floor %#x, S %#x, pending by the rule %d", name, floor_long, swap_long, pending)
+        await bench.set_floor_long(floor_long)
+        assert bench.model.pending == pending, f"{name}: model disagrees with the rule"
+        assert int(dut.swap_pending.value) == int(pending), f"{name}: swap pending {int(dut.swap_pending.value)}"
+        if not pending:
+            banks.reverse()
+
+    async def send_around(swap_time):
+        """Send singles at S - 1 and S and check the bank each took, or that it was late."""
+        singles = [bench.single(swap_time - 1, indices[0], energy=512), bench.single(swap_time, indices[1],
+                                                                                     energy=512)]
+        want = [banks[0], banks[1]] if bench.model.pending else [None, banks[0]]
+        await send_and_check_offsets(bench, singles, want, "singles at S - 1 and S")
+
+    # Floors of the eras either side of S
+    swap_time, swap_long = await arm()
+    await move_floor((swap_long - (1 << 48) + 5_000) & MASK64, swap_long, "era before S, 5,000 LSB past it")
+    await send_around(swap_time)
+    await move_floor((swap_long - (1 << 48) + (1 << 47)) & MASK64, swap_long, "era before S, 2^47 LSB past it")
+    await move_floor((swap_long + (1 << 48) - 5_000) & MASK64, swap_long, "era after S, 5,000 LSB before it")
+    await send_around(swap_time)
+
+    # Floor of a disabled lane
+    swap_time, swap_long = await arm()
+    disabled = long_time(swap_time - 100, era_of(bench.timebase_long) + 0x7FFF)
+    await move_floor(disabled, swap_long, "disabled lane")
+
+    # Floors 2^63 LSB from S, and one LSB past that
+    swap_time, swap_long = await arm()
+    await move_floor((swap_long + (1 << 63) + 1) & MASK64, swap_long, "2^63 + 1 LSB past S")
+    await send_around(swap_time)
+    await move_floor((swap_long + (1 << 63)) & MASK64, swap_long, "2^63 LSB past S")
+    await send_around(swap_time)
+    bench.check_counters()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_late_check_across_eras(dut):
+    """After a swap completes, singles of the eras either side of S are late by their long time. A swap armed with
+    S just behind the time base places S almost 2^48 LSB ahead, and once steps of the time base adding up past
+    2^48 bring the floor to S, its late check runs until the time base is twice the limit past S and then stays
+    off."""
+    limit = 100_000
+    bench = CalibBench(dut, seed=34, timebase=0x0E70_0000_0000, limit=limit)
+    await bench.start()
+    rng = bench.rng
+    indices = await load_offset_banks(bench)
+
+    def singles_around(swap_time, eras, count=24):
+        return [bench.single(swap_time + rng.choice([0, 1, rng.randrange(2, 3_000)]) * rng.choice([-1, 1]),
+                             indices[number % 16], energy=512, era=eras[number % len(eras)])
+                for number in range(count)]
+
+    def late_rule(singles, swap_long, new_bank):
+        return [None if long_precedes(long_of(single), swap_long) else new_bank for single in singles]
+
+    # Complete a swap, then send singles of the eras either side of S
+    swap_time = (bench.timebase + 5_000) & MASK48
+    await bench.arm(swap_time)
+    await bench.set_floor(swap_time)
+    swap_long = bench.model.swap_time
+    assert not bench.model.pending and bench.model.late_check
+    swap_era = era_of(swap_long)
+    singles = singles_around(swap_time, [swap_era, swap_era - 1, swap_era + 1])
+    want = late_rule(singles, swap_long, NEW_OFFSET)
+    assert None in want and NEW_OFFSET in want
+    late_before = bench.model.counters[CALIB_LATE]
+    await send_and_check_offsets(bench, singles, want, "eras around S")
+    assert bench.model.counters[CALIB_LATE] - late_before == want.count(None)
+
+    # Arm with S 1,000 LSB behind the time base sample of the arm cycle
+    bench.timebase_step = 0
+    await bench.run(2)
+    swap_time = (bench.timebase - 1_000) & MASK48
+    await bench.arm(swap_time)
+    await bench.run(4)
+    swap_long = bench.model.swap_time
+    assert swap_long == (bench.timebase_long + (1 << 48) - 1_000) & MASK64, "model placed S behind the time base"
+    assert int(dut.swap_pending.value) == 1 and bench.model.pending
+    dut._log.info("cycle %d: S placed %#x LSB ahead of the time base", bench.cycle, swap_long - bench.timebase_long)
+
+    # Step the time base to limit past S in three steps below 2^47, and complete the swap there
+    total = swap_long - bench.timebase_long + limit
+    for step in (total // 3, total // 3, total - 2 * (total // 3)):
+        bench.timebase = (bench.timebase + step) & MASK48
+        await bench.step()
+    await bench.run(6)
+    assert bench.timebase_long == swap_long + limit
+    await bench.set_floor_long(swap_long)
+    assert not bench.model.pending and bench.model.late_check, "late check off before twice the limit past S"
+    swap_era = era_of(swap_long)
+    singles = singles_around(swap_time, [swap_era])
+    want = late_rule(singles, swap_long, OLD_OFFSET)
+    assert None in want and OLD_OFFSET in want
+    await send_and_check_offsets(bench, singles, want, "limit past S")
+
+    # Hold the time base one LSB short of twice the limit past S, then at it
+    for lead, name in ((2 * limit - 1, "one LSB short of twice the limit"), (2 * limit, "twice the limit")):
+        bench.timebase = (swap_time + lead) & MASK48
+        await bench.run(6)
+        assert bench.model.late_check == (lead < 2 * limit)
+        singles = [bench.single(swap_time - 1 - number, indices[number], energy=512) for number in range(8)]
+        want = [None if bench.model.late_check else OLD_OFFSET] * 8
+        await send_and_check_offsets(bench, singles, want, name)
+
+    # Step 2^48 + 2^20 LSB on in steps below 2^47 and send singles held since S
+    for step in [(1 << 46)] * 4 + [1 << 20]:
+        bench.timebase = (bench.timebase + step) & MASK48
+        await bench.step()
+    await bench.run(6)
+    assert not bench.model.late_check
+    singles = singles_around(swap_time, [swap_era])
+    await send_and_check_offsets(bench, singles, [OLD_OFFSET] * len(singles), "2^48 past S")
+
+
+@cocotb.test(**TIMEOUT)
+async def test_calibrated_era_across_wrap(dut):
+    """Time offsets of both signs take calibrated times across a wrap of the time base, and the era of each
+    calibrated time steps with it. Heartbeats keep their era, and the era itself wraps below 0."""
+    bench = CalibBench(dut, seed=35, timebase=(1 << 48) - (1 << 20))
+    await bench.start()
+    rng = bench.rng
+
+    # Give both banks the same offsets of both signs
+    offsets = [1023, -1024, OLD_OFFSET, NEW_OFFSET, 0, 1, -1]
+    indices = random_indices(bench, len(offsets))
+    for _ in range(2):
+        for index, offset in zip(indices, offsets):
+            bench.write_entry(index, pack_entry(offset, 1024, 0, 0, 1023))
+        await bench.settle()
+        await bench.arm(bench.timebase + 1000)
+        await bench.set_floor(bench.timebase + 1000)
+
+    def wrap_round(name, eras=None):
+        items = []
+        for number in range(60):
+            slot = number % len(offsets)
+            time = rng.choice([rng.randrange(0, 1100), MASK48 - rng.randrange(0, 1100)])
+            era = None if eras is None else eras[time > (1 << 47)]
+            if number % 10 == 9:
+                items.append(bench.marker(time, era=era))
+            else:
+                items.append(bench.single(time, indices[slot], energy=512, era=era))
+        return name, items
+
+    # Run singles near the wrap before and after the time base crosses it, then of era 0 and 2^16 - 1
+    rounds = [lambda: wrap_round("before the time base wraps"), lambda: wrap_round("after it wraps"),
+              lambda: wrap_round("era 0 above and 2^16 - 1 below", eras=(0, 0xFFFF))]
+    for number, make in enumerate(rounds):
+        if number == 1:
+            bench.timebase = 0x100
+            await bench.run(4)
+        name, items = make()
+        outputs_before = len(bench.outputs)
+        bench.inputs.extend(items)
+        await bench.settle()
+        bench.check_outputs()
+        steps = {-1: 0, 0: 0, 1: 0}
+        for (_, item), sent in zip(bench.outputs[outputs_before:], items):
+            if sent.kind == ITEM_SINGLE:
+                offset = offsets[indices.index(sent.crystal & (CRYSTALS - 1))]
+                assert long_of(item) == (long_of(sent) + offset) & MASK64, f"{name}: {item} from {sent}"
+                steps[sext((item.era - sent.era) & 0xFFFF, 16)] += 1
+            else:
+                assert item == sent, f"{name}: heartbeat {sent} came out as {item}"
+        dut._log.info("%s: era steps down, none, up %s, time base era %d", name, list(steps.values()),
+                      era_of(bench.timebase_long))
+        assert len(bench.outputs) - outputs_before == len(items)
+        assert steps[-1] > 0 and steps[1] > 0, f"{name}: no era step both ways"
+    bench.check_counters()

@@ -26,6 +26,10 @@ TESTS = [
     "test_floor_at_bank_selection",
     "test_late_check_step_past_expiry",
     "test_bank_after_steps_while_pending",
+    "test_bank_by_era_near_wrap",
+    "test_swap_completion_floor_era",
+    "test_late_check_across_eras",
+    "test_calibrated_era_across_wrap",
 ]
 
 # Known issues: test name -> the defect that makes it fail
