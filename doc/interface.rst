@@ -334,25 +334,32 @@ For a single with extended time ``t``, raw energy ``e`` and local index ``k``, u
    e_cal  = min(max(e_sum, 0), 1023)
    kept   = window_low <= e_cal <= window_high
 
-A single that is not kept is dropped and counted in ``ENERGY_REJECTS`` (not an error). Heartbeats pass unchanged.
+A single that is not kept is dropped and counted in ``ENERGY_REJECTS`` (not an error). The era of ``t_cal`` is the one
+that puts it within 2^47 LSB of the long time of ``t``, so an offset that takes the time across a multiple of 2^48
+moves the era by one. Heartbeats pass unchanged, with their era.
 
 Bank selection
 --------------
 
 One bank is active and the other is the shadow bank, which is the only one the host can write. A swap is armed together
-with a frame (``CONTROL.SWAP`` with ``CONTROL.ARM``) at the frame's start time ``S``. While the swap is pending, a
-single uses the shadow bank when its extended raw time ``t`` does not precede ``S``, and the active bank otherwise. A
-lane has completed the swap once its lane floor no longer precedes ``S``, and from then on the new bank is that lane's
-active bank. A single in payload word ``i`` is judged against the lane floor of cycle ``k + 7 + i`` (``k`` and ``i`` as
-in Time base sampling), so it finds the swap complete when the floor no longer precedes ``S`` in that cycle. A disabled
-lane has an infinite floor, so it completes the swap at once. The swap is complete when every enabled lane has
-completed it. ``STATUS.SWAP_PENDING`` then falls and the ``SWAP_DONE`` interrupt source is raised.
+with a frame (``CONTROL.SWAP`` with ``CONTROL.ARM``) at the frame's start time ``S``. Bank selection compares long
+times (Eras): the extended raw time ``t`` of a single with the era it carries, the lane floor with its era, and ``S``,
+which each lane places less than 2^48 LSB at or after the time base of the second cycle after the ``CONTROL`` write
+handshake. The arm check keeps ``S`` ahead of that time base while the time base moves at its rated rate. A forward
+step of the time base past ``S`` before that cycle places ``S`` almost 2^48 LSB ahead, and the swap then stays pending
+until the lane floors reach it.
+
+While the swap is pending, a single uses the shadow bank when ``t`` does not precede ``S``, and the active bank
+otherwise. A lane has completed the swap once its lane floor no longer precedes ``S``, and from then on the new bank is
+that lane's active bank. A single in payload word ``i`` is judged against the lane floor of cycle ``k + 7 + i`` (``k``
+and ``i`` as in Time base sampling), so it finds the swap complete when the floor no longer precedes ``S`` in that
+cycle. A disabled lane has an infinite floor, so it completes the swap at once. The swap is complete when every enabled
+lane has completed it. ``STATUS.SWAP_PENDING`` then falls and the ``SWAP_DONE`` interrupt source is raised.
 
 After a lane has completed a swap, a single whose raw time precedes ``S`` is dropped and counted in ``CALIB_LATE``. This
-check expires at the first time base sample at or beyond ``S`` plus twice ``WATCHDOG_LIMIT``, also when one step takes
-the time base from less than that to 2^47 LSB or more past ``S``, and stays off until the next swap is armed. Arming a
-swap also ends the late check of the previous swap. Without the expiry every single would compare as before ``S`` from
-2^47 LSB (18.8 minutes) after the swap on.
+check expires at the first time base sample whose long time is at or beyond ``S`` plus twice ``WATCHDOG_LIMIT``, also
+while the swap is still pending, and stays off until the next swap is armed. Arming a swap also ends the late check of
+the previous swap.
 
 Reorder
 =======
