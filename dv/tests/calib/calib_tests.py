@@ -752,7 +752,7 @@ async def test_swap_completion_floor_era(dut):
         want = [banks[0], banks[1]] if bench.model.pending else [None, banks[0]]
         await send_and_check_offsets(bench, singles, want, "singles at S - 1 and S")
 
-    # Floors of the eras either side of S
+    # Move the floor to the eras either side of S
     swap_time, swap_long = await arm()
     await move_floor((swap_long - (1 << 48) + 5_000) & MASK64, swap_long, "era before S, 5,000 LSB past it")
     await send_around(swap_time)
@@ -760,12 +760,12 @@ async def test_swap_completion_floor_era(dut):
     await move_floor((swap_long + (1 << 48) - 5_000) & MASK64, swap_long, "era after S, 5,000 LSB before it")
     await send_around(swap_time)
 
-    # Floor of a disabled lane
+    # Complete at once on the floor of a disabled lane
     swap_time, swap_long = await arm()
     disabled = long_time(swap_time - 100, era_of(bench.timebase_long) + 0x7FFF)
     await move_floor(disabled, swap_long, "disabled lane")
 
-    # Floors 2^63 LSB from S, and one LSB past that
+    # Try floors 2^63 + 1 and 2^63 LSB past S
     swap_time, swap_long = await arm()
     await move_floor((swap_long + (1 << 63) + 1) & MASK64, swap_long, "2^63 + 1 LSB past S")
     await send_around(swap_time)
@@ -871,26 +871,20 @@ async def test_calibrated_era_across_wrap(dut):
         await bench.arm(bench.timebase + 1000)
         await bench.set_floor(bench.timebase + 1000)
 
-    def wrap_round(name, eras=None):
+    # Send singles and heartbeats near the wrap before and after the time base crosses it, then of era 0 and 2^16 - 1
+    rounds = (("before the time base wraps", None), ("after it wraps", None), ("eras 0 and 2^16 - 1", (0, 0xFFFF)))
+    for name, eras in rounds:
+        if name == "after it wraps":
+            bench.timebase = 0x100
+            await bench.run(4)
         items = []
         for number in range(60):
-            slot = number % len(offsets)
             time = rng.choice([rng.randrange(0, 1100), MASK48 - rng.randrange(0, 1100)])
             era = None if eras is None else eras[time > (1 << 47)]
             if number % 10 == 9:
                 items.append(bench.marker(time, era=era))
             else:
-                items.append(bench.single(time, indices[slot], energy=512, era=era))
-        return name, items
-
-    # Run singles near the wrap before and after the time base crosses it, then of era 0 and 2^16 - 1
-    rounds = [lambda: wrap_round("before the time base wraps"), lambda: wrap_round("after it wraps"),
-              lambda: wrap_round("era 0 above and 2^16 - 1 below", eras=(0, 0xFFFF))]
-    for number, make in enumerate(rounds):
-        if number == 1:
-            bench.timebase = 0x100
-            await bench.run(4)
-        name, items = make()
+                items.append(bench.single(time, indices[number % len(offsets)], energy=512, era=era))
         outputs_before = len(bench.outputs)
         bench.inputs.extend(items)
         await bench.settle()
