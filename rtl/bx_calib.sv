@@ -52,18 +52,21 @@ module bx_calib
   localparam logic signed [SUM_W-1:0] ENERGY_MAX = SUM_W'((1 << ENERGY_W) - 1);
 
   // Tell whether a long time no longer precedes a reference
-  // Split the 64-bit compare into a 48-bit compare and an era difference, because the floor compare lies on the
-  // path to the table macros. The era terms settle beside the 48-bit compare.
+  // Split the 64-bit compare into a 48-bit compare and the sign of the era difference, because the floor compare lies
+  // on the path to the table macros. The sign of the reference era less the era, with or without a borrow from the
+  // 48 bits, comes from one 15-bit compare of the eras, which settles beside the 48-bit compare.
   function automatic logic long_reached(bx_time_t time_value, bx_era_t era, bx_time_t reference,
                                         bx_era_t reference_era);
-    bx_era_t back;
-    bx_era_t back_past;
-    back = reference_era - era;
-    back_past = reference_era - era - ERA_W'(1);
+    logic era_sign;
+    logic era_lower;
+    logic era_within;
+    era_sign   = reference_era[ERA_W-1] ^ era[ERA_W-1];
+    era_lower  = reference_era[ERA_W-2:0] < era[ERA_W-2:0];
+    era_within = reference_era[ERA_W-2:0] <= era[ERA_W-2:0];
     if (reference < time_value) begin
-      return back_past[ERA_W-1];
+      return era_sign ^ era_within;
     end
-    return back[ERA_W-1] || ((back == '0) && (time_value == reference));
+    return (era_sign ^ era_lower) || ({era, time_value} == {reference_era, reference});
   endfunction
 
   // Settings and time base
