@@ -53,8 +53,8 @@ module bx_calib
 
   // Tell whether a long time no longer precedes a reference
   // Split the 64-bit compare into a 48-bit compare and the sign of the era difference, because the floor compare lies
-  // on the path to the table macros. The sign of the reference era less the era, with or without a borrow from the
-  // 48 bits, comes from one 15-bit compare of the eras, which settles beside the 48-bit compare.
+  // on the path to the table macros. One 15-bit compare of the eras gives that sign with and without the borrow of
+  // the 48 bits.
   function automatic logic long_reached(bx_time_t time_value, bx_era_t era, bx_time_t reference,
                                         bx_era_t reference_era);
     logic era_sign;
@@ -125,6 +125,8 @@ module bx_calib
       elapsed_era_q <= '0;
       elapsed_valid_q <= 1'b0;
     end else begin
+      // Register the era beside the time base
+      // The reset gives the sample of the last reset cycle era 0, as the era counter does.
       timebase_era_q <= timebase_era;
 
       // Take the time base from S in two parts, borrow kept apart from the era
