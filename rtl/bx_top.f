@@ -10,7 +10,6 @@ rtl/common/bx_fifo_ram.sv
 rtl/common/bx_reset_sync.sv
 rtl/common/bx_time_era.sv
 rtl/common/bx_fork.sv
-rtl/common/bx_time_era.sv
 rtl/bx_crc32.sv
 rtl/bx_link_rx_frame.sv
 rtl/bx_link_rx_buffer.sv
