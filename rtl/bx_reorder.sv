@@ -11,6 +11,7 @@ module bx_reorder #(
     input  logic                                                   in_valid_i,
     output logic                                                   in_ready_o,
     input  bx_pkg::bx_single_item_t                                in_item_i,
+    input  bx_pkg::bx_era_t                                        in_era_i,
     output logic                                                   out_valid_o,
     input  logic                                                   out_ready_i,
     output bx_pkg::bx_single_item_t                                out_item_o,
@@ -18,6 +19,7 @@ module bx_reorder #(
     input  bx_pkg::bx_time_t                                       timebase_i,
     input  logic                    [                        19:0] horizon_i,
     output bx_pkg::bx_time_t                                       lane_floor_o,
+    output bx_pkg::bx_era_t                                        lane_floor_era_o,
     output bx_pkg::bx_counter_t     [bx_pkg::REORDER_COUNTERS-1:0] counters_o
 );
 
@@ -28,7 +30,8 @@ module bx_reorder #(
   localparam int unsigned COUNTER_OVERFLOW = 1;
   localparam int unsigned COUNTER_RELEASED = 2;
   localparam bx_time_t FLOOR_AHEAD = {1'b0, {(TIME_W - 1) {1'b1}}};
-  localparam bx_time_t FLOOR_STEP = bx_time_t'(1) << (TIME_W - 2);
+  localparam bx_era_t ERA_AHEAD = {1'b0, {(ERA_W - 1) {1'b1}}};
+  localparam bx_time_t STEP = bx_time_t'(1) << (TIME_W - 2);
   localparam logic [TIME_W:0] LAG_LIMIT = (TIME_W + 1)'(3) << (TIME_W - 2);
 
   // Modular order with the equality test beside the subtract
@@ -59,11 +62,22 @@ module bx_reorder #(
   bx_time_t                               reset_time_q;
   logic                                   load;
   bx_time_t                               load_time;
+  bx_era_t                                timebase_era;
+  bx_era_t                                load_era;
+  bx_era_t                                load_floor_era;
 
   // Input stage
   logic                                   stage_valid_q;
   bx_single_item_t                        stage_item_q;
+  bx_era_t                                stage_era_q;
   bx_time_t                               stage_time;
+  bx_time_t                               stage_span;
+  logic                                   stage_wraps;
+  bx_era_t                                stage_eras;
+  bx_era_t                                stage_eras_less;
+  logic                                   stage_near;
+  logic                                   stage_back;
+  logic                                   stage_above;
   logic                                   stage_single;
   logic                                   stage_beat;
   logic                                   stage_active;
@@ -90,12 +104,19 @@ module bx_reorder #(
 
   // Lane time state
   bx_time_t                               newest_q;
+  bx_era_t                                newest_era_q;
+  bx_era_t                                newest_era_before;
   bx_time_t                               threshold_q;
   logic                                   newer;
   logic                                   below_threshold;
   logic                                   transit_single;
   bx_time_t                               floor_q;
+  bx_era_t                                floor_era_q;
+  logic                                   popped_above;
+  logic                                   floor_next_above;
+  bx_time_t                               lag_base;
   bx_time_t                               newest_lag;
+  logic                                   catch_up;
   logic        [                  TIME_W:0] lag_next;
   logic                                   floor_behind;
   logic                                   floor_far;
@@ -114,9 +135,20 @@ module bx_reorder #(
 
   bx_counter_t     [REORDER_COUNTERS-1:0] counter_q;
 
+  // Count the eras of the time base
+  bx_time_era u_era (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .timebase_i(timebase_i),
+      .era_o(timebase_era)
+  );
+
   // Load newest from the time base of the last reset cycle or on an enable edge
+  // The last reset cycle is the start of era 0. A floor loaded below a wrap of the time base takes the era before.
   assign load = enable_i && !enabled_q;
   assign load_time = first_cycle_q ? reset_time_q : timebase_i;
+  assign load_era = first_cycle_q ? '0 : timebase_era;
+  assign load_floor_era = (load_time < bx_time_t'(horizon_i)) ? load_era - ERA_W'(1) : load_era;
 
   always_ff @(posedge clk_i) begin
     reset_time_q <= timebase_i;
@@ -133,8 +165,10 @@ module bx_reorder #(
   // Distances of the last item sent behind T and its threshold
   // The floor stays less than 2^46 + 2^20 LSB past the last item sent and every held time lies between the floor and T. The
   // lag hold below keeps T and every item taken less than 3 * 2^46 LSB past the last item sent, so these distances,
-  // and the orders that behind() and below() take, are exact however long the output is held.
-  assign newest_lag = newest_q - sent_q;
+  // and the orders that behind() and below() take, are exact however long the output is held. Until the first marker
+  // after a load is sent, the lag is measured from the floor, which that marker carries.
+  assign lag_base = sent_valid_q ? sent_q : floor_q;
+  assign newest_lag = newest_q - lag_base;
   assign floor_behind = behind(floor_q, threshold_q);
 
   // Step the floor while T lies 2^46 + 2^20 LSB or more past the last item sent
@@ -144,11 +178,26 @@ module bx_reorder #(
   assign floor_far = sent_valid_q &&
       (newest_lag[TIME_W-1] || (newest_lag[TIME_W-2] && (newest_lag[TIME_W-3:20] != '0)));
 
-  // Place the arriving item against T
-  assign stage_leads = precedes(newest_q, stage_time);
+  // Place the arriving item against T by long time
+  // The era and 48-bit differences are taken apart to keep the compare short, and the borrow of the 48-bit one takes
+  // one off the era difference. An item whose era difference is not zero then lies 2^48 LSB or more from T.
+  assign {stage_wraps, stage_span} = {1'b0, stage_time} - {1'b0, newest_q};
+  assign stage_eras = stage_era_q - newest_era_q;
+  assign stage_eras_less = stage_eras - ERA_W'(1);
+  assign stage_near = stage_wraps ? (stage_eras == ERA_W'(1)) : (stage_eras == '0);
+  assign stage_back = stage_wraps ? stage_eras_less[ERA_W-1] : stage_eras[ERA_W-1];
+  assign stage_leads = stage_near ? (stage_span != '0) : !stage_back;
+  assign stage_above = !stage_wraps && (stage_span != '0);
   assign stage_due = below(stage_time, threshold_q);
-  assign lag_next = {1'b0, newest_lag} + {1'b0, stage_time - newest_q};
-  assign lag_full = sent_valid_q && stage_leads && (stage_single || stage_beat) && (lag_next >= LAG_LIMIT);
+
+  // Hold an item that would move T 3 * 2^46 LSB or more past the last item sent
+  assign lag_next = {1'b0, newest_lag} + {1'b0, stage_span};
+  assign lag_full = stage_leads && (stage_single || stage_beat) && (!stage_near || (lag_next >= LAG_LIMIT));
+
+  // Step T 2^46 LSB toward a held item while T lies less than 2^47 LSB past the last item sent
+  // T stays before the item, which lies at least 3 * 2^46 LSB past that item, and the floor steps move the last item
+  // sent on behind it, so the lane takes the item after about one step per 2^46 LSB of distance.
+  assign catch_up = stage_active && lag_full && !newest_lag[TIME_W-1];
 
   // Judge a single against T - HORIZON as well as the floor, because the floor reaches a new threshold two cycles
   // after the item that moved T. A held single at or before it, or one on offer, still holds the floor below it.
@@ -157,8 +206,6 @@ module bx_reorder #(
   assign late = stage_single && (below(stage_time, floor_q) || below_threshold);
 
   // Hold a single that meets a full buffer while the output is busy or the floor is catching up
-  // Hold any item that would move T 3 * 2^46 LSB or more past the last item sent. Only an item held on the output
-  // keeps the last item sent that far back, so the input waits until the output takes it.
   assign stage_blocked = stage_active && ((stage_single && full && (!out_free || floor_far)) || lag_full);
   assign stage_advance = !stage_blocked;
   assign insert = stage_active && stage_single && !late && stage_advance;
@@ -197,7 +244,14 @@ module bx_reorder #(
   assign transit_next = pop || (out_valid_q && !out_ready_i && (out_item_q.kind == ITEM_SINGLE));
   assign floor_advance = !transit_next && !(insert && stage_due) &&
       (floor_far ? (floor_sent && !(release_due && release_close)) : (!release_due && floor_behind));
-  assign floor_next = floor_far ? sent_q + FLOOR_STEP : threshold_q;
+  assign floor_next = floor_far ? sent_q + STEP : threshold_q;
+
+  // Take the era of the next floor from T's
+  // The floor never leads T and lies less than 2^48 LSB behind it, so it lies in the era before T's exactly when it
+  // is above T as a 48-bit value.
+  assign newest_era_before = newest_era_q - ERA_W'(1);
+  assign popped_above = (insert && !ahead[0]) ? stage_above : (entry_q[0].timestamp > newest_q);
+  assign floor_next_above = floor_far ? (bx_time_t'(sent_q + STEP) > newest_q) : (threshold_q > newest_q);
   assign floor_sent = sent_valid_q && (floor_q == sent_q);
   assign send_marker = enabled_q && out_free && !pop && !floor_sent;
 
@@ -209,8 +263,10 @@ module bx_reorder #(
       stage_valid_q <= 1'b0;
       used_q <= '0;
       newest_q <= '0;
+      newest_era_q <= '0;
       threshold_q <= '0;
       floor_q <= '0;
+      floor_era_q <= '0;
       sent_q <= '0;
       sent_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
@@ -229,11 +285,14 @@ module bx_reorder #(
         // Hold the latest time that still compares as ahead of the time base, because a disabled lane has an
         // infinite floor and bx_calib must complete a pending bank swap at once.
         floor_q <= timebase_i + FLOOR_AHEAD;
+        floor_era_q <= timebase_era + ERA_AHEAD;
       end else if (load) begin
         used_q <= '0;
         newest_q <= load_time;
+        newest_era_q <= load_era;
         threshold_q <= load_time - bx_time_t'(horizon_i);
         floor_q <= load_time - bx_time_t'(horizon_i);
+        floor_era_q <= load_floor_era;
         sent_valid_q <= 1'b0;
       end else begin
         // Track the occupancy
@@ -246,7 +305,12 @@ module bx_reorder #(
         // Move the newest time and its threshold together
         if (newer) begin
           newest_q <= stage_time;
+          newest_era_q <= stage_era_q;
           threshold_q <= stage_time - bx_time_t'(horizon_i);
+        end else if (catch_up) begin
+          newest_q <= newest_q + STEP;
+          newest_era_q <= newest_era_q + ERA_W'(&newest_q[TIME_W-1:TIME_W-2]);
+          threshold_q <= newest_q - bx_time_t'(horizon_i) + STEP;
         end else begin
           threshold_q <= newest_q - bx_time_t'(horizon_i);
         end
@@ -254,8 +318,10 @@ module bx_reorder #(
         // Raise the floor
         if (pop) begin
           floor_q <= popped.timestamp;
+          floor_era_q <= popped_above ? newest_era_before : newest_era_q;
         end else if (floor_advance) begin
           floor_q <= floor_next;
+          floor_era_q <= floor_next_above ? newest_era_before : newest_era_q;
         end
 
         // Remember the last time sent
@@ -285,6 +351,7 @@ module bx_reorder #(
   always_ff @(posedge clk_i) begin
     if (stage_advance) begin
       stage_item_q <= in_item_i;
+      stage_era_q  <= in_era_i;
     end
 
     for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -329,10 +396,11 @@ module bx_reorder #(
     end
   end
 
-  assign out_valid_o  = out_valid_q;
-  assign out_item_o   = out_item_q;
-  assign lane_floor_o = floor_q;
-  assign counters_o   = counter_q;
+  assign out_valid_o      = out_valid_q;
+  assign out_item_o       = out_item_q;
+  assign lane_floor_o     = floor_q;
+  assign lane_floor_era_o = floor_era_q;
+  assign counters_o       = counter_q;
 
 `ifndef SYNTHESIS
   // Enable and horizon of the cycle before
@@ -352,48 +420,42 @@ module bx_reorder #(
     end
   end
 
-  // Unwrapped times for the order checks
-  // T and the floor are followed through their own steps and every other time is unwrapped below T, because a held
-  // output lets T move 2^47 LSB or more past the times that the checks compare.
-  typedef logic [63:0] check_time_t;
-  localparam check_time_t CHECK_BASE = check_time_t'(1) << TIME_W;
-  localparam check_time_t CHECK_HALF = check_time_t'(1) << (TIME_W - 1);
+  // Long times for the order checks
+  // T and the floor carry their own eras, and every other time is placed below T, because nothing that the lane holds
+  // or sends leads T or lies 2^48 LSB or more behind it.
+  localparam bx_long_t CHECK_HALF = bx_long_t'(1) << (TIME_W - 1);
 
-  bx_time_t    check_newest_seen_q;
-  bx_time_t    check_floor_seen_q;
-  check_time_t check_newest_base_q;
-  check_time_t check_floor_base_q;
-  check_time_t check_newest;
-  check_time_t check_floor;
-  check_time_t check_out_q;
-  check_time_t check_last_q;
-  logic        check_last_valid_q;
+  bx_long_t check_newest;
+  bx_long_t check_floor;
+  bx_long_t check_newest_q;
+  bx_long_t check_floor_q;
+  bx_long_t check_out_q;
+  bx_long_t check_last_q;
+  logic     check_last_valid_q;
 
-  // Unwrap a time that does not lead T
-  function automatic check_time_t check_unwrap(bx_time_t t);
-    return check_newest - check_time_t'(bx_time_t'(newest_q - t));
+  // Place a time that does not lead T
+  function automatic bx_long_t check_unwrap(bx_time_t t);
+    return check_newest - bx_long_t'(bx_time_t'(newest_q - t));
   endfunction
 
-  // Seed both after a load and add each forward step
-  assign check_newest = check_seed_q ? CHECK_BASE + check_time_t'(newest_q) :
-      check_newest_base_q + check_time_t'(bx_time_t'(newest_q - check_newest_seen_q));
-  assign check_floor = check_seed_q ? check_unwrap(floor_q) :
-      check_floor_base_q + check_time_t'(bx_time_t'(floor_q - check_floor_seen_q));
+  // Move a long time by the forward step between two 48-bit times
+  function automatic bx_long_t check_step(bx_long_t from, bx_time_t to);
+    return from + bx_long_t'(bx_time_t'(to - from[TIME_W-1:0]));
+  endfunction
+
+  assign check_newest = {newest_era_q, newest_q};
+  assign check_floor  = {floor_era_q, floor_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_newest_seen_q <= '0;
-      check_floor_seen_q <= '0;
-      check_newest_base_q <= CHECK_BASE;
-      check_floor_base_q <= CHECK_BASE;
+      check_newest_q <= '0;
+      check_floor_q <= '0;
       check_out_q <= '0;
       check_last_q <= '0;
       check_last_valid_q <= 1'b0;
     end else begin
-      check_newest_seen_q <= newest_q;
-      check_floor_seen_q <= floor_q;
-      check_newest_base_q <= check_newest;
-      check_floor_base_q <= check_floor;
+      check_newest_q <= check_newest;
+      check_floor_q <= check_floor;
 
       // Follow the last item sent
       if (pop || send_marker) begin
@@ -419,13 +481,13 @@ module bx_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> !out_valid_o);
   OutputOrdered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && out_ready_i && check_last_valid_q && !load |-> check_out_q >= check_last_q);
+      out_valid_o && out_ready_i && check_last_valid_q && !load |-> !long_before(check_out_q, check_last_q));
   FloorBelowHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enabled_q && used_q[0] |-> check_unwrap(entry_q[0].timestamp) >= check_floor);
+      enabled_q && used_q[0] |-> !long_before(check_unwrap(entry_q[0].timestamp), check_floor));
   FloorBelowTransit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enabled_q && out_valid_q && (out_item_q.kind == ITEM_SINGLE) |-> check_out_q >= check_floor);
+      enabled_q && out_valid_q && (out_item_q.kind == ITEM_SINGLE) |-> !long_before(check_out_q, check_floor));
   FloorMonotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && $past(
       enabled_q
@@ -433,13 +495,13 @@ module bx_reorder #(
       floor_q, $past(floor_q)
   ));
   FloorNotAheadOfNewest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q |-> check_floor <= check_newest);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q |-> !long_before(check_newest, check_floor));
   FloorLagBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enabled_q && sent_valid_q |-> check_newest - check_unwrap(sent_q) < check_time_t'(LAG_LIMIT));
+      enabled_q && sent_valid_q |-> check_newest - check_unwrap(sent_q) < bx_long_t'(LAG_LIMIT));
   FloorNearSent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enabled_q && sent_valid_q |-> check_floor - check_unwrap(sent_q) < check_time_t'(FLOOR_STEP) + (1 << 20));
+      enabled_q && sent_valid_q |-> check_floor - check_unwrap(sent_q) < bx_long_t'(STEP) + (1 << 20));
   OutputStepBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_ready_i && check_last_valid_q && !load |-> check_out_q - check_last_q < CHECK_HALF);
@@ -448,14 +510,28 @@ module bx_reorder #(
       threshold_q == newest_q - bx_time_t'(check_horizon_q));
   MarkerAtFloor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send_marker |-> !sent_valid_q || check_floor > check_out_q);
+      send_marker |-> !sent_valid_q || long_before(check_out_q, check_floor));
+
+  // Eras of T and the floor
+  // Each moves less than 2^48 LSB a cycle, so its era must follow its 48-bit step. The floor starts HORIZON behind T.
+  NewestEraFollows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && check_enabled_before_q |->
+      check_newest == check_step(check_newest_q, newest_q));
+  FloorEraFollows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && check_enabled_before_q |->
+      check_floor == check_step(check_floor_q, floor_q));
+  FloorEraLoaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_seed_q |-> check_floor == check_newest - bx_long_t'(check_horizon_q));
+  CatchUpBehindItem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) catch_up |-> !stage_near || (stage_span > STEP));
 
   for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_sorted_check
     EntriesPacked :
     assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[i+1] |-> used_q[i]);
     EntriesSorted :
     assert property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && used_q[i+1] |->
-        check_unwrap(entry_q[i+1].timestamp) >= check_unwrap(entry_q[i].timestamp));
+        !long_before(check_unwrap(entry_q[i+1].timestamp), check_unwrap(entry_q[i].timestamp)));
   end
 
   // Cover points
@@ -473,6 +549,10 @@ module bx_reorder #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) enabled_q && floor_advance && floor_far);
   CoverLagHold :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stage_active && lag_full);
+  CoverCatchUp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) catch_up);
+  CoverFarItem :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stage_active && stage_leads && !stage_near);
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ rtl/common/bx_ram_sp.sv
 rtl/common/bx_ram_1r1w.sv
 rtl/common/bx_fifo_ram.sv
 rtl/common/bx_reset_sync.sv
+rtl/common/bx_time_era.sv
 rtl/common/bx_fork.sv
 rtl/bx_crc32.sv
 rtl/bx_link_rx_frame.sv

@@ -56,6 +56,7 @@ module tb_r1 #(
   end
 
   // One reorder buffer per lane
+  // Every item is given era 0, so the time base and the items of a test must stay below 2^48.
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
     bx_reorder #(
         .CFG(CFG)
@@ -65,6 +66,7 @@ module tb_r1 #(
         .in_valid_i(in_valid_i[lane]),
         .in_ready_o(in_ready_o[lane]),
         .in_item_i(in_item_i[lane]),
+        .in_era_i('0),
         .out_valid_o(lane_valid[lane]),
         .out_ready_i(lane_ready[lane]),
         .out_item_o(lane_item[lane]),
@@ -72,6 +74,7 @@ module tb_r1 #(
         .timebase_i(timebase_i),
         .horizon_i(horizon_i),
         .lane_floor_o(lane_floor_o[lane]),
+        .lane_floor_era_o(),
         .counters_o()
     );
   end

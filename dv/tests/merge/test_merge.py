@@ -73,7 +73,8 @@ def test_reorder_merge():
     run(
         build_name="merge/r1",
         toplevel="tb_r1",
-        sources=MERGE_SOURCES + [ROOT / "rtl" / "bx_reorder.sv", HERE / "tb_r1.sv"],
+        sources=MERGE_SOURCES + [ROOT / "rtl" / "common" / "bx_time_era.sv", ROOT / "rtl" / "bx_reorder.sv",
+                                 HERE / "tb_r1.sv"],
         test_module="r1_tests",
         module_dir=HERE,
     )

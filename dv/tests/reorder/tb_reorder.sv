@@ -6,6 +6,7 @@ module tb_reorder (
     input  logic                                                   in_valid_i,
     output logic                                                   in_ready_o,
     input  bx_pkg::bx_single_item_t                                in_item_i,
+    input  bx_pkg::bx_era_t                                        in_era_i,
     output logic                                                   out_valid_o,
     input  logic                                                   out_ready_i,
     output bx_pkg::bx_single_item_t                                out_item_o,
@@ -13,6 +14,7 @@ module tb_reorder (
     input  bx_pkg::bx_time_t                                       timebase_i,
     input  logic                    [                        19:0] horizon_i,
     output bx_pkg::bx_time_t                                       lane_floor_o,
+    output bx_pkg::bx_era_t                                        lane_floor_era_o,
     output bx_pkg::bx_counter_t     [bx_pkg::REORDER_COUNTERS-1:0] counters_o
 );
 
@@ -33,6 +35,7 @@ module tb_reorder (
       .in_valid_i(in_valid_i),
       .in_ready_o(in_ready_o),
       .in_item_i(in_item_i),
+      .in_era_i(in_era_i),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_item_o(out_item_o),
@@ -40,6 +43,7 @@ module tb_reorder (
       .timebase_i(timebase_i),
       .horizon_i(horizon_i),
       .lane_floor_o(lane_floor_o),
+      .lane_floor_era_o(lane_floor_era_o),
       .counters_o(counters_o)
   );
 

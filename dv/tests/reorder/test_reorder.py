@@ -41,7 +41,8 @@ def test_reorder(testcase):
     run(
         build_name="reorder",
         toplevel="tb_reorder",
-        sources=[ROOT / "rtl" / "bx_pkg.sv", ROOT / "rtl" / "bx_reorder.sv", HERE / "tb_reorder.sv"],
+        sources=[ROOT / "rtl" / "bx_pkg.sv", ROOT / "rtl" / "common" / "bx_time_era.sv", ROOT / "rtl" / "bx_reorder.sv",
+                 HERE / "tb_reorder.sv"],
         test_module="reorder_tests",
         module_dir=HERE,
         testcase=testcase,
