@@ -6,8 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from lane_model import (DEPTH, HALF, ITEM_MARKER, ITEM_SINGLE, KIND_NAMES, ReorderModel, pack, precedes,
-                        unpack, wrap)
+from lane_model import (DEPTH, ERA_MASK, HALF, ITEM_MARKER, ITEM_SINGLE, KIND_NAMES, LONG_MASK, TIME_W,
+                        ReorderModel, era, pack, precedes, unpack, wrap)
 
 HORIZON = 10240
 DISORDER = 8000
@@ -17,7 +17,11 @@ COUNTER_LATE, COUNTER_OVERFLOW, COUNTER_RELEASED = 0, 1, 2
 
 
 class Bench:
-    """Drives one lane, records every output and the floor of every cycle."""
+    """Drives one lane, records every output and the floor of every cycle.
+
+    Times are long times counted from the era of the last reset cycle, so era(t) is the era the lane's own count
+    gives t. The bench sends each item's era beside it and keeps the time base as a long time too.
+    """
 
     def __init__(self, dut, timebase, ready_rate=1.0, seed=1):
         self.dut = dut
@@ -32,6 +36,9 @@ class Bench:
         self.accepted = []  # (cycle, kind, time, tag)
         self.outputs = []  # (cycle, kind, time, tag)
         self.floors = {}
+        self.floor_eras = {}
+        self.timebases = {}  # long time base of every cycle
+        self.long_times = {}  # long time of every single pushed, by tag
         self.in_ready_low = 0
         self.enable = 1
 
@@ -40,6 +47,7 @@ class Bench:
         cocotb.start_soon(Clock(self.dut.clk_i, 2604, unit="ps").start())
         self.dut.in_valid_i.value = 0
         self.dut.in_item_i.value = 0
+        self.dut.in_era_i.value = 0
         self.dut.out_ready_i.value = 0
         self.dut.enable_i.value = 1
         self.dut.horizon_i.value = HORIZON
@@ -58,7 +66,9 @@ class Bench:
         self.offer = None
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
-            self.reset_time = self.timebase
+            # Count eras from the time base this edge samples
+            self.reset_time = wrap(self.timebase)
+            self.timebase = self.reset_time
             self._tick_timebase()
         self.dut.rst_ni.value = 1
         self.log.info("reset released, time base of the last reset cycle %#x", self.reset_time)
@@ -66,11 +76,13 @@ class Bench:
         return self.reset_time
 
     def _tick_timebase(self):
-        self.timebase = wrap(self.timebase + CYCLE_LSB)
-        self.dut.timebase_i.value = self.timebase
+        self.timebase += CYCLE_LSB
+        self.dut.timebase_i.value = wrap(self.timebase)
 
     def push(self, kind, time, tag=0):
-        self.queue.append((kind, wrap(time), tag))
+        self.queue.append((kind, time, tag))
+        if kind == ITEM_SINGLE:
+            self.long_times[tag] = time
 
     async def step(self):
         await RisingEdge(self.dut.clk_i)
@@ -86,12 +98,15 @@ class Bench:
             kind, time, tag = self.offer
             self.dut.in_valid_i.value = 1
             self.dut.in_item_i.value = pack(kind, time, link=3, crystal=tag & 0x3FFFF, energy=tag >> 18)
+            self.dut.in_era_i.value = era(time)
         else:
             self.dut.in_valid_i.value = 0
         self.dut.out_ready_i.value = int(self.rng.random() < self.ready_rate)
         self.dut.enable_i.value = self.enable
         await ReadOnly()
         self.floors[self.cycle] = int(self.dut.lane_floor_o.value)
+        self.floor_eras[self.cycle] = int(self.dut.lane_floor_era_o.value)
+        self.timebases[self.cycle] = self.timebase
         if self.offer is not None:
             if int(self.dut.in_ready_o.value):
                 kind, time, tag = self.offer
@@ -117,6 +132,10 @@ class Bench:
             quiet = quiet + 1 if len(self.outputs) == before else 0
             count += 1
             assert count < limit, f"watchdog: no progress after {limit} cycles"
+
+    def long_floor(self, cycle):
+        """Lane floor of a cycle as a long time, from the floor and its era."""
+        return (self.floor_eras[cycle] << TIME_W) | self.floors[cycle]
 
     def counters(self):
         value = int(self.dut.counters_o.value)
@@ -166,10 +185,10 @@ def random_lane(rng, start, count, tag_base=0):
     arrival = sorted(range(count), key=lambda i: times[i] + rng.randint(0, DISORDER))
     items = []
     for position, index in enumerate(arrival):
-        items.append((ITEM_SINGLE, wrap(times[index]), tag_base + index))
+        items.append((ITEM_SINGLE, times[index], tag_base + index))
         if rng.random() < 0.05:
             pending = [times[i] for i in arrival[position + 1:]] or [times[index]]
-            items.append((ITEM_MARKER, wrap(min(pending) + rng.randint(0, DISORDER)), 0))
+            items.append((ITEM_MARKER, min(pending) + rng.randint(0, DISORDER), 0))
     return items, times
 
 
@@ -198,8 +217,9 @@ async def settled_lane(dut, timebase, seed):
     await bench.start()
     model = model_for(bench)
     base = bench.reset_time
-    beat = wrap(base + 50000)
+    beat = base + 50000
     await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_MARKER, beat, 0)], model)
+    assert bench.outputs[-1][1:3] == (ITEM_MARKER, wrap(beat - HORIZON)), f"floor not sent: {bench.outputs[-1]}"
     return bench, model, beat
 
 
@@ -209,25 +229,38 @@ async def beats_under_held_output(bench, model, beat, count):
     bench.ready_rate = 0.0
     model.hold_output()
     for _ in range(count):
-        beat = wrap(beat + STALL_STEP)
+        beat += STALL_STEP
         queue_items(bench, model, [(ITEM_MARKER, beat, 0)])
     await bench.run(40)
     assert len(bench.outputs) == held_from, "an item left while the output was held"
     return beat
 
 
-def check_steps(last, items):
-    """Check that every item lies less than 2^47 LSB past the item before it, from last."""
-    for cycle, kind, time, _ in items:
-        step = wrap(time - last)
-        assert step < HALF, f"cycle {cycle}: {KIND_NAMES[kind]} at {time:#x} lies {step:#x} LSB past {last:#x}"
-        last = time
+def check_steps(bench, since, last):
+    """Check that every item sent from output since on lies less than 2^47 LSB past the item before it, with last
+    the long time of the item before, and return the long time of the last item.
+
+    A single is placed at its own long time and a marker at the nearest time past the item before. A marker that
+    hides a step of 2^48 LSB or more therefore shows when the caller compares the result with the model's floor.
+    """
+    for cycle, kind, time, tag in bench.outputs[since:]:
+        if kind == ITEM_SINGLE:
+            long_time = bench.long_times[tag]
+            assert wrap(long_time) == time, f"cycle {cycle}: single {tag} left at {time:#x}"
+        else:
+            long_time = last + wrap(time - last)
+        step = long_time - last
+        assert 0 <= step < HALF, (
+            f"cycle {cycle}: {KIND_NAMES[kind]} at {long_time:#x} lies {step:#x} LSB past {last:#x}")
+        last = long_time
+    return last
 
 
 def check_against_model(bench, model):
     """Compare the singles out and the counters with the model."""
     got = bench.singles_out()
-    assert got == [(t, tag) for t, tag in model.released], f"singles {got}, model {model.released}"
+    expected = [(wrap(t), tag) for t, tag in model.released]
+    assert got == expected, f"singles {got}, model {expected}"
     expected = [len(model.late), model.overflows, len(model.released)]
     assert bench.counters() == expected, f"counters {bench.counters()}, model {expected}"
     return got
@@ -244,7 +277,7 @@ async def test_random_disorder(dut):
     items, times = random_lane(rng, bench.reset_time + 4000, 3000)
     dut._log.info("feeding %d items", len(items))
     queue_items(bench, model, items, held=True)
-    queue_items(bench, model, [(ITEM_MARKER, wrap(max(times) + 4 * HORIZON), 0)])
+    queue_items(bench, model, [(ITEM_MARKER, max(times) + 4 * HORIZON, 0)])
     await bench.drain()
     bench.check_stream()
 
@@ -252,15 +285,15 @@ async def test_random_disorder(dut):
     assert first[1] == ITEM_MARKER and first[2] == wrap(bench.reset_time - HORIZON), (
         f"first item {first} is not the initial floor {wrap(bench.reset_time - HORIZON):#x}")
     arrival = {tag: position for position, (kind, _, tag) in enumerate(items) if kind == ITEM_SINGLE}
-    expected = sorted(((times[i], i) for i in range(len(times))), key=lambda e: (e[0], arrival[e[1]]))
+    expected = sorted(((wrap(times[i]), i) for i in range(len(times))), key=lambda e: (times[e[1]], arrival[e[1]]))
     got = bench.singles_out()
     assert len(got) == len(expected), f"{len(got)} singles out, {len(expected)} expected"
     assert [tag for _, tag in got] == [tag for t, tag in expected], "singles left out of (time, arrival) order"
-    assert got == [(t, tag) for t, tag in model.released], "release order differs from the model"
+    assert got == [(wrap(t), tag) for t, tag in model.released], "release order differs from the model"
     last = bench.outputs[-1]
-    assert last[1] == ITEM_MARKER and last[2] == model.floor, (
+    assert last[1] == ITEM_MARKER and last[2] == wrap(model.floor), (
         f"final floor {last[2]:#x}, model {model.floor:#x}")
-    assert bench.floors[bench.cycle] == model.floor
+    assert bench.long_floor(bench.cycle) == model.floor & LONG_MASK, f"long floor {bench.long_floor(bench.cycle):#x}"
     assert bench.counters() == [0, 0, len(times)], f"counters {bench.counters()}"
     dut._log.info("%d singles in order, %d markers, %d cycles with in_ready low", len(got),
                   sum(1 for o in bench.outputs if o[1] == ITEM_MARKER), bench.in_ready_low)
@@ -273,11 +306,11 @@ async def test_late_singles(dut):
     await bench.start()
     model = model_for(bench)
     base = bench.reset_time
-    beat = wrap(base + 50000)
+    beat = base + 50000
     await feed_and_check(bench, [(ITEM_SINGLE, base + 1000, 1), (ITEM_SINGLE, base + 2000, 2),
                                  (ITEM_MARKER, beat, 0)], model)
-    floor = wrap(beat - HORIZON)
-    assert bench.outputs[-1][1:3] == (ITEM_MARKER, floor), f"floor not sent: {bench.outputs[-1]}"
+    floor = beat - HORIZON
+    assert bench.outputs[-1][1:3] == (ITEM_MARKER, wrap(floor)), f"floor not sent: {bench.outputs[-1]}"
     assert model.floor == floor
 
     # One below the floor, one at it, one far below
@@ -290,7 +323,7 @@ async def test_late_singles(dut):
     assert [tag for _, tag in bench.singles_out()] == [1, 2], "held single left early or late single sent"
 
     # Releasing the kept single, then a single below it is late
-    queue_items(bench, model, [(ITEM_MARKER, wrap(floor + HORIZON + 1), 0)])
+    queue_items(bench, model, [(ITEM_MARKER, floor + HORIZON + 1, 0)])
     await bench.drain()
     assert [tag for _, tag in bench.singles_out()] == [1, 2, 11]
     bench.push(ITEM_SINGLE, floor, 13)
@@ -328,10 +361,10 @@ async def test_overflow(dut):
     await bench.run(60)
     assert bench.in_ready_low > 0, "in_ready never fell with a full buffer and a stalled output"
     bench.ready_rate = 0.6
-    queue_items(bench, model, [(ITEM_MARKER, wrap(base + 100000), 0)])
+    queue_items(bench, model, [(ITEM_MARKER, base + 100000, 0)])
     await bench.drain()
     bench.check_stream()
-    assert bench.singles_out() == [(t, tag) for t, tag in model.released], "overflow order differs from model"
+    assert bench.singles_out() == [(wrap(t), tag) for t, tag in model.released], "overflow order differs from model"
     assert bench.counters() == [1, model.overflows, len(model.released)], f"counters {bench.counters()}"
     dut._log.info("%d overflows, %d cycles with in_ready low", model.overflows, bench.in_ready_low)
 
@@ -354,7 +387,7 @@ async def test_reset_mid_traffic(dut):
     model = ReorderModel(reset_time, HORIZON)
     items, times = random_lane(rng, reset_time + 500, 300, tag_base=1000)
     queue_items(bench, model, items, held=True)
-    queue_items(bench, model, [(ITEM_MARKER, wrap(max(times) + 3 * HORIZON), 0)])
+    queue_items(bench, model, [(ITEM_MARKER, max(times) + 3 * HORIZON, 0)])
     bench.outputs.clear()
     bench.accepted.clear()
     bench.floors.clear()
@@ -369,7 +402,7 @@ async def test_reset_mid_traffic(dut):
     await bench.drain()
     bench.check_stream()
     assert bench.outputs[0][1:3] == (ITEM_MARKER, wrap(bench.reset_time - HORIZON))
-    assert bench.singles_out() == [(t, tag) for t, tag in model.released]
+    assert bench.singles_out() == [(wrap(t), tag) for t, tag in model.released]
     assert bench.counters() == [0, 0, len(times)], f"counters {bench.counters()}"
 
 
@@ -427,7 +460,7 @@ async def test_saturated_backpressure(dut):
     items, times = random_lane(rng, bench.reset_time + 3000, 1500)
     for kind, time, tag in items:
         bench.push(kind, time, tag)
-    bench.push(ITEM_MARKER, wrap(max(times) + 4 * HORIZON))
+    bench.push(ITEM_MARKER, max(times) + 4 * HORIZON)
     await bench.drain()
     bench.check_stream()
     got = bench.singles_out()
@@ -466,11 +499,10 @@ async def test_disable_drops_offer(dut):
     await bench.drain()
     bench.check_stream()
     first = bench.outputs[0]
-    assert first[1:3] == (ITEM_MARKER, reload_floor), (
+    assert first[1:3] == (ITEM_MARKER, wrap(reload_floor)), (
         f"first item after the enable is a {KIND_NAMES[first[1]]} at {first[2]:#x}, "
         f"expected the reloaded floor {reload_floor:#x}")
-    assert bench.singles_out() == [(t, tag) for t, tag in model.released], (
-        f"singles {bench.singles_out()}, model {model.released}")
+    check_against_model(bench, model)
     assert bench.counters() == [0, 0, len(model.released)], f"counters {bench.counters()}"
 
 
@@ -482,8 +514,8 @@ async def test_late_behind_newest(dut):
     assert bench.outputs[-1][1:3] == (ITEM_MARKER, wrap(beat - HORIZON)), f"floor not sent: {bench.outputs[-1]}"
 
     # A heartbeat, then in the next cycle a single below its T - HORIZON and above the floor sent
-    beat = wrap(beat + 40000)
-    behind_beat = wrap(beat - HORIZON - 100)
+    beat += 40000
+    behind_beat = beat - HORIZON - 100
     bench.log.info("heartbeat at %#x, then a single %d LSB below its T - HORIZON", beat, 100)
     start = await feed_and_check(bench, [(ITEM_MARKER, beat, 0), (ITEM_SINGLE, behind_beat, 2)], model)
     assert model.late == [2], f"stimulus error: model late {model.late}"
@@ -492,14 +524,14 @@ async def test_late_behind_newest(dut):
     assert accepted and accepted[0][0] == beat_cycle + 1, "single not offered in the cycle after the heartbeat"
 
     # A single that moves T, then in the next cycle a single below its T - HORIZON
-    newest = wrap(beat + 40000)
-    behind_single = wrap(newest - HORIZON - 100)
+    newest = beat + 40000
+    behind_single = newest - HORIZON - 100
     bench.log.info("single at %#x, then a single %d LSB below its T - HORIZON", newest, 100)
     await feed_and_check(bench, [(ITEM_SINGLE, newest, 3), (ITEM_SINGLE, behind_single, 4)], model)
     assert model.late == [2, 4], f"stimulus error: model late {model.late}"
 
     # Release everything and compare with the model
-    queue_items(bench, model, [(ITEM_MARKER, wrap(newest + 4 * HORIZON), 0)])
+    queue_items(bench, model, [(ITEM_MARKER, newest + 4 * HORIZON, 0)])
     await bench.drain()
     bench.check_stream(start)
     got = check_against_model(bench, model)
@@ -513,12 +545,12 @@ async def test_heartbeats_through_stall(dut):
     bench, model, beat = await settled_lane(dut, 0x2000_0000_0000, seed=20)
     held_from = len(bench.outputs)
     markers_from = len(model.markers)
-    last_sent = bench.outputs[-1][2]
+    last_sent = beat - HORIZON
 
     # Hold the output while seven heartbeats step the newest time forward
     beat = await beats_under_held_output(bench, model, beat, 7)
-    assert bench.floors[bench.cycle] == model.floor, (
-        f"floor {bench.floors[bench.cycle]:#x} under the held output, model {model.floor:#x}")
+    assert bench.long_floor(bench.cycle) == model.floor & LONG_MASK, (
+        f"floor {bench.long_floor(bench.cycle):#x} under the held output, model {model.floor:#x}")
     bench.log.info("floor moved to %#x with the output held, newest time %#x", model.floor, model.newest)
 
     # Release the output: the item on offer leaves, then the markers the model gives
@@ -526,19 +558,19 @@ async def test_heartbeats_through_stall(dut):
     model.free_output()
     await bench.run(30)
     after = bench.outputs[held_from:]
-    expected = model.markers[markers_from:]
+    expected = [wrap(t) for t in model.markers[markers_from:]]
     assert [kind for _, kind, _, _ in after] == [ITEM_MARKER] * len(expected), f"items after the stall {after}"
     assert [time for _, _, time, _ in after] == expected, (
         f"markers {[hex(t) for _, _, t, _ in after]}, model {[hex(t) for t in expected]}")
-    assert after[-1][2] == model.floor == wrap(beat - HORIZON), f"floor sent {after[-1][2]:#x}, model {model.floor:#x}"
+    assert after[-1][2] == wrap(model.floor) and model.floor == beat - HORIZON, (
+        f"floor sent {after[-1][2]:#x}, model {model.floor:#x}")
     assert wrap(model.floor - after[0][2]) > HALF, "stimulus error: the floor did not move 2^47 LSB past the item held"
-    check_steps(last_sent, after)
+    check_steps(bench, held_from, last_sent)
 
     # Singles after the stall leave in order
     start = len(bench.outputs) - 1
-    newest = wrap(beat + 2000)
-    items = [(ITEM_SINGLE, newest, 2), (ITEM_SINGLE, wrap(newest - 500), 3),
-             (ITEM_MARKER, wrap(newest + 4 * HORIZON), 0)]
+    newest = beat + 2000
+    items = [(ITEM_SINGLE, newest, 2), (ITEM_SINGLE, newest - 500, 3), (ITEM_MARKER, newest + 4 * HORIZON, 0)]
     await feed_and_check(bench, items, model)
     bench.check_stream(start)
     got = check_against_model(bench, model)
@@ -555,11 +587,11 @@ async def test_single_held_through_stall(dut):
     bench, model, beat = await settled_lane(dut, 0x2000_0000_0000, seed=21)
 
     # Hold the output and send a single that the first heartbeat releases
-    held = wrap(beat + 100)
+    held = beat + 100
     queue_items(bench, model, [(ITEM_SINGLE, held, 2)], held=True)
     beat = await beats_under_held_output(bench, model, beat, 4)
     assert model.released[-1] == (held, 2), "stimulus error: the heartbeats do not release the held single"
-    assert wrap(model.newest - held) > HALF, "stimulus error: the newest time did not move 2^47 LSB past the held single"
+    assert model.newest - held > HALF, "stimulus error: the newest time did not move 2^47 LSB past the held single"
     bench.log.info("newest time moved 4 * %#x LSB with a single held, model floor %#x", STALL_STEP, model.floor)
 
     # Release the output
@@ -569,8 +601,8 @@ async def test_single_held_through_stall(dut):
     start = len(bench.outputs)
 
     # Send three singles just after the last heartbeat and a heartbeat that releases them
-    items = [(ITEM_SINGLE, wrap(beat + 1000 * n), 20 + n) for n in range(1, 4)]
-    items.append((ITEM_MARKER, wrap(beat + 4 * HORIZON), 0))
+    items = [(ITEM_SINGLE, beat + 1000 * n, 20 + n) for n in range(1, 4)]
+    items.append((ITEM_MARKER, beat + 4 * HORIZON, 0))
     queue_items(bench, model, items, held=True)
     await bench.drain()
 
@@ -583,7 +615,7 @@ async def test_single_held_through_stall(dut):
 
 def unwrapped_floors(bench, since, start):
     """Unwrap the lane floor of every cycle after since from its value start there, checking that each move is
-    forward and below 2^47 LSB."""
+    forward and below 2^47 LSB and that the floor's era gives the unwrapped floor."""
     floors = {since: start}
     assert bench.floors[since] == wrap(start), f"floor {bench.floors[since]:#x} in cycle {since}, expected {start:#x}"
     for cycle in range(since + 1, bench.cycle + 1):
@@ -592,6 +624,10 @@ def unwrapped_floors(bench, since, start):
             f"cycle {cycle}: floor moved from {bench.floors[cycle - 1]:#x} to {bench.floors[cycle]:#x}, "
             f"{step:#x} LSB, which reads as a step back")
         floors[cycle] = floors[cycle - 1] + step
+    for cycle, floor in floors.items():
+        assert bench.long_floor(cycle) == floor & LONG_MASK, (
+            f"cycle {cycle}: floor {bench.floors[cycle]:#x} with era {bench.floor_eras[cycle]:#x}, "
+            f"expected the long floor {floor:#x}")
     return floors
 
 
@@ -739,7 +775,7 @@ async def test_marker_held_through_steps(dut):
     lost."""
     bench, model, beat = await settled_lane(dut, 0x7000_0000_0000, seed=26)
     since = bench.cycle
-    last_sent = bench.outputs[-1][2]
+    last_sent = beat - HORIZON
     held_from = len(bench.outputs)
 
     # Hold the output, let the first heartbeat place a marker, then step on with singles at the end
@@ -769,7 +805,7 @@ async def test_marker_held_through_steps(dut):
     last = beats[-1] + 4 * HORIZON
     queue_items(bench, model, [(ITEM_MARKER, last, 0)])
     await bench.drain()
-    check_steps(last_sent, bench.outputs[held_from:])
+    check_steps(bench, held_from, last_sent)
     floors = unwrapped_floors(bench, since, beat - HORIZON)
     check_unwrapped(bench, floors, times)
     got = check_against_model(bench, model)
@@ -787,7 +823,7 @@ async def test_floor_held_near_step_lag(dut):
     marker."""
     bench, model, beat = await settled_lane(dut, 0x3FFF_0000_0000, seed=27)
     since = bench.cycle
-    last_sent = bench.outputs[-1][2]
+    last_sent = beat - HORIZON
     held_from = len(bench.outputs)
 
     # Place a marker, then move T close under the step lag and past it
@@ -802,16 +838,240 @@ async def test_floor_held_near_step_lag(dut):
     floors = unwrapped_floors(bench, since, beat - HORIZON)
     assert floors[bench.cycle] == near - HORIZON, (
         f"floor {floors[bench.cycle]:#x} under the held output, expected {near - HORIZON:#x}")
-    assert bench.floors[bench.cycle] == model.floor, f"floor {bench.floors[bench.cycle]:#x}, model {model.floor:#x}"
+    assert bench.long_floor(bench.cycle) == model.floor & LONG_MASK, (
+        f"floor {bench.long_floor(bench.cycle):#x}, model {model.floor:#x}")
 
     # Release the output and compare the markers with the model
     bench.ready_rate = 1.0
     model.free_output()
     await bench.drain()
     after = bench.outputs[held_from:]
-    assert [time for _, _, time, _ in after] == model.markers[markers_from:], (
+    assert [time for _, _, time, _ in after] == [wrap(t) for t in model.markers[markers_from:]], (
         f"markers {[hex(t) for _, _, t, _ in after]}, model {[hex(t) for t in model.markers[markers_from:]]}")
-    check_steps(last_sent, after)
+    check_steps(bench, held_from, last_sent)
     floors = unwrapped_floors(bench, since, beat - HORIZON)
     assert floors[bench.cycle] == beats[-1] - HORIZON, f"final floor {floors[bench.cycle]:#x}"
     bench.log.info("%d markers after the hold, floor at %#x", len(after), wrap(beats[-1] - HORIZON))
+
+
+def check_far_step(bench, model, since, held_from, start, times, last):
+    """Check a lane that took an item far past T: steps below 2^47 LSB, floors and their eras, singles against the
+    model, and the final floor at last less HORIZON."""
+    final = check_steps(bench, held_from, start)
+    assert final == model.floor == last - HORIZON, (
+        f"last item sent at {final:#x}, model floor {model.floor:#x}, expected {last - HORIZON:#x}")
+    floors = unwrapped_floors(bench, since, start)
+    check_unwrapped(bench, floors, times)
+    got = check_against_model(bench, model)
+    assert sorted(tag for _, tag in got if tag in times) == sorted(times), f"singles out {got}"
+    assert not model.late and bench.counters()[COUNTER_LATE] == 0, f"a single counted late: {bench.counters()}"
+    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}"
+    return got
+
+
+async def held_input_far_ahead(dut, timebase, seed, steps):
+    """Hold the output with singles in the buffer until the lane holds its input, then send a heartbeat steps * 2^44
+    LSB past T and singles just around it, as a link does after a time base step. Free the output and check that the
+    lane catches up without a late single and sends every item less than 2^47 LSB past the one before."""
+    bench, model, beat = await settled_lane(dut, timebase, seed)
+    since = bench.cycle
+    held_from = len(bench.outputs)
+
+    # Hold the output with three singles in the buffer, then move T 5 * 2^45 LSB on
+    bench.ready_rate = 0.0
+    model.hold_output()
+    times = {2: beat + 1000, 3: beat + 3000, 4: beat + 2000}
+    queue_items(bench, model, [(ITEM_SINGLE, times[tag], tag) for tag in (2, 3, 4)], held=True)
+    newest = beat + (5 << 45)
+    queue_items(bench, model, [(ITEM_MARKER, newest, 0)])
+
+    # Send the far heartbeat, two singles behind it, one after it and a heartbeat that releases them
+    far = newest + steps * (1 << 44)
+    times.update({5: far - 3000, 6: far - 1000, 7: far + 500})
+    last = far + 4 * HORIZON
+    items = [(ITEM_MARKER, far, 0)] + [(ITEM_SINGLE, times[tag], tag) for tag in (5, 6, 7)]
+    items.append((ITEM_MARKER, last, 0))
+    queue_items(bench, model, items)
+    await bench.run(60)
+    assert bench.in_ready_low > 0, "the input was never held"
+    assert bench.accepted[-1][1:3] == (ITEM_MARKER, far), (
+        f"the lane took an item after the heartbeat at {far:#x}: {bench.accepted[-1]}")
+    bench.log.info("heartbeat %d * 2^44 LSB past T waits with the output held, %d cycles with in_ready low", steps,
+                   bench.in_ready_low)
+
+    # Free the output and let the lane catch up
+    bench.ready_rate = 1.0
+    model.free_output()
+    await bench.drain()
+    got = check_far_step(bench, model, since, held_from, beat - HORIZON, times, last)
+    bench.log.info("%d singles out, T stepped %d times in the model, floor at %#x", len(got), model.steps,
+                   last - HORIZON)
+    return model
+
+
+@cocotb.test()
+async def test_held_input_past_half_range(dut):
+    """A heartbeat 2^47 + 2^44 LSB past T reaches a lane that holds its input behind a held output."""
+    await held_input_far_ahead(dut, 0x4000_0000_0000, seed=28, steps=9)
+
+
+@cocotb.test()
+async def test_held_input_past_full_range(dut):
+    """A heartbeat 2^48 + 2^44 LSB past T reaches a lane that holds its input behind a held output. The floor steps
+    alone cannot bring the last item sent within 3 * 2^46 LSB of it, so T must step toward it."""
+    model = await held_input_far_ahead(dut, 0x9000_0000_0000, seed=29, steps=17)
+    assert model.steps > 0, "stimulus error: the model took the far heartbeat without a step of T"
+
+
+@cocotb.test()
+async def test_held_input_past_eras(dut):
+    """A heartbeat 5 * 2^48 + 2^44 LSB past T reaches a lane that holds its input behind a held output, and T steps
+    across five wraps of its era to reach it."""
+    model = await held_input_far_ahead(dut, 0x2000_0000_0000, seed=34, steps=81)
+    assert model.steps > 16, f"stimulus error: the model stepped T only {model.steps} times"
+
+
+@cocotb.test()
+async def test_far_item_after_enable(dut):
+    """A heartbeat 3 * 2^46 + 2^40 LSB past the time base is judged in the first cycle after an enable, before the
+    lane has sent its reloaded floor, and the lane measures the lag from that floor."""
+    bench = Bench(dut, timebase=0x6000_0000_0000, ready_rate=1.0, seed=35)
+    await bench.start()
+    await bench.run(4)
+    bench.enable = 0
+    await bench.run(10)
+
+    # Offer the heartbeat in the cycle of the enable, so the stage holds it in the first enabled cycle
+    enable_time = bench.timebase + CYCLE_LSB
+    model = ReorderModel(enable_time, HORIZON)
+    far = enable_time + 3 * (1 << 46) + (1 << 40)
+    times = {1: far - 4000, 2: far + 300}
+    last = far + 4 * HORIZON
+    items = [(ITEM_MARKER, far, 0)] + [(ITEM_SINGLE, times[tag], tag) for tag in (1, 2)] + [(ITEM_MARKER, last, 0)]
+    queue_items(bench, model, items)
+    bench.enable = 1
+    await bench.step()
+    assert bench.timebase == enable_time and bench.accepted[0][0] == bench.cycle, (
+        "stimulus error: the heartbeat is not taken in the cycle of the enable")
+    since = bench.cycle + 1
+    held_from = len(bench.outputs)
+    await bench.drain()
+    assert bench.in_ready_low > 0, "the lane took the heartbeat without a lag hold"
+    assert model.steps > 0, "stimulus error: the model took the far heartbeat without a step of T"
+    got = check_far_step(bench, model, since, held_from, enable_time - HORIZON, times, last)
+    bench.log.info("%d singles out after the far heartbeat, floor at %#x", len(got), last - HORIZON)
+
+
+@cocotb.test()
+async def test_single_step_past_half_range(dut):
+    """A single 2^47 + 2^40 LSB past T with nothing held moves T, and the floor follows it in moves below 2^47 LSB."""
+    bench, model, beat = await settled_lane(dut, 0x5000_0000_0000, seed=30)
+    since = bench.cycle
+    held_from = len(bench.outputs)
+    far = beat + (1 << 47) + (1 << 40)
+    times = {2: far, 3: far - 2000, 4: far + 700}
+    last = far + 4 * HORIZON
+    items = [(ITEM_SINGLE, times[tag], tag) for tag in (2, 3, 4)]
+    items.append((ITEM_MARKER, last, 0))
+    queue_items(bench, model, items, held=True)
+    await bench.drain()
+    assert model.steps == 0, "stimulus error: the model held the single"
+    got = check_far_step(bench, model, since, held_from, beat - HORIZON, times, last)
+    assert [tag for _, tag in got][-3:] == [3, 2, 4], f"release order {got}"
+    bench.log.info("single %#x LSB past T taken, %d markers after it", far - beat,
+                   sum(1 for o in bench.outputs[held_from:] if o[1] == ITEM_MARKER))
+
+
+@cocotb.test()
+async def test_full_range_step_held(dut):
+    """A heartbeat exactly 2^48 LSB past T, which its 48 bits give as T, waits while the output is held, and the
+    singles after it leave at their own times once the output is free."""
+    bench, model, beat = await settled_lane(dut, 0xC000_0000_0000, seed=31)
+    since = bench.cycle
+    held_from = len(bench.outputs)
+    bench.ready_rate = 0.0
+    model.hold_output()
+    far = beat + (1 << 48)
+    times = {2: far + 1000, 3: far + 500}
+    last = far + 4 * HORIZON
+    items = [(ITEM_MARKER, far, 0)] + [(ITEM_SINGLE, times[tag], tag) for tag in (2, 3)]
+    items.append((ITEM_MARKER, last, 0))
+    queue_items(bench, model, items)
+    await bench.run(60)
+    assert bench.in_ready_low > 0, "the input was never held"
+    assert len(bench.outputs) == held_from, "an item left while the output was held"
+    bench.log.info("heartbeat 2^48 LSB past T waits, model T stepped %d times under the held output", model.steps)
+
+    # Free the output
+    bench.ready_rate = 1.0
+    model.free_output()
+    await bench.drain()
+    got = check_far_step(bench, model, since, held_from, beat - HORIZON, times, last)
+    assert [tag for _, tag in got][-2:] == [3, 2], f"release order {got}"
+    bench.log.info("%d items after the hold, floor at %#x", len(bench.outputs) - held_from, last - HORIZON)
+
+
+@cocotb.test()
+async def test_floor_era_across_wrap(dut):
+    """Random singles and heartbeats carry T and the floor across 2^48, and the floor's era follows them."""
+    bench = Bench(dut, timebase=(1 << 48) - 300_000, ready_rate=0.8, seed=32)
+    bench.valid_rate = 0.5
+    await bench.start()
+    model = model_for(bench)
+    rng = random.Random(8)
+    items, times = random_lane(rng, bench.reset_time + 4000, 600)
+    queue_items(bench, model, items, held=True)
+    last = max(times) + 4 * HORIZON
+    queue_items(bench, model, [(ITEM_MARKER, last, 0)])
+    await bench.drain()
+    bench.check_stream()
+    assert last - HORIZON > 1 << 48, "stimulus error: the floor does not pass 2^48"
+    floors = unwrapped_floors(bench, 1, bench.reset_time - HORIZON)
+    assert floors[bench.cycle] == model.floor == last - HORIZON, (
+        f"final floor {floors[bench.cycle]:#x}, model {model.floor:#x}")
+    wrap_cycle = min(cycle for cycle, floor in floors.items() if floor >= 1 << 48)
+    check_against_model(bench, model)
+    bench.log.info("floor passed 2^48 in cycle %d, era %d from then on", wrap_cycle, bench.floor_eras[bench.cycle])
+
+
+@cocotb.test()
+async def test_floor_era_disabled(dut):
+    """A disabled lane gives its floor the time base's era plus 0x7FFF across a wrap of the time base, and the
+    enable loads T and the floor with their own eras."""
+    bench = Bench(dut, timebase=(1 << 48) - 40 * CYCLE_LSB, ready_rate=1.0, seed=33)
+    await bench.start()
+    await bench.run(4)
+    bench.enable = 0
+    await bench.step()
+    disabled = bench.cycle
+    await bench.run(60)
+
+    # Check every disabled cycle against the time base of the cycle before
+    for cycle in range(disabled + 1, bench.cycle + 1):
+        timebase = bench.timebases[cycle - 1]
+        expected = ((era(timebase) + 0x7FFF) & ERA_MASK) << TIME_W | wrap(timebase + HALF - 1)
+        assert bench.long_floor(cycle) == expected, (
+            f"cycle {cycle}: disabled floor {bench.long_floor(cycle):#x}, expected {expected:#x}")
+        ahead = (bench.long_floor(cycle) - bench.timebases[cycle]) & LONG_MASK
+        assert 0 < ahead < 1 << 63, f"cycle {cycle}: disabled floor does not lie ahead of the time base"
+    assert era(bench.timebases[disabled]) == 0 and era(bench.timebase) == 1, (
+        "stimulus error: the time base does not wrap while the lane is disabled")
+
+    # Enable within HORIZON past the wrap, so the reloaded floor lies in the era before T's
+    bench.enable = 1
+    await bench.step()
+    enable_time = bench.timebase
+    assert era(enable_time) == 1 and era(enable_time - HORIZON) == 0, "stimulus error: enable not just past the wrap"
+    model = ReorderModel(enable_time, HORIZON)
+    since = bench.cycle + 1
+    times = {1: enable_time - 2000, 2: enable_time + 500}
+    last = enable_time + 4 * HORIZON
+    items = [(ITEM_SINGLE, times[tag], tag) for tag in (1, 2)] + [(ITEM_MARKER, last, 0)]
+    queue_items(bench, model, items, held=True)
+    await bench.drain()
+    floors = unwrapped_floors(bench, since, enable_time - HORIZON)
+    check_unwrapped(bench, floors, times)
+    check_against_model(bench, model)
+    assert floors[bench.cycle] == last - HORIZON, f"final floor {floors[bench.cycle]:#x}"
+    bench.log.info("disabled floor checked in %d cycles across the wrap, floor reloaded at %#x", bench.cycle - disabled,
+                   enable_time - HORIZON)

@@ -28,6 +28,14 @@ TESTS = [
     "test_input_held_at_lag_limit",
     "test_marker_held_through_steps",
     "test_floor_held_near_step_lag",
+    "test_held_input_past_half_range",
+    "test_held_input_past_full_range",
+    "test_held_input_past_eras",
+    "test_far_item_after_enable",
+    "test_single_step_past_half_range",
+    "test_full_range_step_held",
+    "test_floor_era_across_wrap",
+    "test_floor_era_disabled",
 ]
 
 # Known issues: test name -> the defect that makes it fail
