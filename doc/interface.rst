@@ -370,12 +370,20 @@ single and the floor differs from the time of the last item it sent. A single wh
 floor is late. It is dropped and counted in ``LATE_SINGLES``, so a late single never passes an earlier one. ``RELEASED``
 counts singles sent to the lane FIFO.
 
-Every item that a lane sends lies less than 2^47 LSB past the item it sent before, however long its output is held.
-While ``T`` lies 2^46 + 2^20 LSB or more past the last item the lane sent, the lane floor moves to 2^46 LSB past that
-item instead of to ``T - HORIZON``, and a single is released only while it lies less than 2^46 LSB past that item. The
-lane takes no single or heartbeat that would move ``T`` 3 * 2^46 LSB or more past the last item sent, so its link can
-see ``tready`` low while a held output keeps an old item waiting. Once the output takes the item, the floor moves on by
-less than 2^47 LSB an item until it reaches ``T - HORIZON``.
+The lane keeps ``T`` as a long time and places every arriving single and heartbeat against it by long time (Eras), so
+an item that arrives after a forward step of the time base of any length leads ``T``. Every item that a lane sends
+lies less than 2^47 LSB past the item it sent before, however long its output or its input is held. While ``T`` lies
+2^46 + 2^20 LSB or more past the last item the lane sent, the lane floor moves to 2^46 LSB past that item instead of to
+``T - HORIZON``, and a single is released only while it lies less than 2^46 LSB past that item. The lane takes no
+single or heartbeat that lies 3 * 2^46 LSB or more past the last item sent, so its link can see ``tready`` low while a
+held output keeps an old item waiting. Until the lane has sent the floor loaded at reset or link enable, that floor
+counts as the last item sent. Once the output takes the old item, the floor moves on by less than 2^47 LSB an item
+until it reaches ``T - HORIZON``.
+
+While a single or heartbeat waits for this limit and ``T`` lies less than 2^47 LSB past the last item sent, ``T`` and
+``T - HORIZON`` move 2^46 LSB toward the waiting item in each cycle, also while the output is held. ``T`` stays before
+the item, so the steps make no later single late. The floor follows as the output takes its markers, and the lane
+takes the item after about one step per 2^46 LSB of its distance from ``T``.
 
 When a link is disabled, the singles and floors held in its reorder buffer, its lane FIFO and its lane head are
 discarded without counting, however soon the link is enabled again. This includes the up to two singles in the lane
