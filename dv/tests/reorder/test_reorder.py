@@ -28,6 +28,14 @@ TESTS = [
     "test_input_held_at_lag_limit",
     "test_marker_held_through_steps",
     "test_floor_held_near_step_lag",
+    "test_held_input_past_half_range",
+    "test_held_input_past_full_range",
+    "test_held_input_past_eras",
+    "test_far_item_after_enable",
+    "test_single_step_past_half_range",
+    "test_full_range_step_held",
+    "test_floor_era_across_wrap",
+    "test_floor_era_disabled",
 ]
 
 # Known issues: test name -> the defect that makes it fail
@@ -41,7 +49,8 @@ def test_reorder(testcase):
     run(
         build_name="reorder",
         toplevel="tb_reorder",
-        sources=[ROOT / "rtl" / "bx_pkg.sv", ROOT / "rtl" / "bx_reorder.sv", HERE / "tb_reorder.sv"],
+        sources=[ROOT / "rtl" / "bx_pkg.sv", ROOT / "rtl" / "common" / "bx_time_era.sv", ROOT / "rtl" / "bx_reorder.sv",
+                 HERE / "tb_reorder.sv"],
         test_module="reorder_tests",
         module_dir=HERE,
         testcase=testcase,
