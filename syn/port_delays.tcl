@@ -51,6 +51,7 @@ proc bx_port_budget_table {} {
     watchdog_limit_i $bx_registered_budget \
     swap_time_i $bx_registered_budget \
     lane_floor_i $bx_registered_budget \
+    lane_floor_era_i $bx_registered_budget \
     out_ready_i $bx_calib_ready_budget]
 
   dict set bx_port_budgets bx_reorder default $bx_half_budget
@@ -60,6 +61,7 @@ proc bx_port_budget_table {} {
     enable_i $bx_registered_budget \
     horizon_i $bx_registered_budget \
     lane_floor_o $bx_open_budget \
+    lane_floor_era_o $bx_open_budget \
     out_valid_o $bx_lane_driver_budget \
     out_ready_i $bx_lane_receiver_budget \
     in_ready_o $bx_reorder_ready_budget]
