@@ -65,6 +65,7 @@ module bx_ctrl
 
   // Register front end
   bx_time_t frame_start;
+  bx_era_t start_era;
   bx_time_t frame_stop;
   logic [15:0] frame_number;
   logic [INTERRUPT_W-1:0] int_enable;
@@ -223,6 +224,7 @@ module bx_ctrl
       .int_status_o           (int_status),
       .arm_o                  (arm_o),
       .swap_arm_o             (swap_arm_o),
+      .start_era_o            (start_era),
       .close_done_o           (close_done_o),
       .irq_o                  (irq_o)
   );
@@ -236,6 +238,7 @@ module bx_ctrl
     frame_ctl_o.frame_number = frame_number;
     frame_ctl_o.swap_armed = swap_armed;
     frame_ctl_o.swap_time = frame_start;
+    frame_ctl_o.start_era = start_era;
   end
 
 endmodule

@@ -45,6 +45,7 @@ module bx_ctrl_frame
     output logic [INTERRUPTS-1:0] int_status_o,
     output logic                  arm_o,
     output logic                  swap_arm_o,
+    output bx_era_t               start_era_o,
     output logic                  close_done_o,
     output logic                  irq_o
 );
@@ -78,6 +79,10 @@ module bx_ctrl_frame
   logic swap_pending_q;
   logic init_done_q;
   logic [3:0] arm_error_q;
+  bx_era_t era;
+  bx_era_t timebase_era_q;
+  bx_era_t start_era_write_q;
+  bx_era_t start_era_q;
   logic [INTERRUPTS-1:0] int_status_q;
 
   // Frame state of the previous cycle and of the last arm handshake
@@ -153,6 +158,14 @@ module bx_ctrl_frame
     int_events[INT_BUFFER_DONE] = buffer_done_i;
   end
 
+  // Count eras of the time base
+  bx_time_era u_era (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .timebase_i(timebase_i),
+      .era_o     (era)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_busy_q <= 1'b0;
@@ -174,6 +187,9 @@ module bx_ctrl_frame
       init_at_write_q <= 1'b0;
       swap_pending_at_write_q <= 1'b0;
       timebase_q <= '0;
+      timebase_era_q <= '0;
+      start_era_write_q <= '0;
+      start_era_q <= '0;
       lead_q <= '0;
       length_q <= '0;
       arm_o <= 1'b0;
@@ -226,9 +242,13 @@ module bx_ctrl_frame
       frame_busy_prev_q <= frame_busy_q;
       swap_pending_prev_q <= swap_pending_q;
       timebase_q <= timebase_i;
+      timebase_era_q <= era;
 
       // Capture the arm operands
+      // A start that passes the arm check leads the sampled time base by less than 2^47 LSB, so it lies in the
+      // sample's era or the next.
       if (arm_write_i) begin
+        start_era_write_q <= timebase_era_q + ERA_W'(frame_start_i < timebase_q);
         armed_at_write_q <= frame_busy_prev_q;
         init_at_write_q <= init_done_q;
         swap_pending_at_write_q <= swap_pending_prev_q;
@@ -244,6 +264,7 @@ module bx_ctrl_frame
         end else begin
           arm_error_q <= '0;
           arm_o <= 1'b1;
+          start_era_q <= start_era_write_q;
           frame_busy_q <= 1'b1;
           frame_closing_q <= 1'b0;
           hist_done_q <= 1'b0;
@@ -259,6 +280,7 @@ module bx_ctrl_frame
   end
 
   assign frame_busy_o = frame_busy_q;
+  assign start_era_o = start_era_q;
   assign frame_closing_o = frame_closing_q;
   assign swap_armed_o = swap_armed_q;
   assign swap_pending_o = swap_pending_q;

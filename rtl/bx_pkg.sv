@@ -352,6 +352,7 @@ package bx_pkg;
     logic [15:0] frame_number;
     logic swap_armed;
     bx_time_t swap_time;
+    bx_era_t start_era;
   } bx_frame_ctl_t;
 
   // Table port: valid/ready request, acknowledged once the table holds a write
