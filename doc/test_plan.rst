@@ -343,6 +343,12 @@ Features and error cases
      - none
      - ``steps_tests.py::test_steps_take_all``, ``test_steps_discard``, ``test_steps_highest`` and
        ``test_steps_overflow`` of the coinc and delay benches
+   * - One step of the delayed engine's input floor by 2^47 - ``W`` to 2^47 - 1 LSB while copies have their windows
+       open, with partners up to the floor and singles within 2 ``W`` after the step, at ``W`` of 62 and 1000,
+       ``DELAY`` of 2500 and 125000, a marker or a single making the step, and the output held across it in half the
+       cases, each frame's pairs, counters and markers against the bench model at window depths 32 and 4
+     - none
+     - ``steps_tests.py::test_half_step_narrow_window`` and ``test_half_step_wide_window`` of the delay bench
    * - bx_lor with the record output held while one input's floor moves 2^47 LSB or more past the other input's
        waiting pair, while both floors move past the last marker, and with a prompt input that steps 2^47 LSB or
        more between two items

@@ -108,7 +108,8 @@ def test_delay_small_window():
 
 @pytest.mark.parametrize("testcase", [
     pytest.param(n, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[n])) if n in KNOWN_ISSUES else n
-    for n in ["test_steps_take_all", "test_steps_discard", "test_steps_highest", "test_steps_overflow"]])
+    for n in ["test_steps_take_all", "test_steps_discard", "test_steps_highest", "test_steps_overflow",
+              "test_half_step_narrow_window", "test_half_step_wide_window"]])
 @pytest.mark.parametrize("depth", [32, 4])
 def test_delay_steps(depth, testcase):
     """Floor steps with the output held, at the default and the smallest window depth, each in its own folder."""
