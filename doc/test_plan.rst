@@ -345,8 +345,9 @@ Features and error cases
        ``test_steps_overflow`` of the coinc and delay benches
    * - One step of the delayed engine's input floor by 2^47 - ``W`` to 2^47 - 1 LSB while copies have their windows
        open, with partners up to the floor and singles within 2 ``W`` after the step, at ``W`` of 62 and 1000,
-       ``DELAY`` of 2500 and 125000, a marker or a single making the step, and the output held across it in half the
-       cases, each frame's pairs, counters and markers against the bench model at window depths 32 and 4
+       ``DELAY`` of 2500 and 125000, a marker or a single making the step, the three policies in turn and the output
+       held across the step in half the cases, each frame's pairs, counters and markers against the bench model at
+       window depths 32 and 4
      - none
      - ``steps_tests.py::test_half_step_narrow_window`` and ``test_half_step_wide_window`` of the delay bench
    * - bx_lor with the record output held while one input's floor moves 2^47 LSB or more past the other input's

@@ -150,8 +150,9 @@ def half_step_frame(rng, start, window, delay, step, kind):
 
 
 async def half_step_cases(dut, seed, window):
-    """Run one frame for every delay, step and step kind, with the output held across the step in every other one,
-    and compare each with the model. Collect the cases that differ and fail on them at the end."""
+    """Run one frame for every delay, step and step kind, with the output held across the step in every other one
+    and the three policies in turn, and compare each with the model. Collect the cases that differ and fail on them
+    at the end."""
     bench = Bench(dut, seed)
     await bench.start()
     rng = random.Random(seed + 1)
@@ -162,10 +163,11 @@ async def half_step_cases(dut, seed, window):
     totals = dict.fromkeys(("before", "after", "open", "far", "aliased"), 0)
     for number, (delay, step, kind) in enumerate(cases):
         held = number % 2 == 1
-        what = (f"case {number}: W {window}, DELAY {delay}, step 2^47 - {HALF_RANGE - step} by a {kind}"
-                f"{', output held' if held else ''}")
+        policy = (POLICY_TAKE_ALL, POLICY_HIGHEST, POLICY_DISCARD)[number % 3]
+        what = (f"case {number}: W {window}, DELAY {delay}, policy {policy}, step 2^47 - {HALF_RANGE - step} by a "
+                f"{kind}{', output held' if held else ''}")
         await bench.reset()
-        bench.configure(window=window, delay=delay, policy=POLICY_TAKE_ALL)
+        bench.configure(window=window, delay=delay, policy=policy)
         bench.outputs = []
         start = rng.getrandbits(48)
         body, close, block, reach = half_step_frame(rng, start, window, delay, step, kind)
