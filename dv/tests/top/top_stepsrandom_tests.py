@@ -13,7 +13,8 @@ import scenario as sc
 import top_random_tests as random_tests
 from env import Env, watchdog
 from model import lmode, regs, stats, stimulus
-from model.timebase import TIME_MASK
+from model.link import TREADY_LOW
+from model.timebase import LSB_PS, TIME_MASK
 from top_support import (HOLD_KINDS, IDX, LINKS, LSB_PER_CYCLE, MemoryHold, ScheduledTimeBase, arm_frame,
                          every_link_inside, frame_records, wait_for_cycle)
 
@@ -23,10 +24,17 @@ FULL_RANGE = 1 << 48
 STEP_MAX = HALF_RANGE - 1
 # Largest total of the steps inside an open frame, so its time tags stay few
 INSIDE_TOTAL_MAX = 1 << 36
+# Largest step of a loaded episode, the range of its Poisson single rate on the loaded link, per LSB, and the range
+# of its frame length in cycles, long enough that the load fills the held pipeline and its lane holds its input
+LOADED_STEP_MAX = 1 << 46
+LOADED_RATES = (1.8e-3, 2.2e-3)
+LOADED_FRAME_CYCLES = (900, 1200)
 
-# Seeds fixed before the first run. Seeds 3301 and 3323 take the steps of one frame or gap past 2^48.
-SEEDS = (3301, 3307, 3314, 3323, 3338)
+# Seeds fixed before the first run. Seeds 3301 and 3323 take the steps of one frame or gap past 2^48, and seeds
+# 3343, 3356 and 3371 each run one loaded episode in place of a stop episode.
+SEEDS = (3301, 3307, 3314, 3323, 3338, 3343, 3356, 3371)
 WRAP_SEEDS = (3301, 3323)
+LOADED_SEEDS = (3343, 3356, 3371)
 
 CUTS = (32, 40, 48)
 # Cycles before a step in which no link may hand over a word, because its checks take a later time base
@@ -54,6 +62,9 @@ class Episode:
     release_delay: int = 0
     # Share of the frame that has passed at the first step of a stop episode
     stop_fraction: float = 1.0
+    # Link and Poisson single rate per LSB of a loaded episode
+    loaded_link: int = None
+    loaded_rate: float = 0.0
 
 
 @dataclass
@@ -98,6 +109,8 @@ def draw_episode(rand, kind, wrap):
     if kind in ("stop", "between"):
         low = FULL_RANGE if wrap else HALF_RANGE
         steps = draw_steps(rand, low + 1, low + (1 << 46), STEP_MAX)
+    elif kind == "loaded":
+        steps = draw_steps(rand, FULL_RANGE + 1, FULL_RANGE + (1 << 46), LOADED_STEP_MAX)
     elif kind == "ahead":
         steps = draw_steps(rand, HALF_RANGE + 1, FULL_RANGE - (1 << 30), STEP_MAX)
     else:
@@ -118,6 +131,15 @@ def draw_episode(rand, kind, wrap):
         if rand.random() < 0.2:
             episode.memory = None
     episode.stop_fraction = rand.uniform(0.6, 1.3)
+    if kind == "loaded":
+        # Hold the histogram memory from the arm through every step, and send heartbeats only between the steps
+        episode.memory = "hist"
+        episode.hold_from_arm = True
+        episode.release_step = len(steps)
+        episode.run_single_rate = 0.0
+        episode.loaded_link = rand.randrange(LINKS)
+        episode.loaded_rate = rand.uniform(*LOADED_RATES)
+        episode.frame_cycles = rand.randint(*LOADED_FRAME_CYCLES)
     return episode
 
 
@@ -127,10 +149,13 @@ def draw(seed):
                 hist_latency=rand.choice((20, 60, 120)), ready_busy=rand.choice((0, 0, 10, 25)))
     wrap = seed in WRAP_SEEDS
 
-    # Draw two stop episodes in every seed, one other kind by seed, and one more of any kind
+    # Draw two stop episodes in every seed, one other kind by seed, and one more of any kind, and put a loaded
+    # episode in place of the second stop episode of a loaded seed
     others = ("inside", "ahead", "between")
     kinds = ["stop", others[SEEDS.index(seed) % 3] if seed in SEEDS else rand.choice(others), "stop"]
     kinds.append(rand.choice(("stop", "between", "ahead", "inside")))
+    if seed in LOADED_SEEDS:
+        kinds[2] = "loaded"
     rand.shuffle(kinds)
     plan.episodes = [draw_episode(rand, kind, wrap) for kind in kinds]
     return plan
@@ -146,6 +171,9 @@ def describe(plan):
         yield (f"episode {index}: {episode.kind}, {len(episode.steps)} steps adding up to 0x{sum(episode.steps):x} "
                f"LSB (largest 0x{max(episode.steps):x}), frame of {episode.frame_cycles} cycles with {episode.pairs} "
                f"pairs, {hold}")
+        if episode.kind == "loaded":
+            yield (f"episode {index}: link {episode.loaded_link} loaded with {episode.loaded_rate:.2e} singles per "
+                   f"LSB up to the first step")
 
 
 class SteppedRing(sc.RingHost):
@@ -267,6 +295,10 @@ async def run_episode(bench, rng, plan, episode, index, check, watch):
     frame_lsb = int(episode.frame_cycles * LSB_PER_CYCLE)
     pairs_per_lsb = episode.pairs / frame_lsb
 
+    # Count the cycles of tready low on a loaded link from here
+    if episode.kind == "loaded":
+        tready_low = await env.read(regs.link_counter(episode.loaded_link, TREADY_LOW))
+
     # Arm the frame, from which a hold of the memory can start
     if episode.kind != "between":
         lead = LEAD_LSB + int(120 * LSB_PER_CYCLE)
@@ -285,9 +317,9 @@ async def run_episode(bench, rng, plan, episode, index, check, watch):
     # Lay out the steps after the frame's traffic, or around it
     first = env.cycle + 2
     lead = 0
-    if episode.kind in ("stop", "inside"):
+    if episode.kind in ("stop", "loaded", "inside"):
         lead = int((frame.start - env.timebase.now) / LSB_PER_CYCLE)
-    if episode.kind == "stop":
+    if episode.kind in ("stop", "loaded"):
         lead += int(episode.frame_cycles * episode.stop_fraction) + 50
     elif episode.kind == "inside":
         lead += episode.frame_cycles // 3
@@ -306,7 +338,7 @@ async def run_episode(bench, rng, plan, episode, index, check, watch):
         return [event for begin, end in ranges
                 for event in stimulus.singles(rng, bench.scanner, episode.run_single_rate, begin, end)]
 
-    if episode.kind == "stop":
+    if episode.kind in ("stop", "loaded"):
         events = phantom(bench, rng, segment.stamp_ranges(last=segment.step_cycles[0]), pairs_per_lsb,
                          episode.single_rate)
         events += singles(segment.stamp_ranges(first=segment.step_cycles[0]))
@@ -319,6 +351,14 @@ async def run_episode(bench, rng, plan, episode, index, check, watch):
         events += singles(ranges)
     else:
         events = singles(segment.stamp_ranges())
+
+    # Load one link up to the first step of a loaded episode
+    if episode.kind == "loaded":
+        rate = episode.loaded_rate / (LSB_PS * 1e-12)
+        load = [event for begin, end in segment.stamp_ranges(last=segment.step_cycles[0])
+                for event in stimulus.singles(rng, bench.scanner, rate, begin, end, link_list=[episode.loaded_link])]
+        env.log.info("%s: %d singles on link %d before the first step", what, len(load), episode.loaded_link)
+        events += load
     segment.plan(bench, rng, events)
 
     # Release the memory at its drawn point
@@ -338,6 +378,13 @@ async def run_episode(bench, rng, plan, episode, index, check, watch):
     if holder is not None:
         await holder
     env.log.info("%s: steps done at cycle %d, time base 0x%012x", what, env.cycle, env.timebase.now & TIME_MASK)
+
+    # Check that the loaded lane held its input
+    if episode.kind == "loaded":
+        link = episode.loaded_link
+        low = (await env.read(regs.link_counter(link, TREADY_LOW)) - tready_low) & 0xFFFFFFFF
+        env.log.info("%s: tready of link %d low in %d cycles", what, link, low)
+        check.true(f"{what}: tready of link {link} never low, so its lane never held its input", low > 0)
     if frame is None:
         await env.wait_cycles(400)
         return 0
@@ -482,3 +529,21 @@ async def test_steps_seed_3323(dut):
 async def test_steps_seed_3338(dut):
     """Random time base steps of seed 3338."""
     await run_seed(dut, 3338)
+
+
+@cocotb.test()
+async def test_steps_seed_3343(dut):
+    """Random time base steps of seed 3343, with one link loaded while the histogram memory holds the lanes."""
+    await run_seed(dut, 3343)
+
+
+@cocotb.test()
+async def test_steps_seed_3356(dut):
+    """Random time base steps of seed 3356, with a loaded episode."""
+    await run_seed(dut, 3356)
+
+
+@cocotb.test()
+async def test_steps_seed_3371(dut):
+    """Random time base steps of seed 3371, with a loaded episode."""
+    await run_seed(dut, 3371)
