@@ -27,6 +27,18 @@ KNOWN_ISSUES = {
           "taken with tready high are lost (AFTER_STOP 3 against 4, link 3 RELEASED 229 against 230)",
     3323: "as seed 3301, in episode 3 on lane 0 (TIME_ERRORS 61 against 1, AFTER_STOP 27 against 29, RELEASED of "
           "link 0 224 against 226 in the frame after the steps)",
+    3343: "the words that wait in lane 0's receive buffer through the loaded episode 0 fail the time check when the "
+          "hold ends (TIME_ERRORS 237 against 192, RELEASED 461 against 499, MERGED 423 against 461), and lanes 1 to "
+          "3 then stop releasing (episode 2 MERGED 14 against 64, frame after the steps MERGED 49 against 205, no "
+          "pair against 116)",
+    3356: "episode 1 (steps below 2^35 LSB in an open frame under a histogram hold) and the loaded episode 3 fail the "
+          "time check of the words that wait in held lanes' receive buffers (TIME_ERRORS 41 to 56 a link, then 403 "
+          "against 347 on link 0, MERGED 379 against 526 and 310 against 355), and in the frame after the steps "
+          "lanes 1 to 3 release no single against 67 to 72 (MERGED 71 against 241, no pair against 150)",
+    3371: "the loaded episode 3 leaves 221 singles of link 0 neither released nor dropped beside its 156 time errors "
+          "(MERGED 295 against 351, checked by the timing-free rules for one single of timing-dependent fate), and "
+          "in the frame after the steps lanes 1 to 3 hold 43 to 59 singles the same way (MERGED 57 against 176, no "
+          "pair against 84)",
 }
 
 
@@ -49,13 +61,16 @@ def test_steps(seed):
 def test_step_draws():
     """Every drawn step is forward, the steps of each frame or gap add up past 2^47, and past 2^48 in the wrap
     seeds, every seed holds a frame's merge output behind the memories through 2^47 LSB of steps, and every frame
-    is one the arm check accepts."""
+    is one the arm check accepts. Each loaded seed has a loaded episode, whose link takes singles near 2e-3 per LSB
+    through a frame of 900 to 1,200 cycles while the histogram memory is held from the arm through its last step,
+    and whose steps of 1 to 2^46 LSB with heartbeats only between them add up past 2^48."""
     import top_parts
     import top_stepsrandom_tests as steps_tests
 
     assert sorted(top_parts.cocotb_tests(MODULE)) == sorted(cocotb_name(seed) for seed in seeds()), \
         "the cocotb tests differ from the seeds"
     assert set(steps_tests.WRAP_SEEDS) <= set(seeds()), "a wrap seed is not run"
+    assert set(steps_tests.LOADED_SEEDS) <= set(seeds()), "a loaded seed is not run"
     problems = []
     for seed in seeds():
         plan = steps_tests.draw(seed)
@@ -75,8 +90,25 @@ def test_step_draws():
                 problems.append(f"{what}: lead past the arm check's limit")
             if episode.kind != "inside":
                 largest = max(largest, total)
+            if episode.kind == "loaded":
+                low, high = steps_tests.LOADED_RATES
+                if max(episode.steps) > steps_tests.LOADED_STEP_MAX or total <= FULL_RANGE:
+                    problems.append(f"{what}: loaded steps up to 0x{max(episode.steps):x} LSB adding up to "
+                                    f"0x{total:x}")
+                if not low <= episode.loaded_rate <= high or episode.loaded_link not in range(steps_tests.LINKS):
+                    problems.append(f"{what}: link {episode.loaded_link} loaded with {episode.loaded_rate} per LSB")
+                if (episode.memory, episode.hold_from_arm, episode.release_step) != ("hist", True,
+                                                                                   len(episode.steps)):
+                    problems.append(f"{what}: the histogram memory is not held from the arm through every step")
+                if episode.run_single_rate:
+                    problems.append(f"{what}: singles between the steps")
+                if not steps_tests.LOADED_FRAME_CYCLES[0] <= episode.frame_cycles <= steps_tests.LOADED_FRAME_CYCLES[1]:
+                    problems.append(f"{what}: a loaded frame of {episode.frame_cycles} cycles")
+        loaded = [episode for episode in plan.episodes if episode.kind == "loaded"]
+        if (seed in steps_tests.LOADED_SEEDS) != bool(loaded):
+            problems.append(f"seed {seed}: {len(loaded)} loaded episodes")
         held = [sum(episode.steps[:episode.release_step]) for episode in plan.episodes
-                if episode.kind == "stop" and episode.memory]
+                if episode.kind in ("stop", "loaded") and episode.memory]
         if not any(total >= HALF_RANGE for total in held):
             problems.append(f"seed {seed}: no frame is held behind the memories while the time base steps 2^47 LSB "
                             f"or more past its stop (held steps 0x{max(held, default=0):x} LSB)")
