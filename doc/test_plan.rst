@@ -1753,14 +1753,23 @@ the steps, so singles were held. ``test_shallow_steps`` of ``test_top_ranges.py`
 Constrained-random time base steps
 ----------------------------------
 
-The five seeds of ``top_stepsrandom_tests.py`` each draw four episodes and a final frame with traffic on every link.
+The eight seeds of ``top_stepsrandom_tests.py`` each draw four episodes and a final frame with traffic on every link.
 An episode steps the time base past a frame's stop while the merge output may be held, makes small steps inside an
 open frame, arms a frame more than 2^47 LSB ahead and steps before it, or steps with no frame armed. Steps are 1 to
 2^47 - 1 LSB, each after a hold of 10 to 200 cycles, and add up past 2^47 (past 2^48 in seeds 3301 and 3323). Memory
 holds of 1,800 to 6,000 cycles on both masters, on the histogram responses or on the list-mode write address cover
 the steps. Every frame is compared with the model, and ``test_step_draws`` checks that the draws reach these sizes.
+
+Seeds 3343, 3356 and 3371 run a loaded episode in place of their second stop episode. The histogram memory is held
+from the arm, and one link takes Poisson singles at 1.8e-3 to 2.2e-3 per LSB through a frame of 900 to 1,200 cycles,
+so its lane fills and holds its input. The time base then steps past 2^48 in steps of 1 to 2^46 LSB with heartbeats
+only between them, and the memory is released after the last step. The episode fails unless the loaded link's
+``TREADY_LOW`` has grown.
+
 Seeds 3301 and 3323 are known issues: their steps pass 3 * 2^46 LSB under a memory hold, the lanes hold their input,
-and the words that wait in the receive buffers fail the time check.
+and the words that wait in the receive buffers fail the time check. Seeds 3343, 3356 and 3371 are known issues too.
+The words that wait in the loaded link's receive buffer fail the time check when the hold ends, and the lanes that
+took only heartbeats through the steps stop releasing singles in the frames after them.
 
 Rules without an exact top-level check
 --------------------------------------
