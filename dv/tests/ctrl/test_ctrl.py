@@ -11,6 +11,7 @@ from runner import ROOT, run  # noqa: E402
 HERE = Path(__file__).resolve().parent
 SOURCES = [
     ROOT / "rtl" / "bx_pkg.sv",
+    ROOT / "rtl" / "common" / "bx_time_era.sv",
     ROOT / "rtl" / "bx_ctrl_regs.sv",
     ROOT / "rtl" / "bx_ctrl_tables.sv",
     ROOT / "rtl" / "bx_ctrl_frame.sv",
