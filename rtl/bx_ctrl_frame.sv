@@ -245,8 +245,7 @@ module bx_ctrl_frame
       timebase_era_q <= era;
 
       // Capture the arm operands
-      // A start that passes the arm check leads the sampled time base by less than 2^47 LSB, so it lies in the
-      // sample's era or the next.
+      // A start leads the sampled time base by less than 2^48 LSB, so it lies in the sample's era or the next.
       if (arm_write_i) begin
         start_era_write_q <= timebase_era_q + ERA_W'(frame_start_i < timebase_q);
         armed_at_write_q <= frame_busy_prev_q;
