@@ -15,7 +15,7 @@ module bx_lmode_format
     output logic            in_ready_o,
     input  bx_record_item_t in_item_i,
 
-    // Only the frame times and number are used here
+    // Only the frame times, number and start era are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input bx_frame_ctl_t frame_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -37,7 +37,6 @@ module bx_lmode_format
 
   localparam int unsigned GATE_DEPTH = 16;
   localparam int unsigned GATE_COUNT_W = $clog2(GATE_DEPTH + 1);
-  localparam bx_time_t EARLY_MARGIN = bx_time_t'(1) << 23;
 
   typedef enum logic [1:0] {
     FRAME_IDLE,
@@ -93,8 +92,30 @@ module bx_lmode_format
   bx_gate_edge_t                    gate_head;
   logic          [GATE_COUNT_W-1:0] gate_count;
 
+  // Count eras of the time base
+  // Count from the time base of the last reset cycle, as every era counter of the block does, so the eras of the
+  // stamps agree with the era of the start.
+  bx_time_t previous_timebase_q;
+  bx_era_t  era_q;
+  bx_era_t  timebase_era;
+
+  always_ff @(posedge clk_i) begin
+    previous_timebase_q <= timebase_i;
+  end
+
+  assign timebase_era = era_q + ERA_W'(timebase_i < previous_timebase_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      era_q <= '0;
+    end else begin
+      era_q <= timebase_era;
+    end
+  end
+
   // Drop edges behind earlier dropped ones as well, so the dropped edges stay one entry at the tail.
   assign gate_edge = gate_primed_q && (gate_i != gate_previous_q);
+  assign gate_edge_in.era = timebase_era;
   assign gate_edge_in.stamp = timebase_i;
   assign gate_edge_in.levels = gate_i;
   assign gate_edge_in.changed = gate_i ^ gate_previous_q;
@@ -254,6 +275,8 @@ module bx_lmode_format
 
   // Gate head elapsed time, valid one cycle after the head settles
   bx_time_t gate_elapsed_q;
+  logic     gate_long_before_q;
+  logic     gate_same_era_q;
   logic     gate_settled_q;
   logic     gate_ready;
   logic     gate_before_start;
@@ -271,43 +294,29 @@ module bx_lmode_format
     end
   end
 
+  // Class the head against the start on long times
+  // An edge can wait in the FIFO while the time base steps 2^48 or more, so the elapsed time of its stamp alone can
+  // read as inside the frame. The era difference is taken both with and without the borrow of the stamps, and the
+  // borrow only selects between them, to keep the 64-bit carry off this path.
+  bx_era_t era_difference;
+  bx_era_t era_difference_borrowed;
+  logic    stamp_borrow;
+  logic    gate_stopped;
+
+  assign era_difference = gate_head.era - frame_ctl_i.start_era;
+  assign era_difference_borrowed = era_difference - ERA_W'(1);
+  assign stamp_borrow = gate_head.stamp < frame_ctl_i.frame_start;
+
   always_ff @(posedge clk_i) begin
     gate_elapsed_q <= gate_head.stamp - frame_ctl_i.frame_start;
-  end
-
-  // Early edge limit
-  // A start 2^47 or more ahead of the arm makes an edge stamped after the arm follow the start in serial order.
-  // Every stamp from half the arm margin before the arm up to the start is taken as before the start as well. The
-  // limit settles two cycles after the arm, while the gate head is still unsettled by the arm.
-  logic     arm_q;
-  bx_time_t arm_elapsed_q;
-  bx_time_t early_limit_q;
-  logic     gate_serial_early;
-  logic     gate_armed_early;
-  logic     gate_stopped;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arm_q <= 1'b0;
-      arm_elapsed_q <= '0;
-      early_limit_q <= '1;
-    end else begin
-      arm_q <= arm_i;
-      if (arm_i) begin
-        arm_elapsed_q <= timebase_i - frame_ctl_i.frame_start;
-      end
-      if (arm_q) begin
-        early_limit_q <= arm_elapsed_q - EARLY_MARGIN;
-      end
-    end
+    gate_long_before_q <= stamp_borrow ? era_difference_borrowed[ERA_W-1] : era_difference[ERA_W-1];
+    gate_same_era_q <= stamp_borrow ? (era_difference_borrowed == '0) : (era_difference == '0);
   end
 
   assign gate_ready = gate_head_valid && gate_settled_q;
   assign gate_stopped = fifo_head_valid ? (early_count_q == '0) : (!report_valid_q && latest_stopped_q);
-  assign gate_serial_early = gate_elapsed_q[TIME_W-1] && (gate_elapsed_q[TIME_W-2:0] != '0);
-  assign gate_armed_early = gate_elapsed_q >= early_limit_q;
-  assign gate_before_start = !gate_stopped && !gate_in_frame && (gate_serial_early || gate_armed_early);
-  assign gate_in_frame = !gate_stopped && (gate_elapsed_q < frame_length_q);
+  assign gate_before_start = !gate_stopped && gate_long_before_q;
+  assign gate_in_frame = !gate_stopped && gate_same_era_q && (gate_elapsed_q < frame_length_q);
 
   // Time tag state
   bx_time_t        tag_elapsed_q;
@@ -574,8 +583,8 @@ module bx_lmode_format
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(gate_discard && gate_due));
   DiscardOutsideFrame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_discard && frame_open |-> !gate_in_frame);
-  EarlyLimitSettled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_q |-> !gate_ready);
+  BeforeOrInFrame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(gate_before_start && gate_in_frame));
 
   // Cover points
   CoverGateEdge :
@@ -595,7 +604,11 @@ module bx_lmode_format
   CoverEarlyEdgeInOpenFrame :
   cover property (@(posedge clk_i) disable iff (!rst_ni) gate_discard && frame_open);
   CoverEarlyPastHalfRange :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) gate_discard && gate_armed_early && !gate_serial_early);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      gate_discard && gate_before_start && !gate_elapsed_q[TIME_W-1]);
+  CoverEarlyEraBehind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      gate_discard && gate_before_start && (gate_elapsed_q < frame_length_q));
   CoverTimeTag :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit_tag);
   CoverGateRecord :

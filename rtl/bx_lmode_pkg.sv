@@ -86,8 +86,9 @@ package bx_lmode_pkg;
     bx_time_t state_time;
   } bx_gate_state_record_t;
 
-  // Gate edge as stamped
+  // Gate edge as stamped, with the era of its stamp
   typedef struct packed {
+    bx_era_t    era;
     bx_time_t   stamp;
     logic [3:0] levels;
     logic [3:0] changed;
