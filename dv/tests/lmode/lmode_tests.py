@@ -1914,3 +1914,65 @@ async def test_gate_edges_after_long_hold(dut):
                  int(fifo.levels_q.value))
     assert gates == 1 and losses == 0
     assert int(fifo.levels_q.value) == env.levels, "gate levels after the frame miss the edges past its stop"
+
+
+@cocotb.test()
+async def test_gate_edges_queued_across_near_wrap(dut):
+    """The gates change on 16 cycles in a row, the time base then steps forward by 2^48 - 100,000 LSB, and a frame
+    is armed in the next cycle, 40,000 LSB ahead of it. The edges still in the FIFO at the arm lie almost 2^48 LSB
+    before the start, although their elapsed time modulo 2^48 reads as inside the frame, so they only update the gate
+    levels and no gate tag is written."""
+    env = Env(dut, seed=163, ring_size=8, buffer_bytes=1024)
+    await env.start()
+    cocotb.start_soon(env.host())
+    fifo = dut.u_dut.u_format
+    base = 7_000_000
+
+    def event(time):
+        return Item(ITEM_SINGLE, time & TIME_MASK, pair_class=time & 1, crystal_a=time & 0x3FFFF, crystal_b=5,
+                    energy_a=120, energy_b=180, tof=4, tof_bin=2)
+
+    # Change the gates on 16 cycles in a row
+    edges = []
+    for index in range(16):
+        time = base + index
+        levels = env.rng.choice([value for value in range(16) if value != env.levels])
+        edges.append((time, levels, levels ^ env.levels))
+        env.levels = levels
+        dut.timebase.value = time
+        dut.gate.value = levels
+        await RisingEdge(dut.clk)
+    env.log.info("gate edges stamped from 0x%x to 0x%x", edges[0][0], edges[-1][0])
+
+    # Step the time base and arm right behind the step
+    now = base + 16 + (1 << 48) - 100_000
+    env.timebase = now & TIME_MASK
+    dut.timebase.value = env.timebase
+    await RisingEdge(dut.clk)
+    start = now + 40_000
+    frame = Frame(start=start & TIME_MASK, stop=(start + 100_000) & TIME_MASK, number=9)
+    dut.frame_start.value = frame.start
+    dut.frame_stop.value = frame.stop
+    dut.frame_number.value = frame.number
+    dut.counter_clear.value = 1
+    await RisingEdge(dut.clk)
+    dut.counter_clear.value = 0
+    queued = int(fifo.gate_count.value)
+    env.log.info("frame armed 40,000 LSB ahead of the stepped time base, %d edges queued, elapsed time of the last "
+                 "modulo 2^48 %d LSB", queued, (edges[-1][0] - start) & TIME_MASK)
+    assert queued > 0, "no gate edge was left in the FIFO at the arm"
+
+    # Run the frame
+    items = [Item(ITEM_OPEN, frame.start)] + [event(start + offset) for offset in (2_000, 45_000, 61_000, 90_000)]
+    items += [Item(ITEM_MARKER, (start + 100_010) & TIME_MASK), Item(ITEM_CLOSE, frame.stop)]
+    await env.drive(items)
+    await finish_frame(env)
+
+    # Compare with the model on true times
+    expected = Model().run(items, frame, edges, start_true=start)
+    written, lost, losses = check_stream(env.records, expected, frame.number)
+    gates = sum(1 for r in env.records if record_type(r) == REC_GATE_TAG)
+    env.log.info("%d records, %d gate tags, gate levels after the frame %x", len(env.records), gates,
+                 int(fifo.levels_q.value))
+    assert gates == 0 and losses == 0
+    assert int(fifo.levels_q.value) == env.levels, "gate levels after the frame miss the edges before the start"

@@ -103,6 +103,28 @@ module tb_lmode
   bx_axi_req_t   axi_req;
   bx_axi_rsp_t   axi_rsp;
 
+  // Give the start its era at the arm, as the frame control does for a start that leads the time base
+  bx_era_t timebase_era;
+  bx_era_t arm_start_era;
+  bx_era_t start_era_q;
+
+  bx_time_era u_era (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .timebase_i(timebase),
+      .era_o     (timebase_era)
+  );
+
+  assign arm_start_era = timebase_era + ERA_W'(frame_start < timebase);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_era_q <= '0;
+    end else if (counter_clear) begin
+      start_era_q <= arm_start_era;
+    end
+  end
+
   always_comb begin
     settings = '0;
     settings.ring_base = ring_base;
@@ -113,6 +135,7 @@ module tb_lmode
     frame_ctl.frame_start = frame_start;
     frame_ctl.frame_stop = frame_stop;
     frame_ctl.frame_number = frame_number;
+    frame_ctl.start_era = counter_clear ? arm_start_era : start_era_q;
   end
 
   bx_lmode u_dut (

@@ -38,6 +38,7 @@ TESTS = [
     "test_gate_edge_at_tag_time",
     "test_gate_edges_between_frames_free",
     "test_gate_edges_after_long_hold",
+    "test_gate_edges_queued_across_near_wrap",
 ]
 
 # Known issues: test name -> the defect that makes it fail
@@ -50,6 +51,7 @@ SOURCES = [
     ROOT / "rtl" / "common" / "bx_ram_1r1w.sv",
     ROOT / "rtl" / "common" / "bx_fifo_ram.sv",
     ROOT / "rtl" / "common" / "bx_reg_slice.sv",
+    ROOT / "rtl" / "common" / "bx_time_era.sv",
     ROOT / "rtl" / "bx_lmode_format.sv",
     ROOT / "rtl" / "bx_lmode_place.sv",
     ROOT / "rtl" / "bx_lmode_fetch.sv",
