@@ -7,11 +7,7 @@ from top_parts import check, parts_of, run_one
 MODULE = "top_lmode_tests"
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_gate_edges_before_arm_across_near_wrap": "bx_lmode_format classes a gate edge left in its FIFO at the arm "
-                                                   "by its stamp modulo 2^48, so an edge stamped almost 2^48 LSB "
-                                                   "before the start is written as a gate tag",
-}
+KNOWN_ISSUES = {}
 
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [
