@@ -759,9 +759,11 @@ stamp, and at equal elapsed times the time tag goes first. Only edges stamped in
 stamped before the start or at or after the stop only update the gate levels. Edges stamped before the start or while no
 frame is armed leave the FIFO at one every two cycles without waiting for the stream, and edges at or after the stop
 leave it once the frame close record is written, so edges between frames never take the room of edges inside the next
-frame. An edge stamped between the arm and the
-start is before the start even when the start was 2^47 LSB or more ahead of the time base at the arm. A full gate-edge FIFO drops the edge, and
-counts it as an other record lost only when it is stamped inside the armed frame. An edge that arrives while earlier
+frame. An edge is compared with the start as a long time, with the era of the time base sample that stamped it and the
+era the start has at the arm (Eras). An edge that waited in the FIFO while the time base moved 2^48 LSB or more is
+therefore before the start even when its stamp modulo 2^48 lies inside the frame, and so is an edge stamped between the
+arm and a start 2^47 LSB or more ahead of the time base. A full gate-edge FIFO drops the edge, and counts it as an other
+record lost only when it is stamped inside the armed frame. An edge that arrives while earlier
 dropped edges are still waiting to be reported is dropped as well, even when the FIFO has room.
 
 Loss
