@@ -29,6 +29,7 @@ class Bench:
         self.arm_cycles = []
         self.read_handshake = None
         self.timebase_step = 1
+        self.reset_cycle = 0
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         cocotb.start_soon(self._count_arms())
 
@@ -70,7 +71,9 @@ class Bench:
         self.levels = {}
         dut.rst_ni.value = 0
         await Timer(1, unit="ns")
-        await self.ticks(3)
+        await self.ticks(2)
+        self.reset_cycle = self.cycle
+        await self.tick()
         dut.rst_ni.value = 1
         dut.init_done_i.value = int(init_done)
         dut.swap_pending_i.value = swap_pending
@@ -407,6 +410,45 @@ async def test_swap_arm_far_ahead(dut):
                 mismatches.append(mismatch)
     assert not mismatches, "; ".join(mismatches)
     assert accepted_swaps == 1, f"{accepted_swaps} swap arms accepted by the model"
+
+
+@cocotb.test()
+async def test_start_era(dut):
+    """Arms whose frame start lies just before, at and just past a wrap of the time base, several wraps after reset,
+    give the frame the era of its start as a long time counted from the last reset cycle."""
+    bench = Bench(dut)
+    bench.timebase_step = (1 << 42) + 12345
+
+    def long_timebase(cycle):
+        return TIMEBASE_START + bench.timebase_step * cycle
+
+    mismatches = []
+    for index, past_wrap in enumerate((-5000, -1, 0, 1, 5000)):
+        await bench.reset()
+        model = FrameControl()
+        model.init_done = True
+
+        # Find a handshake whose time base lies 2^44 to 2^46 LSB below a wrap
+        handshake = bench.cycle + 40 + 70 * index
+        while not (1 << 44) <= TIME_MOD - bench.timebase(handshake) < (1 << 46):
+            handshake += 1
+        lead = TIME_MOD - bench.timebase(handshake) + past_wrap
+        start = bench.timebase(handshake) + lead
+        await bench.set_frame(start, start + 3_000_000)
+        await bench.arm(model, at_cycle=handshake, start=start, stop=start + 3_000_000)
+        label = f"start {past_wrap:+d} from the wrap, handshake in cycle {handshake}"
+        mismatch = await bench.compare(model, label)
+        assert model.arms == 1, f"stimulus error: {label} refused by the model"
+
+        # Count the era of the start from the last reset cycle
+        expected = (((long_timebase(handshake) + lead) >> 48) - (long_timebase(bench.reset_cycle) >> 48)) & 0xFFFF
+        seen = int(dut.start_era_o.value)
+        if mismatch is None and seen != expected:
+            mismatch = f"{label}: start era {seen}, expected {expected}"
+        bench.log.info("%s: start era %d expected, %s", label, expected, mismatch or "matched")
+        if mismatch:
+            mismatches.append(mismatch)
+    assert not mismatches, "; ".join(mismatches)
 
 
 @cocotb.test()

@@ -35,6 +35,7 @@ module tb_ctrl
     input  logic     link_error_i,
     output logic     close_done_o,
     output logic     frame_armed_o,
+    output bx_era_t  start_era_o,
     output logic     arm_o,
     output logic     swap_arm_o,
     output logic     irq_o
@@ -90,6 +91,7 @@ module tb_ctrl
   logic [31:0] consumer;
 
   assign frame_armed_o = frame_ctl.frame_armed;
+  assign start_era_o = frame_ctl.start_era;
 
   bx_ctrl #(
       .CFG(CFG)

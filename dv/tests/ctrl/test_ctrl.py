@@ -22,7 +22,7 @@ SOURCES = [
 TESTS = ["test_arm_at_frame_done", "test_clear_meets_event", "test_arm_lead", "test_arm_at_init_done",
          "test_swap_arm_at_swap_done", "test_lock_at_arm_and_frame_done", "test_calib_write_at_swap_done",
          "test_arm_margin", "test_arm_lead_after_enable", "test_swap_arm_far_ahead",
-         "test_timebase_latch"]
+         "test_timebase_latch", "test_start_era"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
