@@ -467,7 +467,7 @@ and as ``<file>::<test>`` elsewhere.
      - ``test_top_steps.py``
      - Time extension, Reorder, Merge and frame gate, Coincidence engines, Binning, List mode
    * - Constrained-random time base steps
-     - 5
+     - 8
      - ``top_stepsrandom_tests.py``
      - ``test_top_stepsrandom.py``
      - Time extension, Time base sampling, Reorder, Merge and frame gate, Frames, Frame arm
@@ -1801,10 +1801,13 @@ so its lane fills and holds its input. The time base then steps past 2^48 in ste
 only between them, and the memory is released after the last step. The episode fails unless the loaded link's
 ``TREADY_LOW`` has grown.
 
-Seeds 3301 and 3323 are known issues: their steps pass 3 * 2^46 LSB under a memory hold, the lanes hold their input,
-and the words that wait in the receive buffers fail the time check. Seeds 3343, 3356 and 3371 are known issues too.
-The words that wait in the loaded link's receive buffer fail the time check when the hold ends, and the lanes that
-took only heartbeats through the steps stop releasing singles in the frames after them.
+The lanes that take only heartbeats through the steps of a loaded episode release their singles in the frames after
+it as the model does. Every seed other than 3307, 3314 and 3338 is a known issue, for one reason. A word that
+waits in a receive buffer while its lane holds its input takes its time check when the hold ends (Time base
+sampling), so a step of the time base during the hold makes it a time error, while the model checks every word
+against the time base of its own handshake and passes it. In seeds 3301 and 3323 the lanes hold their input because
+the steps pass 3 * 2^46 LSB under a memory hold. In the loaded seeds the loaded link's lane holds its input, and in
+episode 1 of seed 3356 every lane does, behind a histogram hold in an open frame.
 
 Rules without an exact top-level check
 --------------------------------------

@@ -21,24 +21,23 @@ FULL_RANGE = 1 << 48
 
 # Known issues: seed -> the defect that makes it fail, with the counts seen against the model
 KNOWN_ISSUES = {
-    3301: "the time base steps 3 * 2^46 LSB or more past the last item each reorder lane sent while the memories hold "
-          "the merge output in episode 3, so every lane holds its input, the words that wait in the receive buffers "
-          "fail the time check after the steps (TIME_ERRORS 22 on every link against 0 of the model), and singles "
-          "taken with tready high are lost (AFTER_STOP 3 against 4, link 3 RELEASED 229 against 230)",
+    3301: "the model checks every word against the time base of its own handshake, while a word that waits in a "
+          "receive buffer behind a held lane takes its time check when the hold ends (Time base sampling). In episode "
+          "3 the time base steps 3 * 2^46 LSB or more past the last item each reorder lane sent while the memories "
+          "hold the merge output, so every lane holds its input and the waiting words fail the time check after the "
+          "later steps (TIME_ERRORS 22 on every link against 0 of the model, AFTER_STOP 3 against 4, link 3 "
+          "RELEASED 229 against 230)",
     3323: "as seed 3301, in episode 3 on lane 0 (TIME_ERRORS 61 against 1, AFTER_STOP 27 against 29, RELEASED of "
-          "link 0 224 against 226 in the frame after the steps)",
-    3343: "the words that wait in lane 0's receive buffer through the loaded episode 0 fail the time check when the "
-          "hold ends (TIME_ERRORS 237 against 192, RELEASED 461 against 499, MERGED 423 against 461), and lanes 1 to "
-          "3 then stop releasing (episode 2 MERGED 14 against 64, frame after the steps MERGED 49 against 205, no "
-          "pair against 116)",
-    3356: "episode 1 (steps below 2^35 LSB in an open frame under a histogram hold) and the loaded episode 3 fail the "
-          "time check of the words that wait in held lanes' receive buffers (TIME_ERRORS 41 to 56 a link, then 403 "
-          "against 347 on link 0, MERGED 379 against 526 and 310 against 355), and in the frame after the steps "
-          "lanes 1 to 3 release no single against 67 to 72 (MERGED 71 against 241, no pair against 150)",
-    3371: "the loaded episode 3 leaves 221 singles of link 0 neither released nor dropped beside its 156 time errors "
-          "(MERGED 295 against 351, checked by the timing-free rules for one single of timing-dependent fate), and "
-          "in the frame after the steps lanes 1 to 3 hold 43 to 59 singles the same way (MERGED 57 against 176, no "
-          "pair against 84)",
+          "link 0 169 against 171, and 224 against 226 in the frame after the steps)",
+    3343: "as seed 3301, on the words that wait in lane 0's receive buffer through the loaded episode 0 (TIME_ERRORS "
+          "237 against 192, RELEASED 461 against 499, MERGED 423 against 461). Episode 2 and the frame after the "
+          "steps equal the model except for the link 0 totals carried over",
+    3356: "as seed 3301, in episode 1 (steps below 2^35 LSB in an open frame under a histogram hold, TIME_ERRORS 41 "
+          "to 56 a link against 0, MERGED 379 against 526) and in the loaded episode 3 on link 0 (MERGED 310 "
+          "against 355). The frame after the steps merges as the model does (241)",
+    3371: "as seed 3301, in the loaded episode 3 on link 0, checked by the timing-free rules for one single of "
+          "timing-dependent fate: 221 singles fail the time check against the 156 of the traffic replay (TIME_ERRORS "
+          "295, MERGED 295 against 351). The frame after the steps merges as the model does (176)",
 }
 
 
