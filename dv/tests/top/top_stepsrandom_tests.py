@@ -13,7 +13,7 @@ import scenario as sc
 import top_random_tests as random_tests
 from env import Env, watchdog
 from model import lmode, regs, stats, stimulus
-from model.link import TREADY_LOW
+from model.link import TIME_ERRORS, TREADY_LOW
 from model.timebase import LSB_PS, TIME_MASK
 from top_support import (HOLD_KINDS, IDX, LINKS, LSB_PER_CYCLE, MemoryHold, ScheduledTimeBase, arm_frame,
                          every_link_inside, frame_records, wait_for_cycle)
@@ -378,6 +378,12 @@ async def run_episode(bench, rng, plan, episode, index, check, watch):
     if holder is not None:
         await holder
     env.log.info("%s: steps done at cycle %d, time base 0x%012x", what, env.cycle, env.timebase.now & TIME_MASK)
+
+    # Log the held inputs and time errors of every link so far
+    for link in range(env.links):
+        env.log.info("%s: link %d TREADY_LOW %d, TIME_ERRORS %d", what, link,
+                     await env.read(regs.link_counter(link, TREADY_LOW)),
+                     await env.read(regs.link_counter(link, TIME_ERRORS)))
 
     # Check that the loaded lane held its input
     if episode.kind == "loaded":
