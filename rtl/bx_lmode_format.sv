@@ -93,25 +93,14 @@ module bx_lmode_format
   logic          [GATE_COUNT_W-1:0] gate_count;
 
   // Count eras of the time base
-  // Count from the time base of the last reset cycle, as every era counter of the block does, so the eras of the
-  // stamps agree with the era of the start.
-  bx_time_t previous_timebase_q;
-  bx_era_t  era_q;
-  bx_era_t  timebase_era;
+  bx_era_t timebase_era;
 
-  always_ff @(posedge clk_i) begin
-    previous_timebase_q <= timebase_i;
-  end
-
-  assign timebase_era = era_q + ERA_W'(timebase_i < previous_timebase_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      era_q <= '0;
-    end else begin
-      era_q <= timebase_era;
-    end
-  end
+  bx_time_era u_era (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .timebase_i(timebase_i),
+      .era_o     (timebase_era)
+  );
 
   // Drop edges behind earlier dropped ones as well, so the dropped edges stay one entry at the tail.
   assign gate_edge = gate_primed_q && (gate_i != gate_previous_q);

@@ -37,6 +37,7 @@ SOURCES = STATS_SOURCES[:1] + [
     ROOT / "rtl" / "common" / "bx_reg_slice.sv",
     ROOT / "rtl" / "common" / "bx_ram_1r1w.sv",
     ROOT / "rtl" / "common" / "bx_fifo_ram.sv",
+    ROOT / "rtl" / "common" / "bx_time_era.sv",
     ROOT / "rtl" / "bx_lmode_format.sv",
     ROOT / "rtl" / "bx_lmode_place.sv",
     ROOT / "rtl" / "bx_lmode_fetch.sv",
