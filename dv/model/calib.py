@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from .timebase import TIME_MASK, precedes, sext
+from .timebase import TIME_MASK, sext, unwrap
 
 
 @dataclass(frozen=True)
@@ -37,6 +37,11 @@ IDENTITY = CalibEntry()
 class CalibBanks:
     """Active and shadow bank of one link with the lane's swap state.
 
+    Every decision compares long times. S, the lane's newest time and the completion time are kept unbounded, on the
+    time line of the time base the caller passes, and a 48-bit time taken with a time base is placed at the value
+    nearest to it, as the era of an item is given at its time check. A time passed without a time base is taken as
+    unbounded already.
+
     A pending swap selects the bank by raw time against S. The lane completes the swap once its floor no longer
     precedes S. The model takes the floor as T - HORIZON, where T is the newest calibrated time or heartbeat time
     the lane has seen, so the block completes a few cycles after the model does: a single whose raw time precedes
@@ -70,14 +75,15 @@ class CalibBanks:
         self.shadow[local] = entry
 
     def schedule_swap(self, swap_time, word_index, shadow=None):
-        """Arm a swap at S when the lane's word word_index is received (the first word sent after the arm).
+        """Arm a swap at S (unbounded) when the lane's word word_index is received (the first word sent after the
+        arm).
 
         shadow, when given, is the shadow bank the host loaded before that arm. Swaps are scheduled in order.
         """
-        self.scheduled.append((swap_time & TIME_MASK, word_index, shadow))
+        self.scheduled.append((swap_time, word_index, shadow))
 
     def arm_swap(self, swap_time):
-        self.swap_time = swap_time & TIME_MASK
+        self.swap_time = swap_time
         self.late_time = None
         self.expired = False
 
@@ -97,40 +103,43 @@ class CalibBanks:
                 self.shadow = dict(shadow)
             self.arm_swap(swap_time)
 
+    @staticmethod
+    def _long(time, timebase):
+        return time if timebase is None else unwrap(time, timebase)
+
     def _expire(self, timebase):
-        # Only a time base at least 2 * WATCHDOG_LIMIT and less than 2^47 past S ends the check, because a time
-        # base still before S is not past it. The model sees the time base only at its singles and heartbeats.
+        # End the check at a time base 2 * WATCHDOG_LIMIT or more past S. The model sees the time base only at its
+        # singles and heartbeats.
         start = self.swap_time if self.swap_time is not None else self.late_time
-        if start is not None:
-            elapsed = (timebase - start) & TIME_MASK
-            if 2 * self.watchdog_limit <= elapsed < 1 << 47:
-                self.late_time = None
-                self.expired = True
+        if start is not None and timebase is not None and timebase - start >= 2 * self.watchdog_limit:
+            self.late_time = None
+            self.expired = True
 
     def observe(self, time, timebase):
-        """Take a calibrated single time or heartbeat time (48 bits) into the lane's newest time."""
+        """Take a calibrated single time or heartbeat time into the lane's newest time."""
         self._expire(timebase)
-        time &= TIME_MASK
-        if self.newest is None or precedes(self.newest, time):
+        time = self._long(time, timebase)
+        if self.newest is None or time > self.newest:
             self.newest = time
-        if self.swap_time is not None and not precedes((self.newest - self.horizon) & TIME_MASK, self.swap_time):
+        if self.swap_time is not None and self.newest - self.horizon >= self.swap_time:
             self.complete_swap(timebase)
 
     def stall(self, timebase):
         """Take the synthetic heartbeat of a stalled lane, at timebase - WATCHDOG_LIMIT + HORIZON."""
         self.observe(timebase - self.watchdog_limit + self.horizon, timebase)
 
-    def entry(self, local, raw_time):
+    def entry(self, local, raw_time, timebase=None):
         """Return the entry used for a single of raw time raw_time, or None when undefined (no late check)."""
-        if self.swap_time is not None and not precedes(raw_time, self.swap_time):
+        if self.swap_time is not None and self._long(raw_time, timebase) >= self.swap_time:
             return self.shadow.get(local)
         return self.active.get(local)
 
     def select(self, local, raw_time, timebase):
         """Return (entry, late) for a single of raw time raw_time received at time base timebase."""
         self._expire(timebase)
-        if self.late_time is not None and precedes(raw_time, self.late_time):
-            if self.completed_at is not None and ((timebase - self.completed_at) & TIME_MASK) < self.RISK_LSB:
+        raw = self._long(raw_time, timebase)
+        if self.late_time is not None and raw < self.late_time:
+            if self.completed_at is not None and timebase - self.completed_at < self.RISK_LSB:
                 self.at_risk.append((local, raw_time, timebase))
             return None, True
-        return self.entry(local, raw_time), False
+        return self.entry(local, raw), False

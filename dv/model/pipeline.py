@@ -372,7 +372,8 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     # An arm before the first word follows a gate that has taken nothing since reset
     if armed_at is not None and not taken:
         previous = stream.NO_ITEM
-    inside, gate_counters, opened, closed = stream.frame_gate(gate_items(merged, after), frame, previous)
+    items = stream.raise_floors(gate_items(merged, after), previous)
+    inside, gate_counters, opened, closed = stream.frame_gate(items, frame, previous)
     stage = [0] * 32
     stage[0:4] = gate_counters
 

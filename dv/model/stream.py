@@ -194,9 +194,38 @@ class Frame:
 
 @dataclass
 class Floor:
-    """Merge floor as an item of the frame gate; time None is the infinite floor of a merge with no lane."""
+    """Merge floor as an item of the frame gate; time None is the infinite floor of a merge with no lane. A raised
+    floor is the limit a lane head is raised to while its next item lies further past the gate's last item."""
 
     time: int = None
+    raised: bool = False
+
+
+# Farthest a lane head's next item may lie past the last single or floor the gate took
+HEAD_STEP = 1 << 46
+
+
+def raise_floors(items, previous=None):
+    """Put raised floors among the gate items, so that no item lies more than HEAD_STEP past the one before.
+
+    previous is the gate's last item before items, None or NO_ITEM when it has none. The first item after an
+    infinite floor is not limited, because the gate then starts again from one item per lane head.
+    """
+    out = []
+    last = previous if isinstance(previous, int) else None
+    for item in items:
+        if item.time is None:
+            out.append(item)
+            last = None
+            continue
+
+        # Step the floor up to the item, one head limit at a time
+        while last is not None and item.time - last > HEAD_STEP:
+            last += HEAD_STEP
+            out.append(Floor(last, raised=True))
+        out.append(item)
+        last = item.time
+    return out
 
 
 def passes_frame(time, previous, frame):
@@ -232,8 +261,10 @@ def frame_gate(items, frame, previous=None):
         time = item.time
         elapsed = frame.elapsed(time)
         if state == "armed":
+            # A raised floor inside the frame counts only as the previous item
             if elapsed < frame.length:
-                state, opened = "open", True
+                if not (isinstance(item, Floor) and item.raised):
+                    state, opened = "open", True
             elif previous is not NO_ITEM and passes_frame(time, previous, frame):
                 state, opened = "closed", True
         elif state == "open" and elapsed >= frame.length:

@@ -394,17 +394,51 @@ def test_bank_swap_arm_ends_late_check():
     assert banks.select(0, 99, 1000) == (banks.active[0], False)
 
 
-def test_bank_swap_modular_expiry():
-    # after 2^47 every raw time compares as before S: only the expiry keeps singles
+def test_bank_swap_long_times():
+    # S just below the wrap of 2^48, decided on long times and not on serial order
     banks = calib.CalibBanks(horizon=0, watchdog_limit=1000)
-    banks.active[0] = banks.shadow[0] = calib.CalibEntry()
-    banks.arm_swap(TIME_MASK - 10)
-    banks.observe(TIME_MASK - 10, TIME_MASK - 10)
-    late = (TIME_MASK - 10 + (1 << 47) + 5) & TIME_MASK
-    assert precedes(late, TIME_MASK - 10)
-    assert banks.select(0, late, TIME_MASK) == (None, True)
-    banks.observe(0, (TIME_MASK - 10 + 2000) & TIME_MASK)
-    assert banks.select(0, late, late) == (banks.active[0], False)
+    old, new = calib.CalibEntry(time_offset=1), calib.CalibEntry(time_offset=2)
+    banks.active[0], banks.shadow[0] = old, new
+    swap = TIME_MASK - 10
+    banks.arm_swap(swap)
+
+    # Pending: the raw time selects the bank
+    assert banks.select(0, swap - 5, swap + 10) == (old, False)
+    assert banks.select(0, swap, swap + 10) == (new, False)
+
+    # A floor at S completes the swap, and a raw time before S is late until the expiry
+    banks.observe(swap - 1, None)
+    assert banks.completions == 0
+    banks.observe(swap, None)
+    assert banks.completions == 1
+    assert banks.select(0, swap - 5, swap + 20)[1]
+
+    # With the time base 2^47 past S a raw time after S keeps the new bank, where serial order puts it before S
+    timebase = swap + (1 << 47) + 100
+    raw = (swap + (1 << 47) + 5) & TIME_MASK
+    assert precedes(raw, swap)
+    assert banks.select(0, raw, timebase) == (new, False)
+
+
+def test_bank_swap_after_steps_while_pending():
+    # Steps of the time base 2^47 + 2^44 past S with the lane floor still behind S, as the unit bench runs them
+    banks = calib.CalibBanks(horizon=100, watchdog_limit=100000)
+    old, new = calib.CalibEntry(time_offset=1), calib.CalibEntry(time_offset=2)
+    banks.active[0], banks.shadow[0] = old, new
+    base = 0x0E40_0000_0000
+    swap = base + 40000
+    banks.arm_swap(swap)
+    banks.observe(base - 5000, base)
+    timebase = base + (1 << 47) + (1 << 44)
+    raws = [(timebase - n * 500) & TIME_MASK for n in range(20)]
+    assert all(precedes(raw, swap) for raw in raws)
+    assert all(banks.select(0, raw, timebase) == (new, False) for raw in raws)
+    assert banks.completions == 0
+
+    # The stall's synthetic heartbeat then completes the swap, past the late check's expiry
+    banks.stall(timebase)
+    assert banks.completions == 1 and banks.late_time is None
+    assert banks.select(0, raws[0], timebase) == (new, False)
 
 
 def test_stalled_lane_completes_swap_after_step():
@@ -718,6 +752,33 @@ def test_gate_previous_item_past_stop():
     passed, c, opened, closed = stream.frame_gate([stream.Floor(500), _s(1500, 0), stream.Floor(2500)], f,
                                                   previous=2100)
     assert [s.time for s in passed] == [1500] and c == [0, 0, 0, 1] and opened and closed
+
+
+def test_gate_raised_floors():
+    f = stream.Frame(1000, 2000)
+    step = stream.HEAD_STEP
+    far = 900 + 2 * step + 200
+
+    # A floor 2^47 or more past the last item comes after raised floors at most 2^46 apart
+    items = stream.raise_floors([stream.Floor(far)], 900)
+    assert [(i.time, i.raised) for i in items] == [(900 + step, True), (900 + 2 * step, True), (far, False)]
+    assert stream.raise_floors([stream.Floor(900 + step)], 900) == [stream.Floor(900 + step)]
+
+    # The first raised floor passes the armed frame, which opens and closes at once
+    assert stream.frame_gate(items, f, previous=900)[2:] == (True, True)
+    # without it the floor 2^47 past the start reads as not yet past the frame
+    assert stream.frame_gate([stream.Floor(far)], f, previous=900)[2:] == (False, False)
+
+    # A raised floor inside the frame does not open it, and the item after it passes the frame
+    wide = stream.Frame(1000, 1000 + step + 1000)
+    items = stream.raise_floors([_s(900 + 2 * step - 10, 0)], 900)
+    passed, c, opened, closed = stream.frame_gate(items, wide, previous=900)
+    assert passed == [] and c == [0, 1, 0, 0] and opened and closed
+    assert stream.frame_gate(items[:1], wide, previous=900)[2:] == (False, False)
+
+    # An infinite floor lifts the limit
+    items = stream.raise_floors([stream.Floor(), stream.Floor(far)], 900)
+    assert items == [stream.Floor(), stream.Floor(far)]
 
 
 def test_gate_infinite_floor():

@@ -6,7 +6,7 @@ from collections import Counter
 import scenario as sc
 from model import coinc, lmode, lor, pipeline, regs, stream
 from model import link as lk
-from model.timebase import TIME_MASK, distance, precedes, unwrap
+from model.timebase import TIME_MASK, distance, unwrap
 
 IDX = pipeline.STAGE
 
@@ -73,7 +73,7 @@ class LinkReplay:
                     continue
 
                 # Calibrate with the bank the raw time selects
-                entry = banks.entry(item.crystal & local_mask, item.time)
+                entry = banks.entry(item.crystal & local_mask, item.time, timebase)
                 t_cal, e_cal, kept = entry.apply(item.time, item.energy)
                 if not kept:
                     continue
@@ -81,7 +81,7 @@ class LinkReplay:
                 single = stream.Single(unwrap(t_cal, raw), link, item.crystal, e_cal, len(self.singles), raw,
                                        item.energy)
                 unsure = (gap > possible_gap or single.time < newest - horizon
-                          or (banks.swap_time is not None and precedes(item.time, banks.swap_time)))
+                          or (banks.swap_time is not None and raw < banks.swap_time))
                 newest = max(newest, single.time)
                 if index >= mark:
                     self.singles.append(single)
