@@ -92,12 +92,14 @@ class RxSingle:
     link: int
     arrival: int
     cycle: int = None      # acceptance cycle, when the words carry cycles
+    waited: int = None     # time base of its time check, when its word waited in the receive buffer
 
 
 @dataclass
 class RxHeartbeat:
     time: int
     cycle: int = None
+    waited: int = None
 
 
 # Cycles from a trailer handshake to the acceptance of payload word 0
@@ -112,6 +114,10 @@ class LinkRx:
     feed() takes words in link order with the time base at which each word was sent; it returns the accepted
     items (RxSingle and RxHeartbeat) of each completed good packet. disable() and enable() take effect between
     two words.
+
+    A payload word fed with waited takes its time check at that time base instead of its packet's, because it waited
+    in the receive buffer while its lane held its input. A lane stalled over the wait loads R from that time base
+    before the word is extended.
 
     When feed() is given the cycle of each word, every payload word gets its acceptance cycle, and cut, when set,
     is the last cycle in which a payload word is still accepted before a disable. A later payload word of a good
@@ -134,6 +140,7 @@ class LinkRx:
         self.expected = None
         self.counters = [0] * 16
         self.words = []
+        self.waits = []
         self.discarding = False
         self.arrival = 0
         self.error_events = 0
@@ -152,6 +159,7 @@ class LinkRx:
         self._count(FRAMING_ERRORS)
         self.error_events += 1
         self.words = []
+        self.waits = []
         self.discarding = not through_last
 
     def disable(self):
@@ -159,6 +167,7 @@ class LinkRx:
         self.enabled = False
         self.stalled = False
         self.words = []
+        self.waits = []
         self.last_accept = None
         self.seen_while_disabled = False
         self.last_while_disabled = False
@@ -182,7 +191,7 @@ class LinkRx:
         if self.stalled:
             self.reference = timebase
 
-    def feed(self, word, last, timebase, cycle=None):
+    def feed(self, word, last, timebase, cycle=None, waited=None):
         if not self.enabled:
             self.seen_while_disabled = True
             self.last_while_disabled = bool(last)
@@ -193,6 +202,7 @@ class LinkRx:
                 self.discarding = False
             return []
         self.words.append(word)
+        self.waits.append(waited)
         head = self.words[0]
         sync, ptype, count = head >> 48, (head >> 40) & 0xFF, head & 0xFF
         if len(self.words) == 1:
@@ -210,7 +220,8 @@ class LinkRx:
             self._framing(False)
             return []
         words, self.words = self.words, []
-        return self._packet(words, timebase, cycle)
+        waits, self.waits = self.waits, []
+        return self._packet(words, timebase, cycle, waits)
 
     def _accept_cycles(self, count, cycle):
         """Acceptance cycles of the payload words of a good packet whose trailer handshake is in cycle."""
@@ -232,7 +243,14 @@ class LinkRx:
         self.cut_words += 1
         return False
 
-    def _packet(self, words, timebase, cycle=None):
+    def _judged_at(self, timebase, waited):
+        """Time base of a payload word's time check, with the stall rule applied when the word waited."""
+        if waited is None:
+            return timebase
+        self.watch(waited)
+        return waited & TIME_MASK
+
+    def _packet(self, words, timebase, cycle=None, waits=None):
         head = words[0]
         ptype, sequence, count = (head >> 40) & 0xFF, (head >> 24) & 0xFFFF, head & 0xFF
         if crc32_words(words[:-1]) != words[-1] & 0xFFFFFFFF:
@@ -247,18 +265,20 @@ class LinkRx:
             self.error_events += 1
         self.expected = (sequence + 1) & 0xFFFF
         accepts = self._accept_cycles(count, cycle)
+        waits = waits[1:-1] if waits else [None] * count
         out = []
         if ptype == TYPE_EPOCH:
             if self._kept(accepts[0]):
+                self._judged_at(timebase, waits[0])
                 self.reference = epoch_reference(words[1] & EPOCH_MASK, self.reference)
         elif ptype == TYPE_HEARTBEAT:
             time = words[1] & TIME_MASK
-            if self._kept(accepts[0]) and self._time_ok(time, timebase):
+            if self._kept(accepts[0]) and self._time_ok(time, self._judged_at(timebase, waits[0])):
                 self._accept(time)
-                out.append(RxHeartbeat(time, accepts[0]))
+                out.append(RxHeartbeat(time, accepts[0], waits[0]))
         else:
             self._count(SINGLES, count)
-            for word, accept in zip(words[1:-1], accepts):
+            for word, accept, waited in zip(words[1:-1], accepts, waits):
                 if not self._kept(accept):
                     continue
                 crystal, energy, stamp = decode_single(word)
@@ -266,11 +286,12 @@ class LinkRx:
                     self._count(RANGE_ERRORS)
                     self.error_events += 1
                     continue
+                judged = self._judged_at(timebase, waited)
                 time = extend(stamp, self.reference)
-                if not self._time_ok(time, timebase):
+                if not self._time_ok(time, judged):
                     continue
                 self._accept(time)
-                out.append(RxSingle(time, crystal, energy, self.link, self.arrival, accept))
+                out.append(RxSingle(time, crystal, energy, self.link, self.arrival, accept, waited))
                 self.arrival += 1
         return out
 

@@ -172,8 +172,9 @@ class LinkModel:
             self.singles = [s for s in self.singles if id(s) not in gone]
             self.counted = [s for s in self.counted if id(s) not in gone]
 
-    def feed(self, word, last, timebase, counted=True, index=None, cycle=None):
-        """timebase is the unbounded time base at which the word was sent, cycle the cycle of its handshake."""
+    def feed(self, word, last, timebase, counted=True, index=None, cycle=None, waited=None):
+        """timebase is the unbounded time base at which the word was sent, cycle the cycle of its handshake, and
+        waited, when given, the unbounded time base of the time check of a word that waited in the receive buffer."""
         self.unbounded_reference = timebase
         if index is not None:
             self.banks.word(index)
@@ -186,7 +187,9 @@ class LinkModel:
             if self.rx.stalled:
                 self.banks.stall(timebase)
 
-        for item in self.rx.feed(word, last, timebase & TIME_MASK, cycle):
+        sent = timebase
+        for item in self.rx.feed(word, last, sent & TIME_MASK, cycle, waited):
+            timebase = sent if item.waited is None else item.waited
             reach = None if item.cycle is None else item.cycle + REORDER_DELAY
             if isinstance(item, RxHeartbeat):
                 self.banks.observe(item.time, timebase)
@@ -270,8 +273,11 @@ def gate_items(merged, floors):
     return items + merged[position:]
 
 
-def link_model(settings, link, words, banks, changes=(), mark=0):
+def link_model(settings, link, words, banks, changes=(), mark=0, waited=None):
     """Receive, calibrate and reorder the words of one link, with its LinkEnable changes in word order.
+
+    waited, when given, maps the index of a word that waited in the receive buffer while the lane held its input to
+    the unbounded time base of its time check.
 
     When the words carry cycles, every change must carry the cycle of its write handshake, and the model follows
     the payload words and kept singles cycle by cycle around each change.
@@ -301,7 +307,8 @@ def link_model(settings, link, words, banks, changes=(), mark=0):
                 coming = next((c for c in changes if not c.enabled), None)
                 model.rx.cut = None if coming is None else coming.cycle + ENABLE_DELAY
                 model.rx.hold = 0 if coming is None else coming.hold
-            model.feed(word, last, timebase, i >= mark, i, entry[3] if cycles else None)
+            model.feed(word, last, timebase, i >= mark, i, entry[3] if cycles else None,
+                       waited.get(i) if waited else None)
             model.packets_after.append(model.rx.counters[0])
         for change in changes:
             model.change(change)
@@ -324,7 +331,7 @@ def link_model(settings, link, words, banks, changes=(), mark=0):
 
 
 def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabled=False, marks=None, edges=(),
-            hist_errors=0, lmode_errors=0, enables=None, armed_at=None):
+            hist_errors=0, lmode_errors=0, enables=None, armed_at=None, waited=None):
     """Predict one frame.
 
     link_words[l] is the list of (word, tlast, timebase) sent on link l, timebase unbounded, with the cycle of
@@ -335,14 +342,16 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     gave during the frame.
 
     enables[l], when given, lists the LinkEnable changes of link l in word order (see link_model). armed_at is
-    the time base at the arm, by default that of the last word sent before the marks.
+    the time base at the arm, by default that of the last word sent before the marks. waited[l], when given, maps
+    the words of link l that waited in its receive buffer to the time base of their time check (see link_model).
     """
     models, changed, at_risk, flushed = [], [], [], []
     for link in range(settings.links):
         words = link_words[link] if link < len(link_words) else []
         changes = list(enables[link]) if enables and link < len(enables) and enables[link] else []
         mark = marks[link] if marks and link < len(marks) else 0
-        model = link_model(settings, link, words, banks[link], changes, mark)
+        model = link_model(settings, link, words, banks[link], changes, mark,
+                           waited.get(link) if waited else None)
         at_risk += model.at_risk
         flushed.append(len(model.flushed))
         if changes:

@@ -550,6 +550,27 @@ def _singles(sequence, times, link=0):
     return lk.singles_packet(sequence, [(link * C + 7, 400, t & 0xFFFFFFFFF) for t in times])
 
 
+def test_waited_words_take_their_time_check_late():
+    # The last three payload words wait in the receive buffer while the time base steps 2^48 and runs on 400,000 LSB
+    t0 = 1 << 40
+    r = rx(limit=100000, timebase=t0)
+    words = _singles(0, [t0 - 3000 + 100 * n for n in range(6)])
+    later = t0 + (1 << 48) + 400000
+    out = []
+    for index, (word, last) in enumerate(words):
+        out += r.feed(word, last, t0, waited=later if 4 <= index < 7 else None)
+    assert [item.time for item in out] == [t0 - 3000 + 100 * n for n in range(3)]
+    assert r.counters[lk.TIME_ERRORS] == 3 and r.stalled
+
+    # Across exactly 2^48 with no run of the time base they pass, because the time check's distance is modular
+    r = rx(limit=100000, timebase=t0)
+    out = []
+    for index, (word, last) in enumerate(words):
+        out += r.feed(word, last, t0, waited=t0 + (1 << 48) if 4 <= index < 7 else None)
+    assert len(out) == 6 and r.counters[lk.TIME_ERRORS] == 0
+    assert [item.waited for item in out[3:]] == [t0 + (1 << 48)] * 3
+
+
 def test_disable_drops_open_packet_and_resyncs():
     # The rest of a packet cut by a disable with no word during it is one framing error
     r = rx()

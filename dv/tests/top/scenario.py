@@ -189,6 +189,8 @@ class Bench:
         self.first_calib = self.calib
         self.swaps = []
         self.errors_at_arm = (0, 0)
+        # per link, the words that waited in the receive buffer and the time base of their time check
+        self.waited = None
 
     # Programming
     async def program(self):
@@ -357,7 +359,8 @@ class Bench:
                                 hist_initial=hist_initial if hist_initial is not None else self.hist_initial,
                                 delayed_enabled=tb_env.DELAYED_BUILT, marks=self.marks, edges=edges,
                                 hist_errors=env.hist.errors() - self.errors_at_arm[0],
-                                lmode_errors=env.lmode.errors() - self.errors_at_arm[1], enables=self.enables)
+                                lmode_errors=env.lmode.errors() - self.errors_at_arm[1], enables=self.enables,
+                                waited=self.waited)
 
     def stats_dump(self):
         sc = self.scanner

@@ -35,6 +35,10 @@ PARTS = parts_of(MODULE, [
         "test_swap_with_disabled_link",
         "test_calibration_staging",
     ],
+    [
+        "test_bank_after_steps_while_pending",
+        "test_bank_after_steps_past_2_48",
+    ],
 ], KNOWN_ISSUES)
 
 
@@ -53,5 +57,11 @@ class TestTopCalibPart2:
 
 class TestTopCalibPart3:
     @pytest.mark.parametrize("name", PARTS[2])
+    def test_top_calib(self, name):
+        check(name, *run_one(name, MODULE, "calib"))
+
+
+class TestTopCalibPart4:
+    @pytest.mark.parametrize("name", PARTS[3])
     def test_top_calib(self, name):
         check(name, *run_one(name, MODULE, "calib"))

@@ -48,6 +48,11 @@ PARTS = parts_of(MODULE, [
         "test_epoch_beside_boundary",
         "test_stall_kept_past_half_range",
     ],
+    [
+        "test_held_words_across_wrap",
+        "test_held_words_across_wrap_and_300",
+        "test_quiet_link_across_wrap",
+    ],
 ], KNOWN_ISSUES)
 
 
@@ -66,5 +71,11 @@ class TestTopLinkPart2:
 
 class TestTopLinkPart3:
     @pytest.mark.parametrize("name", PARTS[2])
+    def test_top_link(self, name):
+        check(name, *run_one(name, MODULE, "link"))
+
+
+class TestTopLinkPart4:
+    @pytest.mark.parametrize("name", PARTS[3])
     def test_top_link(self, name):
         check(name, *run_one(name, MODULE, "link"))

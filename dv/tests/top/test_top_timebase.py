@@ -27,6 +27,12 @@ PARTS = parts_of(MODULE, [
         "test_step_2_47_less_500_swap_pending",
         "test_step_2_47_less_500_gates",
     ],
+    [
+        "test_step_2_47_plus_2_40_between_frames",
+        "test_step_2_47_plus_2_40_in_frame",
+        "test_step_2_47_plus_2_40_swap_pending",
+        "test_step_2_47_plus_2_40_gates",
+    ],
 ], KNOWN_ISSUES)
 
 
@@ -39,5 +45,11 @@ class TestTopTimebasePart1:
 
 class TestTopTimebasePart2:
     @pytest.mark.parametrize("name", PARTS[1])
+    def test_top_timebase(self, name):
+        check(name, *run_one(name, MODULE, "timebase"))
+
+
+class TestTopTimebasePart3:
+    @pytest.mark.parametrize("name", PARTS[2])
     def test_top_timebase(self, name):
         check(name, *run_one(name, MODULE, "timebase"))

@@ -21,6 +21,7 @@ from top_support import (ALL_LINKS, COUNTER_MASK, EnableWatch, IDX, LINKS, PRIME
                          frame_records, full_check, held_time_base, jump_quiet, point_and_line, probe_single,
                          quiet_links, read_entry, settle, stepped_bench_up, stress_tables, wait_for_cycle)
 from top_support import check_moves, link_idle, moves, own_single, resume_links, send
+from top_support import DUMP_CYCLES, ScheduledTimeBase, every_link_inside, finish_frame
 
 
 async def frame_past_half_range(env, bench, rng, check, swap_time):
@@ -1402,3 +1403,169 @@ async def test_swap_arm_ends_late_check(dut):
         check.finish()
 
     await watchdog(body(), 60000, "test_swap_arm_ends_late_check")
+
+
+# Steps of the time base in consecutive cycles, 2^47 + 2^43 LSB in all
+STEP_BURST = ((1 << 45) + (1 << 41),) * 4
+BURST_GAP_CYCLES = 400
+SWAP_LEAD = 40_000
+SWAP_FRAME_LSB = 300_000
+
+# Local crystals whose two banks keep opposite raw energies: the outgoing bank keeps 0 to 499 and the incoming one
+# 466 to 1023, with their own time offsets
+BANK_PROBES = (3, 11, 19, 27, 35, 43, 51, 59)
+OUTGOING_PROBE = CalibEntry(time_offset=-300, energy_gain=1024, energy_offset=0, window_low=0, window_high=499)
+INCOMING_PROBE = CalibEntry(time_offset=300, energy_gain=1100, energy_offset=0, window_low=500, window_high=1023)
+# Twice as many low energies as high ones, so the counts tell the banks apart
+LOW_ENERGIES = range(400, 460, 5)
+HIGH_ENERGIES = range(520, 550, 5)
+
+
+def incoming_tables(bench):
+    """Shadow tables with their own time offsets, gains and windows, and the probe entries."""
+    tables = []
+    for entries in bench.calib:
+        table = {local: CalibEntry(time_offset=-entry.time_offset, energy_gain=entry.energy_gain + 60,
+                                   energy_offset=entry.energy_offset + 7, window_low=310, window_high=720)
+                 for local, entry in entries.items()}
+        table.update({local: INCOMING_PROBE for local in BANK_PROBES})
+        tables.append(table)
+    return tables
+
+
+def probe_packets(env, bench, link, now):
+    """Two packets of probe singles stamped 100 LSB apart from 3,000 LSB behind now, low raw energies first."""
+    cpl = bench.scanner.crystals_per_link
+    energies = list(LOW_ENERGIES) + list(HIGH_ENERGIES)
+    entries = [(link * cpl + BANK_PROBES[n % len(BANK_PROBES)], energy, now - 3000 + 100 * n)
+               for n, energy in enumerate(energies)]
+    return [lk.singles_packet(env.next_sequence(link), entries[:len(LOW_ENERGIES)]),
+            lk.singles_packet(env.next_sequence(link), entries[len(LOW_ENERGIES):])]
+
+
+def bank_outcome(entry):
+    """Rejects and kept singles of the probe energies through one bank entry."""
+    kept = sum(entry.apply(0, energy)[2] for energy in list(LOW_ENERGIES) + list(HIGH_ENERGIES))
+    return {"ENERGY_REJECTS": len(LOW_ENERGIES) + len(HIGH_ENERGIES) - kept, "RELEASED": kept}
+
+
+async def bank_after_steps(dut, seed, bursts):
+    """Arm a swap frame SWAP_LEAD LSB ahead of the time base with every link quiet, so that no lane floor moves,
+    step the time base in each burst of consecutive cycles with BURST_GAP_CYCLES between bursts, and then send
+    probe singles stamped after the steps on every link. The probes must take the incoming bank, and the swap frame
+    and a frame after it must equal the model."""
+    env = Env(dut, seed=seed)
+    rng = np.random.default_rng(seed)
+    bench = sc.Bench(env)
+    for entries in bench.calib:
+        entries.update({local: OUTGOING_PROBE for local in BANK_PROBES})
+    await bench.bring_up()
+    check = sc.Checker(env.log)
+    env.timebase = ScheduledTimeBase(env)
+    tables = incoming_tables(bench)
+    await bench.load_shadow(tables)
+    bench.shadow = tables
+    await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+
+    # Arm the swap frame with every link quiet
+    await quiet_links(env)
+    start = env.timebase.now + SWAP_LEAD
+    number = bench.frame_number
+    bench.frame_number += 1
+    bench.released_at_arm = await bench.released()
+    bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+    await bench.arm(start, start + SWAP_FRAME_LSB, number, swap=True)
+    bench.marks = env.marks()
+    bench.swap_time = start
+    bench.swaps.append((start, bench.marks, tables))
+    frame = sc.stream.Frame(start, start + SWAP_FRAME_LSB, number)
+    status = await env.read(regs.STATUS)
+    check.true(f"SWAP_PENDING clear before the steps (STATUS 0x{status:x})", status & regs.ST_SWAP_PENDING)
+
+    # Step the time base, each burst in consecutive cycles
+    for index, burst in enumerate(bursts):
+        first = env.cycle + 4
+        for offset, lsb in enumerate(burst):
+            env.timebase.step(first + offset, lsb)
+        await env.wait_cycles(len(burst) + 4)
+        env.log.info("burst %d of %d steps from cycle %d: time base 0x%x LSB past S", index + 1, len(burst), first,
+                     env.timebase.now - start)
+        await env.wait_cycles(BURST_GAP_CYCLES)
+    past = env.timebase.now - start
+    check.true(f"time base only 0x{past:x} LSB past S after the steps", past >= 1 << 47)
+
+    # Send the probes and let heartbeats release the kept ones
+    before = [await env.link_counters(link) for link in range(env.links)]
+    now = env.timebase.now
+    for link in range(env.links):
+        for words in probe_packets(env, bench, link, now):
+            env.queue_packet(link, words, env.cycle)
+    await env.wait_until(lambda: all(link_idle(env, link) for link in range(env.links)), 2000, "probes sent",
+                         step=1)
+    await resume_links(env)
+    after = [await env.link_counters(link) for link in range(env.links)]
+
+    # Expect the incoming bank by the calibration formula
+    expected = bank_outcome(INCOMING_PROBE)
+    outgoing = bank_outcome(OUTGOING_PROBE)
+    assert expected != outgoing, f"the probes do not tell the banks apart ({expected})"
+    for link in range(env.links):
+        moved = dict(zip(lk.LINK_COUNTER_NAMES, moves(after[link], before[link])))
+        env.log.info("link %d: probes moved ENERGY_REJECTS %d, RELEASED %d, CALIB_LATE %d, LATE_SINGLES %d, "
+                     "TIME_ERRORS %d (incoming bank %s, outgoing bank %s)", link, moved["ENERGY_REJECTS"],
+                     moved["RELEASED"], moved["CALIB_LATE"], moved["LATE_SINGLES"], moved["TIME_ERRORS"], expected,
+                     outgoing)
+        for name in ("ENERGY_REJECTS", "RELEASED"):
+            check.eq(f"link {link}: probes {name}", moved[name], expected[name])
+        for name in ("CALIB_LATE", "LATE_SINGLES", "TIME_ERRORS"):
+            check.eq(f"link {link}: probes {name}", moved[name], 0)
+
+    # Check the swap frame, which the steps passed with no single inside
+    try:
+        await finish_frame(bench, frame, 20000 + DUMP_CYCLES)
+    except AssertionError as error:
+        check.true(f"swap frame: {error}", False)
+        check.finish()
+    status = await env.read(regs.INT_STATUS)
+    check.true(f"SWAP_DONE not raised (INT_STATUS 0x{status:x})", status & regs.IRQ_SWAP_DONE)
+    check.eq("SWAP_PENDING after the swap frame", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+    sub, prediction, stage, _ = await full_check(bench, frame)
+    check.errors += [f"swap frame: {e}" for e in sub.errors]
+    check.true("the model has a single inside the swap frame", not prediction.inside)
+    env.log.info("swap frame: AFTER_STOP %d, model %d", stage[IDX["AFTER_STOP"]],
+                 prediction.stage[IDX["AFTER_STOP"]])
+    bench.swap_done()
+
+    # Run a frame with the incoming bank active
+    bench.zero_histograms()
+    try:
+        frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=2500,
+                                      done_limit=20000 + DUMP_CYCLES)
+    except AssertionError as error:
+        check.true(f"frame after the steps: {error}", False)
+        check.finish()
+    sub, prediction, stage, _ = await full_check(bench, frame)
+    check.errors += [f"frame after the steps: {e}" for e in sub.errors]
+    every_link_inside(check, "frame after the steps", prediction, env.links)
+    env.log.info("frame after the steps: %d singles merged, %d prompt pairs, %d mismatches in all",
+                 stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(check.errors))
+    check.finish()
+
+
+@cocotb.test()
+async def test_bank_after_steps_while_pending(dut):
+    """Bank selection: with every link quiet, a swap frame is armed 40,000 LSB ahead of the time base, and four
+    steps in consecutive cycles take the time base 2^47 + 2^43 LSB forward while every lane floor still precedes S.
+    Probe singles stamped after the steps on every link take the incoming bank, whose energy window keeps exactly
+    the raw energies that the outgoing one rejects. The swap frame passes with no single inside, SWAP_DONE is
+    raised, and the swap frame and a frame after it equal the model."""
+    await watchdog(bank_after_steps(dut, 1201, [STEP_BURST]), 90000, "test_bank_after_steps_while_pending")
+
+
+@cocotb.test()
+async def test_bank_after_steps_past_2_48(dut):
+    """As test_bank_after_steps_while_pending, with a second burst of the same four steps 400 cycles after the
+    first, so that the time base lies 2^48 + 2^44 LSB past where it stood and the era of the time base wraps before
+    the probes."""
+    await watchdog(bank_after_steps(dut, 1213, [STEP_BURST, STEP_BURST]), 90000,
+                   "test_bank_after_steps_past_2_48")

@@ -21,6 +21,8 @@ from top_support import (ACCEPT, COUNTER_MASK, Clusters, DUMP_CYCLES, ENABLE_GAP
 from top_support import check_moves, moves, own_single, quiet_links, resume_links, send
 from top_support import ALL_LINKS, CRYSTALS, EnableWatch, give_plain_calibration, with_cycles
 from top_support import CLOCK_LSB, arm_frame, finish_frame
+from top_support import (HEARTBEAT_CYCLES, HELD_SPAN, STEPPED_LEAD, HistogramHold, arm_held_frame, counter_mismatches,
+                         every_link_inside, held_bench_config, link_idle, resume_heartbeats)
 
 
 def framing_garbage(link):
@@ -2291,3 +2293,253 @@ async def test_step_near_half_range_stalls_lane(dut):
         check.finish()
 
     await watchdog(body(), 40000, "test_step_near_half_range_stalls_lane")
+
+
+# Forward steps of the time base that add up to exactly 2^48
+WRAP_STEP = 1 << 44
+WRAP_STEPS = 16
+WRAP_STEP_CYCLES = 100
+WRAP_STEP_SETTLE = 400
+
+# Singles of the burst on the busy link, 50 LSB apart within one horizon, sent this far past the frame's stop
+BURST_SINGLES = 200
+BURST_AFTER_STOP = 20_000
+SIDE_PAIRS = 60
+# Words of the receive buffer, and the most words the model may take as waiting at the release
+RECEIVE_BUFFER_WORDS = 64
+WAITING_MOST = 80
+
+
+def side_pairs(bench, rng, frame, links, count):
+    """Pairs on the given links at random times inside the frame, each within 200 LSB."""
+    cpl = bench.scanner.crystals_per_link
+    locals_ = bench.scanner.locals()
+    events = []
+    for _ in range(count):
+        first, second = (int(link) for link in rng.choice(links, 2, replace=False))
+        time = int(rng.integers(frame.start + 1000, frame.stop - 1000))
+        for link, at in ((first, time), (second, time + int(rng.integers(-200, 201)))):
+            local = locals_[int(rng.integers(len(locals_)))]
+            events.append(stimulus.Event(bench.raw_for(link, local, at), link * cpl + local,
+                                         int(rng.integers(340, 521))))
+    return events
+
+
+def burst_after_stop(bench, link):
+    """Forced singles of one link delivered together past the frame's stop, in time order within one horizon."""
+    cpl = bench.scanner.crystals_per_link
+
+    def forced(frame):
+        delivery = frame.stop + BURST_AFTER_STOP
+        return [(delivery, stimulus.Event(bench.raw_for(link, 5, delivery - 12000 + 50 * n), link * cpl + 5, 420))
+                for n in range(BURST_SINGLES)]
+    return forced
+
+
+def tready_of(env, link):
+    return int(env.dut.s_link_tready.value) >> link & 1
+
+
+def waiting(first, end, timebase):
+    return {index: timebase for index in range(first, end)}
+
+
+def fit_waiting(bench, link, counters, end, timebase):
+    """Return the counts of words before the release that, taken as waiting in the receive buffer, give the link's
+    counters. The ports do not show how many words the buffer held."""
+    fits = []
+    for count in range(WAITING_MOST + 1):
+        model = pipeline.link_model(bench.settings, link, bench.env.sent[link], bench.banks()[link],
+                                    mark=bench.marks[link], waited=waiting(end - count, end, timebase))
+        if not counter_mismatches(model, counters, bench.packet_spans[link], 0):
+            fits.append(count)
+    return fits
+
+
+async def words_across_wrap(env, seed, busy, extra):
+    """Hold the histogram memory from the arm of a frame with pairs on three links, so that the merge stops, and
+    send a burst past the stop on the fourth link, which fills its lane and its receive buffer. With every link
+    quiet, step the time base WRAP_STEPS times by WRAP_STEP, the last step extra LSB longer, then release the memory.
+    The words that waited in the receive buffer are time errors and reach neither the gate nor the histograms, and
+    the frame and a frame after it equal the model."""
+    rng = np.random.default_rng(seed)
+    bench = sc.Bench(env, held_bench_config(stimulus.Scanner(links=env.links)))
+    await bench.bring_up()
+    check = sc.Checker(env.log)
+    env.heartbeat_cycles = HEARTBEAT_CYCLES
+    done_limit = 20000 + DUMP_CYCLES
+    others = [link for link in range(env.links) if link != busy]
+    hold = HistogramHold(env)
+
+    # Arm with the memory held, pairs on the other links and a burst on the busy one
+    env.tready_low = [0] * env.links
+    env.tready_low_watch = True
+    hold.hold()
+    frame = await arm_held_frame(bench, rng, lambda f: side_pairs(bench, rng, f, others, SIDE_PAIRS), STEPPED_LEAD,
+                                 HELD_SPAN, forced=burst_after_stop(bench, busy))
+    env.log.info("frame %d: %d pairs on links %s and a burst of %d singles on link %d", frame.number, SIDE_PAIRS,
+                 others, BURST_SINGLES, busy)
+    try:
+        await env.wait_until(lambda: not tready_of(env, busy), 6000, f"tready of link {busy} low", step=1)
+    except AssertionError as error:
+        check.true(f"{error}, so its receive buffer never filled (MERGED "
+                   f"{(await env.stage_counters())[IDX['MERGED']]})", False)
+        check.finish()
+    env.log.info("tready of link %d low from cycle %d", busy, env.cycle)
+
+    # Quiet every link once the other links have sent their traffic
+    await env.wait_until(lambda: all(env.lanes[link].ptr >= env.lanes[link].plan_end for link in others), 6000,
+                         "end of the other links' traffic")
+    for link in range(env.links):
+        env.auto_heartbeat[link] = False
+    await env.wait_until(lambda: all(link_idle(env, link) for link in others), 400, "other links quiet", step=1)
+    await env.wait_cycles(16)
+
+    # Step the time base with the receive buffer held full
+    check.eq(f"tready of link {busy} before the steps", tready_of(env, busy), 0)
+    stepped_from = env.timebase.now
+    for step in range(WRAP_STEPS):
+        env.jump_timebase(WRAP_STEP + (extra if step == WRAP_STEPS - 1 else 0))
+        await env.wait_cycles(WRAP_STEP_CYCLES)
+    env.log.info("time base stepped 0x%x LSB in %d steps from 0x%012x, now 0x%012x at cycle %d",
+                 WRAP_STEPS * WRAP_STEP + extra, WRAP_STEPS, stepped_from & TIME_MASK, env.timebase.now & TIME_MASK,
+                 env.cycle)
+    await env.wait_cycles(WRAP_STEP_SETTLE)
+    ready = int(env.dut.s_link_tready.value)
+    check.eq("tready at the release", ready, ALL_LINKS & ~(1 << busy))
+    check.eq("tready low cycles of the other links", [env.tready_low[link] for link in others], [0] * len(others))
+
+    # Release the memory and the links
+    end = len(env.sent[busy])
+    released_at = env.timebase.now
+    hold.release()
+    resume_heartbeats(env)
+    try:
+        await finish_frame(bench, frame, done_limit + 20000)
+    except AssertionError as error:
+        stage = await env.stage_counters()
+        counts = ", ".join(f"{name} {stage[IDX[name]]}" for name in ("MERGED", "AFTER_STOP", "PROMPT_PAIRS"))
+        check.true(f"held frame: {error} ({counts})", False)
+        check.finish()
+    env.tready_low_watch = False
+
+    # Find how many words waited, then compare the frame with the model
+    _, links = await bench.read_counters()
+    fits = fit_waiting(bench, busy, links[busy], end, released_at)
+    env.log.info("link %d: %d words handshaked before the release, counters fit %s of them waiting, TIME_ERRORS %d, "
+                 "RELEASED %d, OVERFLOWS %d", busy, end, fits, links[busy][lk.TIME_ERRORS], links[busy][lk.RELEASED],
+                 links[busy][lk.OVERFLOWS])
+    if not fits:
+        model = pipeline.link_model(bench.settings, busy, env.sent[busy], bench.banks()[busy], mark=bench.marks[busy],
+                                    waited=waiting(end - 64, end, released_at))
+        check.true(f"link {busy}: no count of waiting words up to {WAITING_MOST} fits its counters (with 64 "
+                   f"waiting: {counter_mismatches(model, links[busy], bench.packet_spans[busy], 0)})", False)
+        check.finish()
+    check.true(f"link {busy}: only {fits[0]} words waited, although tready was low at the release, so the "
+               f"{RECEIVE_BUFFER_WORDS}-word receive buffer was full", fits[0] >= RECEIVE_BUFFER_WORDS)
+    bench.waited = {busy: waiting(end - fits[0], end, released_at)}
+    sub, prediction, stage, links = await full_check(bench, frame)
+    check.errors += [f"held frame: {e}" for e in sub.errors]
+    waited = prediction.link_counters[busy][lk.TIME_ERRORS]
+    check.true(f"link {busy}: no word waited in its receive buffer (TIME_ERRORS {waited})", waited > 0)
+    for link in others:
+        check.eq(f"link {link} TIME_ERRORS", links[link][lk.TIME_ERRORS], 0)
+    env.log.info("held frame: MERGED %d (model %d), AFTER_STOP %d (model %d), PROMPT_PAIRS %d (model %d)",
+                 stage[IDX["MERGED"]], prediction.stage[IDX["MERGED"]], stage[IDX["AFTER_STOP"]],
+                 prediction.stage[IDX["AFTER_STOP"]], stage[IDX["PROMPT_PAIRS"]], prediction.stage[IDX["PROMPT_PAIRS"]])
+
+    # Run a frame after the wrap on cleared histograms
+    bench.zero_histograms()
+    frame = await arm_held_frame(bench, rng, lambda f: bench.phantom(rng, f.start, f.stop, points=[(0.0, 0.0, 1)])[0],
+                                 STEPPED_LEAD, int(1500 * CLOCK_LSB))
+    try:
+        await finish_frame(bench, frame, done_limit + 6000)
+    except AssertionError as error:
+        check.true(f"frame after the wrap: {error}", False)
+        check.finish()
+    sub, prediction, stage, _ = await full_check(bench, frame)
+    check.errors += [f"frame after the wrap: {e}" for e in sub.errors]
+    every_link_inside(check, "frame after the wrap", prediction, env.links)
+    env.log.info("frame after the wrap: %d singles merged, %d prompt pairs, %d mismatches in all",
+                 stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(check.errors))
+    check.finish()
+
+
+@cocotb.test()
+async def test_held_words_across_wrap(dut):
+    """Time base sampling: a burst fills link 3's lane and receive buffer while the histogram memory holds the merge,
+    and the time base steps sixteen times by 2^44 LSB, exactly 2^48 in all, with every link quiet. Once the memory
+    answers, the words that waited in the receive buffer are time errors, none of their singles reaches the gate or
+    the histograms, and the held frame and a frame after it equal the model."""
+    env = Env(dut, seed=611)
+    await watchdog(words_across_wrap(env, 611, 3, 0), 120000, "test_held_words_across_wrap")
+
+
+@cocotb.test()
+async def test_held_words_across_wrap_and_300(dut):
+    """As test_held_words_across_wrap, with the burst on link 1 and the last step 300 LSB longer, 2^48 + 300 LSB in
+    all."""
+    env = Env(dut, seed=613)
+    await watchdog(words_across_wrap(env, 613, 1, 300), 120000, "test_held_words_across_wrap_and_300")
+
+
+@cocotb.test()
+async def test_quiet_link_across_wrap(dut):
+    """Link watchdog: link 2 sends nothing, no heartbeat either, while the time base steps sixteen times by 2^44 LSB,
+    exactly 2^48 in all, with the other links sending heartbeats after each step. Link 2 stalls at the first step
+    and stays stalled, so WATCHDOG counts one entry and LINK_STALLED shows it, while each other link counts one stall
+    a step. A frame armed after the steps with traffic on the other links closes and equals the model, and a
+    heartbeat of link 2 then ends its stall."""
+    env = Env(dut, seed=617)
+    quiet = 2
+    others = [link for link in range(LINKS) if link != quiet]
+
+    async def body():
+        bench, check, rng = await bench_up(env, 617)
+        before = [await env.read(regs.link_counter(link, lk.WATCHDOG)) for link in range(env.links)]
+        await quiet_link(env, quiet)
+
+        # Step with no packet on its way, and let the other links send heartbeats after each step
+        for step in range(WRAP_STEPS):
+            for link in others:
+                env.auto_heartbeat[link] = False
+            await env.wait_until(lambda: all(link_idle(env, link) for link in range(env.links)), 2000,
+                                 "links between packets", step=1)
+            await env.wait_cycles(16)
+            env.jump_timebase(WRAP_STEP)
+            for link in others:
+                env.auto_heartbeat[link] = True
+            env.wake_lanes()
+            await env.wait_cycles(WRAP_STEP_SETTLE)
+        env.log.info("time base stepped 2^48 LSB in %d steps, now 0x%012x at cycle %d", WRAP_STEPS,
+                     env.timebase.now & TIME_MASK, env.cycle)
+        after = [await env.read(regs.link_counter(link, lk.WATCHDOG)) for link in range(env.links)]
+        expected = [1 if link == quiet else WRAP_STEPS for link in range(env.links)]
+        check.eq("WATCHDOG moves across the steps", moves(after, before), expected)
+        check.eq("LINK_STALLED after the steps", await env.read(regs.LINK_STALLED), 1 << quiet)
+
+        # Run a frame on the other links
+        try:
+            frame = await bench.run_frame(point_and_line(bench, rng, links=others), rng, lead_cycles=900,
+                                          frame_cycles=3000, traffic_links=others, done_limit=20000 + DUMP_CYCLES)
+        except AssertionError as error:
+            check.true(f"frame after the steps: {error}", False)
+            check.finish()
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += [f"frame after the steps: {e}" for e in sub.errors]
+        seen = sorted({single.link for single in prediction.inside})
+        check.eq("links with a single inside the frame in the model", seen, others)
+        check.eq("LINK_STALLED after the frame", await env.read(regs.LINK_STALLED), 1 << quiet)
+
+        # End the stall with heartbeats
+        env.auto_heartbeat[quiet] = True
+        env.wake_lanes()
+        await env.wait_cycles(300)
+        check.eq("LINK_STALLED once link 2 sends again", await env.read(regs.LINK_STALLED), 0)
+        check.eq("link 2 WATCHDOG entries in all", moves([await env.read(regs.link_counter(quiet, lk.WATCHDOG))],
+                                                         [before[quiet]]), [1])
+        env.log.info("frame after the steps: %d singles merged, %d prompt pairs, %d mismatches in all",
+                     stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(check.errors))
+        check.finish()
+
+    await watchdog(body(), 60000, "test_quiet_link_across_wrap")

@@ -619,14 +619,14 @@ async def finish_frame(bench, frame, limit):
     await bench.ring.poll()
 
 
-def plan_traffic(bench, rng, events, first, last, cuts):
-    """Queue events with a packet cut per link, given as {link: cycles}."""
+def plan_traffic(bench, rng, events, first, last, cuts, forced=None):
+    """Queue events with a packet cut per link, given as {link: cycles}, and the forced (delivery, event) pairs."""
     env = bench.env
     for cut in sorted(set(cuts.values())):
         module = stimulus.ModuleModel(bench.scanner, rng, cut_cycles=cut)
         module.sequence = env.sequence
         links = [l for l, c in cuts.items() if c == cut]
-        env.queue_plan(module.plan(events, env.timebase_of_cycle, first, last, link_list=links))
+        env.queue_plan(module.plan(events, env.timebase_of_cycle, first, last, link_list=links, forced=forced))
 
 
 def with_cycles(env, words):
@@ -1492,10 +1492,10 @@ def held_frame_traffic(bench, rng, frame, extra_link, pairs=HELD_PAIRS):
     return events, pairs_sent
 
 
-async def arm_held_frame(bench, rng, make, lead, span, cut_cycles=HEARTBEAT_CYCLES, tail_cycles=600):
+async def arm_held_frame(bench, rng, make, lead, span, cut_cycles=HEARTBEAT_CYCLES, tail_cycles=600, forced=None):
     """Arm the bench's next frame span LSB long with its start lead LSB ahead of the time base at the CONTROL
     write, plan the events that make(frame) returns with a packet or heartbeat every cut_cycles on every link, and
-    return the frame."""
+    return the frame. forced, when given, makes the (delivery, event) pairs to send from the frame."""
     env = bench.env
     write = await write_cycles(env)
     bench.released_at_arm = await bench.released()
@@ -1511,7 +1511,8 @@ async def arm_held_frame(bench, rng, make, lead, span, cut_cycles=HEARTBEAT_CYCL
     events = make(frame)
     bench.last_events = events
     last = env.cycle + int((frame.stop - env.timebase.now) / LSB_PER_CYCLE) + tail_cycles
-    plan_traffic(bench, rng, events, env.cycle + 2, last, {link: cut_cycles for link in range(env.links)})
+    plan_traffic(bench, rng, events, env.cycle + 2, last, {link: cut_cycles for link in range(env.links)},
+                 forced=forced(frame) if forced else None)
     env.log.info("frame %d armed at cycle %d with %d events, start %d LSB ahead of the time base", number,
                  env.cycle, len(events), start - env.timebase.now)
     return frame

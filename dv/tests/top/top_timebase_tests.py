@@ -21,6 +21,7 @@ ALL_LINKS = (1 << LINKS) - 1
 STEP_2_46 = 1 << 46
 STEP_2_47_LESS_2_21 = (1 << 47) - (1 << 21)
 STEP_2_47_LESS_500 = (1 << 47) - 500
+STEP_2_47_PLUS_2_40 = (1 << 47) + (1 << 40)
 
 # Packet cut of stimulus.ModuleModel, in cycles
 CUT_CYCLES = 48
@@ -352,3 +353,32 @@ async def test_step_2_47_less_500_gates(dut):
     """As test_step_2_46_gates, with a step of 2^47 - 500 LSB."""
     await watchdog(step_test(dut, 359, STEP_2_47_LESS_500, "with the gates toggling"), STEP_TEST_CYCLES,
                    "test_step_2_47_less_500_gates")
+
+
+@cocotb.test()
+async def test_step_2_47_plus_2_40_between_frames(dut):
+    """As test_step_2_46_between_frames, with a step of 2^47 + 2^40 LSB, which leaves every new time 2^47 LSB or
+    more past the last item of each lane."""
+    await watchdog(step_test(dut, 367, STEP_2_47_PLUS_2_40, "between frames"), STEP_TEST_CYCLES,
+                   "test_step_2_47_plus_2_40_between_frames")
+
+
+@cocotb.test()
+async def test_step_2_47_plus_2_40_in_frame(dut):
+    """As test_step_2_46_in_frame, with a step of 2^47 + 2^40 LSB."""
+    await watchdog(step_test(dut, 373, STEP_2_47_PLUS_2_40, "in a frame"), STEP_TEST_CYCLES,
+                   "test_step_2_47_plus_2_40_in_frame")
+
+
+@cocotb.test()
+async def test_step_2_47_plus_2_40_swap_pending(dut):
+    """As test_step_2_46_swap_pending, with a step of 2^47 + 2^40 LSB."""
+    await watchdog(step_test(dut, 379, STEP_2_47_PLUS_2_40, "with a swap pending"), STEP_TEST_CYCLES,
+                   "test_step_2_47_plus_2_40_swap_pending")
+
+
+@cocotb.test()
+async def test_step_2_47_plus_2_40_gates(dut):
+    """As test_step_2_46_gates, with a step of 2^47 + 2^40 LSB."""
+    await watchdog(step_test(dut, 383, STEP_2_47_PLUS_2_40, "with the gates toggling"), STEP_TEST_CYCLES,
+                   "test_step_2_47_plus_2_40_gates")
