@@ -191,6 +191,8 @@ class Bench:
         self.errors_at_arm = (0, 0)
         # Decide the frame window on long times, for frames given with an unbounded start
         self.long_times = False
+        # per link, the words that waited in the receive buffer and the time base of their time check
+        self.waited = None
 
     # Programming
     async def program(self):
@@ -360,7 +362,7 @@ class Bench:
                                 delayed_enabled=tb_env.DELAYED_BUILT, marks=self.marks, edges=edges,
                                 hist_errors=env.hist.errors() - self.errors_at_arm[0],
                                 lmode_errors=env.lmode.errors() - self.errors_at_arm[1], enables=self.enables,
-                                long_times=self.long_times)
+                                long_times=self.long_times, waited=self.waited)
 
     def stats_dump(self):
         sc = self.scanner
