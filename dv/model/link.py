@@ -84,6 +84,28 @@ def heartbeat_packet(sequence, time, **kwargs):
     return packet(TYPE_HEARTBEAT, sequence, [time & TIME_MASK], **kwargs)
 
 
+# Words of the receive buffer, which is full whenever tready is low
+RX_BUFFER_WORDS = 64
+# Time base after the end of a receive wait by which its last word is surely judged: one word a cycle through the
+# buffer and the cycles of the receive pipeline, at 325.5 LSB a cycle
+WAIT_SPREAD = (RX_BUFFER_WORDS + 16) * 326
+
+
+def receive_waits(stretches):
+    """Map the words of a link that waited in its receive buffer to the unbounded time base of their time check.
+
+    stretches lists the link's stretches of tready low, each as (words taken before it, unbounded time base of the
+    cycle in which the link takes a word again). The buffer is full when a stretch starts and gives up no word until
+    the lane takes its input again, so the last RX_BUFFER_WORDS words taken before it take their time checks at its
+    end.
+    """
+    waited = {}
+    for taken, timebase in stretches:
+        for index in range(max(taken - RX_BUFFER_WORDS, 0), taken):
+            waited[index] = max(waited.get(index, timebase), timebase)
+    return waited
+
+
 @dataclass
 class RxSingle:
     time: int
@@ -117,7 +139,8 @@ class LinkRx:
 
     A payload word fed with waited takes its time check at that time base instead of its packet's, because it waited
     in the receive buffer while its lane held its input. A lane stalled over the wait loads R from that time base
-    before the word is extended.
+    before the word is extended. A waited word whose outcome would change within WAIT_SPREAD after that time base
+    is listed in at_risk.
 
     When feed() is given the cycle of each word, every payload word gets its acceptance cycle, and cut, when set,
     is the last cycle in which a payload word is still accepted before a disable. A later payload word of a good
@@ -144,6 +167,7 @@ class LinkRx:
         self.discarding = False
         self.arrival = 0
         self.error_events = 0
+        self.at_risk = []
         self.enabled = True
         self.seen_while_disabled = False
         self.last_while_disabled = False
@@ -273,7 +297,8 @@ class LinkRx:
                 self.reference = epoch_reference(words[1] & EPOCH_MASK, self.reference)
         elif ptype == TYPE_HEARTBEAT:
             time = words[1] & TIME_MASK
-            if self._kept(accepts[0]) and self._time_ok(time, self._judged_at(timebase, waits[0])):
+            if self._kept(accepts[0]) and self._time_ok(time, self._judged_at(timebase, waits[0]),
+                                                        waits[0] is not None):
                 self._accept(time)
                 out.append(RxHeartbeat(time, accepts[0], waits[0]))
         else:
@@ -288,7 +313,7 @@ class LinkRx:
                     continue
                 judged = self._judged_at(timebase, waited)
                 time = extend(stamp, self.reference)
-                if not self._time_ok(time, judged):
+                if not self._time_ok(time, judged, waited is not None):
                     continue
                 self._accept(time)
                 out.append(RxSingle(time, crystal, energy, self.link, self.arrival, accept, waited))
@@ -299,8 +324,13 @@ class LinkRx:
         self.reference = self.newest = time
         self.stalled = False
 
-    def _time_ok(self, time, timebase):
-        if distance(time, timebase) > self.watchdog_limit:
+    def _time_ok(self, time, timebase, waited=False):
+        failed = distance(time, timebase) > self.watchdog_limit
+
+        # Note a waited word whose outcome depends on the exact cycle of its check
+        if waited and failed != (distance(time, (timebase + WAIT_SPREAD) & TIME_MASK) > self.watchdog_limit):
+            self.at_risk.append((self.link, time, timebase))
+        if failed:
             self._count(TIME_ERRORS)
             self.error_events += 1
             return False

@@ -318,7 +318,8 @@ def link_model(settings, link, words, banks, changes=(), mark=0, waited=None):
     # Reorder the lane
     result = stream.lane(model.arrivals, settings.horizon)
     counted = {id(s) for s in model.counted}
-    model.at_risk = result.at_risk + [s for s in result.flushed + result.enable_risk if id(s) in counted]
+    model.at_risk = result.at_risk + [s for s in result.flushed + result.enable_risk if id(s) in counted] + \
+        model.rx.at_risk
     model.flushed = result.flushed
     gone = {id(s) for s in result.late + result.discarded}
     if gone:

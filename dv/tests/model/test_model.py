@@ -582,6 +582,33 @@ def test_waited_words_take_their_time_check_late():
     assert [item.waited for item in out[3:]] == [t0 + (1 << 48)] * 3
 
 
+def test_receive_waits_take_the_last_buffer_words():
+    # A stretch of tready low after 100 words holds words 36 to 99, and a later stretch takes its own 64 words
+    waited = lk.receive_waits([(100, 5000), (130, 9000)])
+    assert sorted(waited) == list(range(36, 130))
+    assert waited[36] == 5000 and waited[65] == 5000 and waited[66] == 9000 and waited[129] == 9000
+
+    # Fewer words than the buffer holds all wait
+    assert sorted(lk.receive_waits([(10, 700)])) == list(range(10))
+
+
+def test_waited_word_near_the_limit_is_at_risk():
+    # A word judged 1000 LSB inside the limit at the end of its wait can fail a few cycles later
+    t0 = 1 << 40
+    r = rx(limit=100000, timebase=t0)
+    words = _singles(0, [t0])
+    out = []
+    for index, (word, last) in enumerate(words):
+        out += r.feed(word, last, t0, waited=t0 + 99000 if index == 1 else None)
+    assert len(out) == 1 and r.at_risk == [(0, t0, (t0 + 99000) & TIME_MASK)]
+
+    # Far from the limit either way it is not
+    r = rx(limit=100000, timebase=t0)
+    for index, (word, last) in enumerate(words):
+        r.feed(word, last, t0, waited=t0 + 400000 if index == 1 else None)
+    assert r.counters[lk.TIME_ERRORS] == 1 and r.at_risk == []
+
+
 def test_disable_drops_open_packet_and_resyncs():
     # The rest of a packet cut by a disable with no word during it is one framing error
     r = rx()
