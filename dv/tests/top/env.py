@@ -375,6 +375,8 @@ class LinkLane:
         self.next_heartbeat = 0
         self.plan_end = 0
         self.wake_at = None
+        # (words taken, cycle) when the word now presented first met tready low, or None
+        self.waiting = None
 
 
 class Env:
@@ -391,6 +393,8 @@ class Env:
         self.mem_stalled = False
         self.lanes = [LinkLane() for _ in range(links)]
         self.sent = [[] for _ in range(links)]
+        # per link, (words taken before, time base of the next handshake) of every stretch of tready low
+        self.tready_waits = [[] for _ in range(links)]
         self.sequence = [self.rng.randrange(1 << 16) for _ in range(links)]
         self.auto_heartbeat = [True] * links
         self.heartbeat_cycles = 48
@@ -477,10 +481,15 @@ class Env:
             for l in due:
                 lane = lanes[l]
                 if lane.valid and ready >> l & 1:
+                    if lane.waiting is not None:
+                        self.tready_waits[l].append((lane.waiting[0], tb_presented))
+                        lane.waiting = None
                     self.sent[l].append((lane.words[lane.ptr], lane.lasts[lane.ptr], tb_presented))
                     lane.ptr += 1
                     lane.valid = False
                 if lane.valid:
+                    if lane.waiting is None:
+                        lane.waiting = (len(self.sent[l]), cycle)
                     continue
                 if lane.ptr >= len(lane.words) and self.auto_heartbeat[l] and not self.in_reset \
                         and cycle >= lane.next_heartbeat and cycle >= lane.quiet_until:
@@ -602,6 +611,7 @@ class Env:
         for _ in range(cycles):
             await RisingEdge(dut.clk)
         self.sent = [[] for _ in range(self.links)]
+        self.tready_waits = [[] for _ in range(self.links)]
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
 
@@ -622,6 +632,7 @@ class Env:
             lane.words, lane.lasts, lane.earliest, lane.ptr, lane.valid = [], [], [], 0, False
             lane.plan_end = 0
             lane.wake_at = None
+            lane.waiting = None
         self.wake.clear()
         self.valid_shadow = 0
         self.dut.s_link_tvalid.value = 0

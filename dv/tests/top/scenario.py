@@ -191,8 +191,8 @@ class Bench:
         self.errors_at_arm = (0, 0)
         # Decide the frame window on long times, for frames given with an unbounded start
         self.long_times = False
-        # per link, the words that waited in the receive buffer and the time base of their time check
-        self.waited = None
+        # Judge the words that met tready low after their wait in the receive buffer
+        self.judge_waits = False
 
     # Programming
     async def program(self):
@@ -362,7 +362,13 @@ class Bench:
                                 delayed_enabled=tb_env.DELAYED_BUILT, marks=self.marks, edges=edges,
                                 hist_errors=env.hist.errors() - self.errors_at_arm[0],
                                 lmode_errors=env.lmode.errors() - self.errors_at_arm[1], enables=self.enables,
-                                long_times=self.long_times, waited=self.waited)
+                                long_times=self.long_times, waited=self.receive_waits())
+
+    def receive_waits(self):
+        """Per link, the words that waited in its receive buffer, when the bench judges them so."""
+        if not self.judge_waits:
+            return None
+        return {l: lk.receive_waits(self.env.tready_waits[l]) for l in range(self.scanner.links)}
 
     def stats_dump(self):
         sc = self.scanner

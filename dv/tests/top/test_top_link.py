@@ -6,8 +6,16 @@ from top_parts import check, parts_of, run_one
 
 MODULE = "top_link_tests"
 
+# Defect behind the known issues
+PAST_BUFFER = ("the busy link counts 7 more TIME_ERRORS than the 64 words of its full receive buffer give (138 against "
+               "131), so 7 singles of its burst are lost (AFTER_STOP 75 against 82), where Receive checks and Time "
+               "base sampling give no word past the receive buffer that waits for the hold to end")
+
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_held_words_across_wrap": PAST_BUFFER,
+    "test_held_words_across_wrap_and_300": PAST_BUFFER,
+}
 
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [

@@ -21,7 +21,7 @@ from top_support import (ACCEPT, COUNTER_MASK, Clusters, DUMP_CYCLES, ENABLE_GAP
 from top_support import check_moves, moves, own_single, quiet_links, resume_links, send
 from top_support import ALL_LINKS, CRYSTALS, EnableWatch, give_plain_calibration, with_cycles
 from top_support import CLOCK_LSB, arm_frame, finish_frame
-from top_support import (HEARTBEAT_CYCLES, HELD_SPAN, STEPPED_LEAD, HistogramHold, arm_held_frame, counter_mismatches,
+from top_support import (HEARTBEAT_CYCLES, HELD_SPAN, STEPPED_LEAD, HistogramHold, arm_held_frame,
                          every_link_inside, held_bench_config, link_idle, resume_heartbeats)
 
 
@@ -2305,9 +2305,6 @@ WRAP_STEP_SETTLE = 400
 BURST_SINGLES = 200
 BURST_AFTER_STOP = 20_000
 SIDE_PAIRS = 60
-# Words of the receive buffer, and the most words the model may take as waiting at the release
-RECEIVE_BUFFER_WORDS = 64
-WAITING_MOST = 80
 
 
 def side_pairs(bench, rng, frame, links, count):
@@ -2338,22 +2335,6 @@ def burst_after_stop(bench, link):
 
 def tready_of(env, link):
     return int(env.dut.s_link_tready.value) >> link & 1
-
-
-def waiting(first, end, timebase):
-    return {index: timebase for index in range(first, end)}
-
-
-def fit_waiting(bench, link, counters, end, timebase):
-    """Return the counts of words before the release that, taken as waiting in the receive buffer, give the link's
-    counters. The ports do not show how many words the buffer held."""
-    fits = []
-    for count in range(WAITING_MOST + 1):
-        model = pipeline.link_model(bench.settings, link, bench.env.sent[link], bench.banks()[link],
-                                    mark=bench.marks[link], waited=waiting(end - count, end, timebase))
-        if not counter_mismatches(model, counters, bench.packet_spans[link], 0):
-            fits.append(count)
-    return fits
 
 
 async def words_across_wrap(env, seed, busy, extra):
@@ -2423,21 +2404,11 @@ async def words_across_wrap(env, seed, busy, extra):
         check.finish()
     env.tready_low_watch = False
 
-    # Find how many words waited, then compare the frame with the model
-    _, links = await bench.read_counters()
-    fits = fit_waiting(bench, busy, links[busy], end, released_at)
-    env.log.info("link %d: %d words handshaked before the release, counters fit %s of them waiting, TIME_ERRORS %d, "
-                 "RELEASED %d, OVERFLOWS %d", busy, end, fits, links[busy][lk.TIME_ERRORS], links[busy][lk.RELEASED],
-                 links[busy][lk.OVERFLOWS])
-    if not fits:
-        model = pipeline.link_model(bench.settings, busy, env.sent[busy], bench.banks()[busy], mark=bench.marks[busy],
-                                    waited=waiting(end - 64, end, released_at))
-        check.true(f"link {busy}: no count of waiting words up to {WAITING_MOST} fits its counters (with 64 "
-                   f"waiting: {counter_mismatches(model, links[busy], bench.packet_spans[busy], 0)})", False)
-        check.finish()
-    check.true(f"link {busy}: only {fits[0]} words waited, although tready was low at the release, so the "
-               f"{RECEIVE_BUFFER_WORDS}-word receive buffer was full", fits[0] >= RECEIVE_BUFFER_WORDS)
-    bench.waited = {busy: waiting(end - fits[0], end, released_at)}
+    # Compare the frame with the model, which judges the words of the full receive buffer at the end of the wait
+    waits = env.tready_waits[busy]
+    env.log.info("link %d: %d words handshaked before the release, tready low stretches %s", busy, end, waits)
+    check.true(f"link {busy}: no stretch of tready low ended after the release", any(t > released_at for _, t in waits))
+    bench.judge_waits = True
     sub, prediction, stage, links = await full_check(bench, frame)
     check.errors += [f"held frame: {e}" for e in sub.errors]
     waited = prediction.link_counters[busy][lk.TIME_ERRORS]
