@@ -31,6 +31,9 @@ TESTS = [
     "test_quiet_lane_across_time_steps_24",
     "test_quiet_lanes_across_time_steps_24",
     "test_held_frame_across_time_steps_24",
+    "test_held_frame_across_wrap_24",
+    "test_held_busy_lane_across_time_steps_24",
+    "test_held_busy_lane_across_wrap_24",
 ]
 
 

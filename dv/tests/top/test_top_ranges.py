@@ -77,7 +77,9 @@ def test_shallow_build(name):
 
 
 # Cases of the time base steps that also run on the shallow build
-SHALLOW_STEPS_CASES = ["test_held_frame_across_time_steps", "test_held_frame_across_time_steps_sparse"]
+SHALLOW_STEPS_CASES = ["test_held_frame_across_time_steps", "test_held_frame_across_time_steps_sparse",
+                       "test_held_frame_across_wrap", "test_held_frame_across_wrap_sparse",
+                       "test_held_busy_lane_across_time_steps", "test_held_busy_lane_across_wrap"]
 
 
 @pytest.mark.parametrize("name", range_params(SHALLOW_STEPS_CASES))

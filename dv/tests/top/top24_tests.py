@@ -16,7 +16,8 @@ from model import coinc, lmode, pipeline, stimulus
 from model import link as lk
 from model.checks import check_true_pairs
 from model.timebase import TIME_MASK
-from top_support import full_check, frame_records, held_bench_config, held_frame_across_steps, quiet_across_steps
+from top_support import (NEXT_PAIRS, TIME_STEPS, WRAP_STEPS, HeldCase, busy_held_case, full_check, frame_records,
+                         held_bench_config, held_frame_across_steps, quiet_across_steps)
 
 IDX = pipeline.STAGE
 LINKS = 24
@@ -594,3 +595,35 @@ async def test_held_frame_across_time_steps_24(dut):
     # Keep two rings, so each histogram of 383 radial bins stays inside its own span
     bench = sc.Bench(env, held_bench_config(stimulus.Scanner(links=LINKS, rings=2)))
     await watchdog(held_frame_across_steps(env, bench, 97), 250000, "test_held_frame_across_time_steps_24")
+
+
+def held_bench_24(env):
+    return sc.Bench(env, held_bench_config(stimulus.Scanner(links=LINKS, rings=2)))
+
+
+@cocotb.test()
+async def test_held_frame_across_wrap_24(dut):
+    """As test_held_frame_across_time_steps_24, with seventeen steps, 2^48 + 2^44 LSB in all, a bank swap armed
+    with the held frame and 20 pairs with singles on every link in the frame after the steps."""
+    env = Env(dut, links=LINKS, seed=101)
+    case = HeldCase(steps=WRAP_STEPS, swap=True, next_pairs=NEXT_PAIRS)
+    await watchdog(held_frame_across_steps(env, held_bench_24(env), 101, case=case), 300000,
+                   "test_held_frame_across_wrap_24")
+
+
+@cocotb.test()
+async def test_held_busy_lane_across_time_steps_24(dut):
+    """A held frame of 30 to 50 pairs armed with a bank swap, with about 400 more singles on one link whose lane
+    holds its input, so words wait in its receive buffer while the time base steps nine times by 2^44 LSB. The
+    held frame and a frame of 20 pairs with singles on every link after it equal the model."""
+    env = Env(dut, links=LINKS, seed=103)
+    await watchdog(held_frame_across_steps(env, held_bench_24(env), 103, case=busy_held_case(TIME_STEPS)), 300000,
+                   "test_held_busy_lane_across_time_steps_24")
+
+
+@cocotb.test()
+async def test_held_busy_lane_across_wrap_24(dut):
+    """As test_held_busy_lane_across_time_steps_24, with seventeen steps, 2^48 + 2^44 LSB in all."""
+    env = Env(dut, links=LINKS, seed=107)
+    await watchdog(held_frame_across_steps(env, held_bench_24(env), 107, case=busy_held_case(WRAP_STEPS)), 300000,
+                   "test_held_busy_lane_across_wrap_24")

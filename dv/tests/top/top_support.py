@@ -719,7 +719,8 @@ def predict(bench, frame, **kwargs):
     options = dict(hist_initial=bench.hist_initial, delayed_enabled=tb_env.DELAYED_BUILT, marks=bench.marks,
                    edges=edges, hist_errors=env.hist.errors() - bench.errors_at_arm[0],
                    lmode_errors=env.lmode.errors() - bench.errors_at_arm[1],
-                   enables=watch.changes if watch else None, long_times=bench.long_times)
+                   enables=watch.changes if watch else None, long_times=bench.long_times,
+                   waited=bench.receive_waits())
     options.update(kwargs)
     words = [with_cycles(env, env.sent[l]) if watch else env.sent[l] for l in range(LINKS)]
     return pipeline.predict(bench.settings, words, bench.banks(), frame, **options)
@@ -1433,10 +1434,19 @@ HELD_SPAN = 200_000
 HELD_PAIRS = (60, 110)
 HELD_TOF = 200
 EXTRA_SINGLES_PER_LSB = 1.5e-4
+# Singles per LSB of the busy link that fills its lane and receive buffer
+BUSY_SINGLES_PER_LSB = 2e-3
 HEARTBEAT_CYCLES = 37
 STEP_HOLD_CYCLES = 40
 RELEASE_READ_LATENCY = 20
 HELD_WATCHDOG_LIMIT = 100_000
+# Seventeen steps of 2^44 make 2^48 + 2^44 LSB
+WRAP_STEPS = 17
+# Pairs of the frame after the steps, and singles per LSB on each link beside them
+NEXT_PAIRS = 20
+NEXT_SINGLES_PER_LSB = 5e-5
+# Gain added in the bank that a held frame's swap brings in, which keeps every energy of the traffic in the window
+SWAP_GAIN_STEP = 40
 
 
 class HistogramHold:
@@ -1463,9 +1473,9 @@ def held_bench_config(scanner):
                      link_enable=(1 << scanner.links) - 1, ring_size=16, watchdog_limit=HELD_WATCHDOG_LIMIT)
 
 
-def held_frame_traffic(bench, rng, frame, extra_link, pairs=HELD_PAIRS):
-    """Back-to-back pairs on random link pairs at random times inside the frame and extra singles on one link.
-    Return the events and the pairs as (opener time, lower crystal, higher crystal)."""
+def held_frame_traffic(bench, rng, frame, extra_links, pairs=HELD_PAIRS, rate=EXTRA_SINGLES_PER_LSB):
+    """Back-to-back pairs on random link pairs at random times inside the frame and extra singles at rate per LSB on
+    each of extra_links. Return the events and the pairs as (opener time, lower crystal, higher crystal)."""
     scanner = bench.scanner
     cpl = scanner.crystals_per_link
     locals_ = scanner.locals()
@@ -1486,16 +1496,19 @@ def held_frame_traffic(bench, rng, frame, extra_link, pairs=HELD_PAIRS):
         a, b = add(first, time), add(second, time + tof)
         pairs_sent.append((min(time, time + tof) & TIME_MASK, min(a, b), max(a, b)))
 
-    # Add the extra singles of one link
-    for time in np.sort(rng.integers(low, high, rng.poisson(EXTRA_SINGLES_PER_LSB * (high - low)))):
-        add(extra_link, int(time))
+    # Add the extra singles
+    for link in extra_links:
+        for time in np.sort(rng.integers(low, high, rng.poisson(rate * (high - low)))):
+            add(link, int(time))
     return events, pairs_sent
 
 
-async def arm_held_frame(bench, rng, make, lead, span, cut_cycles=HEARTBEAT_CYCLES, tail_cycles=600, forced=None):
+async def arm_held_frame(bench, rng, make, lead, span, cut_cycles=HEARTBEAT_CYCLES, tail_cycles=600, forced=None,
+                         swap=False):
     """Arm the bench's next frame span LSB long with its start lead LSB ahead of the time base at the CONTROL
-    write, plan the events that make(frame) returns with a packet or heartbeat every cut_cycles on every link, and
-    return the frame. forced, when given, makes the (delivery, event) pairs to send from the frame."""
+    write, with a bank swap when swap is set, plan the events that make(frame) returns with a packet or heartbeat
+    every cut_cycles on every link, and return the frame. forced, when given, makes the (delivery, event) pairs to
+    send from the frame."""
     env = bench.env
     write = await write_cycles(env)
     bench.released_at_arm = await bench.released()
@@ -1506,8 +1519,11 @@ async def arm_held_frame(bench, rng, make, lead, span, cut_cycles=HEARTBEAT_CYCL
     # Place the start from the CONTROL write, the sixth write of the arm
     start = env.timebase_of_cycle(env.cycle + 6 * write) + lead
     frame = stream.Frame(start, start + span, number)
-    await bench.arm(frame.start, frame.stop, number)
+    await bench.arm(frame.start, frame.stop, number, swap=swap)
     bench.marks = env.marks()
+    if swap:
+        bench.swap_time = frame.start
+        bench.swaps.append((frame.start, bench.marks, bench.shadow))
     events = make(frame)
     bench.last_events = events
     last = env.cycle + int((frame.stop - env.timebase.now) / LSB_PER_CYCLE) + tail_cycles
@@ -1518,34 +1534,77 @@ async def arm_held_frame(bench, rng, make, lead, span, cut_cycles=HEARTBEAT_CYCL
     return frame
 
 
-async def held_steps(bench, check):
-    """Step the time base TIME_STEPS times by TIME_STEP. Before each step the time base holds still for
-    STEP_HOLD_CYCLES with the heartbeats stopped, and after it the time base runs for STEP_CYCLES with every module
-    sending heartbeats."""
+def link_held(env, link, cycles):
+    """True when the link has presented its word with tready low for at least cycles."""
+    waiting = env.lanes[link].waiting
+    return waiting is not None and env.cycle - waiting[1] >= cycles
+
+
+async def held_steps(bench, check, steps=TIME_STEPS):
+    """Step the time base steps times by TIME_STEP. Before each step the time base holds still for STEP_HOLD_CYCLES
+    with the heartbeats stopped, and after it the time base runs for STEP_CYCLES with every module sending
+    heartbeats. Return the unbounded time base held before the first step."""
     env = bench.env
     before = [await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)]
-    for step in range(TIME_STEPS):
-        # Hold the time base until no word is on its way, because a word's time check takes a later time base
+    first = None
+    for step in range(steps):
+        # Hold the time base until no word is on its way, because a word's time check takes a later time base.
+        # A link whose lane holds its input keeps its words in its receive buffer and its module.
         for link in range(env.links):
             env.auto_heartbeat[link] = False
         env.timebase.held = True
         await env.wait_cycles(STEP_HOLD_CYCLES)
-        await env.wait_until(lambda: all(link_idle(env, l) for l in range(env.links)), 400, "links between packets",
-                             step=1)
+        await env.wait_until(lambda: all(link_idle(env, l) or link_held(env, l, STEP_HOLD_CYCLES)
+                                         for l in range(env.links)), 400, "links between packets", step=1)
 
         # Step and run with heartbeats
+        first = env.timebase.now if first is None else first
         env.timebase.held = False
         env.jump_timebase(TIME_STEP)
         stepped = env.cycle
         resume_heartbeats(env)
         await env.wait_cycles(STEP_CYCLES)
-        env.log.info("step %d of %d: time base 0x%012x at cycle %d after a step at cycle %d", step + 1, TIME_STEPS,
-                     env.timebase.now & TIME_MASK, env.cycle, stepped)
+        held = [l for l in range(env.links) if link_held(env, l, 1)]
+        env.log.info("step %d of %d: time base 0x%012x at cycle %d after a step at cycle %d, links %s held, "
+                     "LINK_STALLED 0x%x", step + 1, steps, env.timebase.now & TIME_MASK, env.cycle, stepped, held,
+                     await env.read(regs.LINK_STALLED))
 
-    # Expect one stall a step on every link, which the first heartbeat after the step ends
-    after = [await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)]
-    check.eq("WATCHDOG moves across the steps", moves(after, before), [TIME_STEPS] * env.links)
-    check.eq("LINK_STALLED after the steps", await env.read(regs.LINK_STALLED), 0)
+    # Expect one stall a step on every link that takes its heartbeats, which the first heartbeat after the step
+    # ends. A link whose lane holds its input stays stalled from its last heartbeat taken on.
+    after = moves([await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)], before)
+    stalled = await env.read(regs.LINK_STALLED)
+    for link in range(env.links):
+        if link_held(env, link, 1):
+            check.true(f"link {link}: held with tready low but LINK_STALLED clear after the steps",
+                       stalled >> link & 1)
+            check.true(f"link {link}: WATCHDOG moved {after[link]} in {steps} steps", after[link] <= steps)
+        else:
+            check.eq(f"link {link}: WATCHDOG moves across the steps", after[link], steps)
+            check.eq(f"link {link}: LINK_STALLED after the steps", stalled >> link & 1, 0)
+    env.log.info("WATCHDOG moves across the steps %s, LINK_STALLED 0x%x", after, stalled)
+    return first
+
+
+def singles_judged_after(env, marks, timebase):
+    """Count the singles of each link sent from its mark on whose time checks take a time base past timebase:
+    those whose trailer the link takes later, and those that wait in its receive buffer until then."""
+    counts = []
+    for link in range(env.links):
+        words = env.sent[link]
+        late = {i for i, judged in lk.receive_waits(env.tready_waits[link]).items() if judged > timebase}
+
+        # Walk the packets, all of them well formed
+        count = index = 0
+        while index < len(words):
+            head = words[index][0]
+            size = (head & 0xFF) + 2
+            trailer = index + size - 1
+            if (head >> 40) & 0xFF == lk.TYPE_SINGLES and trailer < len(words):
+                after = words[trailer][2] > timebase
+                count += sum(1 for i in range(index + 1, trailer) if i >= marks[link] and (after or i in late))
+            index += size
+        counts.append(count)
+    return counts
 
 
 def check_pairs_written(check, what, pairs_sent, records, expected_records):
@@ -1561,12 +1620,66 @@ def check_pairs_written(check, what, pairs_sent, records, expected_records):
     check.log.info("%s: %d pairs sent, %d of them not in the model's records", what, len(pairs_sent), len(dropped))
 
 
-async def held_frame_across_steps(env, bench, seed, pairs=HELD_PAIRS, after_cycles=1500):
+@dataclasses.dataclass
+class HeldCase:
+    """Stimulus of a frame held behind the histogram memory across the time base steps.
+
+    extra_rate gives the singles per LSB of the busy link, steps the number of steps of TIME_STEP, swap arms the
+    frame with a bank swap, and next_pairs, when set, gives the frame after the steps that many pairs and singles
+    on every link in place of a point source. With busy set, the busy link must hold words in its receive buffer
+    through the steps.
+    """
+
+    pairs: tuple = HELD_PAIRS
+    extra_rate: float = EXTRA_SINGLES_PER_LSB
+    steps: int = TIME_STEPS
+    swap: bool = False
+    next_pairs: int = None
+    busy: bool = False
+    after_cycles: int = 1500
+
+
+def busy_held_case(steps):
+    """The held frame of 30 to 50 pairs with a swap, a busy link that fills its receive buffer and 20 pairs after."""
+    return HeldCase(pairs=(30, 50), extra_rate=BUSY_SINGLES_PER_LSB, steps=steps, swap=True, next_pairs=NEXT_PAIRS,
+                    busy=True)
+
+
+async def load_swap_bank(bench):
+    """Load a shadow bank that keeps every time offset and raises every gain by SWAP_GAIN_STEP."""
+    bench.shadow = [{local: dataclasses.replace(entry, energy_gain=entry.energy_gain + SWAP_GAIN_STEP)
+                     for local, entry in entries.items()} for entries in bench.calib]
+    await bench.load_shadow(bench.shadow)
+    await bench.env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE)
+
+
+async def finish_held_frame(bench, frame, check, limit, sent):
+    """Wait for frame done, logging the gate and engine counters as a mismatch when it does not come. Return
+    whether it came."""
+    env = bench.env
+    try:
+        await finish_frame(bench, frame, limit)
+    except AssertionError as exc:
+        stage = await env.stage_counters()
+        counts = ", ".join(f"{name} {stage[IDX[name]]}" for name in
+                           ("MERGED", "BEFORE_START", "AFTER_STOP", "PROMPT_PAIRS", "DELAYED_PAIRS", "LOST_PROMPT"))
+        time_errors = [await env.read(regs.link_counter(l, lk.TIME_ERRORS)) for l in range(env.links)]
+        check.true(f"held frame: {exc} ({counts}, TIME_ERRORS {time_errors}, {sent} singles sent inside the frame)",
+                   False)
+        return False
+    return True
+
+
+async def held_frame_across_steps(env, bench, seed, pairs=HELD_PAIRS, after_cycles=1500, case=None):
     """Run a frame of pairs with the histogram memory held from its arm, so the engines fill and singles of the frame
-    wait in the lanes, step the time base forward by 2^47 + 2^44 LSB with the memory still held, then release it.
-    The frame and a frame armed after it must equal the model."""
+    wait in the lanes, step the time base forward by 2^47 + 2^44 LSB (or as case gives) with the memory still held,
+    then release it. The frame and a frame armed after it must equal the model, whose time checks take the words
+    that waited in a full receive buffer after their wait."""
+    case = case or HeldCase(pairs=pairs, after_cycles=after_cycles)
     rng = np.random.default_rng(seed)
     check = sc.Checker(env.log)
+    bench.judge_waits = True
+    bench.long_times = True
     await bench.bring_up()
     env.timebase = SteppedTimeBase(env)
     env.heartbeat_cycles = HEARTBEAT_CYCLES
@@ -1574,28 +1687,35 @@ async def held_frame_across_steps(env, bench, seed, pairs=HELD_PAIRS, after_cycl
     done_limit = 20000 + 2 * stats.dump_beats(env.links, cpl)
     hold = HistogramHold(env)
     extra_link = int(rng.integers(env.links))
+    if case.swap:
+        await load_swap_bank(bench)
 
     # Arm with the histogram memory held and send the frame's traffic
     sent = []
 
     def traffic(frame):
-        events, pairs_sent = held_frame_traffic(bench, rng, frame, extra_link, pairs)
+        events, pairs_sent = held_frame_traffic(bench, rng, frame, [extra_link], case.pairs, case.extra_rate)
         sent.extend(pairs_sent)
         return events
 
     hold.hold()
-    frame = await arm_held_frame(bench, rng, traffic, STEPPED_LEAD, HELD_SPAN)
+    frame = await arm_held_frame(bench, rng, traffic, STEPPED_LEAD, HELD_SPAN, swap=case.swap)
     events, pairs_sent = bench.last_events, sent
-    await env.wait_until(env.links_idle, 20000, "end of the frame's traffic")
-    env.log.info("frame %d: %d pairs and %d extra singles on link %d sent by cycle %d", frame.number,
-                 len(pairs_sent), len(events) - 2 * len(pairs_sent), extra_link, env.cycle)
+    await env.wait_until(lambda: all(lane.ptr >= lane.plan_end or link_held(env, link, STEP_HOLD_CYCLES)
+                                     for link, lane in enumerate(env.lanes)), 20000, "end of the frame's traffic")
+    env.log.info("frame %d: %d pairs and %d extra singles on link %d, links %s held at cycle %d", frame.number,
+                 len(pairs_sent), len(events) - 2 * len(pairs_sent), extra_link,
+                 [l for l in range(env.links) if link_held(env, l, 1)], env.cycle)
 
     # Step the time base with singles of the frame still waiting
     merged = (await env.stage_counters())[IDX["MERGED"]]
     env.log.info("MERGED %d of the %d singles sent inside the frame before the steps", merged, len(events))
     check.true(f"no single of the frame waits in the lanes before the steps (MERGED {merged} of {len(events)})",
                merged < len(events))
-    await held_steps(bench, check)
+    if case.busy:
+        check.true(f"busy link {extra_link} not held with tready low before the steps",
+                   link_held(env, extra_link, 1))
+    stepped_from = await held_steps(bench, check, case.steps)
     merged = (await env.stage_counters())[IDX["MERGED"]]
     status = await env.read(regs.STATUS)
     env.log.info("after the steps: MERGED %d, STATUS 0x%x", merged, status)
@@ -1603,34 +1723,49 @@ async def held_frame_across_steps(env, bench, seed, pairs=HELD_PAIRS, after_cycl
         check.eq(f"STATUS.OPEN with {len(events) - merged} singles of the frame not yet merged",
                  status & regs.ST_OPEN, regs.ST_OPEN)
 
-    # Release the memory and finish the frame, with the counters logged when frame done does not come
+    # Release the memory and finish the frame
     hold.release()
-    try:
-        await finish_frame(bench, frame, done_limit + 20000)
-    except AssertionError as exc:
-        stage = await env.stage_counters()
-        counts = ", ".join(f"{name} {stage[IDX[name]]}" for name in
-                           ("MERGED", "BEFORE_START", "AFTER_STOP", "PROMPT_PAIRS", "DELAYED_PAIRS", "LOST_PROMPT"))
-        check.true(f"held frame: {exc} ({counts}, {len(events)} singles sent inside the frame)", False)
+    if not await finish_held_frame(bench, frame, check, done_limit + 20000, len(events)):
         check.finish()
     sub, prediction, stage, links = await full_check(bench, frame)
     check.errors += [f"held frame: {e}" for e in sub.errors]
     check_pairs_written(check, "held frame", pairs_sent, frame_records(bench, frame), prediction.records)
-    check.eq("held frame: singles inside the frame in the model", len(prediction.inside), len(events))
+
+    # Every single of the frame must be merged but those whose time checks came after the first step
+    late = singles_judged_after(env, bench.marks, stepped_from)
+    env.log.info("held frame: singles judged after the first step per link %s, TIME_ERRORS %s (model %s)", late,
+                 [c[lk.TIME_ERRORS] for c in links], [c[lk.TIME_ERRORS] for c in prediction.link_counters])
+    check.eq("held frame: singles inside the frame in the model", len(prediction.inside), len(events) - sum(late))
+    if case.busy:
+        check.true(f"held frame: no single of busy link {extra_link} waited through the steps", late[extra_link] > 0)
     env.log.info("held frame: MERGED %d (model %d), PROMPT_PAIRS %d (model %d), DELAYED_PAIRS %d (model %d), "
-                 "TREADY_LOW %s", stage[IDX["MERGED"]], prediction.stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]],
-                 prediction.stage[IDX["PROMPT_PAIRS"]], stage[IDX["DELAYED_PAIRS"]],
-                 prediction.stage[IDX["DELAYED_PAIRS"]], [c[lk.TREADY_LOW] for c in links])
+                 "RELEASED %s (model %s), TREADY_LOW %s", stage[IDX["MERGED"]], prediction.stage[IDX["MERGED"]],
+                 stage[IDX["PROMPT_PAIRS"]], prediction.stage[IDX["PROMPT_PAIRS"]], stage[IDX["DELAYED_PAIRS"]],
+                 prediction.stage[IDX["DELAYED_PAIRS"]], [c[lk.RELEASED] for c in links],
+                 [c[lk.RELEASED] for c in prediction.link_counters], [c[lk.TREADY_LOW] for c in links])
+
+    # Expect the swap done with the frame
+    if case.swap:
+        check.eq("SWAP_PENDING after the held frame", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+        check.true("SWAP_DONE not raised by the held frame", await env.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE)
+        bench.swap_done()
 
     # Run a frame after the steps on cleared histograms
     bench.zero_histograms()
-    # Take the point source alone, because the line source sits on a ring that a two-ring scanner lacks
-    frame = await arm_held_frame(bench, rng, lambda f: bench.phantom(rng, f.start, f.stop, points=[(0.0, 0.0, 1)])[0],
-                                 STEPPED_LEAD, int(after_cycles * LSB_PER_CYCLE))
-    await finish_frame(bench, frame, done_limit + after_cycles + 4000)
+    if case.next_pairs:
+        def make(next_frame):
+            return held_frame_traffic(bench, rng, next_frame, range(env.links), (case.next_pairs, case.next_pairs),
+                                      NEXT_SINGLES_PER_LSB)[0]
+    else:
+        # Take the point source alone, because the line source sits on a ring that a two-ring scanner lacks
+        def make(next_frame):
+            return bench.phantom(rng, next_frame.start, next_frame.stop, points=[(0.0, 0.0, 1)])[0]
+    frame = await arm_held_frame(bench, rng, make, STEPPED_LEAD, int(case.after_cycles * LSB_PER_CYCLE))
+    await finish_frame(bench, frame, done_limit + case.after_cycles + 4000)
     sub, prediction, stage, links = await full_check(bench, frame)
     check.errors += [f"frame after the steps: {e}" for e in sub.errors]
     every_link_inside(check, "frame after the steps", prediction, env.links)
+    check.eq("frame after the steps: LINK_STALLED", await env.read(regs.LINK_STALLED), 0)
     env.log.info("frame after the steps: %d singles merged, %d prompt pairs, %d mismatches in all",
                  stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]], len(check.errors))
     check.finish()
