@@ -1556,8 +1556,8 @@ async def bank_after_steps(dut, seed, bursts):
 async def test_bank_after_steps_while_pending(dut):
     """Bank selection: with every link quiet, a swap frame is armed 40,000 LSB ahead of the time base, and four
     steps in consecutive cycles take the time base 2^47 + 2^43 LSB forward while every lane floor still precedes S.
-    Probe singles stamped after the steps on every link take the incoming bank, whose energy window keeps exactly
-    the raw energies that the outgoing one rejects. The swap frame passes with no single inside, SWAP_DONE is
+    Probe singles stamped after the steps on every link take the incoming bank, which keeps the probes' raw energies
+    that the outgoing bank rejects and rejects the others. The swap frame passes with no single inside, SWAP_DONE is
     raised, and the swap frame and a frame after it equal the model."""
     await watchdog(bank_after_steps(dut, 1201, [STEP_BURST]), 90000, "test_bank_after_steps_while_pending")
 
