@@ -86,23 +86,40 @@ def heartbeat_packet(sequence, time, **kwargs):
 
 # Words of the receive buffer, which is full whenever tready is low
 RX_BUFFER_WORDS = 64
-# Time base after the end of a receive wait by which its last word is surely judged: one word a cycle through the
-# buffer and the cycles of the receive pipeline, at 325.5 LSB a cycle
-WAIT_SPREAD = (RX_BUFFER_WORDS + 16) * 326
+# Time base a cycle, rounded up, and the cycles by which a word's time check can come before its buffer slot is
+# taken again or after it
+CYCLE_LSB = 326
+WAIT_EARLY_CYCLES = 2
+WAIT_LATE_CYCLES = 10
 
 
-def receive_waits(stretches):
-    """Map the words of a link that waited in its receive buffer to the unbounded time base of their time check.
+@dataclass
+class Wait:
+    """Time base of the time check of a word that waited in the receive buffer, with the earliest and latest time
+    base that check can take."""
+
+    timebase: int
+    earliest: int
+    latest: int
+
+
+def receive_waits(stretches, handshakes):
+    """Map the words of a link that waited in its receive buffer to the Wait of their time check.
 
     stretches lists the link's stretches of tready low, each as (words taken before it, unbounded time base of the
-    cycle in which the link takes a word again). The buffer is full when a stretch starts and gives up no word until
-    the lane takes its input again, so the last RX_BUFFER_WORDS words taken before it take their time checks at its
-    end.
+    cycle in which the link takes a word again), and handshakes the unbounded time base of every word taken. The
+    buffer is full when a stretch starts, so the last RX_BUFFER_WORDS words taken before it wait. Word p of them
+    leaves the buffer at the earliest p cycles after the end of the stretch, and before the link takes word p after
+    the stretch, whose handshake is taken as the time base of its check.
     """
     waited = {}
-    for taken, timebase in stretches:
-        for index in range(max(taken - RX_BUFFER_WORDS, 0), taken):
-            waited[index] = max(waited.get(index, timebase), timebase)
+    for taken, end in stretches:
+        first = max(taken - RX_BUFFER_WORDS, 0)
+        for position, index in enumerate(range(first, taken)):
+            follower = taken + position
+            timebase = handshakes[follower] if follower < len(handshakes) else end + position * CYCLE_LSB
+            waited[index] = Wait(timebase, end + (position - WAIT_EARLY_CYCLES) * CYCLE_LSB,
+                                 timebase + WAIT_LATE_CYCLES * CYCLE_LSB)
     return waited
 
 
@@ -114,14 +131,14 @@ class RxSingle:
     link: int
     arrival: int
     cycle: int = None      # acceptance cycle, when the words carry cycles
-    waited: int = None     # time base of its time check, when its word waited in the receive buffer
+    waited: Wait = None    # time check of a word that waited in the receive buffer
 
 
 @dataclass
 class RxHeartbeat:
     time: int
     cycle: int = None
-    waited: int = None
+    waited: Wait = None
 
 
 # Cycles from a trailer handshake to the acceptance of payload word 0
@@ -137,10 +154,10 @@ class LinkRx:
     items (RxSingle and RxHeartbeat) of each completed good packet. disable() and enable() take effect between
     two words.
 
-    A payload word fed with waited takes its time check at that time base instead of its packet's, because it waited
-    in the receive buffer while its lane held its input. A lane stalled over the wait loads R from that time base
-    before the word is extended. A waited word whose outcome would change within WAIT_SPREAD after that time base
-    is listed in at_risk.
+    A payload word fed with waited (a Wait) takes its time check at its time base instead of its packet's, because it
+    waited in the receive buffer while its lane held its input. A lane stalled over the wait loads R from that time
+    base before the word is extended. A waited word whose outcome differs at the earliest or latest time base of its
+    check is listed in at_risk.
 
     When feed() is given the cycle of each word, every payload word gets its acceptance cycle, and cut, when set,
     is the last cycle in which a payload word is still accepted before a disable. A later payload word of a good
@@ -271,8 +288,8 @@ class LinkRx:
         """Time base of a payload word's time check, with the stall rule applied when the word waited."""
         if waited is None:
             return timebase
-        self.watch(waited)
-        return waited & TIME_MASK
+        self.watch(waited.timebase)
+        return waited.timebase & TIME_MASK
 
     def _packet(self, words, timebase, cycle=None, waits=None):
         head = words[0]
@@ -297,8 +314,7 @@ class LinkRx:
                 self.reference = epoch_reference(words[1] & EPOCH_MASK, self.reference)
         elif ptype == TYPE_HEARTBEAT:
             time = words[1] & TIME_MASK
-            if self._kept(accepts[0]) and self._time_ok(time, self._judged_at(timebase, waits[0]),
-                                                        waits[0] is not None):
+            if self._kept(accepts[0]) and self._time_ok(time, self._judged_at(timebase, waits[0]), waits[0]):
                 self._accept(time)
                 out.append(RxHeartbeat(time, accepts[0], waits[0]))
         else:
@@ -313,7 +329,7 @@ class LinkRx:
                     continue
                 judged = self._judged_at(timebase, waited)
                 time = extend(stamp, self.reference)
-                if not self._time_ok(time, judged, waited is not None):
+                if not self._time_ok(time, judged, waited):
                     continue
                 self._accept(time)
                 out.append(RxSingle(time, crystal, energy, self.link, self.arrival, accept, waited))
@@ -324,11 +340,12 @@ class LinkRx:
         self.reference = self.newest = time
         self.stalled = False
 
-    def _time_ok(self, time, timebase, waited=False):
+    def _time_ok(self, time, timebase, waited=None):
         failed = distance(time, timebase) > self.watchdog_limit
 
         # Note a waited word whose outcome depends on the exact cycle of its check
-        if waited and failed != (distance(time, (timebase + WAIT_SPREAD) & TIME_MASK) > self.watchdog_limit):
+        if waited and any(failed != (distance(time, bound & TIME_MASK) > self.watchdog_limit)
+                          for bound in (waited.earliest, waited.latest)):
             self.at_risk.append((self.link, time, timebase))
         if failed:
             self._count(TIME_ERRORS)

@@ -174,7 +174,7 @@ class LinkModel:
 
     def feed(self, word, last, timebase, counted=True, index=None, cycle=None, waited=None):
         """timebase is the unbounded time base at which the word was sent, cycle the cycle of its handshake, and
-        waited, when given, the unbounded time base of the time check of a word that waited in the receive buffer."""
+        waited, when given, the link.Wait of a word that waited in the receive buffer."""
         self.unbounded_reference = timebase
         if index is not None:
             self.banks.word(index)
@@ -189,7 +189,7 @@ class LinkModel:
 
         sent = timebase
         for item in self.rx.feed(word, last, sent & TIME_MASK, cycle, waited):
-            timebase = sent if item.waited is None else item.waited
+            timebase = sent if item.waited is None else item.waited.timebase
             reach = None if item.cycle is None else item.cycle + REORDER_DELAY
             if isinstance(item, RxHeartbeat):
                 self.banks.observe(item.time, timebase)
@@ -277,7 +277,7 @@ def link_model(settings, link, words, banks, changes=(), mark=0, waited=None):
     """Receive, calibrate and reorder the words of one link, with its LinkEnable changes in word order.
 
     waited, when given, maps the index of a word that waited in the receive buffer while the lane held its input to
-    the unbounded time base of its time check.
+    the link.Wait of its time check.
 
     When the words carry cycles, every change must carry the cycle of its write handshake, and the model follows
     the payload words and kept singles cycle by cycle around each change.
@@ -345,8 +345,8 @@ def predict(settings, link_words, banks, frame, hist_initial=None, delayed_enabl
     enables[l], when given, lists the LinkEnable changes of link l in word order (see link_model). armed_at is
     the time base at the arm, by default that of the last word sent before the marks. With long_times the frame
     gate and the gate edges are decided on the unbounded time line (long times), so the frame start must be given
-    unbounded. waited[l], when given, maps the words of link l that waited in its receive buffer to the time base
-    of their time check (see link_model).
+    unbounded. waited[l], when given, maps the words of link l that waited in its receive buffer to the Wait of
+    their time check (see link_model).
     """
     models, changed, at_risk, flushed = [], [], [], []
     for link in range(settings.links):

@@ -561,12 +561,16 @@ def _singles(sequence, times, link=0):
     return lk.singles_packet(sequence, [(link * C + 7, 400, t & 0xFFFFFFFFF) for t in times])
 
 
+def _wait(timebase):
+    return lk.Wait(timebase, timebase, timebase)
+
+
 def test_waited_words_take_their_time_check_late():
     # The last three payload words wait in the receive buffer while the time base steps 2^48 and runs on 400,000 LSB
     t0 = 1 << 40
     r = rx(limit=100000, timebase=t0)
     words = _singles(0, [t0 - 3000 + 100 * n for n in range(6)])
-    later = t0 + (1 << 48) + 400000
+    later = _wait(t0 + (1 << 48) + 400000)
     out = []
     for index, (word, last) in enumerate(words):
         out += r.feed(word, last, t0, waited=later if 4 <= index < 7 else None)
@@ -576,36 +580,42 @@ def test_waited_words_take_their_time_check_late():
     # Across exactly 2^48 with no run of the time base they pass, because the time check's distance is modular
     r = rx(limit=100000, timebase=t0)
     out = []
+    wrap = _wait(t0 + (1 << 48))
     for index, (word, last) in enumerate(words):
-        out += r.feed(word, last, t0, waited=t0 + (1 << 48) if 4 <= index < 7 else None)
+        out += r.feed(word, last, t0, waited=wrap if 4 <= index < 7 else None)
     assert len(out) == 6 and r.counters[lk.TIME_ERRORS] == 0
-    assert [item.waited for item in out[3:]] == [t0 + (1 << 48)] * 3
+    assert [item.waited for item in out[3:]] == [wrap] * 3
 
 
 def test_receive_waits_take_the_last_buffer_words():
-    # A stretch of tready low after 100 words holds words 36 to 99, and a later stretch takes its own 64 words
-    waited = lk.receive_waits([(100, 5000), (130, 9000)])
+    # A stretch of tready low after 100 words holds words 36 to 99, and each leaves as the link takes a word again
+    handshakes = [1000 * n for n in range(200)]
+    waited = lk.receive_waits([(100, 100_000), (130, 130_000)], handshakes)
     assert sorted(waited) == list(range(36, 130))
-    assert waited[36] == 5000 and waited[65] == 5000 and waited[66] == 9000 and waited[129] == 9000
+    assert waited[36].timebase == 100_000 and waited[65].timebase == 129_000 and waited[66].timebase == 130_000
+    assert waited[129].timebase == 193_000
+    assert waited[36].earliest == 100_000 - 2 * lk.CYCLE_LSB and waited[36].latest == 100_000 + 10 * lk.CYCLE_LSB
 
-    # Fewer words than the buffer holds all wait
-    assert sorted(lk.receive_waits([(10, 700)])) == list(range(10))
+    # Past the last word taken the check is placed one cycle a word after the end of the stretch
+    waited = lk.receive_waits([(10, 700)], list(range(10)))
+    assert sorted(waited) == list(range(10)) and waited[9].timebase == 700 + 9 * lk.CYCLE_LSB
 
 
 def test_waited_word_near_the_limit_is_at_risk():
-    # A word judged 1000 LSB inside the limit at the end of its wait can fail a few cycles later
+    # A word judged 1000 LSB inside the limit can fail when its check comes up to ten cycles later
     t0 = 1 << 40
     r = rx(limit=100000, timebase=t0)
     words = _singles(0, [t0])
+    near = lk.Wait(t0 + 99000, t0 + 99000, t0 + 99000 + 10 * lk.CYCLE_LSB)
     out = []
     for index, (word, last) in enumerate(words):
-        out += r.feed(word, last, t0, waited=t0 + 99000 if index == 1 else None)
+        out += r.feed(word, last, t0, waited=near if index == 1 else None)
     assert len(out) == 1 and r.at_risk == [(0, t0, (t0 + 99000) & TIME_MASK)]
 
-    # Far from the limit either way it is not
+    # Far from the limit at both ends it is not
     r = rx(limit=100000, timebase=t0)
     for index, (word, last) in enumerate(words):
-        r.feed(word, last, t0, waited=t0 + 400000 if index == 1 else None)
+        r.feed(word, last, t0, waited=_wait(t0 + 400000) if index == 1 else None)
     assert r.counters[lk.TIME_ERRORS] == 1 and r.at_risk == []
 
 

@@ -368,7 +368,9 @@ class Bench:
         """Per link, the words that waited in its receive buffer, when the bench judges them so."""
         if not self.judge_waits:
             return None
-        return {l: lk.receive_waits(self.env.tready_waits[l]) for l in range(self.scanner.links)}
+        env = self.env
+        return {l: lk.receive_waits(env.tready_waits[l], [w[2] for w in env.sent[l]])
+                for l in range(self.scanner.links)}
 
     def stats_dump(self):
         sc = self.scanner

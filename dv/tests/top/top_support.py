@@ -1591,7 +1591,8 @@ def singles_judged_after(env, marks, timebase):
     counts = []
     for link in range(env.links):
         words = env.sent[link]
-        late = {i for i, judged in lk.receive_waits(env.tready_waits[link]).items() if judged > timebase}
+        waits = lk.receive_waits(env.tready_waits[link], [w[2] for w in words])
+        late = {i for i, wait in waits.items() if wait.timebase > timebase}
 
         # Walk the packets, all of them well formed
         count = index = 0
