@@ -5,7 +5,7 @@ Borax-CP test plan
 Borax-CP is verified in simulation by one cocotb testbench for each unit and by the top-level testbench at four links,
 both checked against the reference model or an independent model in the test. A second top-level build at 24 links
 runs the rated load and the customer's three targets, four more builds cover the ranges of the build
-configuration, and a shallow 4-link build repeats the two merge tests that step the time base and the two held-frame step tests. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
+configuration, and a shallow 4-link build repeats the two merge tests that step the time base and the six held-frame step tests. Every test runs on Verilator with assertions on, so the concurrent assertions at the end of each module
 are checked in every test.
 
 The top-level testbench places bx_top in ``dv/tests/top/tb_top.sv``, which adds the port protocol checkers. ``Env``
@@ -358,9 +358,17 @@ Features and error cases
        ``lor_tests.py::test_steps_with_record_stalls``, ``steps_tests.py::test_steps_seed_1`` to ``_3`` and
        ``steps_tests.py::test_far_prompt_steps`` of the lor bench
    * - A calibration late check that one step takes 2^47 LSB past ``S``, and a bank choice after steps while a swap
-       is pending (the latter a known issue)
+       is pending (the latter a known issue), also at the top level and past 2^48
      - none
-     - ``calib_tests.py::test_late_check_step_past_expiry``, ``calib_tests.py::test_bank_after_steps_while_pending``
+     - ``calib_tests.py::test_late_check_step_past_expiry``, ``calib_tests.py::test_bank_after_steps_while_pending``,
+       ``top_calib_tests.py::test_bank_after_steps_while_pending``,
+       ``top_calib_tests.py::test_bank_after_steps_past_2_48``
+   * - Words that wait in a receive buffer while the time base steps 2^48 and 2^48 + 300 LSB, a quiet link across
+       2^48 LSB of steps, and one step of 2^47 + 2^40 LSB between two singles of busy lanes, at the top level
+     - none
+     - ``top_link_tests.py::test_held_words_across_wrap``, ``top_link_tests.py::test_held_words_across_wrap_and_300``,
+       ``top_link_tests.py::test_quiet_link_across_wrap``, ``top_timebase_tests.py::test_step_2_47_plus_2_40_in_frame``
+       and the other three states of that step
    * - Per-crystal counts of a lane that runs 2^48 LSB past ``S`` before the close-out, of frames armed 2^47 + 2^40 and
        about 2^48 - 2^24 LSB ahead, and of a lane whose first item after the arm jumps over a short frame
      - none
@@ -462,7 +470,7 @@ and as ``<file>::<test>`` elsewhere.
      - ``test_top_timebase.py``
      - Ports, Time extension, Link watchdog, Bank selection, Frames, List mode
    * - Time base steps with a held frame
-     - 2
+     - 6
      - ``top_steps_tests.py``
      - ``test_top_steps.py``
      - Time extension, Reorder, Merge and frame gate, Coincidence engines, Binning, List mode
@@ -639,7 +647,7 @@ on the bench's memory map in ``scenario.py``, which the model package does not i
 Link receive and time extension
 -------------------------------
 
-The 30 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
+The 34 tests of ``top_link_tests.py`` cover the link format, the receive checks and their counters, time extension
 and the link watchdog.
 
 .. list-table::
@@ -801,6 +809,22 @@ and the link watchdog.
        accepted before the disable reaches the link, ``SINGLES`` by 30 whenever the trailer came first, and the link
        counters over all rounds equal the model.
      - Receive checks, Calibration
+   * - ``test_held_words_across_wrap``
+     - The histogram memory holds ``ARREADY`` and ``AWREADY`` low from the arm of a frame with 60 pairs on links 0
+       to 2, and 200 singles on link 3 past the stop fill its lane and its receive buffer, so its ``tready`` is low.
+       With every link quiet, the time base then steps 16 times by 2^44 LSB, 2^48 in all, 100 cycles apart. Once
+       the memory answers, the words that waited in the receive buffer are time errors and none of their singles
+       reaches the gate or the histograms. The held frame and a frame after it equal the model.
+     - Time base sampling, Receive checks, Time extension
+   * - ``test_held_words_across_wrap_and_300``
+     - The same with the burst on link 1 and the last step 300 LSB longer, 2^48 + 300 LSB in all.
+     - as above
+   * - ``test_quiet_link_across_wrap``
+     - Link 2 sends no word while the time base steps 16 times by 2^44 LSB, and the other links send heartbeats
+       after each step. Link 2 stalls at the first step and stays stalled, with one ``WATCHDOG`` entry and its
+       ``LINK_STALLED`` bit, while every other link counts one stall a step. A frame with traffic on the other links
+       closes and equals the model, and a heartbeat of link 2 then ends its stall.
+     - Link watchdog, Frames
 
 The receive counters of ``test_enable_resync_cases``, ``test_disable_with_full_receive_buffer``,
 ``test_energy_rejects_across_disable`` and ``test_time_check_boundaries`` are predicted by the link model of ``dv/model/link.py`` from the words the testbench
@@ -821,6 +845,11 @@ model. The counters of the link must match the model with each disable applied e
 ``RELEASED`` may fall short by the singles that the flush of the lane FIFO can catch, because that flush depends on
 timing the ports do not show.
 
+In the two held-words tests the model takes the 64 words that the busy link handed over last before ``tready`` went
+low as the words of the full receive buffer, and judges them as Time base steps with a held frame gives. The time base keeps running between the steps, so the words waited longer than ``WATCHDOG_LIMIT`` and
+fail the time check. Across exactly 2^48 LSB with a held time base they would pass it, because its distance is
+modular.
+
 ``test_watchdog_meets_accept`` takes every cycle from the Time base sampling table. It places each heartbeat's
 acceptance relative to the cycle in which the lane would enter the stalled state, two cycles after the first cycle
 whose time base is past the limit, and checks all nine outcomes of its sweep and the cycles in which the registers
@@ -829,7 +858,7 @@ first show a stall.
 Calibration and bank swap
 -------------------------
 
-The 18 tests of ``top_calib_tests.py`` cover the calibration tables, the bank swap and the late check. Calibration
+The 20 tests of ``top_calib_tests.py`` cover the calibration tables, the bank swap and the late check. Calibration
 fields at their ends and clamped energies are driven by ``test_energy_window_edges`` and
 ``top_window_tests.py::test_delayed_edges_and_class_order``, and ``ENERGY_REJECTS`` is compared in every frame check.
 
@@ -930,6 +959,18 @@ fields at their ends and clamped energies are driven by ``test_energy_window_edg
        ``CALIB_LATE`` before the arm and in ``LATE_SINGLES`` while the second swap is pending, and once that swap has
        completed a single before ``S2`` counts in ``CALIB_LATE`` again.
      - Bank selection
+   * - ``test_bank_after_steps_while_pending``
+     - A swap frame armed 40,000 LSB ahead of the time base with every link quiet, so that no lane floor reaches
+       ``S``, and four steps in consecutive cycles that take the time base 2^47 + 2^43 LSB forward while the swap is
+       pending. Probe singles stamped after the steps on every link take the incoming bank, whose energy window
+       keeps the raw energies the outgoing bank rejects, so ``ENERGY_REJECTS`` and ``RELEASED`` move as the
+       calibration formula gives for that bank. The swap frame passes with no single inside and ``SWAP_DONE``, and
+       it and a frame after it equal the model.
+     - Bank selection, Time base sampling
+   * - ``test_bank_after_steps_past_2_48``
+     - The same with a second burst of the four steps 400 cycles after the first, so the time base lies 2^48 + 2^44
+       LSB past where it stood and its era wraps before the probes.
+     - as above
 
 ``test_late_check_after_half_range`` and ``test_frame_after_half_range_pause`` jump the time base by 2^46 LSB at a
 time with every link quiet, as the time tag test does, instead of running 18.8 minutes. The window engines receive no
@@ -942,6 +983,16 @@ check sample. It arms its swap frames at the shortest lead and then steps the he
 A single whose raw time precedes ``S`` fails the time check once the time base is more than ``WATCHDOG_LIMIT`` past
 it, so ``test_swap_after_late_check_expiry`` steps the held time base back to ``S`` after the swap has completed and
 the late check has expired, and sends the singles then.
+
+A frame long enough to hold singles 2^47 LSB past ``S`` writes over a million time tags, so the two bank tests
+after steps read the bank of their probes from the link counters and not from list mode. The calibrated times of
+the incoming bank are checked in the frame after the steps. A lane floor cannot be held behind ``S`` once the
+time base is 2^47 LSB past it, because the synthetic heartbeats of the stall move it within a few cycles and a held
+memory holds nothing before the swap frame opens. The top-level tests therefore show the bank that every single
+after the steps must take, and ``calib_tests.py::test_bank_after_steps_while_pending`` drives the floor directly.
+
+The model decides the bank, the completion of a swap and the expiry of the late check on long times. It places
+``S`` on the time line of the bench's time base and each raw time at the value nearest the time base of its check.
 
 ``test_swap_lead_limit`` holds the time base and disables every link, so each of its frames opens and closes at the
 arm and a start 2^47 LSB ahead costs no simulation time. ``test_swap_racing_close`` polls ``STATUS`` and then
@@ -1704,11 +1755,11 @@ predicted by the link model of ``dv/model/link.py`` from the words the testbench
 Time base steps
 ---------------
 
-The 12 tests of ``top_timebase_tests.py`` step the time base forward in one cycle by 2^46, 2^47 - 2^21 and
-2^47 - 500 LSB. Each step size is taken in the four states of the table, one test each, named
-``test_step_<size>_<state>`` with the size ``2_46``, ``2_47_less_2_21`` or ``2_47_less_500``. The modules' clocks
-follow the step, so the first packets after it are an epoch packet of the new time and then singles or a heartbeat
-stamped from the new time base.
+The 16 tests of ``top_timebase_tests.py`` step the time base forward in one cycle by 2^46, 2^47 - 2^21, 2^47 - 500 and
+2^47 + 2^40 LSB. Each step size is taken in the four states of the table, one test each, named
+``test_step_<size>_<state>`` with the size ``2_46``, ``2_47_less_2_21``, ``2_47_less_500`` or ``2_47_plus_2_40``. The
+modules' clocks follow the step, so the first packets after it are an epoch packet of the new time and then singles or
+a heartbeat stamped from the new time base.
 
 .. list-table::
    :header-rows: 1
@@ -1752,16 +1803,24 @@ The tests expect a lane to stall when ``|sext48(timebase - N)|`` exceeds ``WATCH
 states, which also holds after a step of 2^47 - 500 LSB. After that step every new time is more than 2^47 past
 ``T`` and reads as before it, so with a swap pending only the synthetic heartbeats of the stall carry the lane floor
 past ``S`` and complete the swap. The model takes a synthetic heartbeat into ``T`` at every word a stalled lane
-receives. The frame after the step then uses the new bank, although its raw times are more than 2^47 past ``S`` and
-read as before it.
+receives, and compares long times. The frame after the step then uses the new bank, although its raw times are more
+than 2^47 past ``S`` and read as before it in serial order.
+
+After a step of 2^47 + 2^40 LSB every new time lies 2^47 LSB or more past the last item of each lane. The merge
+floor then moves up in raised floors 2^46 LSB apart, as Merge and frame gate gives, and the model places them
+between the gate's items. The armed swap frame therefore opens and closes at the first raised floor, and the open
+frame closes there.
 
 Time base steps with a held frame
 ---------------------------------
 
-The two tests of ``top_steps_tests.py`` run the input of the held-frame case. A frame is armed 40,000 LSB ahead of
+The six tests of ``top_steps_tests.py`` run the input of the held-frame case. A frame is armed 40,000 LSB ahead of
 the time base with ``STOP`` 200,000 LSB after its start, every pair of different sectors accepted, ``PROMPT_WINDOW``
 500, take-all on both engines, ``WATCHDOG_LIMIT`` 100,000 and a ring of 16. From the arm on, the bench holds the
-histogram master's ``ARREADY`` and ``AWREADY`` low, so the engines fill and singles wait in the lanes.
+histogram master's ``ARREADY`` and ``AWREADY`` low, so the engines fill and singles wait in the lanes. Every module
+sends a heartbeat every 37 cycles (about 12,000 LSB). N times, the time base then holds for 40 cycles, steps 2^44 LSB
+and runs 400 cycles with heartbeats. The memory then answers again, reads 20 cycles after their address, and a next
+frame is armed 40,000 LSB ahead.
 
 .. list-table::
    :header-rows: 1
@@ -1772,18 +1831,42 @@ histogram master's ``ARREADY`` and ``AWREADY`` low, so the engines fill and sing
      - Sections
    * - ``test_held_frame_across_time_steps``
      - 60 to 110 back-to-back pairs on random link pairs inside the frame and extra singles on one link at 1.5e-4 per
-       LSB. Nine times, the time base holds for 40 cycles, steps 2^44 LSB and runs 400 cycles with heartbeats. The
-       memory then answers again, reads 20 cycles after their address, and a next frame with pairs on every link
-       is armed 40,000 LSB ahead.
+       LSB, N = 9 (2^47 + 2^44 LSB), and a point source in the next frame.
      - Time extension, Reorder, Merge and frame gate, Coincidence engines, Binning, List mode
    * - ``test_held_frame_across_time_steps_sparse``
      - The same with 30 to 50 pairs.
      - as above
+   * - ``test_held_frame_across_wrap``
+     - As ``test_held_frame_across_time_steps`` with N = 17 (2^48 + 2^44 LSB), a bank swap armed with the held
+       frame, and 20 pairs with singles at 5e-5 per LSB on every link in the next frame.
+     - Eras, Bank selection, and as above
+   * - ``test_held_frame_across_wrap_sparse``
+     - The same with 30 to 50 pairs.
+     - as above
+   * - ``test_held_busy_lane_across_time_steps``
+     - 30 to 50 pairs, a bank swap, and about 400 extra singles on one link (2e-3 per LSB), so its lane holds its
+       input and words wait in its receive buffer with ``tready`` low through the steps. N = 9, and the next frame as
+       in ``test_held_frame_across_wrap``.
+     - Receive checks, Time base sampling, Bank selection, and as above
+   * - ``test_held_busy_lane_across_wrap``
+     - The same with N = 17.
+     - Eras, and as above
 
-Both frames must equal the model, every pair sent must be in list mode unless the model drops it, every link counts
-nine ``WATCHDOG`` stalls and none is stalled after the steps, and ``MERGED`` must read below the singles sent before
-the steps, so singles were held. ``test_shallow_steps`` of ``test_top_ranges.py`` runs both on the shallow build and
-``top24_tests.py::test_held_frame_across_time_steps_24`` runs the first at 24 links.
+Both frames must equal the model and every pair sent must be in list mode unless the model drops it. ``MERGED`` must
+read below the singles sent before the steps, so singles were held. Every link that takes its heartbeats counts one
+``WATCHDOG`` stall a step and is not stalled after the steps, while a link held with ``tready`` low stays stalled. A
+swap must be done with the held frame. The singles inside the frame in the model must be those sent less those whose
+time check came after the first step, and in the busy-lane tests the busy link must hold some of them.
+
+The bench records every stretch in which a link presents a word with ``tready`` low. The receive buffer is full in
+such a stretch, so the model takes the last 64 words the link handed over before it as waiting. Word ``p`` of them
+leaves the buffer no earlier than ``p`` cycles after the stretch ends and no later than the handshake of word ``p``
+after the stretch, whose time base the model uses for its time check. A frame check fails when the outcome of such a
+word would change between 2 cycles before the earliest and 10 cycles after the latest of these.
+
+``test_shallow_steps`` of ``test_top_ranges.py`` runs all six on the shallow build (window depth 4), and
+``top24_tests.py`` runs ``test_held_frame_across_time_steps_24``, ``test_held_frame_across_wrap_24``,
+``test_held_busy_lane_across_time_steps_24`` and ``test_held_busy_lane_across_wrap_24`` at 24 links.
 
 Constrained-random time base steps
 ----------------------------------
@@ -1947,7 +2030,7 @@ at least 40,000 cycles inside one frame. The settings of each run are chosen in 
 
 The 24-link build also runs ``test_quiet_lane_across_time_steps_24`` and ``test_quiet_lanes_across_time_steps_24``,
 the two time base step tests of Merge and frame gate with frames of 1,500 cycles, link 17 as the quiet link in the
-first.
+first, and four of the held-frame step tests (see Time base steps with a held frame).
 
 Three longer runs stay outside CI, each with a seed fixed before its first run. ``make soak`` runs two tests of
 ``soak_tests.py``, each in one frame of 400,000 cycles (1.04 ms, so the frame also holds a time tag).

@@ -11,9 +11,10 @@ LANE_LAG = ("the lanes still hold their input once the time base lies about 3 * 
             "from step 13 of 17 the heartbeats of every link wait behind them and fail the time check (TIME_ERRORS 51 "
             "to 64 against 0 to 20 of the model, WATCHDOG 13 or 14 of 17 and LINK_STALLED 0xf after the steps), "
             "where Eras lets the steps add up without limit")
-PAST_BUFFER = ("the busy link counts 7 more TIME_ERRORS than the 64 words of its full receive buffer give (230 against "
-               "223 at seed 233), so 7 singles of the held frame are lost (MERGED 261 against 268), where Receive "
-               "checks and Time base sampling give no word past the receive buffer that waits for the hold to end")
+PAST_BUFFER = ("the busy link counts 7 to 9 more TIME_ERRORS than the 64 words of its full receive buffer give (230 "
+               "against 223 at seed 233), so as many singles of the held frame are lost (MERGED 261 against 268), "
+               "where Receive checks and Time base sampling give no word past the receive buffer that waits for the "
+               "hold to end")
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {

@@ -104,12 +104,12 @@ Simulation, proofs and CI:
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Top-level tests, link receive and time extension, 4 links | 31 of 31 pass: packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, stalled lanes that take `R` from the time base after steps of more than 2^35 LSB, also behind an epoch packet and with the lag past 2^47, a lane that stalls when a step of 2^47 - 500 LSB makes `N` look ahead of the time base, full receive buffers, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
-| Top-level tests, calibration and bank swap, 4 links | 18 of 18 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, and swaps racing frame done or with a link disabled, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
+| Top-level tests, link receive and time extension, 4 links | 32 of 34 pass and 2 are listed known issues (`test_held_words_across_wrap` and `test_held_words_across_wrap_and_300`, below): packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, stalled lanes that take `R` from the time base after steps of more than 2^35 LSB, also behind an epoch packet and with the lag past 2^47, a lane that stalls when a step of 2^47 - 500 LSB makes `N` look ahead of the time base, full receive buffers, words held in a full receive buffer across 2^48 and 2^48 + 300 LSB of steps, a quiet link across 2^48 LSB of steps, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
+| Top-level tests, calibration and bank swap, 4 links | 19 of 20 pass and `test_swap_after_late_check_expiry` fails (below): bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, swaps racing frame done or with a link disabled, and the bank of singles after steps of 2^47 + 2^43 and 2^48 + 2^44 LSB while a swap is pending, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
 | Top-level tests, merge and frame gate, 4 links | 11 of 11 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, and the same steps made while the merge output is held behind stalled memories, each checked against the model with assertions on; the two time base step tests without a held output also pass at 24 links and on the shallow 4-link build | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
-| Top-level tests, time base steps, 4 links | 12 of 12 pass: forward steps of the time base by 2^46, 2^47 - 2^21 and 2^47 - 500 LSB in one cycle, between frames, in an open frame, with a bank swap pending and with the gate inputs toggling, each with one stall per lane, singles taken again after the step, and the stepped frame and the next one equal to the model | `make test` (`dv/tests/top/test_top_timebase.py`) |
-| Top-level tests, a held frame across time base steps | 5 of 5 pass: a frame of 60 to 110 pairs on random link pairs (30 to 50 in the sparse case) and extra singles on one link, armed while the histogram master's `ARREADY` and `AWREADY` are held low so the engines fill and singles wait in the lanes, then nine steps of 2^44 LSB, each after a 40-cycle hold of the time base and followed by 400 cycles of heartbeats, then the memory answering again; the frame, every pair sent and a next frame armed 40,000 LSB ahead equal the model, with assertions on, at 4 links (two cases), on the shallow 4-link build (two cases) and at 24 links | `make test` (`dv/tests/top/test_top_steps.py`, `test_top_ranges.py`, `test_top24.py`) |
+| Top-level tests, time base steps, 4 links | 16 of 16 pass: forward steps of the time base by 2^46, 2^47 - 2^21, 2^47 - 500 and 2^47 + 2^40 LSB in one cycle, between frames, in an open frame, with a bank swap pending and with the gate inputs toggling, each with one stall per lane, singles taken again after the step, and the stepped frame and the next one equal to the model | `make test` (`dv/tests/top/test_top_timebase.py`) |
+| Top-level tests, a held frame across time base steps | 2 of 6 pass at 4 links and 2 of 6 on the shallow 4-link build, and the same 4 cases are listed known issues (below). The 24-link runs (the nine-step case and three new ones) were not run on this RTL. A frame of 60 to 110 pairs on random link pairs (30 to 50 in the sparse and busy-lane cases) and extra singles on one link, armed while the histogram master's `ARREADY` and `AWREADY` are held low so the engines fill and singles wait in the lanes, then nine or seventeen steps of 2^44 LSB, each after a 40-cycle hold of the time base and followed by 400 cycles of heartbeats, then the memory answering again. In the new cases the frame is armed with a bank swap and the next frame has 20 pairs and singles on every link, and in the busy-lane cases one link sends about 400 more singles, so its lane holds its input and words wait in its receive buffer through the steps. The nine-step cases without a swap pass at 4 links | `make test` (`dv/tests/top/test_top_steps.py`, `test_top_ranges.py`, `test_top24.py`) |
 | Constrained-random time base steps, 4 links | 3 of 8 seeds pass (3307, 3314 and 3338) and 5 are listed known issues (3301, 3323, 3343, 3356 and 3371, below): four episodes a seed (time base steps past a frame's stop with the merge output held, small steps inside an open frame, a frame armed more than 2^47 LSB ahead, and steps with no frame armed, and in seeds 3343, 3356 and 3371 one link loaded with 1.8e-3 to 2.2e-3 singles per LSB under a histogram hold until its lane holds its input, then steps of 1 to 2^46 LSB past 2^48 with heartbeats between), steps of 1 to 2^47 - 1 LSB adding up past 2^47 (past 2^48 in seeds 3301 and 3323), memory holds of 1,800 to 6,000 cycles on both masters across the steps, each frame equal to the model with assertions on | `make test` (`dv/tests/top/test_top_stepsrandom.py`) |
 | Top-level tests, window engines, 4 links | 12 of 12 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, sector tables with their rows at or above the link count, and a frame longer than 2^47 LSB with forward steps of the time base inside it, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
 | Top-level tests, LOR and TOF binning, 4 links | 7 of 7 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, span tables with every ring difference, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
@@ -274,6 +274,9 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | A memory hold across time base steps that take the time base 3 * 2^46 LSB or more past the last item a reorder lane sent loses words that then wait in the receive buffers: every such lane holds its input, and the words fail the time check after the steps, so singles the links took with `tready` high are lost (`top_stepsrandom_tests.py` seeds 3301 and 3323: `TIME_ERRORS` 22 on every link and 61 on link 0) | Each lane keeps every distance it takes below 2^48 by holding its input at that lag (Reorder), and the time check of a word that waits behind a held lane uses the time base of the cycle in which the hold ends (Time base sampling). Taking words without loss across such a hold needs each lane to track its lag past 2^48, a wider distance register in every lane, which has not been done. The held-frame tests step 2^47 + 2^44 LSB in all and stay below the lag |
 | Words that wait in a receive buffer while a full lane holds its input through time base steps larger than `WATCHDOG_LIMIT` fail the time check when the hold ends, and the model passes them (`top_stepsrandom_tests.py`: on the loaded link 45 more `TIME_ERRORS` than the model in seed 3343 and 56 more in seed 3356, and 41 to 56 on every link in episode 1 of seed 3356, whose steps stay below 2^35 LSB) | Time base sampling makes these words time errors, while the model checks each word against the time base of its own handshake (`LinkRx` in `dv/model/link.py`). A lane whose pipeline a held memory has filled holds its input whatever the era of its items, so the eras of Time extension do not remove these errors. Until the model marks such words or the specification changes the time check of a waiting word, these seeds cannot equal the model |
 | After a loaded episode of `top_stepsrandom_tests.py`, the lanes that took only heartbeats through its steps stop releasing singles: in the frame after the steps 43 to 72 singles of each of lanes 1 to 3 are neither released nor dropped (MERGED 49, 71 and 57 against 205, 241 and 176 of the model in seeds 3343, 3356 and 3371, and no pair) | Seen at the ports on RTL without the eras. These lanes held their input while the time base stepped past 2^48 in steps of up to 2^46 LSB, the case the eras of Time extension address |
+| `top_steps_tests.py::test_held_frame_across_wrap`, `test_held_frame_across_wrap_sparse` and `test_held_busy_lane_across_wrap` fail: from step 13 of seventeen steps of 2^44 LSB, with the time base about 3 * 2^46 LSB past the items the lanes hold, the heartbeats of every link fail the time check (`TIME_ERRORS` 51 to 64 against 0 to 22 of the model), `WATCHDOG` moves 13 or 14 times instead of 17 and `LINK_STALLED` reads 0xf after the steps. The frame after the steps equals the model | Seen at the ports of the RTL with the eras of bx_link_rx, bx_calib, bx_reorder and bx_ctrl. It is the lag at which a reorder lane holds its input, as in the row on memory holds across steps of 3 * 2^46 LSB above, which Eras no longer allows. The model also marks 2 to 6 singles that waited in a full receive buffer before the steps as timing dependent, so these tests need their waits before the steps kept clear of `WATCHDOG_LIMIT` once the lag is fixed |
+| `top_steps_tests.py::test_held_busy_lane_across_time_steps` and `test_held_busy_lane_across_wrap`, and `top_link_tests.py::test_held_words_across_wrap` and `test_held_words_across_wrap_and_300`, fail: a link whose lane holds its input through the steps counts 7 more `TIME_ERRORS` than the 64 words of its full receive buffer give (9 in one shallow run), so as many more of its singles are lost (`MERGED` 261 against 268 at seed 233, `AFTER_STOP` 75 against 82 in the held-words tests) | The model judges the last 64 words the link handed over before `tready` went low at the end of the wait, as Receive checks and Time base sampling give, and the ports do not show any other word that waits. Either words past the receive buffer take their time check after the hold, which the specification would then need to give, or the block judges them late in error |
+| `top_calib_tests.py::test_swap_after_late_check_expiry` fails: its 8 singles count in `AFTER_STOP` where the model has 4 merged singles and a late single on each link. It fails the same way with the model and testbench of the branch before this work | The test steps the held time base back to `S`, which the era counter counts as a wrap (Eras), so the singles sent after it lie 2^48 LSB past the frame. The test needs a stimulus within the rule that the time base only steps forward |
 | In bx_calib, while a swap is pending, a single stamped after time base steps that add up to 2^47 LSB or more past `S` before the lane floor reaches `S` reads as before `S` and takes the old bank (`calib_tests.py::test_bank_after_steps_while_pending`, 30 of 30 singles) | Bank selection compares the single's raw time with `S` in serial order. The steps must come within the few cycles in which the lane floor follows the time base. Telling the two apart needs a bit that travels with each single from its time check in bx_link_rx to bx_calib, a port on both units that would void both layouts |
 | A step of the time base just before or during the three cycles of a frame arm is not bounded by the arm check's margin, so a single in flight at such an arm can lag the time base by more than the margin and read as inside the frame at the frame gate and in the statistics, or as after `S` in bank selection | The margin argument of Frame arm bounds a time in flight by `WATCHDOG_LIMIT`, `HORIZON` and the calibration offset behind the time base of the arm, which holds only while the time base moves at its rated rate. The specification gives no rule for a step in that window |
 | The compares that decide a delayed copy's window are exact for every legal run of steps only while one step of the input floor lies below 2^47 - `W`; a single step within `W` of 2^47 while a copy's window is open leaves the bound of the compares in bx_engine_tail (the row compare) unchecked | found by reasoning on the RTL and not shown by a test; the random step seeds draw single steps up to 2^47 - 1 LSB, but no check tells whether one of them met an open window of a delayed copy |
