@@ -191,7 +191,7 @@ class Bench:
         self.errors_at_arm = (0, 0)
         # Decide the frame window on long times, for frames given with an unbounded start
         self.long_times = False
-        # Judge the words that met tready low after their wait in the receive buffer
+        # Judge the words of a full receive buffer when the link takes a word again
         self.judge_waits = False
 
     # Programming
