@@ -191,6 +191,8 @@ class Bench:
         self.errors_at_arm = (0, 0)
         # Decide the frame window on long times, for frames given with an unbounded start
         self.long_times = False
+        # Judge the words of a full receive buffer when the link takes a word again
+        self.judge_waits = False
 
     # Programming
     async def program(self):
@@ -360,7 +362,15 @@ class Bench:
                                 delayed_enabled=tb_env.DELAYED_BUILT, marks=self.marks, edges=edges,
                                 hist_errors=env.hist.errors() - self.errors_at_arm[0],
                                 lmode_errors=env.lmode.errors() - self.errors_at_arm[1], enables=self.enables,
-                                long_times=self.long_times)
+                                long_times=self.long_times, waited=self.receive_waits())
+
+    def receive_waits(self):
+        """Per link, the words that waited in its receive buffer, when the bench judges them so."""
+        if not self.judge_waits:
+            return None
+        env = self.env
+        return {l: lk.receive_waits(env.tready_waits[l], [w[2] for w in env.sent[l]])
+                for l in range(self.scanner.links)}
 
     def stats_dump(self):
         sc = self.scanner

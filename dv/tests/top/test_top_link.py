@@ -6,8 +6,16 @@ from top_parts import check, parts_of, run_one
 
 MODULE = "top_link_tests"
 
+# Defect behind the known issues
+PAST_BUFFER = ("the busy link counts 7 more TIME_ERRORS than the 64 words of its full receive buffer give (138 against "
+               "131), so 7 singles of its burst are lost (AFTER_STOP 75 against 82), where Receive checks and Time "
+               "base sampling give no word past the receive buffer that waits for the hold to end")
+
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_held_words_across_wrap": PAST_BUFFER,
+    "test_held_words_across_wrap_and_300": PAST_BUFFER,
+}
 
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [
@@ -48,6 +56,11 @@ PARTS = parts_of(MODULE, [
         "test_epoch_beside_boundary",
         "test_stall_kept_past_half_range",
     ],
+    [
+        "test_held_words_across_wrap",
+        "test_held_words_across_wrap_and_300",
+        "test_quiet_link_across_wrap",
+    ],
 ], KNOWN_ISSUES)
 
 
@@ -66,5 +79,11 @@ class TestTopLinkPart2:
 
 class TestTopLinkPart3:
     @pytest.mark.parametrize("name", PARTS[2])
+    def test_top_link(self, name):
+        check(name, *run_one(name, MODULE, "link"))
+
+
+class TestTopLinkPart4:
+    @pytest.mark.parametrize("name", PARTS[3])
     def test_top_link(self, name):
         check(name, *run_one(name, MODULE, "link"))
