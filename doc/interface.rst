@@ -221,17 +221,19 @@ sampling gives the cycles.
 The time check compares an item with one time base sample, which Time base sampling gives. A single passes it when its
 candidate, the long time congruent to ``s`` modulo 2^36 nearest to the sample, lies within ``WATCHDOG_LIMIT`` of the
 sample and equals ``t``. An ``R`` that is a whole number of eras away from the time base, for example after epoch
-packets that moved it 2^48 LSB in all, therefore makes every single a time error until a heartbeat or a stall sets
-``R`` again. A
-heartbeat ``h`` passes when ``|sext48(h - timebase)|`` is at most ``WATCHDOG_LIMIT``, and takes the era that puts it
-within 2^47 LSB of the sample. A single or heartbeat that fails is dropped, counted as a time error, and does not move
-``R``.
+packets that moved it 2^48 LSB in all, therefore makes every single a time error until a heartbeat or a stall sets ``R``
+again. A heartbeat ``h`` passes when ``|sext48(h - timebase)|`` is at most ``WATCHDOG_LIMIT``, and takes the era that
+puts it within 2^47 LSB of the sample. A single or heartbeat that fails is dropped, counted as a time error, and does
+not move ``R``.
 
-Time order uses serial-number arithmetic: ``a`` precedes ``b`` when ``(b - a) mod 2^48`` is nonzero and below 2^47.
-Forward steps of the time base add up without limit, also while items wait behind a held memory or a stalled lane. The
-block never orders or decides an item by comparing two times that lie 2^47 LSB or more apart, so a held single, pair or
-marker keeps the order and the decisions that its own time gives it, however far the time base has moved since. The
-sections below give the few places where this changes when an item can pass.
+Time order uses serial-number arithmetic: ``a`` precedes ``b`` when ``(b - a) mod 2^48`` is nonzero and below 2^47. The
+block compares two 48-bit times in this order only where they lie less than 2^47 LSB apart. Where a time that has waited
+meets one taken from the time base later, it compares long times (Eras). Forward steps of the time base can therefore
+add up to any distance that long times order, also while items wait behind a held memory or a held or stalled lane, and
+a held single, pair or marker keeps the order and the decisions that its own time gives it. There are two exceptions. A
+word that has not yet taken its time check, or a single its late check, is judged against the time base of the cycle in
+which its wait ends (Time base sampling), and a forward step during a frame arm can place the ``S`` of a bank swap one
+era or more after the frame's (Frame arm).
 
 Eras
 ----
@@ -241,14 +243,20 @@ era of a time base sample is the number of wraps of the time base past 2^48 sinc
 after that cycle, up to and including this one, whose value lies below the sample of the cycle before. It is 16 bits
 and wraps modulo 2^16. A long time is a 48-bit time with an era, ``era * 2^48 + t`` modulo 2^64, and long times order
 in serial-number arithmetic on 64 bits, which is exact for two times less than 2^63 LSB apart (2.3 years of a time base
-that moves 325.5 LSB a cycle). The era of a time ``t`` taken near a time base sample is the one that puts ``t`` within
-2^47 LSB of that sample.
+that moves 325.5 LSB a cycle). The era of a time ``t`` taken near a time base sample is the one that puts ``t`` less
+than 2^47 LSB after or at most 2^47 LSB before that sample.
 
-From its time check to the reorder buffer, every single and heartbeat carries the era of its time, so a lane orders
-the items it takes against its own times by long time however long the lane held its input (Link receive, Calibration,
-Reorder). Each reorder lane also gives bx_calib its floor as a long time. Behind the reorder buffer, times carry no
-era: every item a lane sends lies less than 2^47 LSB past the one before, and each unit decides on serial order from
-one item to the next.
+Every single and heartbeat carries the era of its time from its time check through calibration into the reorder
+buffer, so a lane orders the items it takes against its own times by long time however long it held its input. Each
+reorder lane sends its singles and floors with their eras and gives bx_calib its floor as a long time (Calibration,
+Reorder, Statistics). Each gate edge takes the era of the time base sample that stamps it (List mode), and the frame
+gate gives every item it takes an era of its own (Frames). When a frame arm is accepted, ``S`` takes the era that
+places it less than 2^48 LSB at or after the time base sample from which the arm check takes ``lead`` (Time base
+sampling).
+
+The merge tree orders the items of different lanes in serial order, which the lane limit of Merge and frame gate keeps
+exact. Behind the frame gate times carry no era, because every time of a frame lies at or after ``S`` and less than
+2^48 LSB past it (Binning).
 
 Link watchdog
 -------------
@@ -292,7 +300,7 @@ Lane stall entry in cycle ``c``                ``c - 2``
 Synthetic heartbeat given in cycle ``g``       ``g - 2``
 ``R`` and ``N`` at link enable                 the ``LINK_ENABLE`` write handshake
 ``T`` at link enable                           two cycles after the ``LINK_ENABLE`` write handshake
-Frame arm ``lead``                             the ``CONTROL`` write handshake
+Frame arm ``lead`` and the era of ``S``        the ``CONTROL`` write handshake
 ``TIMEBASE_LO`` and ``TIMEBASE_HI``            the cycle after the ``TIMEBASE_LO`` read address handshake
 Gate edge stamp                                the cycle in which ``gate_i`` first shows the new level
 ============================================== ==========================================================
@@ -316,14 +324,17 @@ A single or heartbeat in payload word ``i`` that fails the time check is counted
 ``k + 8 + i``.
 
 These cycles hold when the receive buffer holds no word of an earlier packet at the trailer handshake and nothing holds
-the lane. Backpressure behind the link receiver, or a synthetic heartbeat taking the lane for a cycle, delays every
-step that a word has not yet taken by the length of the hold. A word that waits in the receive buffer while its lane
-holds its input takes its time check when the hold ends, so a forward step of the time base during the hold, or a hold
-longer than the time base takes to move ``WATCHDOG_LIMIT`` LSB, makes it a time error. The exception is a step that
-leaves the time base within ``WATCHDOG_LIMIT`` of the word's time plus a whole number of epochs (2^36 LSB), whole
-eras included. A lane held across such a step stalls and loads ``R`` from the time base, so the word is accepted at
-that later time, in the era of the time base. A word that took its time check before the hold keeps that sample and
-extends from ``R`` when the hold ends, so after a step of whole eras that stalled the lane it is a time error.
+the lane. Backpressure behind the link receiver, or a synthetic heartbeat taking the lane for a cycle, delays every step
+that a word has not yet taken by the length of the hold. A reorder lane holds its input when its buffer is full and its
+output is held, and while its next item lies too far past the last item it sent (Reorder). A word that has not taken its
+time check when its lane starts to hold its input, in the receive buffer or on its way to the check, takes the check
+when the hold ends. A forward step of the time base during the hold, or a hold longer than the time base takes to move
+``WATCHDOG_LIMIT`` LSB, therefore makes it a time error. The exception is a step that leaves the time base within
+``WATCHDOG_LIMIT`` of the word's time plus a whole number of epochs (2^36 LSB), whole eras included. A lane held across
+such a step stalls and loads ``R`` from the time base, so the word is accepted at that later time, in the era of the
+time base. A word that took its time check before the hold keeps that sample and extends from ``R`` when the hold ends.
+It is a time error when a stall during the hold has moved ``R`` too far for the word to extend to its candidate, as a
+step of whole eras does.
 
 Calibration
 ===========
