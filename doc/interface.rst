@@ -989,16 +989,16 @@ Bit Reason
 The lower limit on ``lead`` keeps the start ahead of every item that can still pass the frame gate before the first
 floor of a link enabled just before the arm, as Frames explains, so you can arm at once after a ``LINK_ENABLE`` write.
 
-Reason 2 also keeps every time up to 2^24 LSB (about 134 us) behind the time base of the arm outside the frame. A time
-still on its way to the frame gate at the arm lags the time base by at most ``WATCHDOG_LIMIT``, ``HORIZON`` and the
-calibration offset together, plus its wait in the link and lane buffers. That is far less than the margin, so such a
-time never reads as inside the frame. A frame can still be up to 2^48 - 2^24 - 1 - ``lead`` LSB long, well past 2^47.
+The frame gate, the statistics, the gate edges and bank selection compare long times with ``S`` (Eras). A time that lags
+the time base of the arm therefore precedes ``S`` however far it lags, and a single still on its way to the frame gate
+at the arm never reads as inside the frame. A frame can be up to 2^48 - 2^24 - 1 - ``lead`` LSB long, well past 2^47.
 
-A swap needs the tighter lead limit because bank selection and swap completion compare raw times and lane floors
-with ``S`` in serial order. Times that lag the time base by up to the margin must read as before ``S``, or the lane
-would take the new bank and raise ``SWAP_DONE`` long before the frame opens. The frame gate, list mode and statistics
-measure elapsed time from ``S``, so without ``CONTROL.SWAP`` only the lower limit on ``lead`` and the limit on
-``lead + F`` apply.
+The arm check takes ``lead`` from the time base of the handshake only. A forward step of the time base after the
+handshake is not checked and can take the time base past ``S``, or past the stop, before the frame is armed. The frame
+gate, the statistics and the gate edges still decide by the era that ``S`` took at the handshake. Bank selection places
+the ``S`` of a swap by the time base two cycles later (Bank selection), so a step past ``S`` in those two cycles leaves
+the swap's ``S`` 2^48 LSB or more after the frame's. The frame's singles then take the old bank, and the swap stays
+pending after frame done until the lane floors reach that later ``S``.
 
 The arm itself is acknowledged without SLVERR either way. An arm sets ``ARM_ERROR`` to its reasons, or clears it when
 it is accepted, in the second cycle after its write handshake. This is one cycle before an accepted arm clears the
