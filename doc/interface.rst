@@ -227,13 +227,13 @@ puts it within 2^47 LSB of the sample. A single or heartbeat that fails is dropp
 not move ``R``.
 
 Time order uses serial-number arithmetic: ``a`` precedes ``b`` when ``(b - a) mod 2^48`` is nonzero and below 2^47. The
-block compares two 48-bit times in this order only where they lie less than 2^47 LSB apart. Where a time that has waited
-meets one taken from the time base later, it compares long times (Eras). Forward steps of the time base can therefore
-add up to any distance that long times order, also while items wait behind a held memory or a held or stalled lane, and
-a held single, pair or marker keeps the order and the decisions that its own time gives it. There are two exceptions. A
-word that has not yet taken its time check, or a single its late check, is judged against the time base of the cycle in
-which its wait ends (Time base sampling), and a forward step during a frame arm can place the ``S`` of a bank swap one
-era or more after the frame's (Frame arm).
+block compares two 48-bit times in this order only where they lie less than 2^47 LSB apart, and otherwise compares long
+times (Eras) or distances after a frame open (Binning). Forward steps of the time base can therefore add up to any
+distance that long times order, also while items wait behind a held memory or a held or stalled lane, and a held single,
+pair or marker keeps the order and the decisions that its own time gives it. There are two exceptions. A word that has
+not yet taken its time check, or a single its late check, is judged against the time base of the cycle in which its wait
+ends (Time base sampling), and a forward step during a frame arm can place the ``S`` of a bank swap one era or more
+after the frame's (Frame arm).
 
 Eras
 ----
