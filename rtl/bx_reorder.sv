@@ -15,6 +15,7 @@ module bx_reorder #(
     output logic                                                   out_valid_o,
     input  logic                                                   out_ready_i,
     output bx_pkg::bx_single_item_t                                out_item_o,
+    output bx_pkg::bx_era_t                                        out_era_o,
     input  logic                                                   enable_i,
     input  bx_pkg::bx_time_t                                       timebase_i,
     input  logic                    [                        19:0] horizon_i,
@@ -113,6 +114,7 @@ module bx_reorder #(
   bx_time_t                               floor_q;
   bx_era_t                                floor_era_q;
   logic                                   popped_above;
+  bx_era_t                                popped_era;
   logic                                   floor_next_above;
   bx_time_t                               lag_base;
   bx_time_t                               newest_lag;
@@ -131,6 +133,7 @@ module bx_reorder #(
   // Output register
   logic                                   out_valid_q;
   bx_single_item_t                        out_item_q;
+  bx_era_t                                out_era_q;
   logic                                   out_free;
 
   bx_counter_t     [REORDER_COUNTERS-1:0] counter_q;
@@ -251,6 +254,7 @@ module bx_reorder #(
   // is above T as a 48-bit value.
   assign newest_era_before = newest_era_q - ERA_W'(1);
   assign popped_above = (insert && !ahead[0]) ? stage_above : (entry_q[0].timestamp > newest_q);
+  assign popped_era = popped_above ? newest_era_before : newest_era_q;
   assign floor_next_above = floor_far ? (bx_time_t'(sent_q + STEP) > newest_q) : (threshold_q > newest_q);
   assign floor_sent = sent_valid_q && (floor_q == sent_q);
   assign send_marker = enabled_q && out_free && !pop && !floor_sent;
@@ -318,7 +322,7 @@ module bx_reorder #(
         // Raise the floor
         if (pop) begin
           floor_q <= popped.timestamp;
-          floor_era_q <= popped_above ? newest_era_before : newest_era_q;
+          floor_era_q <= popped_era;
         end else if (floor_advance) begin
           floor_q <= floor_next;
           floor_era_q <= floor_next_above ? newest_era_before : newest_era_q;
@@ -373,9 +377,11 @@ module bx_reorder #(
     if (pop) begin
       out_item_q.kind   <= ITEM_SINGLE;
       out_item_q.single <= popped;
+      out_era_q         <= popped_era;
     end else if (send_marker) begin
       out_item_q.kind   <= ITEM_MARKER;
       out_item_q.single <= '{timestamp: floor_q, default: '0};
+      out_era_q         <= floor_era_q;
     end
   end
 
@@ -398,6 +404,7 @@ module bx_reorder #(
 
   assign out_valid_o      = out_valid_q;
   assign out_item_o       = out_item_q;
+  assign out_era_o        = out_era_q;
   assign lane_floor_o     = floor_q;
   assign lane_floor_era_o = floor_era_q;
   assign counters_o       = counter_q;
@@ -502,6 +509,9 @@ module bx_reorder #(
   FloorNearSent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       enabled_q && sent_valid_q |-> check_floor - check_unwrap(sent_q) < bx_long_t'(STEP) + (1 << 20));
+  OutputEra :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> {out_era_o, out_item_o.single.timestamp} == check_out_q);
   OutputStepBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_ready_i && check_last_valid_q && !load |-> check_out_q - check_last_q < CHECK_HALF);
