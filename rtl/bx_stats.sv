@@ -13,6 +13,7 @@ module bx_stats
 
     input logic            [CFG.links-1:0] lane_valid_i,
     input logic            [CFG.links-1:0] lane_ready_i,
+    input bx_era_t         [CFG.links-1:0] lane_era_i,
     // Only the kind, time and local crystal bits of a lane item are counted
     /* verilator lint_off UNUSEDSIGNAL */
     input bx_single_item_t [CFG.links-1:0] lane_item_i,
@@ -93,35 +94,33 @@ module bx_stats
   // Count each lane in its own bank
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
     logic taken;
-    logic step;
     logic counted;
     logic clear;
 
     assign taken = lane_valid_i[lane] && lane_ready_i[lane];
-    assign step = taken && settings_i.link_enable[lane] && (lane_item_i[lane].kind inside {ITEM_SINGLE, ITEM_MARKER});
-    assign counted = step && (lane_item_i[lane].kind == ITEM_SINGLE) && counting_q && frame_ctl_i.frame_armed;
+    assign counted = taken && settings_i.link_enable[lane] && (lane_item_i[lane].kind == ITEM_SINGLE) &&
+        counting_q && frame_ctl_i.frame_armed;
     assign clear = (state_q == STATE_INIT) ||
         (issue && (section_q == SECTION_CRYSTALS) && (link_q == LINK_INDEX_W'(lane)));
 
     bx_stats_bank #(
         .CFG(CFG)
     ) u_bank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .lane_enable_i (settings_i.link_enable[lane]),
-        .in_step_i     (step),
-        .in_valid_i    (counted),
-        .in_time_i     (lane_item_i[lane].single.timestamp),
-        .in_local_i    (lane_item_i[lane].single.crystal[LOCAL_W-1:0]),
-        .restart_i     (arm_i),
-        .frame_start_i (frame_ctl_i.frame_start),
-        .frame_length_i(length_q),
-        .hold_i        ((state_q == STATE_INIT) || (state_q == STATE_DUMP)),
-        .clear_i       (clear),
-        .clear_word_i  (word_q),
-        .rdata_o       (bank_rdata[lane]),
-        .room_o        (lane_room_o[lane]),
-        .idle_o        (bank_idle[lane])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .in_valid_i        (counted),
+        .in_time_i         (lane_item_i[lane].single.timestamp),
+        .in_era_i          (lane_era_i[lane]),
+        .in_local_i        (lane_item_i[lane].single.crystal[LOCAL_W-1:0]),
+        .frame_start_i     (frame_ctl_i.frame_start),
+        .frame_start_era_i (frame_ctl_i.start_era),
+        .frame_length_i    (length_q),
+        .hold_i            ((state_q == STATE_INIT) || (state_q == STATE_DUMP)),
+        .clear_i           (clear),
+        .clear_word_i      (word_q),
+        .rdata_o           (bank_rdata[lane]),
+        .room_o            (lane_room_o[lane]),
+        .idle_o            (bank_idle[lane])
     );
   end
 

@@ -18,14 +18,13 @@ module bx_stats_bank
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic                   lane_enable_i,
-    input logic                   in_step_i,
     input logic                   in_valid_i,
     input bx_time_t               in_time_i,
+    input bx_era_t                in_era_i,
     input logic     [LOCAL_W-1:0] in_local_i,
 
-    input logic     restart_i,
     input bx_time_t frame_start_i,
+    input bx_era_t  frame_start_era_i,
     input bx_time_t frame_length_i,
 
     input  logic                      hold_i,
@@ -38,90 +37,34 @@ module bx_stats_bank
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  // Keep the time of the lane's last item
-  bx_time_t last_q;
-  logic     last_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-    end else if (!lane_enable_i) begin
-      last_valid_q <= 1'b0;
-    end else if (in_step_i) begin
-      last_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_step_i) begin
-      last_q <= in_time_i;
-    end
-  end
-
-  // Take the elapsed times of the item and the one before from the frame start
-  // The last item is measured against the start in force now rather than the one of its own cycle, so the first item
-  // after an arm is compared with the lane's last item before it.
-  logic                   step_valid_q;
+  // Take the elapsed time from the frame start on long times
+  // The era and 48-bit differences are registered apart to keep the subtract short. The borrow of the 48-bit one
+  // takes one off the era difference, so the single is inside exactly when the era difference equals the borrow.
   logic                   elapsed_valid_q;
+  logic                   elapsed_borrow_q;
   bx_time_t               elapsed_q;
-  bx_time_t               previous_q;
-  logic                   previous_valid_q;
+  bx_era_t                elapsed_eras_q;
   logic     [LOCAL_W-1:0] elapsed_local_q;
   logic                   in_frame;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_valid_q <= 1'b0;
       elapsed_valid_q <= 1'b0;
     end else begin
-      step_valid_q <= in_step_i;
       elapsed_valid_q <= in_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_step_i) begin
-      elapsed_q <= in_time_i - frame_start_i;
-      previous_q <= last_q - frame_start_i;
-      previous_valid_q <= last_valid_q;
-    end
     if (in_valid_i) begin
+      {elapsed_borrow_q, elapsed_q} <= {1'b0, in_time_i} - {1'b0, frame_start_i};
+      elapsed_eras_q <= in_era_i - frame_start_era_i;
       elapsed_local_q <= in_local_i;
     end
   end
 
-  // Follow the lane through the frame
-  // A start far ahead of the lane and a close-out held until the lane has run 2^48 or more past the start both leave
-  // the elapsed time ambiguous, so the lane is followed item by item from the arm. Each item lies less than 2^47
-  // after the one before, so the elapsed time falls below the previous one exactly when the lane crosses the start.
-  logic wrapped;
-  logic beyond;
-  logic started_q;
-  logic passed_q;
-  logic started;
-  logic passed;
-
-  assign wrapped = previous_valid_q && (elapsed_q < previous_q);
-  assign beyond  = elapsed_q >= frame_length_i;
-
-  // Start a lane without a previous item only inside the frame
-  assign started = started_q || wrapped || (!previous_valid_q && !beyond);
-  assign passed  = passed_q || (started && (beyond || (started_q && wrapped)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-      passed_q  <= 1'b0;
-    end else if (restart_i) begin
-      started_q <= 1'b0;
-      passed_q  <= 1'b0;
-    end else if (step_valid_q) begin
-      started_q <= started;
-      passed_q  <= passed;
-    end
-  end
-
-  assign in_frame = elapsed_valid_q && started && !passed;
+  assign in_frame = elapsed_valid_q && (elapsed_eras_q == ERA_W'(elapsed_borrow_q)) &&
+      (elapsed_q < frame_length_i);
 
   // Queue the increments inside the frame
   logic                     queue_ready;

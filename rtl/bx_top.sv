@@ -129,6 +129,7 @@ module bx_top
   logic [LINKS-1:0] merge_lane_valid;
   logic [LINKS-1:0] merge_lane_ready;
   bx_single_item_t [LINKS-1:0] lane_item;
+  bx_era_t [LINKS-1:0] lane_era;
   bx_time_t [LINKS-1:0] lane_floor;
   bx_era_t [LINKS-1:0] lane_floor_era;
 
@@ -204,6 +205,7 @@ module bx_top
         .out_valid_o(lane_valid[link]),
         .out_ready_i(lane_ready[link]),
         .out_item_o(lane_item[link]),
+        .out_era_o(lane_era[link]),
         .enable_i(settings.link_enable[link]),
         .timebase_i(timebase_i),
         .horizon_i(settings.horizon),
@@ -400,6 +402,7 @@ module bx_top
       .rst_ni(rst_n[RESET_STATS]),
       .lane_valid_i(lane_valid),
       .lane_ready_i(lane_ready),
+      .lane_era_i(lane_era),
       .lane_item_i(lane_item),
       .frame_ctl_i(frame_ctl),
       .arm_i(arm),

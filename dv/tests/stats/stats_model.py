@@ -10,12 +10,20 @@ ITEM_MARKER = 1
 ITEM_OPEN = 2
 ITEM_CLOSE = 3
 
+ERA_W = 16
+ERA_MASK = (1 << ERA_W) - 1
+
 # Lane item layout (bx_single_item_t): kind 82:81, time 80:33, link 32:28, crystal 27:10, energy 9:0
 ITEM_W = 83
 
 
 def pack_item(kind, time, link, crystal, energy=0):
     return (kind << 81) | ((time & TIME_MASK) << 33) | (link << 28) | (crystal << 10) | energy
+
+
+def pack_era(time, lane):
+    """The era of a true time, placed on the lane's slice of the era port."""
+    return ((time >> 48) & ERA_MASK) << (ERA_W * lane)
 
 
 def inside(time, start, stop):

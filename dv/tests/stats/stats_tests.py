@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 from stats_model import (COUNTER_MASK, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, ITEM_W, LINK_COUNTERS,
-                         STAGE_COUNTERS, TIME_MASK, StatsModel, pack_item)
+                         STAGE_COUNTERS, TIME_MASK, StatsModel, pack_era, pack_item)
 
 STATS_BASE = 0x20000 + 0xEA0
 FILL = 0xA5
@@ -68,8 +68,10 @@ class Env:
         dut.lane_valid.value = 0
         dut.lane_ready.value = 0
         dut.lane_item.value = 0
+        dut.lane_era.value = 0
         dut.frame_armed.value = 0
         dut.frame_start.value = 0
+        dut.start_era.value = 0
         dut.frame_stop.value = 0
         dut.arm.value = 0
         dut.close_done.value = 0
@@ -167,7 +169,7 @@ class Env:
             await ReadOnly()
             room = int(dut.u_stats.lane_room_o.value)
             await Timer(1, unit="ns")
-            valid_bits = ready_bits = item_word = 0
+            valid_bits = ready_bits = item_word = era_word = 0
             for lane in range(self.links):
                 if self.rng.random() >= valid:
                     ready_bits |= int(self.rng.random() < ready and room >> lane & 1) << lane
@@ -181,12 +183,14 @@ class Env:
                 ready_bits |= int(is_ready) << lane
                 item_word |= pack_item(kind, time, lane, (lane << self.local_bits) | local,
                                        self.rng.randrange(1024)) << (ITEM_W * lane)
+                era_word |= pack_era(time, lane)
                 if is_ready and kind == ITEM_SINGLE:
                     self.model.single(lane, time, local)
                     fired += 1
             dut.lane_valid.value = valid_bits
             dut.lane_ready.value = ready_bits
             dut.lane_item.value = item_word
+            dut.lane_era.value = era_word
             await RisingEdge(dut.clk)
         self.idle_lanes()
         return fired
@@ -211,15 +215,17 @@ class Env:
         base = self.start + 1000 + self.burst_offset
         self.burst_offset += cycles
         for step in range(cycles):
-            item_word = 0
+            item_word = era_word = 0
             for lane in range(self.links):
                 local = crystals[(step + lane) % len(crystals)]
-                time = (base + step) & TIME_MASK
+                time = base + step
                 item_word |= pack_item(ITEM_SINGLE, time, lane, (lane << self.local_bits) | local) << (ITEM_W * lane)
+                era_word |= pack_era(time, lane)
                 self.model.single(lane, time, local)
             dut.lane_valid.value = (1 << self.links) - 1
             dut.lane_ready.value = (1 << self.links) - 1
             dut.lane_item.value = item_word
+            dut.lane_era.value = era_word
             await RisingEdge(dut.clk)
         self.idle_lanes()
 
@@ -236,14 +242,15 @@ class Env:
 
     async def arm(self, start, stop):
         dut = self.dut
-        self.start, self.stop = start & TIME_MASK, stop & TIME_MASK
-        dut.frame_start.value = self.start
-        dut.frame_stop.value = self.stop
+        self.start, self.stop = start, stop
+        dut.frame_start.value = start & TIME_MASK
+        dut.start_era.value = pack_era(start, 0)
+        dut.frame_stop.value = stop & TIME_MASK
         dut.frame_armed.value = 1
         dut.arm.value = 1
         await RisingEdge(dut.clk)
         dut.arm.value = 0
-        self.model.arm(self.start, self.stop)
+        self.model.arm(start, stop)
         await RisingEdge(dut.clk)
 
     async def close(self):
@@ -487,17 +494,19 @@ async def test_lane_hold(dut):
         await ReadOnly()
         room = int(dut.u_stats.lane_room_o.value)
         await Timer(1, unit="ns")
-        item_word = 0
+        item_word = era_word = 0
         for lane in range(env.links):
             local = (3, 3, 11, 200)[(step + lane) % 4]
-            time = (env.start + 1000 + step) & TIME_MASK
+            time = env.start + 1000 + step
             item_word |= pack_item(ITEM_SINGLE, time, lane, (lane << env.local_bits) | local) << (ITEM_W * lane)
+            era_word |= pack_era(time, lane)
             if room >> lane & 1:
                 env.model.single(lane, time, local)
                 taken += 1
         dut.lane_valid.value = (1 << env.links) - 1
         dut.lane_ready.value = room
         dut.lane_item.value = item_word
+        dut.lane_era.value = era_word
     await RisingEdge(dut.clk)
     env.idle_lanes()
     env.log.info("%d singles taken from %d offered in %d cycles", taken, cycles * env.links, cycles)
@@ -523,14 +532,16 @@ async def test_frame_length_edges(dut):
 
         # Send every edge time on every lane, each lane to its own crystal
         for step, time in enumerate(times):
-            item_word = 0
+            item_word = era_word = 0
             for lane in range(env.links):
                 local = (7 * lane + 3 * step) % env.crystals
                 item_word |= pack_item(ITEM_SINGLE, time, lane, (lane << env.local_bits) | local) << (ITEM_W * lane)
+                era_word |= pack_era(time, lane)
                 env.model.single(lane, time, local)
             dut.lane_valid.value = (1 << env.links) - 1
             dut.lane_ready.value = (1 << env.links) - 1
             dut.lane_item.value = item_word
+            dut.lane_era.value = era_word
             await RisingEdge(dut.clk)
         env.idle_lanes()
 
@@ -565,16 +576,18 @@ async def test_lanes_past_wrap(dut):
             if position and time - walk[position - 1] >= half:
                 raise AssertionError(f"walk step {time - walk[position - 1]:#x} not below 2^47")
         for position, time in enumerate(walk):
-            item_word = 0
+            item_word = era_word = 0
             for lane in range(env.links):
                 local = (5 * lane + 3 * position) % env.crystals
                 kind = ITEM_SINGLE if lane < 2 or position == 0 else ITEM_MARKER
                 item_word |= pack_item(kind, time, lane, (lane << env.local_bits) | local) << (ITEM_W * lane)
+                era_word |= pack_era(time, lane)
                 if kind == ITEM_SINGLE:
                     env.model.single(lane, time, local)
             dut.lane_valid.value = (1 << env.links) - 1
             dut.lane_ready.value = (1 << env.links) - 1
             dut.lane_item.value = item_word
+            dut.lane_era.value = era_word
             await RisingEdge(dut.clk)
         env.idle_lanes()
         counted = sum(map(sum, env.model.counts))
@@ -588,16 +601,18 @@ async def send_walk(env, walk, kinds=None):
     """Send one item per cycle on every lane at each time of the walk, singles unless kinds says otherwise."""
     dut = env.dut
     for position, time in enumerate(walk):
-        item_word = 0
+        item_word = era_word = 0
         for lane in range(env.links):
             local = (11 * lane + 5 * position) % env.crystals
             kind = ITEM_SINGLE if kinds is None else kinds[position]
             item_word |= pack_item(kind, time, lane, (lane << env.local_bits) | local) << (ITEM_W * lane)
+            era_word |= pack_era(time, lane)
             if kind == ITEM_SINGLE:
                 env.model.single(lane, time, local)
         dut.lane_valid.value = (1 << env.links) - 1
         dut.lane_ready.value = (1 << env.links) - 1
         dut.lane_item.value = item_word
+        dut.lane_era.value = era_word
         await RisingEdge(dut.clk)
     env.idle_lanes()
 
@@ -619,7 +634,6 @@ async def test_start_far_ahead(dut):
         await send_walk(env, [base, base + 100], [ITEM_SINGLE, ITEM_MARKER])
         await ClockCycles(dut.clk, 3)
         await env.arm(base + start, base + start + length)
-        env.model.arm(base + start, base + start + length)
 
         # Walk up to the start, then singles inside, on the edges and past the stop
         middle = base + 100 + (start - 100) // 2
@@ -664,3 +678,30 @@ async def test_jump_over_frame(dut):
     assert counted == 2 * env.links, f"model counted {counted}"
     await env.finish_frame()
     env.log.info("jump onto the last LSB: %d counted, dump checked", counted)
+
+
+@cocotb.test()
+async def test_eras_either_side(dut):
+    """Singles whose 48-bit time lies inside the frame, or on its edges, in the era of the start, the era before it
+    and the era after it. Only those of the start's own era are counted, also for a frame that crosses a wrap of
+    the 16-bit era count."""
+    env = Env(dut, seed=43)
+    await env.start_env()
+    await env.wait_init(2 * env.crystals)
+    era = 1 << 48
+    length = 30_000
+    starts = [5 * era + 40_000_000, 0xFFFF * era + era - 10_000]
+    for start in starts:
+        env.random_counters()
+        await env.arm(start, start + length)
+
+        # Walk every lane from the era before the start to the era after it
+        walk = [start - era, start - era + length // 2, start - era + length - 1, start - (era >> 1), start - 1,
+                start, start + length // 2, start + length - 1, start + length, start + (era >> 1), start + era,
+                start + era + length - 1]
+        await send_walk(env, walk)
+        counted = sum(map(sum, env.model.counts))
+        assert counted == 3 * env.links, f"model counted {counted}"
+        env.log.info("start in era %#x: model counts %d of %d singles", start >> 48, counted, len(walk) * env.links)
+        await env.finish_frame()
+        env.log.info("dump checked")

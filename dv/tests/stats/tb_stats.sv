@@ -13,9 +13,11 @@ module tb_stats
     input logic [       LINKS-1:0] lane_valid,
     input logic [       LINKS-1:0] lane_ready,
     input logic [LINKS*ITEM_W-1:0] lane_item,
+    input logic [ LINKS*ERA_W-1:0] lane_era,
 
     input logic                  frame_armed,
     input logic [          47:0] frame_start,
+    input logic [     ERA_W-1:0] start_era,
     input logic [          47:0] frame_stop,
     input logic                  arm,
     input logic                  close_done,
@@ -114,6 +116,7 @@ module tb_stats
     frame_ctl.frame_armed = frame_armed;
     frame_ctl.frame_start = frame_start;
     frame_ctl.frame_stop = frame_stop;
+    frame_ctl.start_era = start_era;
     no_record = '0;
   end
 
@@ -128,6 +131,7 @@ module tb_stats
       .rst_ni            (rst_n),
       .lane_valid_i      (lane_valid),
       .lane_ready_i      (lane_ready),
+      .lane_era_i        (lane_era),
       .lane_item_i       (items),
       .frame_ctl_i       (frame_ctl),
       .arm_i             (arm),

@@ -21,6 +21,7 @@ TESTS = [
     "test_lanes_past_wrap",
     "test_start_far_ahead",
     "test_jump_over_frame",
+    "test_eras_either_side",
 ]
 
 STATS_SOURCES = [
