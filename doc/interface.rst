@@ -810,14 +810,14 @@ response.
 
 The counters of a link are kept in one RAM of C/8 words of 256 bits, eight counters to a word. A lane counts a single in
 the cycle it leaves the reorder buffer when a frame arm has been accepted since the last close-out and its calibrated
-time is inside the frame. Each lane is followed item by item from its last item before the arm. It starts counting when
-its elapsed time ``(t - S) mod 2^48`` falls below that of its previous item or, with no previous item, when the item is
-inside the frame, and it stops for the rest of the frame once its elapsed time reaches ``F`` or falls again. A lane has
-no previous item after reset and after its link is enabled. This keeps the count exact for a frame armed far ahead and
-for a lane that moves 2^48 LSB or more past ``S`` before the close-out. No single is counted before ``STATUS.INIT_DONE`` is set, because an arm before the sweep has
-finished is refused. Each lane queues up to 16 increments and serves one every two cycles. When its queue is short of
-room, the lane's transfer into the merge is held, so a burst of releases is slowed and never loses a count. Two
-increments to one counter always both count.
+time is inside the frame on long times (see Eras). The reorder buffer sends each item with the era of its time, and
+``S`` takes the era that places it less than 2^48 LSB at or after the time base that bx_ctrl samples for the arm check.
+A single with long time ``t`` is counted when ``(t - S) mod 2^64`` is below ``F``. The count is therefore exact for a
+frame armed far ahead of a lane, for a lane that still holds singles an era or more before ``S``, and for a lane that
+moves 2^48 LSB or more past ``S`` before the close-out. No single is counted before ``STATUS.INIT_DONE`` is set, because
+an arm before the sweep has finished is refused. Each lane queues up to 16 increments and serves one every two cycles.
+When its queue is short of room, the lane's transfer into the merge is held, so a burst of releases is slowed and never
+loses a count. Two increments to one counter always both count.
 
 The dump starts once the histogram and list mode have finished the frame's close-out and the increment queues are
 empty. Singles released from then on are not counted. The dump writes ``L * C / 8 + 2 * L + 4`` beats in address order,
