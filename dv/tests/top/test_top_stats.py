@@ -8,8 +8,10 @@ MODULE = "top_stats_tests"
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
-    "test_lane_crosses_start_an_era_early": "bx_stats_bank starts a lane where its elapsed time modulo 2^48 falls, "
-                                            "so it counts a single almost 2^48 LSB before the start",
+    "test_lane_crosses_start_an_era_early": "bx_frame_gate measures elapsed time modulo 2^48, so it merges the "
+                                            "single almost 2^48 LSB before the start inside the frame and closes the "
+                                            "frame at a merge floor before the start, and the close-out then comes "
+                                            "ahead of the frame's singles, which the dump does not count",
 }
 
 PARTS = parts_of(MODULE, [
