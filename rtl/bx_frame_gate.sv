@@ -19,7 +19,11 @@ module bx_frame_gate #(
     output logic                          in_pop_o,
     output logic                          taken_o,
     output bx_pkg::bx_time_t              taken_time_o,
-    // Only the start and stop times are used, and they are valid when the arm pulse is
+    // Registered time base sample and its era, read at the first take after reset or a reload
+    input  bx_pkg::bx_time_t              timebase_i,
+    input  bx_pkg::bx_era_t               timebase_era_i,
+    input  logic                          era_reload_i,
+    // Only the start with its era and the stop are used, and they are valid when the arm pulse is
     // verilator lint_off UNUSEDSIGNAL
     input  bx_pkg::bx_frame_ctl_t         frame_ctl_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -50,9 +54,9 @@ module bx_frame_gate #(
   gate_state_e           state_q;
   gate_state_e           state_d;
   bx_time_t              start_q;
+  bx_era_t               start_era_q;
   bx_time_t              stop_q;
   bx_time_t              length_q;
-  bx_time_t              previous_q;
   logic                  previous_valid_q;
 
   // Stage holding one single or one floor with its elapsed time
@@ -60,17 +64,32 @@ module bx_frame_gate #(
   logic                  stage_single_q;
   logic                  stage_infinite_q;
   logic                  stage_raised_q;
-  logic                  stage_forward_q;
   bx_time_t              stage_time_q;
   bx_single_t            stage_head_q;
   bx_time_t              stage_elapsed_q;
+  logic                  stage_start_era_q;
+  logic                  stage_before_q;
   logic                  stage_done;
   logic                  take_slot;
   logic                  take_single;
   logic                  take_floor;
   logic                  take_infinite;
   bx_time_t              take_time;
-  bx_time_t              take_step;
+  logic     [TIME_W:0]   take_elapsed;
+  logic     [TIME_W:0]   take_distance;
+  logic                  take_era_up;
+  logic                  take_era_down;
+  bx_era_t               take_era;
+  logic                  take_start_era;
+  logic                  take_before;
+  logic                  era_known_q;
+  bx_era_t               last_era_q;
+  bx_time_t              reference_time;
+  bx_era_t               reference_era;
+  bx_era_t               reference_offset;
+  bx_era_t               offset_up;
+  bx_era_t               offset_down;
+  bx_era_t               offset_down_twice;
   bx_time_t              last_floor_q;
   logic                  last_floor_valid_q;
   logic                  last_floor_raised_q;
@@ -78,8 +97,7 @@ module bx_frame_gate #(
   logic                  last_time_valid_q;
 
   logic                  in_frame;
-  logic                  wrapped;
-  logic                  crossed;
+  logic                  passed;
   logic                  emit;
   bx_single_item_t       emit_item;
   logic                  out_valid_q;
@@ -90,16 +108,11 @@ module bx_frame_gate #(
   logic            [3:0] count_up;
   bx_counter_t     [3:0] counter_q;
 
-  // Test the elapsed time. An item has passed the whole frame when it is an infinite floor, or when its elapsed time
-  // is below the previous item's and below 2^47. The second bound keeps a small step back, as a lane enabled just
-  // before the arm can make, from reading as a wrap.
-  assign in_frame = !stage_infinite_q && (stage_elapsed_q < length_q);
-  assign wrapped  = stage_infinite_q ||
-      (previous_valid_q && (stage_elapsed_q < previous_q) && !stage_elapsed_q[TIME_W-1]);
-
-  // Open and close at once when the last item before the arm was already inside the frame and the next one steps
-  // past the stop, because neither test above fires there and the gate would wait until the time wraps.
-  assign crossed = previous_valid_q && (previous_q < length_q) && stage_forward_q;
+  // Place the staged item against the frame on long times
+  // An item outside the frame has passed it when it is an infinite floor, or when it does not precede the start and
+  // an item was taken before it.
+  assign in_frame = !stage_infinite_q && stage_start_era_q && (stage_elapsed_q < length_q);
+  assign passed = stage_infinite_q || (previous_valid_q && !stage_before_q);
   assign out_free = !out_valid_q || out_ready_i;
 
   // Decide the staged item
@@ -113,7 +126,7 @@ module bx_frame_gate #(
     unique case (state_q)
       GATE_ARMED: begin
         // Keep a raised floor inside the frame as the previous item only, so that the frame opens on a real item
-        if (in_frame ? !stage_raised_q : (wrapped || crossed)) begin
+        if (in_frame ? !stage_raised_q : passed) begin
           // Open first, then decide the same item in the open frame
           emit = out_free;
           emit_item.kind = ITEM_OPEN;
@@ -171,19 +184,63 @@ module bx_frame_gate #(
   assign take_infinite = take_slot && !in_valid_i && in_infinite_i &&
       (state_q inside {GATE_ARMED, GATE_OPEN});
   assign take_time = in_valid_i ? in_head_i.timestamp : in_floor_i;
-  assign take_step = take_time - last_time_q;
   assign in_pop_o = take_single;
   assign taken_o = take_single || take_floor;
   assign taken_time_o = take_time;
+
+  // Give the taken time its era
+  // Each item lies less than 2^47 LSB from the one taken before, so its era follows from that item's. The first
+  // item after reset or a reload takes the era that puts it within 2^47 LSB of the time base instead.
+  assign reference_time = era_known_q ? last_time_q : timebase_i;
+  assign reference_era = era_known_q ? last_era_q : timebase_era_i;
+  assign take_distance = {1'b0, take_time} - {1'b0, reference_time};
+  assign take_era_up = !take_distance[TIME_W-1] && take_distance[TIME_W];
+  assign take_era_down = take_distance[TIME_W-1] && !take_distance[TIME_W];
+
+  // Compare the era with the start's from precomputed offsets
+  // The selects come from the 48-bit subtractions late in the cycle, so the 16-bit sums are formed from registers
+  // beforehand and only chosen here. The offset is the era less the start era less the borrow of the elapsed time.
+  assign take_elapsed = {1'b0, take_time} - {1'b0, start_q};
+  assign reference_offset = reference_era - start_era_q;
+  assign offset_up = reference_offset + ERA_W'(1);
+  assign offset_down = reference_offset - ERA_W'(1);
+  assign offset_down_twice = reference_offset - ERA_W'(2);
+
+  always_comb begin
+    take_era = reference_era;
+    if (take_era_up) begin
+      take_era = reference_era + ERA_W'(1);
+    end else if (take_era_down) begin
+      take_era = reference_era - ERA_W'(1);
+    end
+    unique case ({take_era_up, take_era_down, take_elapsed[TIME_W]})
+      3'b100: begin
+        take_start_era = (offset_up == '0);
+        take_before = offset_up[ERA_W-1];
+      end
+      3'b011: begin
+        take_start_era = (offset_down_twice == '0);
+        take_before = offset_down_twice[ERA_W-1];
+      end
+      3'b010, 3'b001: begin
+        take_start_era = (offset_down == '0);
+        take_before = offset_down[ERA_W-1];
+      end
+      default: begin
+        take_start_era = (reference_offset == '0);
+        take_before = reference_offset[ERA_W-1];
+      end
+    endcase
+  end
 
   // Gate control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= GATE_IDLE;
       start_q <= '0;
+      start_era_q <= '0;
       stop_q <= '0;
       length_q <= '0;
-      previous_q <= '0;
       previous_valid_q <= 1'b0;
       stage_valid_q <= 1'b0;
       stage_single_q <= 1'b0;
@@ -194,6 +251,8 @@ module bx_frame_gate #(
       last_floor_raised_q <= 1'b0;
       last_time_q <= '0;
       last_time_valid_q <= 1'b0;
+      last_era_q <= '0;
+      era_known_q <= 1'b0;
       out_valid_q <= 1'b0;
       open_q <= 1'b0;
       close_event_q <= 1'b0;
@@ -202,17 +261,13 @@ module bx_frame_gate #(
       if (arm_i && (state_q inside {GATE_IDLE, GATE_CLOSED})) begin
         state_q <= GATE_ARMED;
         start_q <= frame_ctl_i.frame_start;
+        start_era_q <= frame_ctl_i.start_era;
         stop_q <= frame_ctl_i.frame_stop;
         length_q <= frame_ctl_i.frame_stop - frame_ctl_i.frame_start;
-
-        // Measure the next item against the last one taken before the arm, because the next may already be past
-        // the stop.
-        previous_q <= last_time_q - frame_ctl_i.frame_start;
         previous_valid_q <= last_time_valid_q;
       end else begin
         state_q <= state_d;
         if (stage_valid_q && stage_done && (state_q == GATE_ARMED)) begin
-          previous_q <= stage_elapsed_q;
           previous_valid_q <= 1'b1;
         end
       end
@@ -234,7 +289,12 @@ module bx_frame_gate #(
       if (take_single || take_floor) begin
         last_time_q <= take_time;
         last_time_valid_q <= 1'b1;
+        last_era_q <= take_era;
       end
+
+      // Reload the era from the time base after a cycle with no lane enabled
+      // The time can move any distance before the next enable, as for the lane limit.
+      era_known_q <= !era_reload_i && (era_known_q || take_single || take_floor);
 
       // Output register and frame status
       if (emit) begin
@@ -256,8 +316,9 @@ module bx_frame_gate #(
     if (take_single || take_floor) begin
       stage_time_q <= take_time;
       stage_head_q <= in_head_i;
-      stage_elapsed_q <= take_time - start_q;
-      stage_forward_q <= !take_step[TIME_W-1];
+      stage_elapsed_q <= take_elapsed[TIME_W-1:0];
+      stage_start_era_q <= take_start_era;
+      stage_before_q <= take_before;
     end
     if (emit) begin
       out_item_q <= emit_item;
@@ -328,10 +389,13 @@ module bx_frame_gate #(
   CoverFrameClose :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit && (emit_item.kind == ITEM_CLOSE));
   CoverOpenPastStop :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == GATE_ARMED) && stage_valid_q && wrapped && !in_frame);
-  CoverOpenFromInside :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == GATE_ARMED) && stage_valid_q && crossed && !in_frame && !wrapped);
+      (state_q == GATE_ARMED) && stage_valid_q && !stage_infinite_q && passed && !in_frame);
+  CoverSingleAnEraBeforeStart :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      count_up[COUNTER_BEFORE_START] && !stage_start_era_q && (stage_elapsed_q < length_q));
+  CoverEraFromTimebase :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (take_single || take_floor) && !era_known_q);
   CoverSingleBeforeStart :
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_up[COUNTER_BEFORE_START]);
   CoverSingleAfterStop :

@@ -12,6 +12,7 @@ module bx_merge #(
     input  logic                    [LINKS-1:0] lane_enable_i,
     input  bx_pkg::bx_frame_ctl_t               frame_ctl_i,
     input  logic                                arm_i,
+    input  bx_pkg::bx_time_t                    timebase_i,
     output logic                                out_valid_o,
     input  logic                                out_ready_i,
     output bx_pkg::bx_single_item_t             out_item_o,
@@ -49,6 +50,9 @@ module bx_merge #(
   bx_time_t                    gate_taken_time;
   bx_time_t                    limit_q;
   logic                        limit_valid_q;
+  bx_era_t                     timebase_era;
+  bx_time_t                    timebase_q;
+  bx_era_t                     timebase_era_q;
 
   // Lane FIFOs
   // Ask for macros, because two 32x46 register file tiles take far less area than 32 flop words of a lane.
@@ -134,6 +138,28 @@ module bx_merge #(
   // infinite floor until its flag has climbed the tree.
   assign no_lane = root_infinite && (lane_enable_i == '0);
 
+  // Count eras of the time base
+  bx_time_era u_timebase_era (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .timebase_i(timebase_i),
+      .era_o(timebase_era)
+  );
+
+  // Register the time base with its era
+  // The reset gives the sample of the last reset cycle era 0, as the era counter does.
+  always_ff @(posedge clk_i) begin
+    timebase_q <= timebase_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timebase_era_q <= '0;
+    end else begin
+      timebase_era_q <= timebase_era;
+    end
+  end
+
   // Frame gate
   bx_frame_gate #(
       .CFG(CFG)
@@ -149,6 +175,9 @@ module bx_merge #(
       .in_pop_o(root_pop),
       .taken_o(gate_taken),
       .taken_time_o(gate_taken_time),
+      .timebase_i(timebase_q),
+      .timebase_era_i(timebase_era_q),
+      .era_reload_i(lane_enable_i == '0),
       .frame_ctl_i(frame_ctl_i),
       .arm_i(arm_i),
       .counter_clear_i(counter_clear_i),

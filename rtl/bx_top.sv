@@ -237,6 +237,7 @@ module bx_top
       .lane_enable_i(settings.link_enable[LINKS-1:0]),
       .frame_ctl_i(frame_ctl),
       .arm_i(arm),
+      .timebase_i(timebase_i),
       .out_valid_o(merged_valid),
       .out_ready_i(merged_ready),
       .out_item_o(merged_item),

@@ -71,6 +71,7 @@ proc bx_port_budget_table {} {
     rst_ni $bx_registered_budget \
     lane_enable_i $bx_registered_budget \
     frame_ctl_i $bx_registered_budget \
+    timebase_i $bx_block_budget \
     lane_valid_i $bx_lane_receiver_budget \
     lane_ready_o $bx_lane_driver_budget]
 

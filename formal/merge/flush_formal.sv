@@ -13,6 +13,8 @@ module flush_formal #(
     input logic                   arm_in,
     input bx_pkg::bx_time_t       start_in,
     input bx_pkg::bx_time_t       stop_in,
+    input bx_pkg::bx_era_t        start_era_in,
+    input bx_pkg::bx_time_t       timebase_in,
     input logic                   out_ready_in
 );
 
@@ -49,8 +51,9 @@ module flush_formal #(
       .lane_ready_o(lane_ready),
       .lane_item_i(lane_item),
       .lane_enable_i(enable_in),
-      .frame_ctl_i('{frame_start: start_in, frame_stop: stop_in, default: '0}),
+      .frame_ctl_i('{frame_start: start_in, frame_stop: stop_in, start_era: start_era_in, default: '0}),
       .arm_i(arm_in),
+      .timebase_i(timebase_in),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready_in),
       .out_item_o(out_item),

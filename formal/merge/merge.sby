@@ -56,7 +56,7 @@ gate: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx
 bmc: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
 cover: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv merge_formal.sv -G WINDOW=2 --top merge_formal
 tree_bmc: read_slang -D SYNTHESIS bx_pkg.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv tree_bmc.sv --top tree_bmc_formal
-flush_harness: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv bx_merge.sv flush_formal.sv -G WINDOW=2 --top flush_formal
+flush_harness: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv bx_time_era.sv bx_merge.sv flush_formal.sv -G WINDOW=2 --top flush_formal
 flush_tree_harness: read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv flush_tree_formal.sv --top flush_tree_formal
 harness: prep -top merge_formal
 tree_bmc: prep -top tree_bmc_formal
@@ -68,6 +68,7 @@ reduce_pkg.sh
 ../../rtl/bx_pkg.sv
 ../../rtl/common/bx_ram_1r1w.sv
 ../../rtl/common/bx_fifo_ram.sv
+../../rtl/common/bx_time_era.sv
 ../../rtl/bx_merge_lane.sv
 ../../rtl/bx_merge_node.sv
 ../../rtl/bx_merge_tree.sv

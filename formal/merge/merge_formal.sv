@@ -17,6 +17,9 @@ module merge_formal #(
     input logic                   arm_in,
     input bx_pkg::bx_time_t       start_in,
     input bx_pkg::bx_time_t       stop_in,
+    input bx_pkg::bx_era_t        start_era_in,
+    input bx_pkg::bx_time_t       timebase_in,
+    input bx_pkg::bx_era_t        timebase_era_in,
     input logic                   out_ready_in,
     input logic                   pop_in
 );
@@ -134,7 +137,10 @@ module merge_formal #(
         .in_pop_o(root_pop),
         .taken_o(),
         .taken_time_o(),
-        .frame_ctl_i('{frame_start: start_in, frame_stop: stop_in, default: '0}),
+        .timebase_i(timebase_in),
+        .timebase_era_i(timebase_era_in),
+        .era_reload_i(enable_in == '0),
+        .frame_ctl_i('{frame_start: start_in, frame_stop: stop_in, start_era: start_era_in, default: '0}),
         .arm_i(arm_in),
         .counter_clear_i(1'b0),
         .out_valid_o(out_valid),

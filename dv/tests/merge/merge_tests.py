@@ -10,15 +10,21 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "reorder"))
-from lane_model import (ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, ITEM_W, KIND_NAMES, TIME_MASK,  # noqa: E402
-                        pack, unpack, wrap)
+from lane_model import (ERA_MASK, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, ITEM_W, KIND_NAMES,  # noqa: E402
+                        TIME_MASK, TIME_W, pack, unpack, wrap)
 
 LINKS = int(os.environ.get("MERGE_LINKS", "4"))
 COUNTER_BEFORE_START, COUNTER_AFTER_STOP, COUNTER_BETWEEN_FRAMES, COUNTER_MERGED = range(4)
 
 
 class MergeBench:
-    """Drives every lane from one coroutine and records the merged stream."""
+    """Drives every lane from one coroutine and records the merged stream.
+
+    Tests give times unbounded, so a time also tells its era. The merge reads the time base only for the era of the
+    first item its gate takes after reset or after a cycle with no lane enabled, so the bench moves the time base
+    forward to the first item a lane takes after either, and holds it there otherwise. The era of a frame start is
+    then counted from the time base of the last reset cycle, as the frame control counts it.
+    """
 
     def __init__(self, dut, seed=1, ready_rate=1.0, valid_rate=0.5):
         self.dut = dut
@@ -37,6 +43,10 @@ class MergeBench:
         self.arm_next = False
         self.start_time = 0
         self.stop_time = 0
+        self.start_era = 0
+        self.timebase = 0
+        self.reset_era = 0
+        self.timebase_pending = True
 
     async def start(self):
         self.dut.rst_ni.value = 0
@@ -46,8 +56,10 @@ class MergeBench:
         self.dut.lane_enable_i.value = self.enable
         self.dut.frame_start_i.value = 0
         self.dut.frame_stop_i.value = 0
+        self.dut.start_era_i.value = 0
         self.dut.arm_i.value = 0
         self.dut.out_ready_i.value = 0
+        self.dut.timebase_i.value = 0
         await self.reset()
 
     async def reset(self, cycles=3):
@@ -55,21 +67,36 @@ class MergeBench:
         self.dut.rst_ni.value = 0
         self.dut.lane_valid_i.value = 0
         self.dut.arm_i.value = 0
+        self.dut.timebase_i.value = wrap(self.timebase)
         self.offers = [None] * LINKS
         self.arrival = [0] * LINKS
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 1
-        self.log.info("reset released")
+        self.reset_era = self.timebase >> TIME_W
+        self.timebase_pending = True
+        self.log.info("reset released with the time base at %#x", self.timebase)
         await self._cycle()
 
     def push(self, lane, kind, time, tag=0):
-        self.queues[lane].append((kind, wrap(time), tag))
+        self.queues[lane].append((kind, time, tag))
 
     def arm(self, start, stop):
         self.start_time = wrap(start)
         self.stop_time = wrap(stop)
+        self.start_era = ((start >> TIME_W) - self.reset_era) & ERA_MASK
         self.arm_next = True
+
+    def follow_timebase(self, time):
+        """Move the time base forward to a time a lane took, once after reset or a cycle with no lane."""
+        if not self.timebase_pending:
+            return
+        step = time - self.timebase
+        if step > 0:
+            assert step < 1 << TIME_W, f"time base step of {step:#x} LSB is 2^48 or more"
+            self.timebase = time
+        self.timebase_pending = False
+        self.log.info("time base at %#x for the merge's next first item", self.timebase)
 
     async def step(self):
         await RisingEdge(self.dut.clk_i)
@@ -90,19 +117,28 @@ class MergeBench:
         self.dut.lane_valid_i.value = valid
         self.dut.lane_item_i.value = items
         self.dut.lane_enable_i.value = self.enable
+        self.dut.timebase_i.value = wrap(self.timebase)
         self.dut.out_ready_i.value = int(self.rng.random() < self.ready_rate)
         if self.arm_next:
             self.dut.frame_start_i.value = self.start_time
             self.dut.frame_stop_i.value = self.stop_time
+            self.dut.start_era_i.value = self.start_era
             self.dut.arm_i.value = 1
             self.arm_next = False
         else:
             self.dut.arm_i.value = 0
         await ReadOnly()
         ready = int(self.dut.lane_ready_o.value)
+        taken = []
         for lane in range(LINKS):
             if (valid >> lane) & 1 and (ready >> lane) & 1:
+                if (self.enable >> lane) & 1:
+                    taken.append(self.offers[lane][1])
                 self.offers[lane] = None
+        if self.enable == 0:
+            self.timebase_pending = True
+        elif taken:
+            self.follow_timebase(min(taken))
         if int(self.dut.out_valid_o.value) and int(self.dut.out_ready_i.value):
             kind, time, link, crystal, energy = unpack(int(self.dut.out_item_o.value))
             self.outputs.append((self.cycle, kind, time, link, crystal | (energy << 18)))
@@ -228,7 +264,7 @@ def queue_singles(bench, model, first, spacing, end, tag_base=0):
     """Queue three singles on every lane, spacing LSB apart from first plus the lane number, then a floor at end."""
     for lane in range(LINKS):
         for index in range(3):
-            t = wrap(first + spacing * index + lane)
+            t = first + spacing * index + lane
             tag = tag_base + lane * 10 + index
             bench.push(lane, ITEM_SINGLE, t, tag)
             model.single(lane, t, tag)
@@ -266,7 +302,7 @@ async def test_random_lanes(dut):
     rng = random.Random(22)
     lanes = random_lanes(rng, base, span, 200 if LINKS <= 4 else 60, marker_lanes={1}, disabled=disabled)
     load(bench, model, lanes)
-    start, stop = wrap(base + span // 5), wrap(base + 4 * span // 5)
+    start, stop = base + span // 5, base + 4 * span // 5
     bench.arm(start, stop)
     dut._log.info("%d lanes, %d singles, frame %#x to %#x", LINKS, len(model.singles), start, stop)
     await bench.drain()
@@ -530,7 +566,7 @@ async def test_long_frame_near_wrap(dut):
     await bench.start()
     quarter = 1 << 45
     start = (1 << 48) - 5000
-    stop = wrap(start + 5 * quarter + 1000000)
+    stop = start + 5 * quarter + 1000000
     model = MergeModel(start - 100000)
     bench.arm(start, stop)
     phases = [start - 3000] + [start + 100 + k * quarter for k in range(6)] + [stop + 2000]
@@ -695,7 +731,7 @@ async def quiet_past_half_range(bench, quiet):
     now = base + 30000
     late = 0
     for index in range(9):
-        now = wrap(now + step)
+        now += step
         for lane in range(LINKS):
             bench.push(lane, ITEM_MARKER, now)
             if lane not in quiet:
@@ -703,7 +739,7 @@ async def quiet_past_half_range(bench, quiet):
                 late += 1
             for beat in range(1, 8):
                 bench.push(lane, ITEM_MARKER, now + 1000 * beat)
-        now = wrap(now + 7000)
+        now += 7000
         await bench.run(400)
         assert bench.idle(), f"lanes did not take step {index}'s items in 400 cycles"
     assert bench.counters()[COUNTER_AFTER_STOP] == late, (
@@ -715,7 +751,7 @@ async def quiet_past_half_range(bench, quiet):
     # Arm 40,000 LSB ahead and send singles on every lane
     first = len(bench.outputs)
     model = MergeModel(now)
-    start, stop = wrap(now + 40000), wrap(now + 60000)
+    start, stop = now + 40000, now + 60000
     bench.arm(start, stop)
     await bench.step()
     queue_singles(bench, model, now + 42000, 5000, now + 70000, tag_base=8000)
@@ -916,11 +952,11 @@ async def test_steps_with_output_held(dut):
     # Step the time with heartbeats only while the output stays held
     now = stop - 5000
     for index in range(9):
-        now = wrap(now + (1 << 44))
+        now += 1 << 44
         for lane in range(LINKS):
             for beat in range(4):
                 bench.push(lane, ITEM_MARKER, now + 3000 * beat)
-        now = wrap(now + 9000)
+        now += 9000
         await bench.run(100)
     assert len(bench.outputs) <= 1, "merge emitted more than the frame open with its output held"
     bench.log.info("time stepped %#x LSB with the output held, releasing it", (now - base) & TIME_MASK)
@@ -937,7 +973,7 @@ async def test_steps_with_output_held(dut):
     # Arm 40,000 LSB ahead and send singles on every lane
     first = len(bench.outputs)
     model = MergeModel(now)
-    start, stop = wrap(now + 40000), wrap(now + 60000)
+    start, stop = now + 40000, now + 60000
     bench.arm(start, stop)
     await bench.step()
     queue_singles(bench, model, now + 42000, 5000, now + 70000, tag_base=500)

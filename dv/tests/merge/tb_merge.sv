@@ -11,7 +11,9 @@ module tb_merge #(
     input  logic                    [LINKS-1:0] lane_enable_i,
     input  bx_pkg::bx_time_t                    frame_start_i,
     input  bx_pkg::bx_time_t                    frame_stop_i,
+    input  bx_pkg::bx_era_t                     start_era_i,
     input  logic                                arm_i,
+    input  bx_pkg::bx_time_t                    timebase_i,
     output logic                                out_valid_o,
     input  logic                                out_ready_i,
     output bx_pkg::bx_single_item_t             out_item_o,
@@ -50,6 +52,7 @@ module tb_merge #(
     frame_ctl.frame_armed = 1'b1;
     frame_ctl.frame_start = frame_start_i;
     frame_ctl.frame_stop = frame_stop_i;
+    frame_ctl.start_era = start_era_i;
   end
 
   bx_merge #(
@@ -63,6 +66,7 @@ module tb_merge #(
       .lane_enable_i(lane_enable_i),
       .frame_ctl_i(frame_ctl),
       .arm_i(arm_i),
+      .timebase_i(timebase_i),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_item_o(out_item_o),

@@ -56,7 +56,7 @@ module tb_r1 #(
   end
 
   // One reorder buffer per lane
-  // Every item is given era 0, so the time base and the items of a test must stay below 2^48.
+  // Every item and the frame start are given era 0, so the time base and the items of a test must stay below 2^48.
   for (genvar lane = 0; lane < LINKS; lane++) begin : g_lane
     bx_reorder #(
         .CFG(CFG)
@@ -90,6 +90,7 @@ module tb_r1 #(
       .lane_enable_i(lane_enable_i),
       .frame_ctl_i(frame_ctl),
       .arm_i(arm_i),
+      .timebase_i(timebase_i),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_item_o(out_item_o),

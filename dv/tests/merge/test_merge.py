@@ -16,6 +16,7 @@ MERGE_SOURCES = [
     ROOT / "rtl" / "common" / "bx_fifo.sv",
     ROOT / "rtl" / "common" / "bx_ram_1r1w.sv",
     ROOT / "rtl" / "common" / "bx_fifo_ram.sv",
+    ROOT / "rtl" / "common" / "bx_time_era.sv",
     ROOT / "rtl" / "bx_merge_lane.sv",
     ROOT / "rtl" / "bx_merge_node.sv",
     ROOT / "rtl" / "bx_merge_tree.sv",
@@ -73,8 +74,7 @@ def test_reorder_merge():
     run(
         build_name="merge/r1",
         toplevel="tb_r1",
-        sources=MERGE_SOURCES + [ROOT / "rtl" / "common" / "bx_time_era.sv", ROOT / "rtl" / "bx_reorder.sv",
-                                 HERE / "tb_r1.sv"],
+        sources=MERGE_SOURCES + [ROOT / "rtl" / "bx_reorder.sv", HERE / "tb_r1.sv"],
         test_module="r1_tests",
         module_dir=HERE,
     )

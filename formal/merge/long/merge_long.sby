@@ -14,7 +14,7 @@ smtbmc bitwuzla
 
 [script]
 exec -- bash reduce_pkg.sh bx_pkg.sv bx_pkg_reduced.sv 4
-read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv bx_merge.sv flush_formal.sv -G WINDOW=2 --top flush_formal
+read_slang -D SYNTHESIS bx_pkg_reduced.sv bx_ram_1r1w.sv bx_fifo_ram.sv bx_merge_lane.sv bx_merge_node.sv bx_merge_tree.sv bx_frame_gate.sv bx_time_era.sv bx_merge.sv flush_formal.sv -G WINDOW=2 --top flush_formal
 prep -top flush_formal
 
 [files]
@@ -22,6 +22,7 @@ prep -top flush_formal
 ../../../rtl/bx_pkg.sv
 ../../../rtl/common/bx_ram_1r1w.sv
 ../../../rtl/common/bx_fifo_ram.sv
+../../../rtl/common/bx_time_era.sv
 ../../../rtl/bx_merge_lane.sv
 ../../../rtl/bx_merge_node.sv
 ../../../rtl/bx_merge_tree.sv

@@ -3,8 +3,9 @@
 The harness `merge_formal.sv` builds the merge at four links as `bx_merge` wires it: one RAM-backed `bx_fifo_ram` per lane, the
 `bx_merge_tree` of lanes and nodes, and the `bx_frame_gate` at the root, whose no-lane input is driven as `bx_merge`
 drives it (root infinite and no lane enabled). The lanes take singles and markers from free
-inputs, and every other input of the block (lane enables, frame start and stop, arm, output ready) is free within the
-assumptions listed below. The harness `flush_formal.sv` instantiates `bx_merge` itself, with its 32-entry lane FIFOs
+inputs, and every other input of the block (lane enables, frame start and stop, the start's era, arm, output ready,
+time base and its era) is free within the assumptions listed below, so the gate may place any item before, inside or
+past the frame. The harness `flush_formal.sv` instantiates `bx_merge` itself, with its 32-entry lane FIFOs
 and the lane flush, and lets every lane enable change in any cycle. The harness `flush_tree_formal.sv` does the same
 for the lanes and tree alone, with free times. The configuration, the mark inputs and assumptions, the tracking of the
 two marked singles and the lane-head and root checks of the flush harnesses are shared through `merge_harness.svh`,
