@@ -11,7 +11,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "reorder"))
 from lane_model import (ERA_MASK, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, ITEM_W, KIND_NAMES,  # noqa: E402
-                        TIME_MASK, TIME_W, pack, unpack, wrap)
+                        STEP, TIME_MASK, TIME_W, pack, unpack, wrap)
 
 LINKS = int(os.environ.get("MERGE_LINKS", "4"))
 COUNTER_BEFORE_START, COUNTER_AFTER_STOP, COUNTER_BETWEEN_FRAMES, COUNTER_MERGED = range(4)
@@ -169,18 +169,24 @@ class MergeBench:
 
 
 class MergeModel:
-    """Expected merged singles and gate counts; times are ordered by their offset from a base time."""
+    """Expected merged singles and gate counts; times are ordered by their offset from a base time.
 
-    def __init__(self, base):
+    With long_times the singles are ordered and gated by their unbounded times, and the start and stop given to gate
+    must be unbounded too.
+    """
+
+    def __init__(self, base, long_times=False):
         self.base = wrap(base)
-        self.singles = []  # (offset, link, arrival, time, tag)
+        self.long_times = long_times
+        self.singles = []  # (offset or unbounded time, link, arrival, time, tag)
         self.arrival = [0] * LINKS
 
     def offset(self, t):
         return (t - self.base) & TIME_MASK
 
     def single(self, lane, t, tag):
-        self.singles.append((self.offset(t), lane, self.arrival[lane], wrap(t), tag))
+        key = t if self.long_times else self.offset(t)
+        self.singles.append((key, lane, self.arrival[lane], wrap(t), tag))
         self.arrival[lane] += 1
 
     def ordered(self):
@@ -188,6 +194,8 @@ class MergeModel:
 
     def gate(self, start, stop):
         """Split the ordered singles into before start, inside and after stop."""
+        if self.long_times:
+            return self.gate_long(start, stop)
         length = (stop - start) & TIME_MASK
         before, inside, after = [], [], []
         for t, link, tag in self.ordered():
@@ -195,6 +203,18 @@ class MergeModel:
                 inside.append((t, link, tag))
             elif self.offset(t) < self.offset(start):
                 before.append((t, link, tag))
+            else:
+                after.append((t, link, tag))
+        return before, inside, after
+
+    def gate_long(self, start, stop):
+        """gate on unbounded times, where a single before the start stays before it however far it lags."""
+        before, inside, after = [], [], []
+        for key, link, _, t, tag in sorted(self.singles):
+            if key < start:
+                before.append((t, link, tag))
+            elif key < stop:
+                inside.append((t, link, tag))
             else:
                 after.append((t, link, tag))
         return before, inside, after
@@ -1022,3 +1042,79 @@ async def test_frame_jumped_past_half_range(dut):
     await bench.drain()
     got = check_second_frame(bench, model, start, stop, first)
     bench.log.info("frame after the jump merged %d singles", len(got))
+
+
+@cocotb.test()
+async def test_single_an_era_before_start(dut):
+    """A single of lane 1 waits behind the floors of the other lanes while a frame is armed whose start lies 20,000
+    LSB before the single modulo 2^48 and almost 2^48 LSB after it on long times. The single is counted in
+    BEFORE_START, and once every lane has stepped to the frame, the singles sent inside it are merged."""
+    bench = MergeBench(dut, seed=49, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    base = 0x1000_0000_0000
+    held_lane = 1
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    await bench.drain()
+
+    # Hold one single behind the floors of the other lanes
+    held = base + 3000
+    bench.push(held_lane, ITEM_SINGLE, held, 999)
+    await bench.run(40)
+    assert bench.idle() and bench.counters() == [0, 0, 0, 0], "held single left the merge before the arm"
+
+    # Arm a frame that reads as holding the single by elapsed time modulo 2^48
+    start = held + (1 << TIME_W) - 20000
+    stop = start + 100000
+    model = MergeModel(start - 1000, long_times=True)
+    model.single(held_lane, held, 999)
+    bench.log.info("arm a frame from %#x to %#x, single of lane %d held at %#x", start, stop, held_lane, held)
+    bench.arm(start, stop)
+    await bench.step()
+
+    # Step every lane to the frame by at most 2^46 LSB an item, then send singles inside it
+    for lane in range(LINKS):
+        for index in range(1, 4):
+            bench.push(lane, ITEM_MARKER, base + index * STEP)
+    queue_singles(bench, model, start + 2000, 3000, stop + 5000, tag_base=100)
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert len(before) == 1 and not after and len(inside) == 3 * LINKS
+    assert bench.counters() == [1, 0, 0, len(inside)], f"counters {bench.counters()}, model {[1, 0, 0, len(inside)]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    bench.log.info("held single counted before the start, %d singles merged in the frame", len(got))
+
+
+@cocotb.test()
+async def test_era_from_timebase_after_no_lane(dut):
+    """Every lane is disabled, then enabled again with its first floor 2^47 + 2^45 LSB past the last item the gate
+    took, so only the time base gives that floor's era. A frame armed just past the floor merges every single sent
+    inside it."""
+    bench = MergeBench(dut, seed=50, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    base = 0x2000_0000_0000
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    await bench.drain()
+
+    # Disable every lane, then enable them far ahead
+    bench.enable = 0
+    await bench.run(10)
+    bench.enable = (1 << LINKS) - 1
+    far = base + FAR_JUMP
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, far)
+    await bench.run(2)
+    model = MergeModel(far)
+    start, stop = far + 10000, far + 30000
+    bench.log.info("lanes enabled at %#x, arm a frame from %#x", far, start)
+    bench.arm(start, stop)
+    await bench.step()
+    queue_singles(bench, model, far + 12000, 4000, far + 40000, tag_base=200)
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs)
+    assert len(got) == 3 * LINKS
+    assert bench.counters() == [0, 0, 0, len(got)], f"counters {bench.counters()}, model {[0, 0, 0, len(got)]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    bench.log.info("frame after the enable merged %d singles", len(got))
