@@ -436,13 +436,17 @@ and an armed frame that it has passed opens and closes at once.
 Frames
 ------
 
-A frame is the interval from ``FRAME_START`` (``S``) to ``FRAME_STOP``, with length ``F = (stop - start) mod 2^48``. A
-time ``t`` is inside the frame when ``(t - S) mod 2^48 < F``. The gate at the merge output passes the singles inside the
-armed frame. Before the first item inside the frame it emits a frame open item, and before the first item whose elapsed
-time ``(t - S) mod 2^48`` is at least ``F`` it emits a frame close item (after frame open). Items here are singles and
-the merge floor, so a silent frame still opens and closes. The open and close items carry the start and stop times. A
-disabled lane's items that have not left its lane head are discarded without counting (see Reorder). From reset or a
-frame close to the next frame open the gate emits nothing, and every single is dropped and counted by reason:
+A frame is the interval from ``FRAME_START`` (``S``) to ``FRAME_STOP``, with length ``F = (stop - start) mod 2^48``. The
+gate at the merge output decides on long times (Eras). ``S`` has the era that places it less than 2^48 LSB at or after
+the time base sample that the arm check takes for ``lead``. Every item the gate takes is given the era that puts it
+within 2^47 LSB of the item taken before it. The first item after reset, or after a cycle with no link enabled, is given
+the era that puts it within 2^47 LSB of the time base sample of the cycle before the take. An item is inside the frame
+when its long time is at or after ``S`` and less than ``F`` past it, before the start when it precedes ``S``, and past
+the stop otherwise. The gate passes the singles inside the armed frame. Before the first item inside the frame it emits
+a frame open item, and before the first later item that is not inside it emits a frame close item. Items here are
+singles and the merge floor, so a silent frame still opens and closes. The open and close items carry the start and stop
+times. A disabled lane's items that have not left its lane head are discarded without counting (see Reorder). From reset
+or a frame close to the next frame open the gate emits nothing, and every single is dropped and counted by reason:
 
 ===================== =======================================================================
 Counter               Singles dropped
@@ -456,20 +460,15 @@ Counter               Singles dropped
 in which it emits no single and the floor has moved.
 
 A frame can also pass with no item inside it. While the frame is armed and not open, the gate opens and at once closes
-it at the first item past the stop that has passed the whole frame. This is the case when:
-
-- its elapsed time is below the previous item's and below 2^47 (the items have wrapped past the stop), or
-- the previous item was inside the frame and the item does not precede it.
-
-For the first item after the arm, the previous item is the last item taken before the arm. The gate takes singles and
-floors between frames too, so at the first arm after reset this is the last of them taken since reset. When the gate
-has taken none, the first item after the arm has no previous item and opens the frame only when it is inside it. The
-previous item can already be inside the frame when the merge floor leads the time base. A step back with an elapsed
-time of 2^47 or more, which a link enabled just before the arm can cause, is not taken as a wrap. If you arm a frame
-while no link is enabled, it opens and closes at once. Gate edges stamped after it has closed, even between its start
-and stop, are neither written nor counted and only update the gate levels. ``LINK_ENABLE`` is locked from an accepted
-arm until frame done, so the link enables that hold at the arm's write handshake stay in force until frame done, and a
-disable never closes a frame.
+it at the first item past the stop that has a previous item. For the first item after the arm, the previous item is the
+last item taken before the arm. The gate takes singles and floors between frames too, so at the first arm after reset
+this is the last of them taken since reset. When the gate has taken none, the first item after the arm has no previous
+item and opens the frame only when it is inside it. An item before the start leaves the frame armed however far it lies
+before ``S``, so a single that waited in the merge across a forward step of the time base of nearly 2^48 LSB is counted
+in ``BEFORE_START``. If you arm a frame while no link is enabled, it opens and closes at once. Gate edges stamped after
+it has closed, even between its start and stop, are neither written nor counted and only update the gate levels.
+``LINK_ENABLE`` is locked from an accepted arm until frame done, so the link enables that hold at the arm's write
+handshake stay in force until frame done, and a disable never closes a frame.
 
 The merge floor steps back only after a link enable, when the lane's first floor (the reloaded ``T - HORIZON``) lies
 before floors already passed. Inside an open frame, a floor that steps back to before ``S`` would close the frame, and
