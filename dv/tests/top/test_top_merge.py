@@ -8,8 +8,9 @@ MODULE = "top_merge_tests"
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
-    "test_arm_behind_near_wrap_step": "bx_frame_gate measures elapsed time modulo 2^48, so a single held almost "
-                                      "2^48 LSB before the start is merged inside the frame",
+    "test_arm_behind_near_wrap_step": "bx_stats_bank measures a lane's elapsed time modulo 2^48, so a lane whose "
+                                      "last item before the arm lies almost 2^48 LSB before the start reads it as "
+                                      "just past the start, never starts counting, and the per-crystal dump is empty",
 }
 
 # Parts of about equal serial run time, the longest first
