@@ -10,15 +10,21 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "reorder"))
-from lane_model import (ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, ITEM_W, KIND_NAMES, TIME_MASK,  # noqa: E402
-                        pack, unpack, wrap)
+from lane_model import (ERA_MASK, ITEM_CLOSE, ITEM_MARKER, ITEM_OPEN, ITEM_SINGLE, ITEM_W, KIND_NAMES,  # noqa: E402
+                        STEP, TIME_MASK, TIME_W, pack, unpack, wrap)
 
 LINKS = int(os.environ.get("MERGE_LINKS", "4"))
 COUNTER_BEFORE_START, COUNTER_AFTER_STOP, COUNTER_BETWEEN_FRAMES, COUNTER_MERGED = range(4)
 
 
 class MergeBench:
-    """Drives every lane from one coroutine and records the merged stream."""
+    """Drives every lane from one coroutine and records the merged stream.
+
+    Tests give times unbounded, so a time also tells its era. The merge reads the time base only for the era of the
+    first item its gate takes after reset or after a cycle with no lane enabled, so the bench moves the time base
+    forward to the first item a lane takes after either, and holds it there otherwise. The era of a frame start is
+    then counted from the time base of the last reset cycle, as the frame control counts it.
+    """
 
     def __init__(self, dut, seed=1, ready_rate=1.0, valid_rate=0.5):
         self.dut = dut
@@ -37,6 +43,10 @@ class MergeBench:
         self.arm_next = False
         self.start_time = 0
         self.stop_time = 0
+        self.start_era = 0
+        self.timebase = 0
+        self.reset_era = 0
+        self.timebase_pending = True
 
     async def start(self):
         self.dut.rst_ni.value = 0
@@ -46,8 +56,10 @@ class MergeBench:
         self.dut.lane_enable_i.value = self.enable
         self.dut.frame_start_i.value = 0
         self.dut.frame_stop_i.value = 0
+        self.dut.start_era_i.value = 0
         self.dut.arm_i.value = 0
         self.dut.out_ready_i.value = 0
+        self.dut.timebase_i.value = 0
         await self.reset()
 
     async def reset(self, cycles=3):
@@ -55,21 +67,36 @@ class MergeBench:
         self.dut.rst_ni.value = 0
         self.dut.lane_valid_i.value = 0
         self.dut.arm_i.value = 0
+        self.dut.timebase_i.value = wrap(self.timebase)
         self.offers = [None] * LINKS
         self.arrival = [0] * LINKS
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 1
-        self.log.info("reset released")
+        self.reset_era = self.timebase >> TIME_W
+        self.timebase_pending = True
+        self.log.info("reset released with the time base at %#x", self.timebase)
         await self._cycle()
 
     def push(self, lane, kind, time, tag=0):
-        self.queues[lane].append((kind, wrap(time), tag))
+        self.queues[lane].append((kind, time, tag))
 
     def arm(self, start, stop):
         self.start_time = wrap(start)
         self.stop_time = wrap(stop)
+        self.start_era = ((start >> TIME_W) - self.reset_era) & ERA_MASK
         self.arm_next = True
+
+    def follow_timebase(self, time):
+        """Move the time base forward to a time a lane took, once after reset or a cycle with no lane."""
+        if not self.timebase_pending:
+            return
+        step = time - self.timebase
+        if step > 0:
+            assert step < 1 << TIME_W, f"time base step of {step:#x} LSB is 2^48 or more"
+            self.timebase = time
+        self.timebase_pending = False
+        self.log.info("time base at %#x for the merge's next first item", self.timebase)
 
     async def step(self):
         await RisingEdge(self.dut.clk_i)
@@ -90,19 +117,28 @@ class MergeBench:
         self.dut.lane_valid_i.value = valid
         self.dut.lane_item_i.value = items
         self.dut.lane_enable_i.value = self.enable
+        self.dut.timebase_i.value = wrap(self.timebase)
         self.dut.out_ready_i.value = int(self.rng.random() < self.ready_rate)
         if self.arm_next:
             self.dut.frame_start_i.value = self.start_time
             self.dut.frame_stop_i.value = self.stop_time
+            self.dut.start_era_i.value = self.start_era
             self.dut.arm_i.value = 1
             self.arm_next = False
         else:
             self.dut.arm_i.value = 0
         await ReadOnly()
         ready = int(self.dut.lane_ready_o.value)
+        taken = []
         for lane in range(LINKS):
             if (valid >> lane) & 1 and (ready >> lane) & 1:
+                if (self.enable >> lane) & 1:
+                    taken.append(self.offers[lane][1])
                 self.offers[lane] = None
+        if self.enable == 0:
+            self.timebase_pending = True
+        elif taken:
+            self.follow_timebase(min(taken))
         if int(self.dut.out_valid_o.value) and int(self.dut.out_ready_i.value):
             kind, time, link, crystal, energy = unpack(int(self.dut.out_item_o.value))
             self.outputs.append((self.cycle, kind, time, link, crystal | (energy << 18)))
@@ -133,18 +169,24 @@ class MergeBench:
 
 
 class MergeModel:
-    """Expected merged singles and gate counts; times are ordered by their offset from a base time."""
+    """Expected merged singles and gate counts; times are ordered by their offset from a base time.
 
-    def __init__(self, base):
+    With long_times the singles are ordered and gated by their unbounded times, and the start and stop given to gate
+    must be unbounded too.
+    """
+
+    def __init__(self, base, long_times=False):
         self.base = wrap(base)
-        self.singles = []  # (offset, link, arrival, time, tag)
+        self.long_times = long_times
+        self.singles = []  # (offset or unbounded time, link, arrival, time, tag)
         self.arrival = [0] * LINKS
 
     def offset(self, t):
         return (t - self.base) & TIME_MASK
 
     def single(self, lane, t, tag):
-        self.singles.append((self.offset(t), lane, self.arrival[lane], wrap(t), tag))
+        key = t if self.long_times else self.offset(t)
+        self.singles.append((key, lane, self.arrival[lane], wrap(t), tag))
         self.arrival[lane] += 1
 
     def ordered(self):
@@ -152,6 +194,8 @@ class MergeModel:
 
     def gate(self, start, stop):
         """Split the ordered singles into before start, inside and after stop."""
+        if self.long_times:
+            return self.gate_long(start, stop)
         length = (stop - start) & TIME_MASK
         before, inside, after = [], [], []
         for t, link, tag in self.ordered():
@@ -159,6 +203,18 @@ class MergeModel:
                 inside.append((t, link, tag))
             elif self.offset(t) < self.offset(start):
                 before.append((t, link, tag))
+            else:
+                after.append((t, link, tag))
+        return before, inside, after
+
+    def gate_long(self, start, stop):
+        """gate on unbounded times, where a single before the start stays before it however far it lags."""
+        before, inside, after = [], [], []
+        for key, link, _, t, tag in sorted(self.singles):
+            if key < start:
+                before.append((t, link, tag))
+            elif key < stop:
+                inside.append((t, link, tag))
             else:
                 after.append((t, link, tag))
         return before, inside, after
@@ -228,7 +284,7 @@ def queue_singles(bench, model, first, spacing, end, tag_base=0):
     """Queue three singles on every lane, spacing LSB apart from first plus the lane number, then a floor at end."""
     for lane in range(LINKS):
         for index in range(3):
-            t = wrap(first + spacing * index + lane)
+            t = first + spacing * index + lane
             tag = tag_base + lane * 10 + index
             bench.push(lane, ITEM_SINGLE, t, tag)
             model.single(lane, t, tag)
@@ -266,7 +322,7 @@ async def test_random_lanes(dut):
     rng = random.Random(22)
     lanes = random_lanes(rng, base, span, 200 if LINKS <= 4 else 60, marker_lanes={1}, disabled=disabled)
     load(bench, model, lanes)
-    start, stop = wrap(base + span // 5), wrap(base + 4 * span // 5)
+    start, stop = base + span // 5, base + 4 * span // 5
     bench.arm(start, stop)
     dut._log.info("%d lanes, %d singles, frame %#x to %#x", LINKS, len(model.singles), start, stop)
     await bench.drain()
@@ -530,7 +586,7 @@ async def test_long_frame_near_wrap(dut):
     await bench.start()
     quarter = 1 << 45
     start = (1 << 48) - 5000
-    stop = wrap(start + 5 * quarter + 1000000)
+    stop = start + 5 * quarter + 1000000
     model = MergeModel(start - 100000)
     bench.arm(start, stop)
     phases = [start - 3000] + [start + 100 + k * quarter for k in range(6)] + [stop + 2000]
@@ -695,7 +751,7 @@ async def quiet_past_half_range(bench, quiet):
     now = base + 30000
     late = 0
     for index in range(9):
-        now = wrap(now + step)
+        now += step
         for lane in range(LINKS):
             bench.push(lane, ITEM_MARKER, now)
             if lane not in quiet:
@@ -703,7 +759,7 @@ async def quiet_past_half_range(bench, quiet):
                 late += 1
             for beat in range(1, 8):
                 bench.push(lane, ITEM_MARKER, now + 1000 * beat)
-        now = wrap(now + 7000)
+        now += 7000
         await bench.run(400)
         assert bench.idle(), f"lanes did not take step {index}'s items in 400 cycles"
     assert bench.counters()[COUNTER_AFTER_STOP] == late, (
@@ -715,7 +771,7 @@ async def quiet_past_half_range(bench, quiet):
     # Arm 40,000 LSB ahead and send singles on every lane
     first = len(bench.outputs)
     model = MergeModel(now)
-    start, stop = wrap(now + 40000), wrap(now + 60000)
+    start, stop = now + 40000, now + 60000
     bench.arm(start, stop)
     await bench.step()
     queue_singles(bench, model, now + 42000, 5000, now + 70000, tag_base=8000)
@@ -916,11 +972,11 @@ async def test_steps_with_output_held(dut):
     # Step the time with heartbeats only while the output stays held
     now = stop - 5000
     for index in range(9):
-        now = wrap(now + (1 << 44))
+        now += 1 << 44
         for lane in range(LINKS):
             for beat in range(4):
                 bench.push(lane, ITEM_MARKER, now + 3000 * beat)
-        now = wrap(now + 9000)
+        now += 9000
         await bench.run(100)
     assert len(bench.outputs) <= 1, "merge emitted more than the frame open with its output held"
     bench.log.info("time stepped %#x LSB with the output held, releasing it", (now - base) & TIME_MASK)
@@ -937,7 +993,7 @@ async def test_steps_with_output_held(dut):
     # Arm 40,000 LSB ahead and send singles on every lane
     first = len(bench.outputs)
     model = MergeModel(now)
-    start, stop = wrap(now + 40000), wrap(now + 60000)
+    start, stop = now + 40000, now + 60000
     bench.arm(start, stop)
     await bench.step()
     queue_singles(bench, model, now + 42000, 5000, now + 70000, tag_base=500)
@@ -986,3 +1042,79 @@ async def test_frame_jumped_past_half_range(dut):
     await bench.drain()
     got = check_second_frame(bench, model, start, stop, first)
     bench.log.info("frame after the jump merged %d singles", len(got))
+
+
+@cocotb.test()
+async def test_single_an_era_before_start(dut):
+    """A single of lane 1 waits behind the floors of the other lanes while a frame is armed whose start lies 20,000
+    LSB before the single modulo 2^48 and almost 2^48 LSB after it on long times. The single is counted in
+    BEFORE_START, and once every lane has stepped to the frame, the singles sent inside it are merged."""
+    bench = MergeBench(dut, seed=49, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    base = 0x1000_0000_0000
+    held_lane = 1
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    await bench.drain()
+
+    # Hold one single behind the floors of the other lanes
+    held = base + 3000
+    bench.push(held_lane, ITEM_SINGLE, held, 999)
+    await bench.run(40)
+    assert bench.idle() and bench.counters() == [0, 0, 0, 0], "held single left the merge before the arm"
+
+    # Arm a frame that reads as holding the single by elapsed time modulo 2^48
+    start = held + (1 << TIME_W) - 20000
+    stop = start + 100000
+    model = MergeModel(start - 1000, long_times=True)
+    model.single(held_lane, held, 999)
+    bench.log.info("arm a frame from %#x to %#x, single of lane %d held at %#x", start, stop, held_lane, held)
+    bench.arm(start, stop)
+    await bench.step()
+
+    # Step every lane to the frame by at most 2^46 LSB an item, then send singles inside it
+    for lane in range(LINKS):
+        for index in range(1, 4):
+            bench.push(lane, ITEM_MARKER, base + index * STEP)
+    queue_singles(bench, model, start + 2000, 3000, stop + 5000, tag_base=100)
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs)
+    before, inside, after = model.gate(start, stop)
+    assert len(before) == 1 and not after and len(inside) == 3 * LINKS
+    assert bench.counters() == [1, 0, 0, len(inside)], f"counters {bench.counters()}, model {[1, 0, 0, len(inside)]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    bench.log.info("held single counted before the start, %d singles merged in the frame", len(got))
+
+
+@cocotb.test()
+async def test_era_from_timebase_after_no_lane(dut):
+    """Every lane is disabled, then enabled again with its first floor 2^47 + 2^45 LSB past the last item the gate
+    took, so only the time base gives that floor's era. A frame armed just past the floor merges every single sent
+    inside it."""
+    bench = MergeBench(dut, seed=50, ready_rate=0.8, valid_rate=0.8)
+    await bench.start()
+    base = 0x2000_0000_0000
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, base)
+    await bench.drain()
+
+    # Disable every lane, then enable them far ahead
+    bench.enable = 0
+    await bench.run(10)
+    bench.enable = (1 << LINKS) - 1
+    far = base + FAR_JUMP
+    for lane in range(LINKS):
+        bench.push(lane, ITEM_MARKER, far)
+    await bench.run(2)
+    model = MergeModel(far)
+    start, stop = far + 10000, far + 30000
+    bench.log.info("lanes enabled at %#x, arm a frame from %#x", far, start)
+    bench.arm(start, stop)
+    await bench.step()
+    queue_singles(bench, model, far + 12000, 4000, far + 40000, tag_base=200)
+    await bench.drain()
+    got = check_frame_stream(bench, model, start, stop, bench.outputs)
+    assert len(got) == 3 * LINKS
+    assert bench.counters() == [0, 0, 0, len(got)], f"counters {bench.counters()}, model {[0, 0, 0, len(got)]}"
+    assert len(bench.close_events) == 1 and bench.open_levels[-1] == 0
+    bench.log.info("frame after the enable merged %d singles", len(got))
