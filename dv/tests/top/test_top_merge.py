@@ -7,11 +7,7 @@ from top_parts import check, parts_of, run_one
 MODULE = "top_merge_tests"
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_arm_behind_near_wrap_step": "bx_stats_bank measures a lane's elapsed time modulo 2^48, so a lane whose "
-                                      "last item before the arm lies almost 2^48 LSB before the start reads it as "
-                                      "just past the start, never starts counting, and the per-crystal dump is empty",
-}
+KNOWN_ISSUES = {}
 
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [

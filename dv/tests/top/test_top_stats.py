@@ -7,12 +7,7 @@ from top_parts import check, parts_of, run_one
 MODULE = "top_stats_tests"
 
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_lane_crosses_start_an_era_early": "bx_frame_gate measures elapsed time modulo 2^48, so it merges the "
-                                            "single almost 2^48 LSB before the start inside the frame and closes the "
-                                            "frame at a merge floor before the start, and the close-out then comes "
-                                            "ahead of the frame's singles, which the dump does not count",
-}
+KNOWN_ISSUES = {}
 
 PARTS = parts_of(MODULE, [
     [
