@@ -151,8 +151,9 @@ or heartbeat moves ``N`` (see Link watchdog).
 Receive checks
 --------------
 
-A packet is held in the 64-word receive buffer until its trailer arrives. Its payload is used only when all checks pass.
-``tready`` is deasserted only when the receive buffer is full.
+The payload words of a packet are held in the receive buffer until its trailer arrives, and are used only when all
+checks pass. The buffer has room for 64 payload words, and headers and trailers take no room in it. ``tready`` is
+deasserted only when the receive buffer is full.
 
 ============================================== ============================================ =========================
 Case                                           Action                                       Counter
@@ -317,13 +318,18 @@ A single or heartbeat in payload word ``i`` that fails the time check is counted
 
 These cycles hold when the receive buffer holds no word of an earlier packet at the trailer handshake and nothing holds
 the lane. Backpressure behind the link receiver, or a synthetic heartbeat taking the lane for a cycle, delays every
-step that a word has not yet taken by the length of the hold. A word that waits in the receive buffer while its lane
-holds its input takes its time check when the hold ends, so a forward step of the time base during the hold, or a hold
-longer than the time base takes to move ``WATCHDOG_LIMIT`` LSB, makes it a time error. The exception is a step that
-leaves the time base within ``WATCHDOG_LIMIT`` of the word's time plus a whole number of epochs (2^36 LSB), whole
+step that a word has not yet taken by the length of the hold.
+
+A payload word keeps its room in the receive buffer until the cycle in which it is judged. While its lane holds its
+input, a link therefore takes words until exactly the last 64 payload words it took wait to be judged, whatever the
+sizes of their packets, and then deasserts ``tready``. No other word of the link waits. Every waiting word except at
+most the two oldest takes its time check when the hold ends, so a forward step of the time base during the hold, or a
+hold longer than the time base takes to move ``WATCHDOG_LIMIT`` LSB, makes it a time error. The exception is a step
+that leaves the time base within ``WATCHDOG_LIMIT`` of the word's time plus a whole number of epochs (2^36 LSB), whole
 eras included. A lane held across such a step stalls and loads ``R`` from the time base, so the word is accepted at
-that later time, in the era of the time base. A word that took its time check before the hold keeps that sample and
-extends from ``R`` when the hold ends, so after a step of whole eras that stalled the lane it is a time error.
+that later time, in the era of the time base. The two oldest waiting words can have taken their time check before the
+hold. Such a word keeps that sample and extends from ``R`` when the hold ends, so after a step of whole eras that
+stalled the lane it is a time error.
 
 Calibration
 ===========
