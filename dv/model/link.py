@@ -84,7 +84,7 @@ def heartbeat_packet(sequence, time, **kwargs):
     return packet(TYPE_HEARTBEAT, sequence, [time & TIME_MASK], **kwargs)
 
 
-# Words of the receive buffer, which is full whenever tready is low
+# Payload words of the receive buffer, all of them waiting to be judged whenever tready is low
 RX_BUFFER_WORDS = 64
 # Time base a cycle, rounded up, and the cycles by which a word's time check can come before its buffer slot is
 # taken again or after it
@@ -103,21 +103,35 @@ class Wait:
     latest: int
 
 
-def receive_waits(stretches, handshakes):
-    """Map the words of a link that waited in its receive buffer to the Wait of their time check.
+def payload_positions(words):
+    """Positions of the payload words among the words of well-formed packets."""
+    positions = []
+    index = 0
+    while index < len(words):
+        count = words[index] & 0xFF
+        positions += range(index + 1, min(index + 1 + count, len(words)))
+        index += count + 2
+    return positions
+
+
+def receive_waits(stretches, handshakes, words=None):
+    """Map the payload words of a link that waited in its receive buffer to the Wait of their time check.
 
     stretches lists the link's stretches of tready low, each as (words taken before it, unbounded time base of the
-    cycle in which the link takes a word again), and handshakes the unbounded time base of every word taken. The
-    buffer is full when a stretch starts, so the last RX_BUFFER_WORDS words taken before it wait. Word p of them
-    leaves the buffer at the earliest p cycles after the end of the stretch, and before the link takes word p after
-    the stretch, whose handshake is taken as the time base of its check.
+    cycle in which the link takes a word again), handshakes the unbounded time base of every word taken, and words
+    the words taken, in well-formed packets. Headers and trailers take no room in the buffer, so the last
+    RX_BUFFER_WORDS payload words taken before a stretch wait. Without words, every word taken counts as a payload
+    word. Waited word p leaves the buffer at the earliest p cycles after the end of the stretch, and before the link
+    takes payload word p after the stretch, whose handshake is taken as the time base of its check.
     """
+    payload = payload_positions(words) if words is not None else list(range(len(handshakes)))
     waited = {}
     for taken, end in stretches:
-        first = max(taken - RX_BUFFER_WORDS, 0)
-        for position, index in enumerate(range(first, taken)):
-            follower = taken + position
-            timebase = handshakes[follower] if follower < len(handshakes) else end + position * CYCLE_LSB
+        before = [index for index in payload if index < taken][-RX_BUFFER_WORDS:]
+        after = [index for index in payload if index >= taken]
+        for position, index in enumerate(before):
+            follower = after[position] if position < len(after) else None
+            timebase = handshakes[follower] if follower is not None else end + position * CYCLE_LSB
             waited[index] = Wait(timebase, end + (position - WAIT_EARLY_CYCLES) * CYCLE_LSB,
                                  timebase + WAIT_LATE_CYCLES * CYCLE_LSB)
     return waited
