@@ -1340,3 +1340,45 @@ async def test_epoch_walk_whole_era(dut):
     observed = [item.time for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE]
     assert observed == sent, f"singles out {[hex(t) for t in observed]}, sent {[hex(t) for t in sent]}"
     assert counters[TIME_ERRORS] == len(walks), f"model counted {counters[TIME_ERRORS]} time errors"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_held_output_waits_on_a_full_buffer(dut):
+    """With the output held, tready falls once the last 64 payload words taken wait, whatever the packet sizes. A step
+    of the time base during the hold makes exactly those words and the words taken after the hold time errors, while
+    every earlier single comes out."""
+    bench = LinkRxBench(dut, seed=43, timebase=0x0555_0000_0000)
+    await bench.start()
+
+    # Fill the buffer behind the held output
+    sizes = [30, 7, 19, 30, 12, 30]
+    bench.hold_output = True
+    for count in sizes:
+        bench.send(bench.singles_packet(count))
+    taken = None
+    for _ in range(400):
+        await bench.step()
+        if not int(dut.link_tready.value):
+            taken = bench.payload_accepted
+            break
+    assert taken is not None, "tready never fell with the output held"
+    dut._log.info("cycle %d: tready low after %d payload words", bench.cycle, taken)
+
+    # Step far from every epoch multiple while the output is held
+    await bench.run(20)
+    assert bench.payload_accepted == taken, "the link took a word with the buffer full"
+    bench.timebase = (bench.timebase + (1 << 40) + (1 << 30)) & MASK48
+    await bench.run(40)
+
+    # Release the output and end the stall with a heartbeat
+    bench.hold_output = False
+    await bench.run(400)
+    bench.send(bench.heartbeat_packet())
+    await bench.drain()
+
+    # Expect the singles taken before the last 64 payload words and no later one
+    singles = [item for _, item, _ in bench.outputs if item.kind == ITEM_SINGLE]
+    errors = bench.read_counters()[TIME_ERRORS]
+    dut._log.info("%d singles out, %d time errors, %d payload words sent", len(singles), errors, sum(sizes))
+    assert len(singles) == taken - 64, f"{len(singles)} singles out, expected {taken - 64}"
+    assert errors == sum(sizes) - (taken - 64), f"TIME_ERRORS {errors}, expected {sum(sizes) - (taken - 64)}"

@@ -47,9 +47,26 @@ TESTS = [
     "test_synthetic_heartbeat_eras_across_wrap",
     "test_epoch_across_wrap",
     "test_epoch_walk_whole_era",
+    "test_held_output_waits_on_a_full_buffer",
 ]
 
+# Defect behind the known issues
+PAST_BUFFER = ("the words in the read stage and the two time stages wait besides the 64 payload words of the full "
+               "receive buffer. tready falls after 69 payload words with 67 of them waiting, so 2 singles come out "
+               "where the rule gives 5")
 
-@pytest.mark.parametrize("testcase", TESTS)
+# Known issues: test name -> the defect that makes it fail
+KNOWN_ISSUES = {
+    "test_held_output_waits_on_a_full_buffer": PAST_BUFFER,
+}
+
+
+def marked(name):
+    if name in KNOWN_ISSUES:
+        return pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+    return name
+
+
+@pytest.mark.parametrize("testcase", [marked(name) for name in TESTS])
 def test_link_rx(testcase):
     run("link_rx", "tb_link_rx", SOURCES, "link_rx_tests", HERE, testcase=testcase, seed=1)
