@@ -27,27 +27,38 @@ module bx_link_rx_buffer
   logic [POINTER_W-1:0] write_pointer_q;
   logic [POINTER_W-1:0] commit_pointer_q;
   logic [POINTER_W-1:0] read_pointer_q;
+  logic [POINTER_W-1:0] release_pointer_q;
+  logic [POINTER_W-1:0] unread;
   logic [POINTER_W-1:0] used;
   logic                 fetch;
   logic                 out_valid_q;
+  logic [          1:0] stages_valid_q;
+  logic                 release_slot;
 
-  // Count uncommitted words too, because a packet is written before its trailer is checked
-  assign used   = write_pointer_q - read_pointer_q;
+  // Count uncommitted words too, because a packet is written before its trailer is checked. Keep a slot until its
+  // word leaves the time stages, so that the words waiting behind a held output are exactly a full buffer.
+  assign unread = write_pointer_q - read_pointer_q;
+  assign used   = write_pointer_q - release_pointer_q;
   assign full_o = (used == POINTER_W'(DEPTH)) || (store_i && (used == POINTER_W'(DEPTH - 1)));
 
   // Read only committed words, and only when the pipeline moves
   assign fetch  = advance_i && enable_i && (read_pointer_q != commit_pointer_q);
 
+  // Free a slot as its word leaves the last time stage
+  assign release_slot = advance_i && enable_i && stages_valid_q[1];
+
   // Move the pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_pointer_q  <= '0;
-      commit_pointer_q <= '0;
-      read_pointer_q   <= '0;
+      write_pointer_q   <= '0;
+      commit_pointer_q  <= '0;
+      read_pointer_q    <= '0;
+      release_pointer_q <= '0;
     end else if (!enable_i) begin
-      write_pointer_q  <= '0;
-      commit_pointer_q <= '0;
-      read_pointer_q   <= '0;
+      write_pointer_q   <= '0;
+      commit_pointer_q  <= '0;
+      read_pointer_q    <= '0;
+      release_pointer_q <= '0;
     end else begin
       if (rollback_i) begin
         write_pointer_q <= commit_pointer_q;
@@ -59,6 +70,9 @@ module bx_link_rx_buffer
       end
       if (fetch) begin
         read_pointer_q <= read_pointer_q + POINTER_W'(1);
+      end
+      if (release_slot) begin
+        release_pointer_q <= release_pointer_q + POINTER_W'(1);
       end
     end
   end
@@ -87,6 +101,17 @@ module bx_link_rx_buffer
       out_valid_q <= 1'b0;
     end else if (advance_i) begin
       out_valid_q <= fetch;
+    end
+  end
+
+  // Follow the words through the two time stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stages_valid_q <= '0;
+    end else if (!enable_i) begin
+      stages_valid_q <= '0;
+    end else if (advance_i) begin
+      stages_valid_q <= {stages_valid_q[0], out_valid_q};
     end
   end
 
@@ -129,26 +154,28 @@ module bx_link_rx_buffer
     end else if (!enable_i) begin
       words_held_q <= 0;
     end else begin
-      words_held_q <= words_held_q + 32'(store_i) - 32'(fetch) - (rollback_i ? 32'(unchecked_q) : 0);
+      words_held_q <= words_held_q + 32'(store_i) - 32'(release_slot) - (rollback_i ? 32'(unchecked_q) : 0);
     end
   end
 
   BufferNoOverflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_i |-> used < POINTER_W'(DEPTH));
   BufferNoUnderflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> used != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> unread != '0);
+  ReleaseOnlyReadWords :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_slot |-> release_pointer_q != read_pointer_q);
   ReadyLowOnlyWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       enable_i |-> full_o == (words_held_q + 32'(store_i) >= DEPTH));
   CommitInsideBuffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (commit_pointer_q - read_pointer_q) <= used);
+      (commit_pointer_q - read_pointer_q) <= unread);
   StoreAndRollbackApart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_i && rollback_i));
   StoreAndCommitApart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_i && commit_i));
   ReadOnlyCheckedWords :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> used > unchecked_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> unread > unchecked_q);
   ReadNeverMeetsWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       store_i && fetch |-> write_pointer_q[INDEX_W-1:0] != read_pointer_q[INDEX_W-1:0]);

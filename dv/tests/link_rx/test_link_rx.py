@@ -50,15 +50,8 @@ TESTS = [
     "test_held_output_waits_on_a_full_buffer",
 ]
 
-# Defect behind the known issues
-PAST_BUFFER = ("the words in the read stage and the two time stages wait besides the 64 payload words of the full "
-               "receive buffer. tready falls after 69 payload words with 67 of them waiting, so 2 singles come out "
-               "where the rule gives 5")
-
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_held_output_waits_on_a_full_buffer": PAST_BUFFER,
-}
+KNOWN_ISSUES = {}
 
 
 def marked(name):
