@@ -899,12 +899,13 @@ fields at their ends and clamped energies are driven by ``test_energy_window_edg
        expired. The frame equals the model and no single counts in ``CALIB_LATE``.
      - Frames, Bank selection
    * - ``test_swap_after_late_check_expiry``
-     - A swap that completes after its late check expired. ``HORIZON`` is 50,000 and ``WATCHDOG_LIMIT`` 20,000, so a
-       lane floor reaches ``S`` only once the time base is past ``S + 2 * WATCHDOG_LIMIT``. The time base is held there
-       while the swap is pending, and a heartbeat at ``S + HORIZON`` on each link completes it. Singles whose raw
-       time precedes ``S`` then pass calibration and ``CALIB_LATE`` stays 0. Each link sends one single whose new-bank
-       offset of 1023 puts it at the lane floor or after it, which is merged, and one with offset 0, which precedes
-       the floor and counts in ``LATE_SINGLES``.
+     - A swap that completes after its late check expired. ``HORIZON`` is 30,000 and ``WATCHDOG_LIMIT`` 20,000. With
+       the time base held at ``S + 15,000`` and the swap pending, each link sends a heartbeat at ``S + HORIZON`` and
+       one cycle later a single at ``S - 2`` and one at ``S - 100 - 10 l``. The time base steps to
+       ``S + 2 * WATCHDOG_LIMIT`` after the time checks of both singles, in the cycle of the first one's late check,
+       and the heartbeat reaches the reorder buffer after the step. ``CALIB_LATE`` stays 0, the single that takes the
+       incoming bank's offset of 1023 is merged, the other precedes the lane floor ``S`` and counts in
+       ``LATE_SINGLES``, and ``SWAP_DONE`` rises after the step.
      - Bank selection, Time base sampling
    * - ``test_swap_with_disabled_link``
      - A swap armed while one link is disabled completes, and the disabled link takes the new bank as well.
@@ -981,8 +982,11 @@ it forward, and predicts each single with the model from the time base of the cy
 check sample. It arms its swap frames at the shortest lead and then steps the held time base to one LSB before ``S``.
 
 A single whose raw time precedes ``S`` fails the time check once the time base is more than ``WATCHDOG_LIMIT`` past
-it, so ``test_swap_after_late_check_expiry`` steps the held time base back to ``S`` after the swap has completed and
-the late check has expired, and sends the singles then.
+it, and the time base never steps back. The singles of ``test_swap_after_late_check_expiry`` therefore take their
+time check before the step and meet the expiry and the completed swap in the cycles up to their bank selection. The
+test predicts each single with the model from the time base of its time check and late check cycles. The
+specification gives no cycle in which the lane floor follows a heartbeat that has reached the reorder buffer, and the
+test leaves three cycles from there to the bank selection of the second single.
 
 A frame long enough to hold singles 2^47 LSB past ``S`` writes over a million time tags, so the two bank tests
 after steps read the bank of their probes from the link counters and not from list mode. The calibrated times of

@@ -14,7 +14,8 @@ from model import calib, lmode, regs, stats, stimulus
 from model import link as lk
 from model.calib import CalibEntry
 from model.checks import calibrated_energy, stamped_for_swap
-from model.timebase import TIME_MASK, TIME_MOD, distance
+from model.pipeline import REORDER_DELAY
+from model.timebase import TIME_MASK, TIME_MOD, distance, unwrap
 from model.timebase import precedes
 from top_support import (ALL_LINKS, COUNTER_MASK, EnableWatch, IDX, LINKS, PRIME, PRIME_ENTRY, PROBE, PROBE_ENTRY,
                          PacketEvents, PortWatch, SteppedTimeBase, TIME_CHECK_SAMPLE, bench_up, check_frame,
@@ -44,6 +45,12 @@ async def frame_past_half_range(env, bench, rng, check, swap_time):
 LATE_CHECK_SAMPLE = 4
 
 LATE_CHECK_COUNTERS = (lk.TIME_ERRORS, lk.CALIB_LATE, lk.LATE_SINGLES)
+
+BANK_SELECTION_SAMPLE = 7
+
+# Cycles left between a heartbeat reaching the reorder buffer and the bank selection that must see the lane floor it
+# moves. The specification gives no cycle for this step.
+FLOOR_FOLLOW = 3
 
 
 async def late_check_frame(env, bench, watch, number, places, hold, check):
@@ -928,28 +935,34 @@ async def test_swap_then_reenable(dut):
 
 @cocotb.test()
 async def test_swap_after_late_check_expiry(dut):
-    """HORIZON is 50,000 and WATCHDOG_LIMIT 20,000, so a lane floor reaches the swap time S only once the time base
-    is past S + 2 * WATCHDOG_LIMIT. The time base is held there while the swap is pending, and a heartbeat at
-    S + HORIZON on each link then completes it. The late check has expired and stays off, so singles whose raw time
-    precedes S pass calibration and CALIB_LATE stays 0.
+    """A swap that completes after its late check expired. HORIZON is 30,000 and WATCHDOG_LIMIT 20,000, and the time
+    base is held at S + 15,000 with every link quiet, so the swap stays pending. Each link then sends a heartbeat at
+    S + HORIZON and, one cycle later, a packet with a single at S - 2 and one at S - 100 - 10 l. Both singles take their
+    time check before the time base steps to S + 2 * WATCHDOG_LIMIT, in the cycle of the first single's late check,
+    so the check expires while the swap is pending. The heartbeat reaches the reorder buffer after the step, so the
+    lane completes the swap after the expiry and before the bank selection of the second single.
 
-    A single before S fails the time check once the time base is past S + WATCHDOG_LIMIT, so the time base is then
-    stepped back to S and held while the singles arrive. Each link sends one single whose new-bank offset of 1023
-    puts it at or after the lane floor S, which is merged, and one with offset 0, which precedes the floor and is
-    counted in LATE_SINGLES."""
+    The late check stays off, so both singles pass calibration and CALIB_LATE stays 0. The single at S - 100 - 10 l
+    takes the offset of 1023 that only the incoming bank has, lands after the lane floor S and is merged. The single
+    at S - 2 has offset 0 in both banks, precedes the floor and counts in LATE_SINGLES. SWAP_DONE is raised after
+    the step."""
     env = Env(dut, seed=94)
-    limit, horizon = 20000, 50000
+    limit, horizon = 20000, 30000
+    held_lead = 15000
 
     async def body():
         bench = sc.Bench(env, sc.Config(horizon=horizon, watchdog_limit=limit))
+        for entries in bench.calib:
+            entries[PRIME], entries[PROBE] = PROBE_ENTRY, PROBE_ENTRY
         env.heartbeat_cycles = 24
         await bench.bring_up()
         check = sc.Checker(env.log)
         cpl = bench.scanner.crystals_per_link
         env.timebase = SteppedTimeBase(env)
         timebase = env.timebase
-        before = [[await env.read(regs.link_counter(link, j)) for j in (lk.CALIB_LATE, lk.LATE_SINGLES)]
-                  for link in range(env.links)]
+        counters = (lk.TIME_ERRORS, lk.CALIB_LATE, lk.LATE_SINGLES)
+        names = [lk.LINK_COUNTER_NAMES[j] for j in counters]
+        before = [[await env.read(regs.link_counter(link, j)) for j in counters] for link in range(env.links)]
 
         # Load the incoming bank and arm the swap at S
         tables = [{PRIME: PRIME_ENTRY, PROBE: PROBE_ENTRY} for _ in range(env.links)]
@@ -959,44 +972,58 @@ async def test_swap_after_late_check_expiry(dut):
         stop = start + 200_000
         number = bench.frame_number
         bench.frame_number += 1
-        bench.released_at_arm = await bench.released()
-        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
         await bench.arm(start, stop, number, swap=True)
-        bench.marks = env.marks()
-        bench.swaps.append((start, bench.marks, tables))
-        bench.last_events = []
-        frame = sc.stream.Frame(start, stop, number)
 
-        # Let the time base run past S + 2 * WATCHDOG_LIMIT, then quiet the links and hold it
-        await env.wait_until(lambda: timebase.now >= start + 2 * limit + 1000, 2000, "S + 2 * WATCHDOG_LIMIT",
-                             step=1)
+        # Quiet the links past S and hold the time base at S + 15,000
+        await env.wait_until(lambda: timebase.now >= start + 5000, 2000, "S + 5,000", step=1)
         await quiet_links(env)
-        timebase.held = True
-        held = timebase.now
+        held = start + held_lead
+        assert timebase.now < held, "time base ran past the held value while the links went quiet"
+        timebase.steps[env.cycle + 1] = (held, True)
         await env.wait_cycles(50)
-        status = await env.read(regs.STATUS)
-        check.true(f"SWAP_PENDING clear with the time base {held - start} LSB past S", status & regs.ST_SWAP_PENDING)
-        env.log.info("time base held %d LSB past S at cycle %d, swap pending", held - start, env.cycle)
+        check.true("SWAP_PENDING clear with the time base held at S + 15,000",
+                   await env.read(regs.STATUS) & regs.ST_SWAP_PENDING)
+        env.log.info("time base held at S + %d from cycle %d, swap pending", held - start, env.cycle - 49)
 
-        # Complete the swap with a heartbeat at S + HORIZON on each link
+        # Send a heartbeat at S + HORIZON and one cycle after it two singles before S on every link
+        watch = PortWatch(env)
+        await env.write(regs.INT_ENABLE, regs.IRQ_SWAP_DONE)
+        events = [PacketEvents(env, watch, link) for link in range(env.links)]
+        first = await settle(env) + 40
+        words = [[(PROBE, start - 2), (PRIME, start - 100 - 10 * link)] for link in range(env.links)]
+        heartbeats, packets = [], []
         for link in range(env.links):
-            env.queue_packet(link, lk.heartbeat_packet(env.next_sequence(link), start + horizon), env.cycle + 1)
-        await env.wait_cycles(60)
+            heartbeats.append(await events[link].queue(
+                lk.heartbeat_packet(env.next_sequence(link), start + horizon), first))
+            packets.append(await events[link].queue(lk.singles_packet(env.next_sequence(link), [
+                (link * cpl + local, 420, raw) for local, raw in words[link]]), first + 4))
+        heartbeat_trailer, trailer = first + 2, first + 7
+
+        # Step the time base to S + 2 * WATCHDOG_LIMIT in the cycle of the first single's late check
+        step = trailer + LATE_CHECK_SAMPLE
+        target = start + 2 * limit
+        timebase.steps[step] = (target, True)
+        completion = heartbeat_trailer + lk.ACCEPT_DELAY + REORDER_DELAY
+        selection = trailer + BANK_SELECTION_SAMPLE + len(words[0]) - 1
+        assert trailer + TIME_CHECK_SAMPLE + len(words[0]) - 1 < step < completion <= selection - FLOOR_FOLLOW, \
+            "cycles planned out of order"
+        await wait_for_cycle(env, step + 40)
+        env.log.info("time base stepped to S + 2 * WATCHDOG_LIMIT in cycle %d, heartbeat reaches the reorder "
+                     "buffer in cycle %d", step, completion)
+        for link in range(env.links):
+            check.eq(f"link {link}: trailer of the heartbeat", heartbeats[link](), heartbeat_trailer)
+            check.eq(f"link {link}: trailer of the singles", packets[link](), trailer)
+        rises = [cycle for cycle in watch.irq_rises if cycle > first]
+        check.true(f"SWAP_DONE raised in cycle {rises[0] if rises else None}, not after the step in cycle {step}",
+                   rises and rises[0] > step)
         check.eq("SWAP_PENDING after the heartbeats at S + HORIZON",
                  await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
         check.true("SWAP_DONE not raised", await env.read(regs.INT_STATUS) & regs.IRQ_SWAP_DONE)
-
-        # Step the time base back to S and send singles before S
-        timebase.steps[env.cycle + 1] = (start, True)
-        await env.wait_cycles(4)
-        for link in range(env.links):
-            env.queue_packet(link, lk.singles_packet(env.next_sequence(link), [
-                (link * cpl + PRIME, 420, start - 100 - 10 * link), (link * cpl + PROBE, 420, start - 2)]),
-                env.cycle + 1)
-        await env.wait_cycles(60)
-        env.log.info("singles before S sent with the time base held at S from cycle %d", env.cycle - 64)
+        watch.stop()
 
         # Run the time base again and finish the frame
+        await env.write(regs.INT_STATUS, regs.IRQ_SWAP_DONE)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE)
         timebase.held = False
         for link in range(env.links):
             env.auto_heartbeat[link] = True
@@ -1006,22 +1033,58 @@ async def test_swap_after_late_check_expiry(dut):
         await env.wait_cycles(400)
         await bench.ring.poll()
 
-        # Compare with the model, and check CALIB_LATE and LATE_SINGLES against the Bank selection and Reorder rules
-        sub, prediction, stage, links = await full_check(bench, frame)
-        check.errors += sub.errors
-        for name, j, expected in (("CALIB_LATE", lk.CALIB_LATE, 0), ("LATE_SINGLES", lk.LATE_SINGLES, 1)):
-            index = (lk.CALIB_LATE, lk.LATE_SINGLES).index(j)
-            check.eq(f"model {name} moved per link", [prediction.link_counters[link][j] - before[link][index]
-                                                      for link in range(env.links)], [expected] * env.links)
-            check.eq(f"{name} moved per link", [links[link][j] - before[link][index] for link in range(env.links)],
-                     [expected] * env.links)
-        merged = sorted((s.link, s.crystal % cpl, s.time - start) for s in prediction.inside)
-        check.eq("model singles merged (link, local, time - S)", merged,
+        # Predict each link from the time base of the cycles that its checks and its reorder input sample
+        def sample(cycle):
+            return timebase.presented(cycle, held, target, step, True)
+
+        expected_stage = {"BEFORE_START": 0, "AFTER_STOP": 0, "MERGED": 0}
+        merged = []
+        stage, links = await bench.read_counters()
+        for link in range(env.links):
+            banks = calib.CalibBanks(horizon, limit)
+            banks.active = {PRIME: PROBE_ENTRY, PROBE: PROBE_ENTRY}
+            banks.shadow = dict(tables[link])
+            banks.arm_swap(start)
+            expected = dict.fromkeys(counters, 0)
+            arrivals = []
+            if distance(start + horizon, sample(heartbeat_trailer + TIME_CHECK_SAMPLE)) > limit:
+                expected[lk.TIME_ERRORS] += 1
+            else:
+                banks.observe(start + horizon, sample(completion))
+                arrivals.append(start + horizon)
+            for index, (local, raw) in enumerate(words[link]):
+                if distance(raw, sample(trailer + TIME_CHECK_SAMPLE + index)) > limit:
+                    expected[lk.TIME_ERRORS] += 1
+                    continue
+                entry, dropped = banks.select(local, raw, sample(trailer + LATE_CHECK_SAMPLE + index))
+                if dropped:
+                    expected[lk.CALIB_LATE] += 1
+                    continue
+                time, energy, _ = entry.apply(raw, 420)
+                arrivals.append(sc.stream.Single(unwrap(time, raw), link, link * cpl + local, energy, index, raw,
+                                                 420))
+            lane = sc.stream.lane(arrivals, horizon)
+            check.eq(f"link {link}: model singles whose outcome depends on timing", lane.at_risk, [])
+            expected[lk.LATE_SINGLES] = len(lane.late)
+            late = {id(single) for single in lane.late}
+            for single in arrivals:
+                if not isinstance(single, sc.stream.Single) or id(single) in late:
+                    continue
+                place = "BEFORE_START" if single.time < start else "AFTER_STOP" if single.time >= stop else "MERGED"
+                expected_stage[place] += 1
+                if place == "MERGED":
+                    merged.append((link, single.crystal % cpl, single.time - start))
+            moved = [(links[link][j] - before[link][n]) & COUNTER_MASK for n, j in enumerate(counters)]
+            env.log.info("link %d: %s moved %s, model %s", link, names, moved, [expected[j] for j in counters])
+            check.eq(f"link {link}: {names} moved", moved, [expected[j] for j in counters])
+
+        # Compare the frame gate with the model, whose merged singles must be the ones the test intends
+        check.eq("model singles merged (link, local, time - S)", sorted(merged),
                  [(link, PRIME, 923 - 10 * link) for link in range(env.links)])
-        check.eq("MERGED", stage[IDX["MERGED"]], env.links)
-        env.log.info("CALIB_LATE %s, LATE_SINGLES %s, %d singles merged",
-                     [links[link][lk.CALIB_LATE] for link in range(env.links)],
-                     [links[link][lk.LATE_SINGLES] for link in range(env.links)], stage[IDX["MERGED"]])
+        for name, count in expected_stage.items():
+            check.eq(f"{name} against the model", stage[IDX[name]], count)
+        env.log.info("stage counters %s, model %s", {name: stage[IDX[name]] for name in expected_stage},
+                     expected_stage)
         check.finish()
 
     await watchdog(body(), 40000, "test_swap_after_late_check_expiry")
