@@ -1014,6 +1014,7 @@ async def test_swap_after_late_check_expiry(dut):
             check.eq(f"link {link}: trailer of the heartbeat", heartbeats[link](), heartbeat_trailer)
             check.eq(f"link {link}: trailer of the singles", packets[link](), trailer)
         rises = [cycle for cycle in watch.irq_rises if cycle > first]
+        env.log.info("SWAP_DONE on irq from cycle %s", rises[0] if rises else None)
         check.true(f"SWAP_DONE raised in cycle {rises[0] if rises else None}, not after the step in cycle {step}",
                    rises and rises[0] > step)
         check.eq("SWAP_PENDING after the heartbeats at S + HORIZON",
