@@ -123,6 +123,77 @@ def receive_waits(stretches, handshakes):
     return waited
 
 
+def buffered_words(words, taken):
+    """Indices of the payload words that the receive buffer holds when the link has taken taken words and the buffer
+    is full, oldest first, and the number of its slots that the open packet fills.
+
+    A packet fills one slot a word until its trailer, and from then on only its payload words wait in the buffer, so
+    a full buffer can hold far more packets than RX_BUFFER_WORDS / (count + 2).
+    """
+    open_words = 0
+    index = taken - 1
+    while index >= 0 and not words[index][1]:
+        open_words += 1
+        index -= 1
+    room = RX_BUFFER_WORDS - open_words
+    held = []
+    while index >= 0 and room > 0:
+        # Walk back over one whole packet, ending at its trailer
+        trailer = index
+        index -= 1
+        while index >= 0 and not words[index][1]:
+            index -= 1
+        payload = list(range(index + 2, trailer))
+        take = payload[-room:] if room < len(payload) else payload
+        held[:0] = take
+        room -= len(take)
+    return held, open_words
+
+
+def buffer_waits(stretches, words):
+    """Map the payload words of a link whose time checks a stretch of tready low delays to the Wait of their check.
+
+    stretches are as for receive_waits, and words are the link's (word, tlast, time base, ...) in order. The buffer
+    is full when a stretch starts and holds the payload words of buffered_words. Payload word p of the buffer leaves
+    it at the earliest p cycles after the end of the stretch, and before the link takes word p after the stretch,
+    whose handshake is taken as the time base of its check. The payload words of the open packet and of the packets
+    after it follow one a cycle from the end of the stretch, until a word's own trailer handshake comes later.
+    """
+    handshakes = [w[2] for w in words]
+
+    def wait(timebase, end, position):
+        return Wait(timebase, end + (position - WAIT_EARLY_CYCLES) * CYCLE_LSB, timebase + WAIT_LATE_CYCLES * CYCLE_LSB)
+
+    waited = {}
+    for taken, end in stretches:
+        held, open_words = buffered_words(words, taken)
+        for position, index in enumerate(held):
+            follower = taken + position
+            timebase = handshakes[follower] if follower < len(handshakes) else end + position * CYCLE_LSB
+            waited[index] = wait(timebase, end, position)
+
+        # Queue the payload words taken later behind the buffer until a check is due at its own trailer
+        position = len(held)
+        index = taken - open_words
+        while index < len(words):
+            trailer = index
+            while trailer < len(words) and not words[trailer][1]:
+                trailer += 1
+            if trailer >= len(words):
+                break
+            behind = False
+            for payload in range(index + 1, trailer):
+                queued = end + position * CYCLE_LSB
+                if queued > handshakes[trailer]:
+                    waited[payload] = wait(queued, end, position)
+                    behind = True
+                position += 1
+            if not behind and trailer + 1 > taken:
+                break
+            index = trailer + 1
+    return waited
+
+
 @dataclass
 class RxSingle:
     time: int

@@ -601,6 +601,28 @@ def test_receive_waits_take_the_last_buffer_words():
     assert sorted(waited) == list(range(10)) and waited[9].timebase == 700 + 9 * lk.CYCLE_LSB
 
 
+def test_buffer_waits_keep_payload_words_only():
+    # Thirty heartbeat packets fill words 0 to 89, and the header and payload of a 31st fill words 90 and 91
+    words = []
+    for n in range(31):
+        words += [(w, last, 1000 * (3 * n + i)) for i, (w, last) in enumerate(lk.heartbeat_packet(n, 5000 * n))]
+    words = words[:92] + [(word, last, 200_000 + 1000 * i) for i, (word, last, _) in enumerate(words[92:])]
+    held, open_words = lk.buffered_words(words, 92)
+    assert open_words == 2 and held == [3 * n + 1 for n in range(30)]
+
+    # A stretch ending at 200,000 judges the held words one a cycle, then the open packet's word behind them
+    waited = lk.buffer_waits([(92, 200_000)], words)
+    assert sorted(waited) == [3 * n + 1 for n in range(31)]
+    assert waited[1].timebase == 200_000 and waited[88].timebase == 200_000 + 29 * lk.CYCLE_LSB
+    assert waited[91].timebase == 200_000 + 30 * lk.CYCLE_LSB
+
+    # Packets of 30, 30 and 3 singles and an open heartbeat leave the first packet's last 29 singles in the buffer
+    words = [(w, last, 0) for w, last in _singles(0, range(30)) + _singles(1, range(30)) + _singles(2, range(3))]
+    words += [(w, last, 0) for w, last in lk.heartbeat_packet(3, 9)][:2]
+    held, open_words = lk.buffered_words(words, len(words))
+    assert open_words == 2 and held == list(range(2, 31)) + list(range(33, 63)) + [65, 66, 67]
+
+
 def test_waited_word_near_the_limit_is_at_risk():
     # A word judged 1000 LSB inside the limit can fail when its check comes up to ten cycles later
     t0 = 1 << 40
