@@ -5,11 +5,10 @@ import os
 
 import cocotb
 
-import scenario as sc
 from env import Env, watchdog
 from model import build as bx_build
 from model import stimulus
-from top_support import (NEXT_PAIRS, TIME_STEPS, WRAP_STEPS, HeldCase, busy_held_case, held_bench_config,
+from top_support import (NEXT_PAIRS, TIME_STEPS, WRAP_STEPS, HeldBench, HeldCase, busy_held_case, held_bench_config,
                          held_frame_across_steps)
 
 # Build under test, the shared 4-link build unless the wrapper names another
@@ -18,7 +17,7 @@ BUILD = bx_build.TOP_BUILDS[os.environ.get("BX_TOP_BUILD", "small")]
 
 def held_bench(env):
     """Bench of the held frame whose model takes its sizes from BUILD."""
-    bench = sc.Bench(env, held_bench_config(stimulus.Scanner(links=env.links)))
+    bench = HeldBench(env, held_bench_config(stimulus.Scanner(links=env.links)))
     bench.settings = dataclasses.replace(bench.settings, **BUILD.sizes())
     env.log.info("build %s", BUILD)
     return bench

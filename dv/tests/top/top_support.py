@@ -1442,6 +1442,10 @@ RELEASE_READ_LATENCY = 20
 HELD_WATCHDOG_LIMIT = 100_000
 # Seventeen steps of 2^44 make 2^48 + 2^44 LSB
 WRAP_STEPS = 17
+# First step whose heartbeats lie 3 * 2^46 LSB past the items a lane sent before the steps
+LAG_HOLD_STEP = 3 * (1 << 46) // TIME_STEP
+# Cycles of heartbeats that fill a receive buffer with heartbeat payload words
+LAG_HOLD_WAIT_CYCLES = 2500
 # Pairs of the frame after the steps, and singles per LSB on each link beside them
 NEXT_PAIRS = 20
 NEXT_SINGLES_PER_LSB = 5e-5
@@ -1465,6 +1469,17 @@ class HistogramHold:
         self.slave.latency = latency
         self.env.dut.hist_addr_hold.value = 0
         self.env.log.info("histogram memory released at cycle %d", self.env.cycle)
+
+
+class HeldBench(sc.Bench):
+    """Bench whose model judges the payload words that a full receive buffer held through a stretch of tready low at
+    the end of that stretch."""
+
+    def receive_waits(self):
+        if not self.judge_waits:
+            return None
+        env = self.env
+        return {link: lk.buffer_waits(env.tready_waits[link], env.sent[link]) for link in range(self.scanner.links)}
 
 
 def held_bench_config(scanner):
@@ -1546,6 +1561,7 @@ async def held_steps(bench, check, steps=TIME_STEPS):
     heartbeats. Return the unbounded time base held before the first step."""
     env = bench.env
     before = [await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)]
+    held_before = {l for l in range(env.links) if link_held(env, l, 1)}
     first = None
     for step in range(steps):
         # Hold the time base until no word is on its way, because a word's time check takes a later time base.
@@ -1570,14 +1586,22 @@ async def held_steps(bench, check, steps=TIME_STEPS):
                      await env.read(regs.LINK_STALLED))
 
     # Expect one stall a step on every link that takes its heartbeats, which the first heartbeat after the step
-    # ends. A link whose lane holds its input stays stalled from its last heartbeat taken on.
+    # ends. A lane that holds its input stays stalled from its last heartbeat taken on, and it may have had one more
+    # stall in the step of its hold. The output holds the items sent before the first step, so no lane can hold
+    # before step LAG_HOLD_STEP, and a held lane shows tready low only once its receive buffer is full.
     after = moves([await env.read(regs.link_counter(l, lk.WATCHDOG)) for l in range(env.links)], before)
     stalled = await env.read(regs.LINK_STALLED)
     for link in range(env.links):
-        if link_held(env, link, 1):
-            check.true(f"link {link}: held with tready low but LINK_STALLED clear after the steps",
+        if link in held_before:
+            check.true(f"link {link}: held with tready low before the steps but LINK_STALLED clear after them",
                        stalled >> link & 1)
             check.true(f"link {link}: WATCHDOG moved {after[link]} in {steps} steps", after[link] <= steps)
+        elif link_held(env, link, 1) or (steps >= LAG_HOLD_STEP and stalled >> link & 1):
+            check.true(f"link {link}: held with tready low but LINK_STALLED clear after the steps",
+                       stalled >> link & 1)
+            check.true(f"link {link}: WATCHDOG moved {after[link]} in {steps} steps, a hold from step "
+                       f"{LAG_HOLD_STEP} on allowing {LAG_HOLD_STEP} to {steps + 1}",
+                       LAG_HOLD_STEP <= after[link] <= steps + 1)
         else:
             check.eq(f"link {link}: WATCHDOG moves across the steps", after[link], steps)
             check.eq(f"link {link}: LINK_STALLED after the steps", stalled >> link & 1, 0)
@@ -1591,7 +1615,7 @@ def singles_judged_after(env, marks, timebase):
     counts = []
     for link in range(env.links):
         words = env.sent[link]
-        waits = lk.receive_waits(env.tready_waits[link], [w[2] for w in words])
+        waits = lk.buffer_waits(env.tready_waits[link], words)
         late = {i for i, wait in waits.items() if wait.timebase > timebase}
 
         # Walk the packets, all of them well formed
@@ -1717,6 +1741,15 @@ async def held_frame_across_steps(env, bench, seed, pairs=HELD_PAIRS, after_cycl
         check.true(f"busy link {extra_link} not held with tready low before the steps",
                    link_held(env, extra_link, 1))
     stepped_from = await held_steps(bench, check, case.steps)
+
+    # Run on until every held lane shows tready low, because the model sees a hold only through tready
+    if case.steps >= LAG_HOLD_STEP:
+        for _ in range(LAG_HOLD_WAIT_CYCLES // 10):
+            if all(link_held(env, link, 1) for link in range(env.links)):
+                break
+            await env.wait_cycles(10)
+        env.log.info("links %s held with tready low at cycle %d",
+                     [l for l in range(env.links) if link_held(env, l, 1)], env.cycle)
     merged = (await env.stage_counters())[IDX["MERGED"]]
     status = await env.read(regs.STATUS)
     env.log.info("after the steps: MERGED %d, STATUS 0x%x", merged, status)
