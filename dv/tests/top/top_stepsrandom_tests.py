@@ -15,8 +15,8 @@ from env import Env, watchdog
 from model import lmode, regs, stats, stimulus
 from model.link import TIME_ERRORS, TREADY_LOW
 from model.timebase import LSB_PS, TIME_MASK
-from top_support import (HOLD_KINDS, IDX, LINKS, LSB_PER_CYCLE, MemoryHold, ScheduledTimeBase, arm_frame,
-                         every_link_inside, frame_records, wait_for_cycle)
+from top_support import (HOLD_KINDS, IDX, LINKS, LSB_PER_CYCLE, HeldBench, MemoryHold, ScheduledTimeBase,
+                         arm_frame, every_link_inside, frame_records, wait_for_cycle)
 
 HALF_RANGE = 1 << 47
 FULL_RANGE = 1 << 48
@@ -183,8 +183,13 @@ class SteppedRing(sc.RingHost):
     status_problems = random_tests.RandomRing.status_problems
 
 
-class SteppedBench(sc.Bench):
-    """Bench whose link enables never change."""
+class SteppedBench(HeldBench):
+    """Bench whose link enables never change and whose model judges the words that waited in a full receive buffer
+    at the end of the wait."""
+
+    def __init__(self, env, cfg):
+        super().__init__(env, cfg)
+        self.judge_waits = True
 
     def changed_links(self):
         return ()
