@@ -6,22 +6,20 @@ from top_parts import check, parts_of, run_one
 
 MODULE = "top_steps_tests"
 
-# Defects behind the known issues
-LANE_LAG = ("the lanes still hold their input once the time base lies about 3 * 2^46 LSB past their held items, so "
-            "from step 13 of 17 the heartbeats of every link wait behind them and fail the time check (TIME_ERRORS 51 "
-            "to 64 against 0 to 20 of the model, WATCHDOG 13 or 14 of 17 and LINK_STALLED 0xf after the steps), "
-            "where Eras lets the steps add up without limit")
-PAST_BUFFER = ("the busy link counts 7 to 9 more TIME_ERRORS than the 64 words of its full receive buffer give (230 "
-               "against 223 at seed 233), so as many singles of the held frame are lost (MERGED 261 against 268), "
-               "where Receive checks and Time base sampling give no word past the receive buffer that waits for the "
-               "hold to end")
+# Defect behind the known issues
+PAST_BUFFER = ("a held link counts more TIME_ERRORS than the payload words of its full 64-word receive buffer give, "
+               "one more on every link that takes only heartbeats (63 or 64 against 62 or 63) and four more on the "
+               "busy link (230 against 226 at seed 233 and 240 against 236 at seed 239), so as many singles of the "
+               "held frame are lost (MERGED 261 against 265 and 232 against 236). Receive checks and Time base "
+               "sampling give no word past the receive buffer that waits for the hold to end before its time check")
 
 # Known issues: test name -> the defect that makes it fail
 KNOWN_ISSUES = {
-    "test_held_frame_across_wrap": LANE_LAG,
-    "test_held_frame_across_wrap_sparse": LANE_LAG,
-    "test_held_busy_lane_across_time_steps": PAST_BUFFER,
-    "test_held_busy_lane_across_wrap": f"{LANE_LAG}, and {PAST_BUFFER}",
+    "test_held_frame_across_wrap": PAST_BUFFER,
+    "test_held_frame_across_wrap_sparse": PAST_BUFFER,
+    "test_held_busy_lane_across_time_steps": f"{PAST_BUFFER}. The model also marks 8 singles of the busy link that "
+                                             "waited before the steps as timing dependent",
+    "test_held_busy_lane_across_wrap": PAST_BUFFER,
 }
 
 PARTS = parts_of(MODULE, [
