@@ -1854,15 +1854,27 @@ frame is armed 40,000 LSB ahead.
 
 Both frames must equal the model and every pair sent must be in list mode unless the model drops it. ``MERGED`` must
 read below the singles sent before the steps, so singles were held. Every link that takes its heartbeats counts one
-``WATCHDOG`` stall a step and is not stalled after the steps, while a link held with ``tready`` low stays stalled. A
-swap must be done with the held frame. The singles inside the frame in the model must be those sent less those whose
-time check came after the first step, and in the busy-lane tests the busy link must hold some of them.
+``WATCHDOG`` stall a step and is not stalled after the steps. With 17 steps the heartbeats of a step from step 12 on lie
+3 * 2^46 LSB past every item the held lanes sent before the steps, so a lane may hold its input from then on (Reorder).
+Such a lane must be stalled after the steps with 12 to 18 ``WATCHDOG`` stalls, one a step up to its hold and at most one
+more in the step of its hold. A link held with ``tready`` low before the steps must be stalled after them. After 17
+steps the time base runs on with heartbeats until every link shows ``tready`` low or 2,500 cycles have passed, because
+the model sees a hold only through ``tready``. A swap must be done with the held frame. The singles inside the frame in
+the model must be those sent less those whose time check came after the first step, and in the busy-lane tests the busy
+link must hold some of them.
 
-The bench records every stretch in which a link presents a word with ``tready`` low. The receive buffer is full in
-such a stretch, so the model takes the last 64 words the link handed over before it as waiting. Word ``p`` of them
-leaves the buffer no earlier than ``p`` cycles after the stretch ends and no later than the handshake of word ``p``
-after the stretch, whose time base the model uses for its time check. A frame check fails when the outcome of such a
-word would change between 2 cycles before the earliest and 10 cycles after the latest of these.
+The bench records every stretch in which a link presents a word with ``tready`` low, and the model takes the receive
+buffer as full when the stretch starts. A packet takes one buffer word a word until its trailer, and from then on only
+its payload words stay, so the buffer holds the words of the open packet and, before them, the last payload words of
+complete packets up to 64 words in all. Payload word ``p`` of them leaves the buffer no earlier than ``p`` cycles after
+the stretch ends and no later than the handshake of word ``p`` after the stretch, whose time base the model uses for its
+time check. The payload words of the open packet and of later packets follow one a cycle, each checked no earlier than
+its own trailer handshake. A frame check fails when the outcome of such a word would change between 2 cycles before the
+earliest and 10 cycles after the latest of these.
+
+The four tests with 17 steps or a busy lane are known issues, for one reason. A held link counts more ``TIME_ERRORS``
+than the payload words of its full buffer give, one more on a link that takes only heartbeats and four more on the busy
+link, and the busy link loses as many singles.
 
 ``test_shallow_steps`` of ``test_top_ranges.py`` runs all six on the shallow build (window depth 4), and
 ``top24_tests.py`` runs ``test_held_frame_across_time_steps_24``, ``test_held_frame_across_wrap_24``,
@@ -1884,13 +1896,16 @@ so its lane fills and holds its input. The time base then steps past 2^48 in ste
 only between them, and the memory is released after the last step. The episode fails unless the loaded link's
 ``TREADY_LOW`` has grown.
 
-The lanes that take only heartbeats through the steps of a loaded episode release their singles in the frames after
-it as the model does. Every seed other than 3307, 3314 and 3338 is a known issue, for one reason. A word that
-waits in a receive buffer while its lane holds its input takes its time check when the hold ends (Time base
-sampling), so a step of the time base during the hold makes it a time error, while the model checks every word
-against the time base of its own handshake and passes it. In seeds 3301 and 3323 the lanes hold their input because
-the steps pass 3 * 2^46 LSB under a memory hold. In the loaded seeds the loaded link's lane holds its input, and in
-episode 1 of seed 3356 every lane does, behind a histogram hold in an open frame.
+The model judges the words that waited in a full receive buffer by the rule of Time base steps with a held frame. The
+lanes that take only heartbeats through the steps of a loaded episode release their singles in the frames after it as
+the model does. Every seed other than 3307, 3314 and 3338 is a known issue:
+
+* In seeds 3323, 3343 and 3371 a held link counts one to four more ``TIME_ERRORS`` than the payload words of its full
+  receive buffer give, as in the held-frame tests.
+* In seed 3301 the lanes hold their input at the lag of 3 * 2^46 LSB, but the heartbeats that wait do not fill the
+  receive buffers, so ``tready`` never falls and the model passes them.
+* In episodes 1 and 2 of seed 3356 every lane holds its input behind a histogram hold. The frames are checked by the
+  timing-free rules, whose traffic replay judges every word at its own handshake and allows no time error.
 
 Rules without an exact top-level check
 --------------------------------------
