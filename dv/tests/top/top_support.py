@@ -1609,14 +1609,13 @@ async def held_steps(bench, check, steps=TIME_STEPS):
     return first
 
 
-def singles_judged_after(env, marks, timebase):
+def singles_judged_after(env, marks, timebase, waited):
     """Count the singles of each link sent from its mark on whose time checks take a time base past timebase:
-    those whose trailer the link takes later, and those that wait in its receive buffer until then."""
+    those whose trailer the link takes later, and those that waited, which waited[link] maps to their Wait."""
     counts = []
     for link in range(env.links):
         words = env.sent[link]
-        waits = lk.buffer_waits(env.tready_waits[link], words)
-        late = {i for i, wait in waits.items() if wait.timebase > timebase}
+        late = {i for i, wait in waited[link].items() if wait.timebase > timebase}
 
         # Walk the packets, all of them well formed
         count = index = 0
@@ -1766,7 +1765,7 @@ async def held_frame_across_steps(env, bench, seed, pairs=HELD_PAIRS, after_cycl
     check_pairs_written(check, "held frame", pairs_sent, frame_records(bench, frame), prediction.records)
 
     # Every single of the frame must be merged but those whose time checks came after the first step
-    late = singles_judged_after(env, bench.marks, stepped_from)
+    late = singles_judged_after(env, bench.marks, stepped_from, bench.receive_waits())
     env.log.info("held frame: singles judged after the first step per link %s, TIME_ERRORS %s (model %s)", late,
                  [c[lk.TIME_ERRORS] for c in links], [c[lk.TIME_ERRORS] for c in prediction.link_counters])
     check.eq("held frame: singles inside the frame in the model", len(prediction.inside), len(events) - sum(late))
