@@ -31,6 +31,7 @@ module bx_calib
 
     input logic            swap_arm_i,
     input bx_time_t        swap_time_i,
+    input bx_era_t         swap_era_i,
     input bx_time_t        lane_floor_i,
     input bx_era_t         lane_floor_era_i,
     input bx_time_t        timebase_i,
@@ -134,10 +135,10 @@ module bx_calib
       elapsed_era_q <= timebase_era_q - swap_era_q;
       elapsed_valid_q <= !swap_arm_i;
 
-      // Place S less than 2^48 LSB ahead of the time base sample
+      // Take S with the era of the frame start
       if (swap_arm_i) begin
         swap_time_q <= swap_time_i;
-        swap_era_q <= timebase_era_q + ERA_W'(swap_time_i < timebase_q);
+        swap_era_q <= swap_era_i;
         pending_q <= 1'b1;
         late_check_q <= 1'b1;
       end else begin

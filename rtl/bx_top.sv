@@ -184,6 +184,7 @@ module bx_top
         .table_rsp_o(calib_table_rsp[link]),
         .swap_arm_i(swap_arm),
         .swap_time_i(frame_ctl.swap_time),
+        .swap_era_i(frame_ctl.start_era),
         .lane_floor_i(lane_floor[link]),
         .lane_floor_era_i(lane_floor_era[link]),
         .timebase_i(timebase_i),

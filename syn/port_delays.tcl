@@ -50,6 +50,7 @@ proc bx_port_budget_table {} {
     timebase_i $bx_block_budget \
     watchdog_limit_i $bx_registered_budget \
     swap_time_i $bx_registered_budget \
+    swap_era_i $bx_registered_budget \
     lane_floor_i $bx_registered_budget \
     lane_floor_era_i $bx_registered_budget \
     out_ready_i $bx_calib_ready_budget]
