@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from calib_model import (COUNTER_NAMES, ITEM_MARKER, ITEM_SINGLE, MASK48, CalibModel, Item, era_of,
+from calib_model import (COUNTER_NAMES, ITEM_MARKER, ITEM_SINGLE, MASK48, MASK64, CalibModel, Item, era_of,
                          long_near, long_precedes, pack_entry)
 
 LINK_INDEX = 3
@@ -15,6 +15,8 @@ LOCAL_BITS = 13
 DEFAULT_LIMIT = 250_000
 TIMEBASE_STEP = 325
 RESPONSE_LATENCY = 2
+# Cycles from the CONTROL write handshake to the swap arm pulse in the block
+ARM_LATENCY = 3
 
 
 class CalibBench:
@@ -40,7 +42,7 @@ class CalibBench:
         self.ready_burst = 0
         self.in_reset = False
         self.cycle = 0
-        self.arm_time = None
+        self.arm_request = None
         # With exact_floor set, a single is given to the model when it leaves stage 1, after the floor of that cycle
         self.exact_floor = False
         self.stage1 = None
@@ -71,6 +73,7 @@ class CalibBench:
         dut.table_valid.value = 0
         dut.swap_arm.value = 0
         dut.swap_time.value = 0
+        dut.swap_era.value = 0
         dut.lane_floor.value = self.floor
         dut.lane_floor_era.value = era_of(self.floor_long)
         dut.timebase.value = self.timebase
@@ -155,11 +158,15 @@ class CalibBench:
                 self.stage1 = None
 
         # Swap arm pulse
-        if self.arm_time is not None:
-            dut.swap_arm.value = 1
-            dut.swap_time.value = self.arm_time
-            self.model.arm(self.arm_time)
-            self.arm_time = None
+        if self.arm_request is not None:
+            self.arm_request[0] -= 1
+            if self.arm_request[0] == 0:
+                swap_long = self.arm_request[1]
+                dut.swap_arm.value = 1
+                dut.swap_time.value = swap_long & MASK48
+                dut.swap_era.value = era_of(swap_long)
+                self.model.arm(swap_long)
+                self.arm_request = None
 
         # Table responses
         if int(dut.table_rsp_valid.value):
@@ -271,9 +278,20 @@ class CalibBench:
         era = self.era_near(time) if era is None else era & 0xFFFF
         return Item(ITEM_MARKER, time & MASK48, LINK_INDEX, era=era)
 
-    async def arm(self, swap_time):
-        self.arm_time = swap_time & MASK48
-        await self.step()
+    def request_arm(self, swap_time, latency=1):
+        """Take this cycle as the CONTROL write handshake and pulse the swap arm latency cycles later.
+
+        S takes the era that places it less than 2^48 LSB at or after the time base of this cycle, as bx_ctrl gives
+        the frame start its era.
+        """
+        swap_long = (self.timebase_long + ((swap_time - self.timebase_long) & MASK48)) & MASK64
+        self.arm_request = [latency, swap_long]
+        return swap_long
+
+    async def arm(self, swap_time, latency=1):
+        swap_long = self.request_arm(swap_time, latency)
+        await self.run(latency)
+        return swap_long
 
     async def set_floor(self, lane_floor):
         """Move the lane floor once the time base has reached it, with the era nearest to the time base."""

@@ -96,7 +96,6 @@ class CalibModel:
         self.counters = [0, 0]
         self.items = []
         self.timebase_long = timebase & MASK48
-        self.sample_long = self.timebase_long
         self.timebase_last = timebase & MASK48
 
     # Host side
@@ -109,9 +108,9 @@ class CalibModel:
 
     # Swap state
 
-    def arm(self, swap_time):
-        """Arm at S, taken as ahead of the time base sample before this cycle's and less than 2^48 LSB from it."""
-        self.swap_time = (self.sample_long + ((swap_time - self.sample_long) & MASK48)) & MASK64
+    def arm(self, swap_long):
+        """Arm at S, a long time with the era the frame arm gave it."""
+        self.swap_time = swap_long & MASK64
         self.pending = True
         self.late_check = True
 
@@ -123,7 +122,6 @@ class CalibModel:
     def timebase(self, timebase, limit):
         """Take this cycle's time base sample; the check expires, also while pending, at S + 2 limit."""
         timebase &= MASK48
-        self.sample_long = self.timebase_long
         self.timebase_long = (self.timebase_long + ((timebase - self.timebase_last) & MASK48)) & MASK64
         self.timebase_last = timebase
         if self.late_check and not long_precedes(self.timebase_long, (self.swap_time + 2 * limit) & MASK64):

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from calib_bench import LOCAL_BITS, CalibBench
+from calib_bench import ARM_LATENCY, LOCAL_BITS, CalibBench
 from calib_model import (CALIB_LATE, ENERGY_REJECTS, ITEM_SINGLE, MASK48, MASK64, era_of, long_near,
                          long_precedes, long_time, pack_entry, precedes, sext)
 
@@ -902,3 +902,51 @@ async def test_calibrated_era_across_wrap(dut):
         assert len(bench.outputs) - outputs_before == len(items)
         assert steps[-1] > 0 and steps[1] > 0, f"{name}: no era step both ways"
     bench.check_counters()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_step_past_swap_after_arm(dut):
+    """A forward step of the time base across a wrap and past S in the cycle after the arm handshake leaves S in the
+    era of the handshake. Singles at and after S take the new bank, and the swap completes when the floor reaches S."""
+    bench = CalibBench(dut, seed=36, timebase=(1 << 48) - (1 << 24), limit=(1 << 20) - 1)
+    await bench.start()
+    rng = bench.rng
+    indices = await load_offset_banks(bench)
+
+    # Take the handshake 2^20 LSB before S, with S 500 LSB short of a wrap and the floor behind the time base
+    lead = 1 << 20
+    bench.timebase = (1 << 48) - 500 - lead - 4 * bench.timebase_step
+    bench.floor = bench.timebase - 100_000
+    await bench.run(4)
+    swap_time = (bench.timebase + lead) & MASK48
+    expected_long = (bench.timebase_long + lead) & MASK64
+    handshake_era = era_of(bench.timebase_long)
+    bench.request_arm(swap_time, ARM_LATENCY)
+
+    # Step 2^21 LSB forward in the cycle after the handshake
+    bench.timebase = (bench.timebase + 2 * lead) & MASK48
+    await bench.run(ARM_LATENCY + 4)
+    dut._log.info("cycle %d: S %#x in era %d, time base %#x in era %d", bench.cycle, swap_time, handshake_era,
+                  bench.timebase, era_of(bench.timebase_long))
+    assert era_of(bench.timebase_long) == (handshake_era + 1) & 0xFFFF, "time base did not cross the wrap"
+    assert bench.model.swap_time == expected_long, "model placed S outside the era of the handshake"
+    assert int(dut.swap_pending.value) == 1 and bench.model.pending
+
+    # Send singles either side of S while the swap is pending
+    def singles_around_swap():
+        return [bench.single(swap_time + rng.choice([0, -1, 1, rng.randrange(-3_000, lead)]), indices[number % 16],
+                             energy=512) for number in range(32)]
+
+    singles = singles_around_swap()
+    want = [OLD_OFFSET if long_precedes(long_of(single), expected_long) else NEW_OFFSET for single in singles]
+    assert OLD_OFFSET in want and NEW_OFFSET in want
+    await send_and_check_offsets(bench, singles, want, "pending after the step")
+
+    # Bring the floor to S and check the late rule after completion
+    await bench.set_floor_long(expected_long)
+    assert int(dut.swap_pending.value) == 0, "swap still pending with the floor at S"
+    assert bench.model.late_check, "late check off before the swap completed"
+    singles = singles_around_swap()
+    want = [None if long_precedes(long_of(single), expected_long) else NEW_OFFSET for single in singles]
+    assert None in want and NEW_OFFSET in want
+    await send_and_check_offsets(bench, singles, want, "completed")

@@ -36,6 +36,7 @@ module tb_calib
 
     input logic        swap_arm,
     input logic [47:0] swap_time,
+    input logic [15:0] swap_era,
     input logic [47:0] lane_floor,
     input logic [15:0] lane_floor_era,
     input logic [47:0] timebase,
@@ -97,6 +98,7 @@ module tb_calib
       .table_rsp_o(table_rsp),
       .swap_arm_i(swap_arm),
       .swap_time_i(swap_time),
+      .swap_era_i(swap_era),
       .lane_floor_i(lane_floor),
       .lane_floor_era_i(lane_floor_era),
       .timebase_i(timebase),

@@ -30,6 +30,7 @@ TESTS = [
     "test_swap_completion_floor_era",
     "test_late_check_across_eras",
     "test_calibrated_era_across_wrap",
+    "test_step_past_swap_after_arm",
 ]
 
 # Known issues: test name -> the defect that makes it fail
