@@ -370,11 +370,9 @@ Bank selection
 
 One bank is active and the other is the shadow bank, which is the only one the host can write. A swap is armed together
 with a frame (``CONTROL.SWAP`` with ``CONTROL.ARM``) at the frame's start time ``S``. Bank selection compares long
-times (Eras): the extended raw time ``t`` of a single with the era it carries, the lane floor with its era, and ``S``,
-which each lane places less than 2^48 LSB at or after the time base of the second cycle after the ``CONTROL`` write
-handshake. The arm check keeps ``S`` ahead of that time base while the time base moves at its rated rate. A forward
-step of the time base past ``S`` before that cycle places ``S`` almost 2^48 LSB ahead, and the swap then stays pending
-until the lane floors reach it.
+times: the extended raw time ``t`` of a single with the era it carries, the lane floor with its era, and ``S`` with the
+era that the accepted arm gives the frame start (Eras). Every lane therefore swaps at the frame's own ``S``, also after
+a forward step of the time base during the arm.
 
 While the swap is pending, a single uses the shadow bank when ``t`` does not precede ``S``, and the active bank
 otherwise. A lane has completed the swap once its lane floor no longer precedes ``S``, and from then on the new bank is
