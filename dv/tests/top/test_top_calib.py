@@ -38,6 +38,7 @@ PARTS = parts_of(MODULE, [
     [
         "test_bank_after_steps_while_pending",
         "test_bank_after_steps_past_2_48",
+        "test_step_right_after_swap_arm",
     ],
 ], KNOWN_ISSUES)
 

@@ -22,6 +22,7 @@ from top_support import (ALL_LINKS, COUNTER_MASK, EnableWatch, IDX, LINKS, PRIME
                          quiet_links, read_entry, settle, stepped_bench_up, stress_tables, wait_for_cycle)
 from top_support import check_moves, link_idle, moves, own_single, resume_links, send
 from top_support import DUMP_CYCLES, ScheduledTimeBase, every_link_inside, finish_frame
+from top_support import issue_delays, timed_write
 
 
 async def frame_past_half_range(env, bench, rng, check, swap_time):
@@ -1569,3 +1570,108 @@ async def test_bank_after_steps_past_2_48(dut):
     the probes."""
     await watchdog(bank_after_steps(dut, 1213, [STEP_BURST, STEP_BURST]), 90000,
                    "test_bank_after_steps_past_2_48")
+
+
+# Swap frame whose arm handshake is followed by a step of the time base past S
+RIGHT_AFTER_LEAD = 1 << 20
+RIGHT_AFTER_STEP = 1 << 21
+RIGHT_AFTER_FRAME_LSB = (1 << 20) + 800_000
+RIGHT_AFTER_FRAME_CYCLES = 2500
+
+
+@cocotb.test()
+async def test_step_right_after_swap_arm(dut):
+    """A swap frame is armed 2^20 LSB ahead of the time base with every link quiet, and the time base steps 2^21 LSB
+    forward in the cycle after the CONTROL write handshake, so S lies behind it when the arm passes. Singles then
+    follow on every link. The frame opens at once, its singles take the incoming bank, SWAP_DONE comes before
+    FRAME_DONE, and a next swap arm is accepted. Both frames equal the model."""
+    env = Env(dut, seed=1307)
+
+    async def body():
+        rng = np.random.default_rng(1307)
+        bench = sc.Bench(env)
+        await bench.bring_up()
+        check = sc.Checker(env.log)
+        env.timebase = ScheduledTimeBase(env)
+        tables = incoming_tables(bench)
+        await bench.load_shadow(tables)
+        bench.shadow = tables
+        await env.write(regs.INT_STATUS, regs.IRQ_ALL)
+        await env.write(regs.INT_ENABLE, regs.IRQ_FRAME_DONE | regs.IRQ_SWAP_DONE)
+
+        # Plan the handshake, the step in the cycle after it and the frame
+        await quiet_links(env)
+        watch = PortWatch(env)
+        write_delay, _ = await issue_delays(env, watch)
+        bench.released_at_arm = await bench.released()
+        bench.errors_at_arm = (env.hist.errors(), env.lmode.errors())
+        handshake_cycle = env.cycle + 120
+        start = env.timebase.at(handshake_cycle) + RIGHT_AFTER_LEAD
+        env.timebase.step(handshake_cycle + 1, RIGHT_AFTER_STEP)
+        frame = sc.stream.Frame(start, start + RIGHT_AFTER_FRAME_LSB, bench.frame_number)
+        bench.frame_number += 1
+        for register, value in ((regs.FRAME_START_LO, start & 0xFFFFFFFF), (regs.FRAME_START_HI, start >> 32 & 0xFFFF),
+                                (regs.FRAME_STOP_LO, frame.stop & 0xFFFFFFFF),
+                                (regs.FRAME_STOP_HI, frame.stop >> 32 & 0xFFFF), (regs.FRAME_NUMBER, frame.number)):
+            await env.write(register, value)
+        assert env.cycle < handshake_cycle - write_delay - 4, f"frame registers written only by cycle {env.cycle}"
+
+        # Arm with the swap
+        handshake, response = await timed_write(env, watch, handshake_cycle - write_delay, regs.CONTROL,
+                                                regs.CTRL_ARM | regs.CTRL_SWAP)
+        watch.stop()
+        bench.marks = env.marks()
+        bench.swap_time = start
+        bench.swaps.append((start, bench.marks, tables))
+        error = await env.read(regs.ARM_ERROR)
+        env.log.info("frame %d armed at cycle %d with S 0x%012x, time base stepped 0x%x LSB in cycle %d, now 0x%x LSB "
+                     "past S, ARM_ERROR 0x%x", frame.number, handshake, start & TIME_MASK, RIGHT_AFTER_STEP,
+                     handshake_cycle + 1, env.timebase.now - start, error)
+        assert handshake == handshake_cycle, f"arm handshake at cycle {handshake}, planned for {handshake_cycle}"
+        assert (response, error) == (regs.OKAY, 0), f"swap frame arm refused (ARM_ERROR 0x{error:x})"
+
+        # Wake the links and send the frame's traffic
+        await resume_links(env, cycles=20)
+        status = await env.read(regs.STATUS)
+        check.true(f"frame not open 20 cycles after the links woke (STATUS 0x{status:x})", status & regs.ST_OPEN)
+        first = env.cycle + 2
+        last = first + RIGHT_AFTER_FRAME_CYCLES + 600
+        events, _ = bench.phantom(rng, env.timebase_of_cycle(first + 50), frame.stop + 120000, 6e6, 3e6)
+        bench.plan(events, rng, first, last)
+        env.log.info("traffic planned for cycles %d to %d (%d events)", first, last, len(events))
+
+        # Expect SWAP_DONE ahead of FRAME_DONE
+        status = await env.wait_irq(regs.IRQ_SWAP_DONE, 4000)
+        env.log.info("SWAP_DONE at cycle %d, INT_STATUS 0x%x", env.cycle, status)
+        check.eq("FRAME_DONE raised before SWAP_DONE", status & regs.IRQ_FRAME_DONE, 0)
+        try:
+            await finish_frame(bench, frame, RIGHT_AFTER_FRAME_CYCLES + 20000 + DUMP_CYCLES)
+        except AssertionError as error:
+            check.true(f"swap frame: {error}", False)
+            check.finish()
+        check.eq("SWAP_PENDING after the swap frame", await env.read(regs.STATUS) & regs.ST_SWAP_PENDING, 0)
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += [f"swap frame: {e}" for e in sub.errors]
+        every_link_inside(check, "swap frame", prediction, env.links)
+        env.log.info("swap frame: %d singles merged, %d prompt pairs", stage[IDX["MERGED"]], stage[IDX["PROMPT_PAIRS"]])
+        bench.swap_done()
+
+        # Arm the next frame with a swap back to the outgoing bank
+        bench.zero_histograms()
+        try:
+            frame = await bench.run_frame(point_and_line(bench, rng), rng, lead_cycles=900, frame_cycles=2500,
+                                          done_limit=20000 + DUMP_CYCLES, swap=True)
+        except AssertionError as error:
+            check.true(f"next swap frame: {error}", False)
+            check.finish()
+        status = await env.read(regs.INT_STATUS)
+        check.true(f"SWAP_DONE not raised by the next swap frame (INT_STATUS 0x{status:x})",
+                   status & regs.IRQ_SWAP_DONE)
+        sub, prediction, stage, _ = await full_check(bench, frame)
+        check.errors += [f"next swap frame: {e}" for e in sub.errors]
+        every_link_inside(check, "next swap frame", prediction, env.links)
+        env.log.info("next swap frame: %d singles merged, %d mismatches in all", stage[IDX["MERGED"]],
+                     len(check.errors))
+        check.finish()
+
+    await watchdog(body(), 90000, "test_step_right_after_swap_arm")
