@@ -103,53 +103,20 @@ class Wait:
     latest: int
 
 
-def payload_positions(words):
-    """Positions of the payload words among the words of well-formed packets."""
-    positions = []
-    index = 0
-    while index < len(words):
-        count = words[index] & 0xFF
-        positions += range(index + 1, min(index + 1 + count, len(words)))
-        index += count + 2
-    return positions
-
-
-def receive_waits(stretches, handshakes, words=None):
-    """Map the payload words of a link that waited in its receive buffer to the Wait of their time check.
-
-    stretches lists the link's stretches of tready low, each as (words taken before it, unbounded time base of the
-    cycle in which the link takes a word again), handshakes the unbounded time base of every word taken, and words
-    the words taken, in well-formed packets. Headers and trailers take no room in the buffer, so the last
-    RX_BUFFER_WORDS payload words taken before a stretch wait. Without words, every word taken counts as a payload
-    word. Waited word p leaves the buffer at the earliest p cycles after the end of the stretch, and before the link
-    takes payload word p after the stretch, whose handshake is taken as the time base of its check.
-    """
-    payload = payload_positions(words) if words is not None else list(range(len(handshakes)))
-    waited = {}
-    for taken, end in stretches:
-        before = [index for index in payload if index < taken][-RX_BUFFER_WORDS:]
-        after = [index for index in payload if index >= taken]
-        for position, index in enumerate(before):
-            follower = after[position] if position < len(after) else None
-            timebase = handshakes[follower] if follower is not None else end + position * CYCLE_LSB
-            waited[index] = Wait(timebase, end + (position - WAIT_EARLY_CYCLES) * CYCLE_LSB,
-                                 timebase + WAIT_LATE_CYCLES * CYCLE_LSB)
-    return waited
-
-
 def buffered_words(words, taken):
     """Indices of the payload words that the receive buffer holds when the link has taken taken words and the buffer
     is full, oldest first, and the number of its slots that the open packet fills.
 
-    A packet fills one slot a word until its trailer, and from then on only its payload words wait in the buffer, so
-    a full buffer can hold far more packets than RX_BUFFER_WORDS / (count + 2).
+    Only payload words take slots, those of the open packet included, so a full buffer can hold far more packets than
+    RX_BUFFER_WORDS / (count + 2).
     """
     open_words = 0
     index = taken - 1
     while index >= 0 and not words[index][1]:
         open_words += 1
         index -= 1
-    room = RX_BUFFER_WORDS - open_words
+    # Leave out the open packet's header, which takes no slot
+    room = RX_BUFFER_WORDS - max(open_words - 1, 0)
     held = []
     while index >= 0 and room > 0:
         # Walk back over one whole packet, ending at its trailer
@@ -167,11 +134,13 @@ def buffered_words(words, taken):
 def buffer_waits(stretches, words):
     """Map the payload words of a link whose time checks a stretch of tready low delays to the Wait of their check.
 
-    stretches are as for receive_waits, and words are the link's (word, tlast, time base, ...) in order. The buffer
-    is full when a stretch starts and holds the payload words of buffered_words. Payload word p of the buffer leaves
-    it at the earliest p cycles after the end of the stretch, and before the link takes word p after the stretch,
-    whose handshake is taken as the time base of its check. The payload words of the open packet and of the packets
-    after it follow one a cycle from the end of the stretch, until a word's own trailer handshake comes later.
+    stretches list the link's stretches of tready low, each as (words taken before it, unbounded time base of the
+    cycle in which the link takes a word again), and words are the link's (word, tlast, time base, ...) in order.
+    The buffer is full when a stretch starts and holds the payload words of buffered_words. Payload word p of the
+    buffer leaves it at the earliest p cycles after the end of the stretch, and before the link takes word p after
+    the stretch, whose handshake is taken as the time base of its check. The payload words of the open packet and of
+    the packets after it follow one a cycle from the end of the stretch, until a word's own trailer handshake comes
+    later.
     """
     handshakes = [w[2] for w in words]
 

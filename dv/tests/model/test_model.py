@@ -587,20 +587,6 @@ def test_waited_words_take_their_time_check_late():
     assert [item.waited for item in out[3:]] == [wrap] * 3
 
 
-def test_receive_waits_take_the_last_buffer_words():
-    # A stretch of tready low after 100 words holds words 36 to 99, and each leaves as the link takes a word again
-    handshakes = [1000 * n for n in range(200)]
-    waited = lk.receive_waits([(100, 100_000), (130, 130_000)], handshakes)
-    assert sorted(waited) == list(range(36, 130))
-    assert waited[36].timebase == 100_000 and waited[65].timebase == 129_000 and waited[66].timebase == 130_000
-    assert waited[129].timebase == 193_000
-    assert waited[36].earliest == 100_000 - 2 * lk.CYCLE_LSB and waited[36].latest == 100_000 + 10 * lk.CYCLE_LSB
-
-    # Past the last word taken the check is placed one cycle a word after the end of the stretch
-    waited = lk.receive_waits([(10, 700)], list(range(10)))
-    assert sorted(waited) == list(range(10)) and waited[9].timebase == 700 + 9 * lk.CYCLE_LSB
-
-
 def test_buffer_waits_keep_payload_words_only():
     # Thirty heartbeat packets fill words 0 to 89, and the header and payload of a 31st fill words 90 and 91
     words = []
@@ -616,11 +602,11 @@ def test_buffer_waits_keep_payload_words_only():
     assert waited[1].timebase == 200_000 and waited[88].timebase == 200_000 + 29 * lk.CYCLE_LSB
     assert waited[91].timebase == 200_000 + 30 * lk.CYCLE_LSB
 
-    # Packets of 30, 30 and 3 singles and an open heartbeat leave the first packet's last 29 singles in the buffer
+    # Packets of 30, 30 and 3 singles and an open heartbeat leave the first packet's last 30 singles in the buffer
     words = [(w, last, 0) for w, last in _singles(0, range(30)) + _singles(1, range(30)) + _singles(2, range(3))]
     words += [(w, last, 0) for w, last in lk.heartbeat_packet(3, 9)][:2]
     held, open_words = lk.buffered_words(words, len(words))
-    assert open_words == 2 and held == list(range(2, 31)) + list(range(33, 63)) + [65, 66, 67]
+    assert open_words == 2 and held == list(range(1, 31)) + list(range(33, 63)) + [65, 66, 67]
 
 
 def test_waited_word_near_the_limit_is_at_risk():

@@ -369,8 +369,7 @@ class Bench:
         if not self.judge_waits:
             return None
         env = self.env
-        return {l: lk.receive_waits(env.tready_waits[l], [w[2] for w in env.sent[l]])
-                for l in range(self.scanner.links)}
+        return {l: lk.buffer_waits(env.tready_waits[l], env.sent[l]) for l in range(self.scanner.links)}
 
     def stats_dump(self):
         sc = self.scanner

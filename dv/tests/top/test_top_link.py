@@ -6,17 +6,8 @@ from top_parts import check, parts_of, run_one
 
 MODULE = "top_link_tests"
 
-# Defect behind the known issues
-PAST_BUFFER = ("the busy link counts 7 more TIME_ERRORS than the model (138 against 131), so 7 singles of its burst "
-               "are lost (AFTER_STOP 75 against 82). Three of them are the words in the read stage and the two time "
-               "stages of bx_link_rx, which wait besides the 64 payload words of the full receive buffer, and four are "
-               "headers and trailers that the bench counts as buffer words, because it hands receive_waits no words")
-
 # Known issues: test name -> the defect that makes it fail
-KNOWN_ISSUES = {
-    "test_held_words_across_wrap": PAST_BUFFER,
-    "test_held_words_across_wrap_and_300": PAST_BUFFER,
-}
+KNOWN_ISSUES = {}
 
 # Parts of about equal serial run time, the longest first
 PARTS = parts_of(MODULE, [

@@ -20,24 +20,17 @@ HALF_RANGE = 1 << 47
 FULL_RANGE = 1 << 48
 
 # Known issues: seed -> the defect that makes it fail, with the counts seen against the model
-PAST_BUFFER = ("counts more time errors than the payload words of its full 64-word receive buffer give, where Receive "
-               "checks and Time base sampling give no word past the buffer that waits for the hold to end before its "
-               "time check")
 KNOWN_ISSUES = {
     3301: "in episode 3 the lanes hold their input at the lag of 3 * 2^46 LSB (Reorder), and the 22 heartbeats of "
           "each link that wait behind the hold do not fill its receive buffer, so tready never falls and the model, "
           "which sees a hold only as a stretch of tready low, passes them (TIME_ERRORS 22 on every link against 0, "
           "AFTER_STOP 3 against 4, link 3 RELEASED 229 against 230)",
-    3323: f"in episode 3 link 0 {PAST_BUFFER} (TIME_ERRORS 61 against 60)",
-    3343: f"in the loaded episode 0 the loaded link {PAST_BUFFER} (TIME_ERRORS 237 against 233, RELEASED 461 against "
-          "464, MERGED 423 against 426)",
     3356: "in episodes 1 and 2 every lane holds its input behind the histogram hold, and 33 to 45 singles and 8 to 11 "
           "heartbeats a link fail the time check. The model marks singles of these frames as timing dependent, so "
           "they are checked by the timing-free rules, whose traffic replay judges every word at its own handshake "
           "and allows no time error",
-    3371: f"in the loaded episode 3 the loaded link {PAST_BUFFER} (TIME_ERRORS 295 against 291, RELEASED 457 against "
-          "461, MERGED 295 against 299)",
 }
+
 
 def seeds():
     import top_stepsrandom_tests as steps_tests
