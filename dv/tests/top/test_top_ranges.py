@@ -20,7 +20,13 @@ from model import build as bx_build  # noqa: E402
 from model import coinc, stream  # noqa: E402
 
 # Known issues: build or shallow case name -> the defect that makes it fail
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_held_busy_lane_across_time_steps": "on the shallow build the stimulus leaves 47 singles of the busy link that "
+                                             "waited in its full receive buffer within a few cycles of the time check "
+                                             "limit, so the model marks their outcome as timing dependent and the "
+                                             "test cannot settle it",
+    "test_held_busy_lane_across_wrap": "as test_held_busy_lane_across_time_steps, with 20 such singles",
+}
 
 # Keep the C++ compile of each build to two jobs, because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
