@@ -231,10 +231,9 @@ Time order uses serial-number arithmetic: ``a`` precedes ``b`` when ``(b - a) mo
 block compares two 48-bit times in this order only where they lie less than 2^47 LSB apart, and otherwise compares long
 times (Eras) or distances after a frame open (Binning). Forward steps of the time base can therefore add up to any
 distance that long times order, also while items wait behind a held memory or a held or stalled lane, and a held single,
-pair or marker keeps the order and the decisions that its own time gives it. There are two exceptions. A word that has
-not yet taken its time check, or a single its late check, is judged against the time base of the cycle in which its wait
-ends (Time base sampling), and a forward step during a frame arm can place the ``S`` of a bank swap one era or more
-after the frame's (Frame arm).
+pair or marker keeps the order and the decisions that its own time gives it. The exception is a word that has not yet
+taken its time check, or a single its late check, which is judged against the time base of the cycle in which its wait
+ends (Time base sampling).
 
 Eras
 ----
@@ -998,10 +997,8 @@ at the arm never reads as inside the frame. A frame can be up to 2^48 - 2^24 - 1
 
 The arm check takes ``lead`` from the time base of the handshake only. A forward step of the time base after the
 handshake is not checked and can take the time base past ``S``, or past the stop, before the frame is armed. The frame
-gate, the statistics and the gate edges still decide by the era that ``S`` took at the handshake. Bank selection places
-the ``S`` of a swap by the time base two cycles later (Bank selection), so a step past ``S`` in those two cycles leaves
-the swap's ``S`` 2^48 LSB or more after the frame's. The frame's singles then take the old bank, and the swap stays
-pending after frame done until the lane floors reach that later ``S``.
+gate, the statistics, the gate edges and bank selection still decide by the era that ``S`` took at the handshake, so
+the frame opens at once and the swap completes as the lane floors pass ``S``.
 
 The arm itself is acknowledged without SLVERR either way. An arm sets ``ARM_ERROR`` to its reasons, or clears it when
 it is accepted, in the second cycle after its write handshake. This is one cycle before an accepted arm clears the

@@ -27,11 +27,15 @@ them as TOF sinograms in DRAM and as list mode in a host ring. The block runs on
 ## Features
 
 - Link receive with store and forward, CRC-32, sequence and framing checks, 36-to-48-bit time extension against the
-  scanner time base, a link watchdog on the newest received time, and 16 counters per link.
+  scanner time base, a link watchdog on the newest received long time, and 16 counters per link.
 - Calibration from a two-bank table per link (time offset, energy gain and offset, energy window), with the bank chosen
-  per single by its raw time and a swap exact at a frame start.
+  per single by its raw long time and a swap exact at a frame start.
 - A 32-entry sorted reorder buffer per lane and a tournament merge of up to 24 lanes at one single per cycle, ordered by
-  (time, link, arrival), with an elapsed-time frame gate.
+  (time, link, arrival), with a frame gate that decides on long times.
+- Forward steps of the time base that add up past 2^48 LSB, also while items wait behind a held memory or a held lane.
+  Every time kept from the time check to the reorder buffer, at the frame gate, in the statistics, on gate edges and
+  as the swap time carries a 16-bit era (a long time), and every other compare is between two times less than 2^47 LSB
+  apart.
 - Prompt and delayed window engines with one sliding-window rule (every opener opens its own window), a 24 x 24 sector
   acceptance table and three multiples policies. The delayed engine keeps its copies in a 1,024-entry SRAM delay line.
 - LOR binning with canonical order, crystal map, ring-difference table, view and radial bins without division, exact
@@ -104,18 +108,19 @@ Simulation, proofs and CI:
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Top-level tests, link receive and time extension, 4 links | 32 of 34 pass and 2 are listed known issues (`test_held_words_across_wrap` and `test_held_words_across_wrap_and_300`, below): packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, stalled lanes that take `R` from the time base after steps of more than 2^35 LSB, also behind an epoch packet and with the lag past 2^47, a lane that stalls when a step of 2^47 - 500 LSB makes `N` look ahead of the time base, full receive buffers, words held in a full receive buffer across 2^48 and 2^48 + 300 LSB of steps, a quiet link across 2^48 LSB of steps, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
-| Top-level tests, calibration and bank swap, 4 links | 19 of 20 pass and `test_swap_after_late_check_expiry` fails (below): bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry, the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, swaps racing frame done or with a link disabled, and the bank of singles after steps of 2^47 + 2^43 and 2^48 + 2^44 LSB while a swap is pending, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
+| Top-level tests, link receive and time extension, 4 links | 34 of 34 pass: packet formats, the receive checks and their counters, energy rejects across a disable, time extension at its edges, epoch packets inside an epoch, beside its boundary and naming the epoch before `R`'s, the time check and the watchdog at their limits, rejected items that leave `R` and a stall alone, stalled lanes that take `R` from the time base after steps of more than 2^35 LSB, also behind an epoch packet and with the lag past 2^47, a lane that stalls when a step of 2^47 - 500 LSB makes `N` look ahead of the time base, full receive buffers, the 64 payload words of a full receive buffer held across 2^48 and 2^48 + 300 LSB of steps and judged when the hold ends, a quiet link across 2^48 LSB of steps, a dead link at rated load, and links disabled and enabled again, each checked against the model | `make test` (`dv/tests/top/test_top_link.py`) |
+| Top-level tests, calibration and bank swap, 4 links | 21 of 21 pass: bank swaps with singles in flight, at `S` and completed lane by lane, the late check and its expiry (the time base only moving forward), the swap lead limit, energy window edges and clamps, staging and shadow bank reads, reserved bits, swaps racing frame done or with a link disabled, the bank of singles after steps of 2^47 + 2^43 and 2^48 + 2^44 LSB while a swap is pending, and a step of 2^21 LSB past `S` in the cycle after a swap arm, each checked against the model | `make test` (`dv/tests/top/test_top_calib.py`) |
 | Top-level tests, reorder, 4 links | 3 of 3 pass: late singles, reorder overflow and its release order, and a single just behind a `T - HORIZON` that the item before it moved, each checked against the model | `make test` (`dv/tests/top/test_top_reorder.py`) |
-| Top-level tests, merge and frame gate, 4 links | 11 of 11 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, and the same steps made while the merge output is held behind stalled memories, each checked against the model with assertions on; the two time base step tests without a held output also pass at 24 links and on the shallow 4-link build | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
+| Top-level tests, merge and frame gate, 4 links | 12 of 12 pass: merge order at equal times and at the lane floor, frames that no single reaches or armed with no link, the shortest arm lead after an enable, links enabled again before an arm, a merge floor ahead of the time base, one link or every link left without singles while the time base steps 2^47 + 2^44 LSB forward, the same steps made while the merge output is held behind stalled memories, and a frame armed right after a step of almost 2^48 LSB with a single of the era before waiting in the merge, each checked against the model with assertions on; the two time base step tests without a held output also pass at 24 links and on the shallow 4-link build | `make test` (`dv/tests/top/test_top_merge.py`, `test_top24.py`, `test_top_ranges.py`) |
 | Top-level tests, time base steps, 4 links | 16 of 16 pass: forward steps of the time base by 2^46, 2^47 - 2^21, 2^47 - 500 and 2^47 + 2^40 LSB in one cycle, between frames, in an open frame, with a bank swap pending and with the gate inputs toggling, each with one stall per lane, singles taken again after the step, and the stepped frame and the next one equal to the model | `make test` (`dv/tests/top/test_top_timebase.py`) |
-| Top-level tests, a held frame across time base steps | 2 of 6 pass at 4 links and 2 of 6 on the shallow 4-link build, and the same 4 cases are listed known issues (below). The 24-link runs (the nine-step case and three new ones) were not run on this RTL. A frame of 60 to 110 pairs on random link pairs (30 to 50 in the sparse and busy-lane cases) and extra singles on one link, armed while the histogram master's `ARREADY` and `AWREADY` are held low so the engines fill and singles wait in the lanes, then nine or seventeen steps of 2^44 LSB, each after a 40-cycle hold of the time base and followed by 400 cycles of heartbeats, then the memory answering again. In the new cases the frame is armed with a bank swap and the next frame has 20 pairs and singles on every link, and in the busy-lane cases one link sends about 400 more singles, so its lane holds its input and words wait in its receive buffer through the steps. The nine-step cases without a swap pass at 4 links | `make test` (`dv/tests/top/test_top_steps.py`, `test_top_ranges.py`, `test_top24.py`) |
-| Constrained-random time base steps, 4 links | 3 of 8 seeds pass (3307, 3314 and 3338) and 5 are listed known issues (3301, 3323, 3343, 3356 and 3371, below): four episodes a seed (time base steps past a frame's stop with the merge output held, small steps inside an open frame, a frame armed more than 2^47 LSB ahead, and steps with no frame armed, and in seeds 3343, 3356 and 3371 one link loaded with 1.8e-3 to 2.2e-3 singles per LSB under a histogram hold until its lane holds its input, then steps of 1 to 2^46 LSB past 2^48 with heartbeats between), steps of 1 to 2^47 - 1 LSB adding up past 2^47 (past 2^48 in seeds 3301 and 3323), memory holds of 1,800 to 6,000 cycles on both masters across the steps, each frame equal to the model with assertions on | `make test` (`dv/tests/top/test_top_stepsrandom.py`) |
+| Top-level tests, a held frame across time base steps | 5 of 6 pass at 4 links, 4 of 6 on the shallow 4-link build and 4 of 4 at 24 links, and the busy-lane cases that fail are listed known issues (below). A frame of 60 to 110 pairs on random link pairs (30 to 50 in the sparse and busy-lane cases), armed while the histogram master's `ARREADY` and `AWREADY` are held low so the engines fill and singles wait in the lanes, then nine or seventeen steps of 2^44 LSB (2^47 + 2^44 or 2^48 + 2^44 LSB in all), each after a 40-cycle hold of the time base and followed by 400 cycles of heartbeats, then the memory answering again. In the seventeen-step cases the lanes hold their input at the lag of Reorder and the waiting heartbeats fail the time check as Time base sampling gives. In the busy-lane cases the frame is armed with a bank swap, one link sends about 400 more singles so its lane holds its input with words waiting in its receive buffer, and the next frame has 20 pairs and singles on every link. The frame, every pair sent and a next frame armed 40,000 LSB ahead equal the model, with assertions on | `make test` (`dv/tests/top/test_top_steps.py`, `test_top_ranges.py`, `test_top24.py`) |
+| Constrained-random time base steps, 4 links | 6 of 8 seeds pass (3307, 3314, 3323, 3338, 3343 and 3371) and 2 are listed known issues of the testbench (3301 and 3356, below): four episodes a seed (time base steps past a frame's stop with the merge output held, small steps inside an open frame, a frame armed more than 2^47 LSB ahead, and steps with no frame armed, and in seeds 3343, 3356 and 3371 one link loaded with 1.8e-3 to 2.2e-3 singles per LSB under a histogram hold until its lane holds its input, then steps of 1 to 2^46 LSB past 2^48 with heartbeats between), steps of 1 to 2^47 - 1 LSB adding up past 2^47 (past 2^48 in seeds 3301 and 3323), memory holds of 1,800 to 6,000 cycles on both masters across the steps, the words that wait in a full receive buffer judged when the hold ends, each frame equal to the model with assertions on | `make test` (`dv/tests/top/test_top_stepsrandom.py`) |
 | Top-level tests, window engines, 4 links | 12 of 12 pass: the three multiples policies on both engines around the window depth, the prompt and delayed window edges and the frame edges, a full delay line, `DELAY` and `PROMPT_WINDOW` settings, sector tables with their rows at or above the link count, and a frame longer than 2^47 LSB with forward steps of the time base inside it, each checked against the model | `make test` (`dv/tests/top/test_top_window.py`) |
+| Delayed engine, one input floor step within `W` of 2^47 LSB | `steps_tests.py::test_half_step_narrow_window` (`W` 62) and `test_half_step_wide_window` (`W` 1,000) pass at window depths 32 and 4 with a 1,024-entry delay line: 24 cases each, `DELAY` 2,500 or 125,000, one step of 2^47 - `W` + 0, 1, `W`/4, `W`/2, 3`W`/4 or `W` - 1 LSB made by a marker or a single, the three policies, the output held across the step in half the cases, with 241 and 264 copies open at the step and every pair, counter and marker equal to the bench model on unbounded times. Other `W` and `DELAY` values and two such steps inside one window are not run | `make test` (`dv/tests/delay/steps_tests.py`) |
 | Top-level tests, LOR and TOF binning, 4 links | 7 of 7 pass: canonical order, TOF signs and bin edges, the view wrap, ring and radial drops, module bases beyond N, plane sums below zero, span tables with every ring difference, and the widest geometry with indices past 2^36, each checked against the model | `make test` (`dv/tests/top/test_top_lor.py`) |
 | Top-level tests, histogram cache and its master, 4 links | 14 of 14 pass: back-to-back increments, saturation while MSHRs merge, the limit of 32 MSHRs, two frames on one base, memory stalls, bases above 4 GiB, error responses, reads behind write-backs, frame done after the last write response, and stray read data and write responses, each checked against the model | `make test` (`dv/tests/top/test_top_hist.py`) |
-| Top-level tests, list mode and the host ring, 4 links | 31 of 31 pass: time and gate tags, dropped gate edges, descriptor ownership and ignored bits, descriptor reads that hold the input, idle completion, full, held and moved rings, read errors and stray beats, loss records, their room and their totals, and the descriptor index across 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_lmode.py`) |
-| Top-level tests, statistics dump, 4 links | 5 of 5 pass: the per-crystal dump of singles inside the frame, a dump with a link disabled, the dump's copies and timing, write errors on dump bursts, and counters wrapping at 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_stats.py`) |
+| Top-level tests, list mode and the host ring, 4 links | 32 of 32 pass: time and gate tags, dropped gate edges, gate edges left in the queue at an arm that follows a step of almost 2^48 LSB, descriptor ownership and ignored bits, descriptor reads that hold the input, idle completion, full, held and moved rings, read errors and stray beats, loss records, their room and their totals, and the descriptor index across 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_lmode.py`) |
+| Top-level tests, statistics dump, 4 links | 6 of 6 pass: the per-crystal dump of singles inside the frame, a lane whose last item before the arm lies almost 2^48 LSB before the start, a dump with a link disabled, the dump's copies and timing, write errors on dump bursts, and counters wrapping at 2^32, each checked against the model | `make test` (`dv/tests/top/test_top_stats.py`) |
 | Top-level tests, registers, frames and interrupt, 4 links | 16 of 16 pass: reset values, SLVERR cases, register ranges, table access, the configuration lock, W1C and `irq_o`, host writes timed to the cycle of a block event, and back-to-back frames with random host requests, each checked against the model | `make test` (`dv/tests/top/test_top_control.py`) |
 | Top-level tests, resets, 4 links | 8 of 8 pass: the initialization sweep, the first access after reset, a reset pulse shorter than a cycle, resets in traffic, in the dump and in a frame close, and `R`, `N` and `T` loaded from the last cycle of reset, each checked against the model | `make test` (`dv/tests/top/test_top_reset.py`) |
 | Port protocol checks, 4 links | the AXI4 rules of both masters (valid held until ready, payload stable while waiting, at most 16 beats for list mode and 1 for the histogram, no 4 KiB crossing, `WLAST` on the last beat so every burst carries `AWLEN` + 1 beats) and the AXI4-Lite rules of the host port are checked in every cycle of every top-level test, and 9 of 9 faults planted at the ports of a copy of the 4-link design are caught, each by its own rule | `make test` (`dv/tests/common/test_protocol_checks.py`) |
@@ -131,10 +136,10 @@ Simulation, proofs and CI:
 | Randoms, 24 links, uncorrelated singles, take-all | 276 sector pairs: 11 beyond 2 sigma (11.8 expected by chance), 2 beyond 3 sigma (0.90 expected), total delayed count at z -0.12 | `make test` (`test_top24.py`, test_randoms_24) |
 | Randoms chi-square, 24 links | 257.0 over the 276 sector pairs, between the 0.1% and 99.9% points (209.1 and 354.3); mean z by sector difference within +-0.95 | `make test` (`test_top24.py`, test_randoms_24_chi_square) |
 | Randoms, 24 links, 800,000 cycles (2.08 ms), seed 59 | 38,989 delayed pairs of different sectors against 39,284 expected (142 per sector pair), total at z -1.27; 0 pairs beyond 3 sigma (0.71 by chance), 5 beyond 2 sigma (12.0 by chance); chi-square 243.9 (points 209.1 and 354.3); largest mean z by sector difference +2.60 times the root of its pairs (difference 18, bound 4.09), difference 15 at -0.25; list mode equal to the model | `make randoms` |
-| Unit and top-level tests | 524 pass and 4 listed known issues, in 22.2 minutes with 6 test workers on 8 cores, coverage on, every 4-link top-level test on one shared build, beside a layout's detailed route and a unit synthesis | `make test` |
-| Mutants | 57 rows: 49 killed, 2 equivalent (M40 and M54, with their reasons), 1 waived with its reason, and 5 gone after their lines were rewritten, each replaced by a new row | `make mutants` |
-| Coverage | lines 99.7%, branches 99.4%, 172 of 172 cover points hit | `make test coverage` |
-| CI | 24.7 minutes on 8 cores from a clean clone with an empty HOME and the default 6 test and mutant workers, beside a layout's detailed route and a unit synthesis (lint 1.3 minutes, elab 1.0, formal 7.7 and tests 22.2 side by side, then mutants 2.5 and coverage 0.3); not measured on an idle machine | `.ci/run` (`make ci`) |
+| Unit and top-level tests | 585 pass and 6 listed known issues, in 17.0 minutes with 6 test workers on 8 cores, coverage on, every 4-link top-level test on one shared build, beside a unit layout | `make test` |
+| Mutants | 76 rows: 64 killed, 2 equivalent (M40 and M54, with their reasons), 1 waived with its reason, and 9 gone after their lines were rewritten, each replaced by a new row | `make mutants` |
+| Coverage | lines 99.5%, branches 99.2%, 182 of 182 cover points hit | `make test coverage` |
+| CI | 19.6 minutes on 8 cores from a clean clone with an empty HOME and the default 6 test and mutant workers, beside a unit layout (lint 0.9 minutes, elab 0.7, formal 4.2 and tests 17.0 side by side, then mutants 2.6 and coverage 0.2); not measured on an idle machine | `.ci/run` (`make ci`) |
 | Merge frame gate conservation, 4 links | proved unbounded (abc pdr) | `make formal` (`merge/gate`) |
 | Merge order and conservation through 2-entry lane FIFOs, tree and gate, 4 links, lane enables constant | proved unbounded (k-induction, depth 2, bitwuzla, 28 s, 36 s and 88 s) with every offered lane item inside a window shorter than half the range and the lane limit held at the window's end; bounded 10 cycles without the helper invariants | `make formal` (`merge/tree`, `merge/fifo_tree`, `merge/full`, `merge/bmc`, `merge/tree_bmc`) |
 | Merge lane flush, lane enables changing, 4 links | conservation and lane order through the tree proved unbounded (k-induction, 7 s) with a free lane limit; `bx_merge` with its 32-entry lane FIFOs, key order and node order once settled and lane promises bounded 12 cycles (152 s), and 15 cycles in 18 minutes (not run since the node order checks were added) | `make formal` (`merge/flush_tree`, `merge/flush`), `make formal-long` |
@@ -147,28 +152,27 @@ Simulation, proofs and CI:
 | Histogram protocol, messages | 203,716 states, no error, no deadlock | `make model` |
 | Histogram protocol, pipeline | 1,044,468 states, no error, no deadlock | `make model` |
 
-Synthesis, layout and gate level. The RTL of the release 1.0 candidate is that of commit d83f9a4. Since the earlier
-candidate 1e2c0e7 it has changed twice: commit 1422f49 stalls a lane when the time base is further than
-`WATCHDOG_LIMIT` from `N` in either direction (bx_link_rx), and the changes up to d83f9a4 keep every time compare exact
-under long forward steps of the time base (bx_reorder, bx_merge, bx_coinc and the engine tail, bx_delay, bx_lor,
-bx_calib, bx_stats and bx_lmode). A layout counts for the candidate when its unit's source as synthesized (preprocessed
-with `SYNTHESIS` defined), `bx_pkg` and the common cells it instantiates are unchanged since the layout ran and the
-layout was timed against the budgets of `syn/port_delays.tcl`, and each layout row names the commit it ran on. The
-4-link and 24-link synthesis, whole-block and gate-level rows are of earlier commits and say so. From the candidate on,
-`rtl/` changes only to fix a failing test, a data corruption or a hang, and each such commit names the layouts and
-synthesis figures it voids. The synthesis timing report times the netlist as synthesized, then again after it has
-buffered every net of more than 64 sinks and run `repair_design`, without placement or wire parasitics:
+Synthesis, layout and gate level. The RTL of the release 1.0 candidate is that of commit 3709fbc. Since the earlier
+candidate d83f9a4 every time that waits and is later compared with the time base is kept as a long time (bx_link_rx,
+bx_calib, bx_reorder, bx_merge and its frame gate, bx_stats, bx_lmode, bx_ctrl and `bx_pkg`), and bx_link_rx keeps a
+receive buffer slot until its word leaves the time stages. A layout counts for the candidate when its unit's source as
+synthesized (preprocessed with `SYNTHESIS` defined), `bx_pkg` and the common cells it instantiates are unchanged since
+the layout ran, or when `syn/same_netlist.sh UNIT BUILD COMMIT` finds the unit's synthesized netlist at the candidate
+equal to that of the layout's commit, and the layout was timed against the budgets of `syn/port_delays.tcl`. Each
+layout row names the commit it ran on. The 4-link and 24-link synthesis, whole-block and gate-level rows are of earlier
+commits and say so. From the candidate on, `rtl/` changes only to fix a failing test, a data corruption or a hang, and
+each such commit names the layouts and synthesis figures it voids. The synthesis timing report times the netlist as
+synthesized, then again after it has buffered every net of more than 64 sinks and run `repair_design`, without
+placement or wire parasitics:
 
 | Figure | Result | Measured by |
 |---|---|---|
 | Full 24-link bx_top, hierarchical synthesis (commit 75dea04, not run again on the candidate) | 1,774,990 cells including 616 macros (392 fakeram7_2048x39, 96 fakeram7_256x256, 14 fakeram7_256x32, 60 fakeregfile_32x46, 54 fakeregfile_64x64), 196,878 flops, 1,848,442 um2 with the macros; 1 h 46 min and 5.3 GB in Yosys, then 28 minutes of timing | `make synth` |
 | Full 24-link bx_top, setup at WC before placement (commit 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
-| Layout, bx_link_rx at the default build (commit 1422f49, whose bx_link_rx is that of the candidate) | every net routed, no router DRC violation; 9,170 cells, 2 macros, 1,775 um2; setup +671 ps at WC (`enable_i` to `link_rsp_o`, port to port) and +962 ps at BC, hold +35 ps at WC and +11 ps at BC; clock latency at the flops 200 to 220 ps; 50 minutes beside other layouts, of which detailed routing took 5 minutes on 6 cores and peaked at 4.8 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
-| Layout, bx_coinc at the shallow build (commit a1924e0, whose bx_coinc and engine tail are those of the candidate) | every net routed, no router DRC violation; 15,248 cells, 2,036 um2; setup +526 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +612 ps at BC, hold +44 ps at WC and +18 ps at BC; clock latency at the flops 196 to 221 ps; 21 minutes on 6 cores, of which detailed routing took 9 minutes and peaked at 6.3 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
-| Layout, bx_merge at the 4-link build (commit d83f9a4, the candidate) | every net routed, no router DRC violation; 24,159 cells, 8 macros, 4,060 um2; setup +133 ps at WC (`rst_ni` to `lane_ready_o`, port to port, on the lane ready chain) and +315 ps at BC, hold +32 ps at WC and +13 ps at BC; clock latency at the flops 269 to 305 ps; 40 minutes on 6 cores beside a unit synthesis and CI, of which detailed routing took 24 minutes and peaked at 9.4 GB | `make pnr` (`syn/pnr.sh bx_merge SMALL`) |
-| Layout, bx_reorder at the default build (commit d83f9a4, the candidate) | every net routed, no router DRC violation; 39,126 cells, 4,996 um2; setup +115 ps at WC (`timebase_i` to the `lane_floor_o` flops) and +429 ps at BC, hold +42 ps at WC and +18 ps at BC; clock latency at the flops 297 to 323 ps; 56 minutes on 6 cores, of which detailed routing took 32 minutes and peaked at 13.6 GB | `make pnr` (`syn/pnr.sh bx_reorder DEFAULT`) |
-| Layout, bx_hist at the shallow build (commit 1e2c0e7, whose bx_hist is that of the candidate) | every net routed, no router DRC violation; 35,821 cells, 12 macros, 6,271 um2; setup +805 ps at WC (the `lookup_line_q` flops to the MSHR line flops) and +1,058 ps at BC, hold +48 ps at WC and +17 ps at BC; clock latency at the flops 342 to 383 ps; 2 h 27 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 24 minutes on 6 cores and peaked at 12.8 GB | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
-| Layout, bx_ctrl at the 4-link build (commit 1e2c0e7, whose bx_ctrl is that of the candidate) | every net routed, no router DRC violation; 24,370 cells, 2,641 um2; setup +158 ps at WC (the recovery of `rst_ni` at the register flops; +284 ps between flops and ports, the `frame_start` flops to `frame_ctl_o`) and +457 ps at BC, hold +36 ps at WC and +14 ps at BC; clock latency at the flops 292 to 377 ps; 2 h 53 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 20 minutes on 6 cores and peaked at 16.7 GB | `make pnr` (`syn/pnr.sh bx_ctrl SMALL`) |
+| Layout, bx_delay at the shallow build (commit 5aa7ffc, whose bx_delay netlist equals the candidate's by `syn/same_netlist.sh bx_delay SHALLOW 5aa7ffc`), second attempt on this RTL, the first with `MACRO_HOLD_UNCERTAINTY` | every net routed, no router DRC violation; 23,634 cells, 4 macros; setup +344 ps at WC and +567 ps at BC, hold +45 ps at WC and +18 ps at BC; detailed routing took 12 minutes and peaked at 9.2 GB | `make pnr` (`syn/pnr.sh bx_delay SHALLOW`) |
+| Layout, bx_link_rx at the default build (commit cdf2fc0, whose bx_link_rx is that of the candidate) | every net routed, no router DRC violation; 10,381 cells, 2 macros, 1,928 um2; setup +674 ps at WC (`timebase_i` to the era counter) and +1,032 ps at BC, hold +44 ps at WC and +10 ps at BC; clock latency at the flops 216 to 235 ps; 27 minutes on 3 cores beside CI, of which detailed routing took 15 minutes and peaked at 4.1 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_coinc at the shallow build (commit a1924e0, whose bx_coinc netlist equals the candidate's by `syn/same_netlist.sh bx_coinc SHALLOW a1924e0`) | every net routed, no router DRC violation; 15,248 cells, 2,036 um2; setup +526 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +612 ps at BC, hold +44 ps at WC and +18 ps at BC; clock latency at the flops 196 to 221 ps; 21 minutes on 6 cores, of which detailed routing took 9 minutes and peaked at 6.3 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
+| Layout, bx_hist at the shallow build (commit 1e2c0e7, whose bx_hist netlist equals the candidate's by `syn/same_netlist.sh bx_hist SHALLOW 1e2c0e7`) | every net routed, no router DRC violation; 35,821 cells, 12 macros, 6,271 um2; setup +805 ps at WC (the `lookup_line_q` flops to the MSHR line flops) and +1,058 ps at BC, hold +48 ps at WC and +17 ps at BC; clock latency at the flops 342 to 383 ps; 2 h 27 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 24 minutes on 6 cores and peaked at 12.8 GB | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (commit 1e2c0e7, not run again on the candidate) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
 | 4-link bx_top placed with the stock floorplan, global placement and `repair_design` at 30% utilization and 10 um macro halos, paths between units timed with placement parasitics and an ideal clock (commit 1e2c0e7, first run, not run again on the candidate) | 538,410 cells and 136 macros. Setup at WC is -288 ps with 52 failing endpoints. 31 of them lie between units: the lane floor of bx_reorder to the table macro `ce_in` of bx_calib in lanes 0, 2 and 3 (worst -227 ps, with 183 ps in bx_reorder, 47 ps of wire and 2,532 ps in bx_calib, or 2,398 ps of cells and 364 ps of wire), and `timebase_i` to the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps, with 539 ps of placement buffers and wire from the port to the lane). The other 21 lie inside bx_delay, from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps, 2,661 ps of cells and 104 ps of wire). The worst endpoint is a lane 0 table macro `ce_in`, reached from `swap_time_q` inside bx_calib (2,467 ps of cells and 355 ps of wire), and 16 lane 0 table enables fail both this way and from the lane floor. Setup at BC is +808 ps. Before any hold repair, hold is +33 ps at WC and -19 ps at BC on 705 endpoints. 59 of them lie between units (worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge), and 646 lie inside bx_hist, bx_link_rx, bx_lor and bx_lmode, every one at a macro input (worst -19 ps). Global placement ended at a routing congestion of 1.23 against its target. 1 h 44 min on 4 cores with a peak of 12.4 GB, beside another layout's detailed route. The endpoints inside units were named by timing the same placement again with the current report (`syn/top_place.sh bx_top SMALL timing`). The second run on 1e2c0e7, with each lane's table placed as in the bx_calib layout and `timebase_i` at the foot of the lane 1 logic strip, was stopped after 65 minutes, 30 of them in global placement, when free memory fell below 1.5 GB beside the bx_lor detailed route (19.7 GB), so it gave no figure | `make top-timing` |
 | Gate level, 4-link netlist (commit 1e2c0e7, not run again on the candidate): 524,134 cells, 64,413 flops, 136 macros | 4 of 4 pass: the two-state cell models against the PDK models, every control output known and low in reset from unknown flop values in Icarus and known for 16 cycles after it, a register test, and twelve pairs through one frame in Verilator with list mode, histograms, dump and counters equal to the model; 52 minutes (synthesis 24, timing 4, the four runs 23, of which 21 for the Verilator build at 4.7 GB) on 8 cores at a load average of about 15 | `make gates` |
@@ -258,7 +262,7 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
-| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx, bx_reorder, bx_hist (shallow build), bx_ctrl and bx_merge (4-link build) and bx_coinc (shallow build) only, so release 1.0 is not marked. bx_delay at the shallow build (commit a1924e0, whose bx_delay is that of the candidate) routed every net with no router DRC violation, setup +349 ps at WC and +565 ps at BC and hold +45 ps at WC, but missed hold at BC by less than 1 ps (reported as -0 ps, from the write pointer of the delay line to an address pin of a line RAM macro, whose hold time is 50 ps), its first attempt on this RTL. Extraction after detailed routing took 10 to 30 ps of BC hold slack from its macro inputs against the global route estimate, more than the 20 ps repair margin, so the flow now repairs hold into macro inputs against 40 ps of clock uncertainty and signs off with the 20 ps of the constraints (`MACRO_HOLD_UNCERTAINTY` in `syn/config.mk`). Repeating the last repair on the global route database of this layout with that setting lifted the worst BC macro hold from 20.7 to 40.5 ps with 73 more hold buffers; no layout has been run with it yet. bx_stats, bx_lmode, bx_calib and bx_lor are to be laid out on it, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder, bx_lmode, bx_delay, bx_merge and bx_lor on 1e2c0e7 passed and are voided by the changes for long forward steps. Every unit was synthesized and timed against the budgets at its layout build with no failing path, most of them on earlier RTL (`syn/synth.sh`, table above); on the candidate's RTL bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps on an earlier form of its lane limit. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB on 6 cores. bx_calib at the default build missed its layout three times on earlier RTL, the third with detailed routing at 17.8 GB and 1,043 violations after 104 minutes; its next attempt uses the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`). bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
+| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx (default build), bx_delay, bx_coinc and bx_hist (shallow build) only, so release 1.0 is not marked. bx_lor at the default build (commit 03e13e4, whose bx_lor, `bx_pkg` and common cells are those of the candidate), its first attempt on this RTL, routed every net with no router DRC violation, 35,506 cells, 10 macros, setup +404 ps at WC and +495 ps at BC and hold +28 ps at WC, but missed hold at BC by 1 ps (from the `out_item_o` flops of `u_map_slice` to an input pin of a table macro of `u_tables.u_map_second`, whose hold time is 50 ps), after 81 minutes of which detailed routing took 58 minutes on 3 cores and peaked at 20.6 GB. bx_calib, bx_reorder, bx_merge, bx_stats, bx_lmode and bx_ctrl are still to be laid out on the candidate, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder and bx_merge on d83f9a4 and of bx_ctrl on 1e2c0e7 passed and are voided by the long times of this candidate. Every unit was synthesized and timed against the budgets at its layout build with no failing path on earlier RTL (`syn/synth.sh`); on d83f9a4 bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps, and no unit synthesis has been run on the candidate apart from the layouts in the table above. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB. bx_calib passed its layout at commit fa246c1 on the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`), after three misses on earlier RTL: 9,288 cells, 16 macros, setup +122 ps at WC (`rst_ni` to `in_ready_o`, port to port), hold +31 ps at WC and +3 ps at BC, detailed routing in 24 minutes at 16.6 GB on 5 cores. The candidate gives bx_calib the era of `S` from the frame arm through one more input, so that layout does not count for it. bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the table macro `ce_in` pins of bx_calib fail setup at WC by up to 288 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`, first run) | From the lane floor of bx_reorder, bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,984 ps that its 600 ps input budget on the registered lane floor leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In lane 0 the worst path starts inside bx_calib at `swap_time_q` (-288 ps, 355 ps of it wire). In that run the flow's macro placer spread the table macros that the unit layout places by hand, and the path is 23 cells deep at synthesis. `make top-timing` now places each lane's table as the unit layout does (`syn/top_macros.tcl`), but the second run was stopped before timing for lack of memory, so the effect is not measured |
 | The placed 4-link bx_top (`make top-timing`, first run) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib paths above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside bx_delay fail from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps). Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | The wire from the `timebase_i` pins to those lanes took 454 to 637 ps inside the block, mostly placement buffers at about 1 ps per um, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for. `make top-timing` now brings the pins in at the foot of the lane 1 logic strip, about 400 um from the far lanes (`syn/top_pins.tcl`), which the stopped second run did not measure. The bx_delay path is 2,661 ps of cells at the 4-link build's delay depth of 1,024, which the bx_delay layout at the shallow build (depth 128) does not cover, and the whole-block run makes no setup repair. The run has no hold repair either, which the flow makes after clock tree synthesis, and the macros need 50 ps of hold where the port budget assumes 20 ps |
 | Rules of the specification checked in the unit benches but not at the top level: the 64-word receive buffer depth, the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
@@ -271,15 +275,9 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | The loss totals past 2^24 - 1 and the descriptor index wrap at 2^32 are tested at the top level from values loaded into the list-mode flops through the simulator (`top_lmode_tests.py::test_loss_totals_saturate` and `test_descriptor_index_wrap`), not reached by counting | 2^24 lost events or 2^32 buffers take far too long to simulate; the values are loaded where nothing is in flight, and the count itself is run to 2^24 in the unit bench by `make lmode-long`. A fault in how the block reaches those states by counting would not be seen |
 | At window depth 4 (the `SHALLOW` layout build) the engines do not keep up with rated load: in the unit benches the prompt engine stalled 2,495 cycles over 1,502 items at one single per cycle, and the delayed engine 5,823 of 9,931 cycles at 0.75 per cycle | the specification gives no throughput below the default depth; the depth is a build parameter, and the default build ships |
 | The unit port budgets add up to the period less the clock uncertainty and leave no share for the wire between two unit pins in bx_top, nor for the skew between the clock trees of two units (the unit layouts put their flops 191 to 489 ps after their clock pins) | Each unit layout bounds only its own side of a path between units. The wire between the pins is seen only in the placed 4-link bx_top of `make top-timing` (47 ps between bx_reorder and bx_calib), and the skew only once the whole block has one clock tree, which no run here builds. A share for either would change the budget of every unit port and void every unit layout |
-| A memory hold across time base steps that take the time base 3 * 2^46 LSB or more past the last item a reorder lane sent loses words that then wait in the receive buffers: every such lane holds its input, and the words fail the time check after the steps, so singles the links took with `tready` high are lost (`top_stepsrandom_tests.py` seeds 3301 and 3323: `TIME_ERRORS` 22 on every link and 61 on link 0) | Each lane keeps every distance it takes below 2^48 by holding its input at that lag (Reorder), and the time check of a word that waits behind a held lane uses the time base of the cycle in which the hold ends (Time base sampling). Taking words without loss across such a hold needs each lane to track its lag past 2^48, a wider distance register in every lane, which has not been done. The held-frame tests step 2^47 + 2^44 LSB in all and stay below the lag |
-| Words that wait in a receive buffer while a full lane holds its input through time base steps larger than `WATCHDOG_LIMIT` fail the time check when the hold ends, and the model passes them (`top_stepsrandom_tests.py`: on the loaded link 45 more `TIME_ERRORS` than the model in seed 3343 and 56 more in seed 3356, and 41 to 56 on every link in episode 1 of seed 3356, whose steps stay below 2^35 LSB) | Time base sampling makes these words time errors, while the model checks each word against the time base of its own handshake (`LinkRx` in `dv/model/link.py`). A lane whose pipeline a held memory has filled holds its input whatever the era of its items, so the eras of Time extension do not remove these errors. Until the model marks such words or the specification changes the time check of a waiting word, these seeds cannot equal the model |
-| After a loaded episode of `top_stepsrandom_tests.py`, the lanes that took only heartbeats through its steps stop releasing singles: in the frame after the steps 43 to 72 singles of each of lanes 1 to 3 are neither released nor dropped (MERGED 49, 71 and 57 against 205, 241 and 176 of the model in seeds 3343, 3356 and 3371, and no pair) | Seen at the ports on RTL without the eras. These lanes held their input while the time base stepped past 2^48 in steps of up to 2^46 LSB, the case the eras of Time extension address |
-| `top_steps_tests.py::test_held_frame_across_wrap`, `test_held_frame_across_wrap_sparse` and `test_held_busy_lane_across_wrap` fail: from step 13 of seventeen steps of 2^44 LSB, with the time base about 3 * 2^46 LSB past the items the lanes hold, the heartbeats of every link fail the time check (`TIME_ERRORS` 51 to 64 against 0 to 22 of the model), `WATCHDOG` moves 13 or 14 times instead of 17 and `LINK_STALLED` reads 0xf after the steps. The frame after the steps equals the model | Seen at the ports of the RTL with the eras of bx_link_rx, bx_calib, bx_reorder and bx_ctrl. It is the lag at which a reorder lane holds its input, as in the row on memory holds across steps of 3 * 2^46 LSB above, which Eras no longer allows. The model also marks 2 to 6 singles that waited in a full receive buffer before the steps as timing dependent, so these tests need their waits before the steps kept clear of `WATCHDOG_LIMIT` once the lag is fixed |
-| `top_steps_tests.py::test_held_busy_lane_across_time_steps` and `test_held_busy_lane_across_wrap`, and `top_link_tests.py::test_held_words_across_wrap` and `test_held_words_across_wrap_and_300`, fail: a link whose lane holds its input through the steps counts 7 more `TIME_ERRORS` than the 64 words of its full receive buffer give (9 in one shallow run), so as many more of its singles are lost (`MERGED` 261 against 268 at seed 233, `AFTER_STOP` 75 against 82 in the held-words tests) | The model judges the last 64 words the link handed over before `tready` went low at the end of the wait, as Receive checks and Time base sampling give, and the ports do not show any other word that waits. Either words past the receive buffer take their time check after the hold, which the specification would then need to give, or the block judges them late in error |
-| `top_calib_tests.py::test_swap_after_late_check_expiry` fails: its 8 singles count in `AFTER_STOP` where the model has 4 merged singles and a late single on each link. It fails the same way with the model and testbench of the branch before this work | The test steps the held time base back to `S`, which the era counter counts as a wrap (Eras), so the singles sent after it lie 2^48 LSB past the frame. The test needs a stimulus within the rule that the time base only steps forward |
-| In bx_calib, while a swap is pending, a single stamped after time base steps that add up to 2^47 LSB or more past `S` before the lane floor reaches `S` reads as before `S` and takes the old bank (`calib_tests.py::test_bank_after_steps_while_pending`, 30 of 30 singles) | Bank selection compares the single's raw time with `S` in serial order. The steps must come within the few cycles in which the lane floor follows the time base. Telling the two apart needs a bit that travels with each single from its time check in bx_link_rx to bx_calib, a port on both units that would void both layouts |
-| A step of the time base just before or during the three cycles of a frame arm is not bounded by the arm check's margin, so a single in flight at such an arm can lag the time base by more than the margin and read as inside the frame at the frame gate and in the statistics, or as after `S` in bank selection | The margin argument of Frame arm bounds a time in flight by `WATCHDOG_LIMIT`, `HORIZON` and the calibration offset behind the time base of the arm, which holds only while the time base moves at its rated rate. The specification gives no rule for a step in that window |
-| The compares that decide a delayed copy's window are exact for every legal run of steps only while one step of the input floor lies below 2^47 - `W`; a single step within `W` of 2^47 while a copy's window is open leaves the bound of the compares in bx_engine_tail (the row compare) unchecked | found by reasoning on the RTL and not shown by a test; the random step seeds draw single steps up to 2^47 - 1 LSB, but no check tells whether one of them met an open window of a delayed copy |
+| `top_stepsrandom_tests.py` seeds 3301 and 3356 fail against the model: in episode 3 of seed 3301 the lanes hold their input at the lag of Reorder, and the 22 heartbeats of each link that wait behind the hold fail the time check when it ends (`TIME_ERRORS` 22 on every link against 0, `AFTER_STOP` 3 against 4); in episodes 1 and 2 of seed 3356 every lane holds its input behind the histogram hold, and 33 to 45 singles and 8 to 11 heartbeats a link fail the time check | The block follows Time base sampling here. The model sees a hold only as a stretch of `tready` low, and in seed 3301 the waiting words do not fill the receive buffer, so `tready` never falls. The frames of seed 3356 that the model marks as timing dependent go to the timing-free checks of `invariants.py`, whose traffic replay judges every word at its own handshake. The held-frame tests run on with heartbeats after the steps until every link shows `tready` low, which these seeds do not |
+| `top_steps_tests.py::test_held_busy_lane_across_time_steps` fails at 4 links, and it and `test_held_busy_lane_across_wrap` fail on the shallow 4-link build: the stimulus leaves 8 singles (47 and 20 on the shallow build) that waited in the busy link's full receive buffer within a few cycles of the time check limit, so the model marks their outcome as timing dependent. Every counter and output equals the model | The test draws its waits before the steps without keeping them clear of `WATCHDOG_LIMIT`. The same cases at 24 links and `test_held_busy_lane_across_wrap` at 4 links pass |
+| `top_calib_tests.py::test_swap_after_late_check_expiry` needs the lane floor that a heartbeat moves to reach bank selection of a single sent three cycles later (`FLOOR_FOLLOW` in the test), which the specification does not give, and it compares the link and stage counters with the model but not list mode, the ring or the statistics | With the time base only moving forward, a single before `S` passes its time check only before the time base reaches `S` + 2 * `WATCHDOG_LIMIT`, so the expiry and the swap completion must both fall between its time check and its bank selection. The pipeline model judges each word at its handshake and cannot place a step between those two checks |
+| The frame gate gives the first item it takes after reset, or after a cycle with no lane enabled, the era of the time base. An item left in a merge tree node across such a cycle while the time base steps 2^47 LSB or more would take the wrong era | found by reading the RTL and not shown by a test. Every other item takes its era from the item before it, which lies less than 2^47 LSB behind it (Reorder) |
 | The merge, delay and coincidence proofs keep every live time within a window shorter than half the range (`formal/merge`, `formal/delay`), so they do not show that the compares of the lane limit, the delay line's closing time and the delayed engine's bound stay exact across long steps | lifting the window needs the helper invariants restated from the gate's last take and sticky flags across a wrap in the harness; the step behaviour is shown by simulation only (`merge_tests.py`, `delay_tests.py`, `steps_tests.py` of the engines and bx_lor, `top_steps_tests.py`, `top_stepsrandom_tests.py`) |
 | `LaneOrdered` of bx_merge_lane checks only the items a lane takes, so an item that steps back, which no legal input makes, waits behind a raised lane floor instead of failing the check | a lane step back cannot be told apart from a legal forward step of 2^48 - d LSB, which the lane limit takes in steps |
-| No unit test of bx_stats enables a link between frames, where the lane has no previous item and counts its first item only when it lies inside the frame | the top-level dump test with a link disabled reaches that rule once |
