@@ -358,11 +358,26 @@ Features and error cases
        ``lor_tests.py::test_steps_with_record_stalls``, ``steps_tests.py::test_steps_seed_1`` to ``_3`` and
        ``steps_tests.py::test_far_prompt_steps`` of the lor bench
    * - A calibration late check that one step takes 2^47 LSB past ``S``, and a bank choice after steps while a swap
-       is pending (the latter a known issue), also at the top level and past 2^48
+       is pending, also at the top level and past 2^48
      - none
      - ``calib_tests.py::test_late_check_step_past_expiry``, ``calib_tests.py::test_bank_after_steps_while_pending``,
        ``top_calib_tests.py::test_bank_after_steps_while_pending``,
        ``top_calib_tests.py::test_bank_after_steps_past_2_48``
+   * - The era of ``S`` from the time base of the arm handshake, at the frame control and in bank selection, with a
+       step past ``S`` in the cycle after the handshake
+     - none
+     - ``ctrl_tests.py::test_start_era``, ``calib_tests.py::test_step_past_swap_after_arm``,
+       ``top_calib_tests.py::test_step_right_after_swap_arm``
+   * - The frame gate, the statistics and the gate edges on long times: an item or edge of the era before ``S``, and
+       the era of the first item after a cycle with no lane
+     - ``CoverSingleAnEraBeforeStart``, ``CoverEraFromTimebase``, ``CoverEarlyEraBehind``
+     - ``merge_tests.py::test_single_an_era_before_start``, ``merge_tests.py::test_era_from_timebase_after_no_lane``,
+       ``stats_tests.py::test_eras_either_side``, ``lmode_tests.py::test_gate_edges_queued_across_near_wrap``,
+       ``top_merge_tests.py::test_arm_behind_near_wrap_step``, ``top_stats_tests.py::test_lane_crosses_start_an_era_early``,
+       ``top_lmode_tests.py::test_gate_edges_before_arm_across_near_wrap``
+   * - Exactly the last 64 payload words of a link wait for a held lane
+     - none
+     - ``link_rx_tests.py::test_held_output_waits_on_a_full_buffer``
    * - Words that wait in a receive buffer while the time base steps 2^48 and 2^48 + 300 LSB, a quiet link across
        2^48 LSB of steps, and one step of 2^47 + 2^40 LSB between two singles of busy lanes, at the top level
      - none
@@ -845,9 +860,10 @@ model. The counters of the link must match the model with each disable applied e
 ``RELEASED`` may fall short by the singles that the flush of the lane FIFO can catch, because that flush depends on
 timing the ports do not show.
 
-In the two held-words tests the model takes the 64 words that the busy link handed over last before ``tready`` went
-low as the words of the full receive buffer, and judges them as Time base steps with a held frame gives. The time base keeps running between the steps, so the words waited longer than ``WATCHDOG_LIMIT`` and
-fail the time check. Across exactly 2^48 LSB with a held time base they would pass it, because its distance is
+In the two held-words tests the model takes the last 64 payload words that the busy link handed over before
+``tready`` went low as the words of the full receive buffer (``buffer_waits`` in ``dv/model/link.py``), and judges
+each at the end of the wait. The time base keeps running between the steps, so the words waited longer than
+``WATCHDOG_LIMIT`` and fail the time check. Across exactly 2^48 LSB with a held time base they would pass it, because its distance is
 modular.
 
 ``test_watchdog_meets_accept`` takes every cycle from the Time base sampling table. It places each heartbeat's
