@@ -214,32 +214,33 @@ synthesis. Every other combinational port-to-port path stays inside one unit (it
 
 | Chain segment | Input maximum, path, output maximum | Slack at WC before placement |
 |---|---|---|
-| bx_merge `rst_ni` to `lane_ready_o` | 600 + 177 + 1,500 ps | +307 ps |
+| bx_merge `rst_ni` to `lane_ready_o` | 600 + 179 + 1,500 ps | +305 ps |
 | bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 176 + 1,500 ps | +308 ps |
 | bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 284 + 800 ps | +316 ps |
 | bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,103 ps with setup | +297 ps |
 | bx_calib `out_ready_i` to its output slice | 1,784 ps and 261 ps with setup | +539 ps |
 
 Each unit was synthesized alone (`syn/synth.sh UNIT BUILD`) at its layout build and timed against these budgets,
-with setup given after buffering. bx_calib, bx_coinc, bx_delay, bx_lmode, bx_lor, bx_merge, bx_reorder and bx_stats
-were synthesized from the candidate's RTL, and bx_link_rx, bx_ctrl and bx_hist from the RTL of commit f43e65d. Since
-then bx_link_rx has changed in its time stage and watchdog, and its layout on 1422f49 gives its current figures. A unit past 40,000 cells at the default build takes a
-reduced build, except bx_reorder (40,832 cells), whose one lane does not shrink at the reduced builds. `SMALL` has 4 links, and `SHALLOW` has 4 links, window depth 4, delay depth 128 and a smaller histogram
+with setup given after buffering. bx_lmode, bx_merge, bx_reorder and bx_stats were synthesized from the candidate's
+RTL, bx_calib, bx_coinc, bx_delay and bx_lor from that of commit d83f9a4, and bx_link_rx, bx_ctrl and bx_hist from
+that of commit f43e65d. Since then bx_link_rx, bx_calib and bx_ctrl have changed, and the layouts of bx_link_rx and
+bx_calib give their current figures. A unit past 40,000 cells at the default build takes a reduced build, except
+bx_reorder (40,926 cells), whose one lane does not shrink at the reduced builds. `SMALL` has 4 links, and `SHALLOW` has 4 links, window depth 4, delay depth 128 and a smaller histogram
 cache (4 sets and 8 MSHRs in bx_hist).
 
 | Unit | Build | Cells | Macros | Setup at WC | Worst path |
 |---|---|---|---|---|---|
 | bx_link_rx | DEFAULT | 7,276 | 2 | +917 ps | `enable_i` to `link_rsp_o` (port to port, 287 ps) |
 | bx_calib | DEFAULT | 6,151 | 16 | +376 ps | `rst_ni` to `table_ready_o` (port to port, 316 ps) |
-| bx_reorder | DEFAULT | 40,832 | 0 | +284 ps | `timebase_i` to the `lane_floor_o` flops (30 cells) |
+| bx_reorder | DEFAULT | 40,926 | 0 | +227 ps | `timebase_i` to the `lane_floor_o` flops |
 | bx_lor | DEFAULT | 31,110 | 10 | +450 ps | `rst_ni` to the input ready ports (port to port) |
-| bx_lmode | DEFAULT | 30,629 | 8 | +372 ps | `axi_rsp_i` to `dump_beat_ready_o` (port to port) |
+| bx_lmode | DEFAULT | 31,969 | 8 | +368 ps | `axi_rsp_i` to `dump_beat_ready_o` (port to port) |
 | bx_ctrl | SMALL | 17,540 | 0 | +341 ps | the `frame_start` flops to `frame_ctl_o` |
 | bx_coinc | SHALLOW | 14,942 | 0 | +561 ps | `rst_ni` to `in_ready_o` (port to port) |
 | bx_delay | SHALLOW | 22,552 | 4 | +518 ps | `rst_ni` to `in_ready_o` (port to port) |
 | bx_hist | SHALLOW | 32,154 | 12 | +1,015 ps | the `lookup_kind_q` flops to `in_ready_o` |
-| bx_merge | SMALL | 21,699 | 8 | +307 ps | `rst_ni` to `lane_ready_o` (port to port, 177 ps) |
-| bx_stats | SMALL | 40,352 | 16 | +428 ps | `lane_item_i` to the `elapsed_q` flops of a lane bank |
+| bx_merge | SMALL | 22,783 | 8 | +305 ps | `rst_ni` to `lane_ready_o` (port to port, 179 ps) |
+| bx_stats | SMALL | 38,686 | 16 | +423 ps | `lane_item_i` to the `elapsed_q` flops of a lane bank |
 
 No path fails in any unit, and the only net of more than 64 sinks is `rst_ni` (1,807 sinks in bx_ctrl). The six
 reduced units were not synthesized at the default build with these budgets. With 780 ps on every port and the RTL of
