@@ -215,9 +215,9 @@ synthesis. Every other combinational port-to-port path stays inside one unit (it
 | Chain segment | Input maximum, path, output maximum | Slack at WC before placement |
 |---|---|---|
 | bx_merge `rst_ni` to `lane_ready_o` | 600 + 179 + 1,500 ps | +305 ps |
-| bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 176 + 1,500 ps | +308 ps |
-| bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 284 + 800 ps | +316 ps |
-| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,103 ps with setup | +297 ps |
+| bx_merge `lane_enable_i` to `lane_ready_o` | 600 + 173 + 1,500 ps | +311 ps |
+| bx_reorder `out_ready_i` to `in_ready_o` | 1,184 + 306 + 800 ps | +294 ps |
+| bx_reorder `out_ready_i` to its counter flops | 1,184 ps and 1,124 ps with setup | +276 ps |
 | bx_calib `out_ready_i` to its output slice | 1,784 ps and 261 ps with setup | +539 ps |
 
 Each unit was synthesized alone (`syn/synth.sh UNIT BUILD`) at its layout build and timed against these budgets,
