@@ -171,6 +171,7 @@ placement or wire parasitics:
 | Full 24-link bx_top, setup at WC before placement (commit 75dea04, not run again on the candidate) | as synthesized -21,306 ps and 111,899 failing endpoints, set by the reset copies (the largest drives 3,938 sinks); after 4,108 buffers in 243 trees and `repair_design`, no failing endpoint: worst +445 ps from `timebase_i` to the `lane_floor_o` flops of bx_reorder (19 cells), +764 ps between flops (the delay line's prefetch pointer to the row compare), and the one combinational port-to-port path, `lite_req_i` to `lite_rsp_o` through bx_ctrl, at 253 ps | `make synth` |
 | Layout, bx_delay at the shallow build (commit 5aa7ffc, whose bx_delay netlist equals the candidate's by `syn/same_netlist.sh bx_delay SHALLOW 5aa7ffc`), second attempt on this RTL, the first with `MACRO_HOLD_UNCERTAINTY` | every net routed, no router DRC violation; 23,634 cells, 4 macros; setup +344 ps at WC and +567 ps at BC, hold +45 ps at WC and +18 ps at BC; detailed routing took 12 minutes and peaked at 9.2 GB | `make pnr` (`syn/pnr.sh bx_delay SHALLOW`) |
 | Layout, bx_link_rx at the default build (commit cdf2fc0, whose bx_link_rx is that of the candidate) | every net routed, no router DRC violation; 10,381 cells, 2 macros, 1,928 um2; setup +674 ps at WC (`timebase_i` to the era counter) and +1,032 ps at BC, hold +44 ps at WC and +10 ps at BC; clock latency at the flops 216 to 235 ps; 27 minutes on 3 cores beside CI, of which detailed routing took 15 minutes and peaked at 4.1 GB | `make pnr` (`syn/pnr.sh bx_link_rx DEFAULT`) |
+| Layout, bx_calib at the default build (commit cdf2fc0, whose bx_calib is that of the candidate) | every net routed, no router DRC violation; 9,155 cells, 16 macros, 56,026 um2, on the floorplan with the table macros in two halves whose pins face a logic strip; setup +112 ps at WC (`rst_ni` to `table_ready_o`, port to port) and +365 ps at BC, hold +66 ps at WC and +16 ps at BC (`table_req_i` to a table macro); clock latency at the flops 477 to 755 ps and at the macros 517 to 548 ps; 34 minutes on 7 cores, of which detailed routing took 21 minutes and peaked at 16.4 GB | `make pnr` (`syn/pnr.sh bx_calib DEFAULT`) |
 | Layout, bx_coinc at the shallow build (commit a1924e0, whose bx_coinc netlist equals the candidate's by `syn/same_netlist.sh bx_coinc SHALLOW a1924e0`) | every net routed, no router DRC violation; 15,248 cells, 2,036 um2; setup +526 ps at WC (`rst_ni` to `in_ready_o`, port to port) and +612 ps at BC, hold +44 ps at WC and +18 ps at BC; clock latency at the flops 196 to 221 ps; 21 minutes on 6 cores, of which detailed routing took 9 minutes and peaked at 6.3 GB | `make pnr` (`syn/pnr.sh bx_coinc SHALLOW`) |
 | Layout, bx_hist at the shallow build (commit 1e2c0e7, whose bx_hist netlist equals the candidate's by `syn/same_netlist.sh bx_hist SHALLOW 1e2c0e7`) | every net routed, no router DRC violation; 35,821 cells, 12 macros, 6,271 um2; setup +805 ps at WC (the `lookup_line_q` flops to the MSHR line flops) and +1,058 ps at BC, hold +48 ps at WC and +17 ps at BC; clock latency at the flops 342 to 383 ps; 2 h 27 min in all, most of it queued behind other layouts' detailed routes, of which its own detailed routing took 24 minutes on 6 cores and peaked at 12.8 GB | `make pnr` (`syn/pnr.sh bx_hist SHALLOW`) |
 | 4-link bx_top with one reset copy per unit (21 copies, 81 at 24 links), setup at WC before placement (commit 1e2c0e7, not run again on the candidate) | 524,134 cells, 64,413 flops, 136 macros; as synthesized -8,637 ps and 29,468 failing endpoints, set by the reset copies; after buffering 24 nets +557 ps and no failing endpoint, worst path `timebase_i` to the `lane_floor_o` flops of bx_reorder (17 cells); the one port-to-port path `lite_req_i` to `lite_rsp_o` takes 253 ps. The largest copy drives 1,806 sinks (bx_ctrl); at 24 links the largest drives 3,935 asynchronous reset pins (bx_merge, counted after elaboration); 17 minutes and 3.1 GB | `syn/synth.sh bx_top SMALL` (the first step of `make gates`) |
@@ -263,7 +264,7 @@ bx_coinc, 70,485 and 12 macros in bx_delay, 58,767 and 10 macros in bx_hist, 92,
 | Histogram reads in flight peak at all 32 MSHRs at 41 M coincidences/s (mean 14.1) | no loss was seen, but a burst of misses stalls the binner for as long as every MSHR is busy. Over one 1.04 ms frame (`make soak`) the runs with all 32 busy last at most 41 cycles and no link saw tready low |
 | Each window engine emits at most one pair per cycle | settings that give more coincidences than that (an 8 ns window with every sector pair accepted at 288 M singles/s) stall the links |
 | The exact model comparison of the random tests draws `HORIZON` and `WATCHDOG_LIMIT` from narrower ranges than the registers allow | outside them singles arrive late or lanes stall at moments the model cannot predict, so the nine wide-range seeds check timing-free invariants instead. Their missing-pair check leaves out discard and highest groups whose window holds a single of unknown fate, the delay-line drop bounds use the model's 50,000 LSB decision slack, seed 223 reaches saturation only through counters preloaded near 65,535 before the arm (the specification asks you to zero both histograms first and does not say how a counter that starts above zero is counted), and the three stress seeds draw `WATCHDOG_LIMIT` from 24,672 LSB upward (seed 227 from 450,000) |
-| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx (default build), bx_delay, bx_coinc and bx_hist (shallow build) only, so release 1.0 is not marked. bx_lor at the default build (commit 03e13e4, whose bx_lor, `bx_pkg` and common cells are those of the candidate), its first attempt on this RTL, routed every net with no router DRC violation, 35,506 cells, 10 macros, setup +404 ps at WC and +495 ps at BC and hold +28 ps at WC, but missed hold at BC by 1 ps (from the `out_item_o` flops of `u_map_slice` to an input pin of a table macro of `u_tables.u_map_second`, whose hold time is 50 ps), after 81 minutes of which detailed routing took 58 minutes on 3 cores and peaked at 20.6 GB. bx_calib, bx_reorder, bx_merge, bx_stats, bx_lmode and bx_ctrl are still to be laid out on the candidate, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder and bx_merge on d83f9a4 and of bx_ctrl on 1e2c0e7 passed and are voided by the long times of this candidate. Every unit was synthesized and timed against the budgets at its layout build with no failing path on earlier RTL (`syn/synth.sh`); on d83f9a4 bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps, and on the candidate bx_merge (4-link build) gave +305 ps and 22,783 cells (`rst_ni` to `lane_ready_o`), bx_reorder (default) +227 ps and 40,926 cells (`timebase_i` to the `lane_floor_o` flops), bx_stats (4-link) +423 ps and 38,686 cells and bx_lmode (default) +368 ps and 31,969 cells. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB. bx_calib passed its layout at commit fa246c1 on the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`), after three misses on earlier RTL: 9,288 cells, 16 macros, setup +122 ps at WC (`rst_ni` to `in_ready_o`, port to port), hold +31 ps at WC and +3 ps at BC, detailed routing in 24 minutes at 16.6 GB on 5 cores. The candidate gives bx_calib the era of `S` from the frame arm through one more input, so that layout does not count for it. bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
+| `make pnr` has passed on the candidate's RTL, with the port budgets, for bx_link_rx and bx_calib (default build), bx_delay, bx_coinc and bx_hist (shallow build) only, so release 1.0 is not marked. bx_lor at the default build (commit 03e13e4, whose bx_lor, `bx_pkg` and common cells are those of the candidate), its first attempt on this RTL, routed every net with no router DRC violation, 35,506 cells, 10 macros, setup +404 ps at WC and +495 ps at BC and hold +28 ps at WC, but missed hold at BC by 1 ps (from the `out_item_o` flops of `u_map_slice` to an input pin of a table macro of `u_tables.u_map_second`, whose hold time is 50 ps), after 81 minutes of which detailed routing took 58 minutes on 3 cores and peaked at 20.6 GB. bx_reorder, bx_merge, bx_stats, bx_lmode and bx_ctrl are still to be laid out on the candidate, and the 4-link and 24-link synthesis, the gate-level run and the whole-block timing are to be run again on it | The layouts of bx_reorder and bx_merge on d83f9a4 and of bx_ctrl on 1e2c0e7 passed and are voided by the long times of this candidate. Every unit was synthesized and timed against the budgets at its layout build with no failing path on earlier RTL (`syn/synth.sh`); on d83f9a4 bx_reorder (default build) gave +284 ps at WC and 40,832 cells, bx_stats (4-link build) +428 ps and 40,352 cells, bx_coinc (shallow) +561 ps, bx_delay (shallow) +518 ps, bx_lor (default) +450 ps and bx_merge (4-link) +307 ps, and on the candidate bx_merge (4-link build) gave +305 ps and 22,783 cells (`rst_ni` to `lane_ready_o`), bx_reorder (default) +227 ps and 40,926 cells (`timebase_i` to the `lane_floor_o` flops), bx_stats (4-link) +423 ps and 38,686 cells and bx_lmode (default) +368 ps and 31,969 cells. Detailed routes run one at a time, and bx_lor needed 20.6 GB and bx_ctrl 16.7 GB. bx_calib passed its layout at commit fa246c1 on the smaller floorplan with the table macros in two halves whose pins face a logic strip (`syn/config.mk`, `syn/calib_macros.tcl`), after three misses on earlier RTL: 9,288 cells, 16 macros, setup +122 ps at WC (`rst_ni` to `in_ready_o`, port to port), hold +31 ps at WC and +3 ps at BC, detailed routing in 24 minutes at 16.6 GB on 5 cores. The candidate gives bx_calib the era of `S` from the frame arm through one more input, and its layout on cdf2fc0 is in the table above. bx_stats (4-link build) routed globally on 75dea04 with no overflow only after its macro halos were widened to 10 um, and its global placement ended at a congestion of 1.33, so its detailed route is the riskiest |
 | In the placed 4-link bx_top, the table macro `ce_in` pins of bx_calib fail setup at WC by up to 288 ps in lanes 0, 2 and 3 (24 endpoints, `make top-timing`, first run) | From the lane floor of bx_reorder, bx_calib takes 2,306 to 2,532 ps of the path, more than the 1,984 ps that its 600 ps input budget on the registered lane floor leaves it, while bx_reorder takes 164 to 183 ps, so no split of the budgets fixes it. In lane 0 the worst path starts inside bx_calib at `swap_time_q` (-288 ps, 355 ps of it wire). In that run the flow's macro placer spread the table macros that the unit layout places by hand, and the path is 23 cells deep at synthesis. `make top-timing` now places each lane's table as the unit layout does (`syn/top_macros.tcl`), but the second run was stopped before timing for lack of memory, so the effect is not measured |
 | The placed 4-link bx_top (`make top-timing`, first run) has 52 failing setup endpoints at WC, worst -288 ps. Besides the bx_calib paths above, `timebase_i` fails into the `lane_floor_o` flops of bx_reorder in lanes 3 and 1 (worst -78 ps), and 21 endpoints inside bx_delay fail from the prefetch pointer of `u_delay/u_line` to the row compare of `u_delay/u_tail` (worst -190 ps). Hold at BC is -19 ps on 705 endpoints (59 between units, worst -13 ps from the `out_item_o` flops of bx_reorder to the lane FIFO macros of bx_merge) | The wire from the `timebase_i` pins to those lanes took 454 to 637 ps inside the block, mostly placement buffers at about 1 ps per um, which the budget of bx_reorder, with the block's 780 ps on the port, does not leave room for. `make top-timing` now brings the pins in at the foot of the lane 1 logic strip, about 400 um from the far lanes (`syn/top_pins.tcl`), which the stopped second run did not measure. The bx_delay path is 2,661 ps of cells at the 4-link build's delay depth of 1,024, which the bx_delay layout at the shallow build (depth 128) does not cover, and the whole-block run makes no setup repair. The run has no hold repair either, which the flow makes after clock tree synthesis, and the macros need 50 ps of hold where the port budget assumes 20 ps |
 | Rules of the specification checked in the unit benches but not at the top level: the ignored epoch and heartbeat payload bits, `R` taken from the time base of the cycle before while a lane is stalled, the lane floor of cycle k + 7 + i choosing the bank, the delay line's cycle-level rules (one copy out a cycle, the output buffer of `window_depth` + 4 copies, a marker passing a full line, the input stall under a held output), a single reaching the delayed engine outside a frame, a second read beat in the very next cycle, the statistics dump's priority, a single released during the dump, and loss from a full 64-record list-mode queue | each was matched against the top-level tests rule by rule from the specification; these are internal to a unit or need timing the ports do not show, and their unit tests pass |
